@@ -1,0 +1,305 @@
+// Instruction fetch unit top level: predictors, fetch target queue, both fetch paths and delivery.
+module cfe_ifu_top
+  import cfe_pkg::*;
+#(
+    parameter cfe_cfg_t Cfg        = CfeDefaultCfg,
+    parameter type      axi_req_t  = cfe_axi_req_t,
+    parameter type      axi_resp_t = cfe_axi_resp_t,
+    parameter type      ptw_req_t  = cfe_ptw_req_t,
+    parameter type      ptw_resp_t = cfe_ptw_resp_t,
+    parameter type      apb_req_t  = cfe_apb_req_t,
+    parameter type      apb_resp_t = cfe_apb_resp_t
+) (
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           test_en_i,
+    input  logic [VaW-1:0] boot_addr_i,
+    input  cfe_csr_t       csr_i,
+    input  cfe_redirect_t  redirect_i,
+    input  cfe_commit_t    commit_i,
+    output cfe_uop_group_t uop_o,
+    input  logic           uop_ready_i,
+    output axi_req_t       axi_req_o,
+    input  axi_resp_t      axi_resp_i,
+    output ptw_req_t       ptw_req_o,
+    input  ptw_resp_t      ptw_resp_i,
+    input  apb_req_t       apb_req_i,
+    output apb_resp_t      apb_resp_o,
+    output cfe_events_t    events_o
+);
+
+  // CROSS-UNIT SIGNALS
+  logic                          fetch_valid;
+  logic                          fetch_ready;
+  cfe_fetch_block_t              fetch_blk;
+  cfe_flush_t                    fetch_flush;
+  logic [Cfg.ftq_entries-1:0]    p2_done;
+  cfe_pd_redirect_t              pd_redirect;
+  cfe_pd_redirect_t              uc_redirect;
+  cfe_slot_wb_t                  slot_wb;
+  cfe_deliver_t                  deliver;
+
+  logic                          ic_req_valid;
+  logic                          ic_req_ready;
+  cfe_fetch_block_t              ic_req_blk;
+  logic                          ic_req_extra;
+  logic                          win_valid;
+  logic                          win_ready;
+  cfe_fetch_window_t             win;
+  cfe_binv_t                     binv;
+  logic [EpochW-1:0]             uc_epoch;
+  logic                          ic_data_en;
+
+  logic                          pd_valid;
+  logic                          pd_ready;
+  cfe_inst_group_t               pd_group;
+  logic                          dec_valid;
+  logic                          dec_ready;
+  cfe_uop_group_t                dec_group;
+  logic                          dec_idle;
+  logic                          dec_clk_en;
+  logic                          dec_clk;
+  cfe_uc_fill_t                  uc_fill;
+  logic                          uc_fill_valid;
+
+  logic                          uc_valid;
+  logic                          uc_ready;
+  cfe_uop_group_t                uc_group;
+
+  logic                          dec_start_valid;
+  logic                          dec_start_ready;
+  cfe_seq_start_t                dec_start;
+  logic                          uc_start_valid;
+  logic                          uc_start_ready;
+  cfe_seq_start_t                uc_start;
+  logic                          seq_valid;
+  logic                          seq_ready;
+  cfe_seq_group_t                seq_group;
+  logic                          seq_idle;
+
+  cfe_enc_match_t [EncMatchN-1:0] enc_match;
+  logic [GenW-1:0]               gen;
+  logic                          commit_pending;
+  logic                          commit_boundary;
+  logic                          patch_swap;
+
+  cfe_pred_events_t              pred_events;
+  cfe_ic_events_t                ic_events;
+  cfe_uc_events_t                uc_events;
+  cfe_queue_events_t             queue_events;
+  cfe_seq_events_t               seq_events;
+  logic [3:0]                    uops_out;
+  logic [3:0]                    insts_out;
+
+  // PREDICTION AND FETCH TARGET QUEUE
+  cfe_ftq #(
+      .Cfg(Cfg)
+  ) u_ftq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .boot_addr_i    (boot_addr_i),
+      .redirect_i     (redirect_i),
+      .commit_i       (commit_i),
+      .pd_redirect_i  (pd_redirect),
+      .uc_redirect_i  (uc_redirect),
+      .slot_wb_i      (slot_wb),
+      .patch_restart_i(patch_swap),
+      .deliver_i      (deliver),
+      .fetch_valid_o  (fetch_valid),
+      .fetch_blk_o    (fetch_blk),
+      .fetch_ready_i  (fetch_ready),
+      .flush_o        (fetch_flush),
+      .p2_done_o      (p2_done),
+      .events_o       (pred_events)
+  );
+
+  // MICRO-OP CACHE AND DELIVERY
+  cfe_uop_cache #(
+      .Cfg(Cfg)
+  ) u_uop_cache (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .csr_i           (csr_i),
+      .redirect_i      (redirect_i),
+      .flush_i         (fetch_flush),
+      .patch_swap_i    (patch_swap),
+      .fetch_valid_i   (fetch_valid),
+      .fetch_blk_i     (fetch_blk),
+      .fetch_ready_o   (fetch_ready),
+      .ic_req_valid_o  (ic_req_valid),
+      .ic_req_blk_o    (ic_req_blk),
+      .ic_req_extra_o  (ic_req_extra),
+      .ic_req_ready_i  (ic_req_ready),
+      .binv_i          (binv),
+      .fill_valid_i    (uc_fill_valid),
+      .fill_i          (uc_fill),
+      .epoch_o         (uc_epoch),
+      .uc_valid_o      (uc_valid),
+      .uc_group_o      (uc_group),
+      .uc_ready_i      (uc_ready),
+      .start_valid_o   (uc_start_valid),
+      .start_o         (uc_start),
+      .start_ready_i   (uc_start_ready),
+      .uc_redirect_o   (uc_redirect),
+      .events_o        (uc_events)
+  );
+
+  cfe_uop_queue #(
+      .Cfg(Cfg)
+  ) u_uop_queue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .redirect_i       (redirect_i),
+      .flush_i          (fetch_flush),
+      .p2_done_i        (p2_done),
+      .uc_valid_i       (uc_valid),
+      .uc_group_i       (uc_group),
+      .uc_ready_o       (uc_ready),
+      .dec_valid_i      (dec_valid),
+      .dec_group_i      (dec_group),
+      .dec_ready_o      (dec_ready),
+      .seq_valid_i      (seq_valid),
+      .seq_group_i      (seq_group),
+      .seq_ready_o      (seq_ready),
+      .seq_idle_i       (seq_idle),
+      .dec_idle_i       (dec_idle),
+      .commit_pending_i (commit_pending),
+      .commit_boundary_o(commit_boundary),
+      .uop_o            (uop_o),
+      .uop_ready_i      (uop_ready_i),
+      .deliver_o        (deliver),
+      .dec_clk_en_o     (dec_clk_en),
+      .ic_data_en_o     (ic_data_en),
+      .uops_out_o       (uops_out),
+      .insts_out_o      (insts_out),
+      .events_o         (queue_events)
+  );
+
+  // INSTRUCTION CACHE AND ITLB
+  cfe_icache #(
+      .Cfg       (Cfg),
+      .axi_req_t (axi_req_t),
+      .axi_resp_t(axi_resp_t),
+      .ptw_req_t (ptw_req_t),
+      .ptw_resp_t(ptw_resp_t)
+  ) u_icache (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .csr_i        (csr_i),
+      .redirect_i   (redirect_i),
+      .flush_i      (fetch_flush),
+      .req_valid_i  (ic_req_valid),
+      .req_blk_i    (ic_req_blk),
+      .req_extra_i  (ic_req_extra),
+      .req_ready_o  (ic_req_ready),
+      .data_en_i    (ic_data_en),
+      .epoch_i      (uc_epoch),
+      .win_valid_o  (win_valid),
+      .win_o        (win),
+      .win_ready_i  (win_ready),
+      .binv_o       (binv),
+      .axi_req_o    (axi_req_o),
+      .axi_resp_i   (axi_resp_i),
+      .ptw_req_o    (ptw_req_o),
+      .ptw_resp_i   (ptw_resp_i),
+      .events_o     (ic_events)
+  );
+
+  // PRE-DECODE AND DECODE
+  cfe_clock_gate u_dec_clk_gate (
+      .clk_i    (clk_i),
+      .en_i     (dec_clk_en),
+      .test_en_i(test_en_i),
+      .clk_o    (dec_clk)
+  );
+
+  cfe_predecode #(
+      .Cfg(Cfg)
+  ) u_predecode (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (fetch_flush),
+      .win_valid_i  (win_valid),
+      .win_i        (win),
+      .win_ready_o  (win_ready),
+      .inst_valid_o (pd_valid),
+      .inst_group_o (pd_group),
+      .inst_ready_i (pd_ready),
+      .pd_redirect_o(pd_redirect),
+      .slot_wb_o    (slot_wb)
+  );
+
+  cfe_decode #(
+      .Cfg(Cfg)
+  ) u_decode (
+      .clk_i        (dec_clk),
+      .rst_ni       (rst_ni),
+      .flush_i      (fetch_flush),
+      .inst_valid_i (pd_valid),
+      .inst_group_i (pd_group),
+      .inst_ready_o (pd_ready),
+      .enc_match_i  (enc_match),
+      .gen_i        (gen),
+      .dec_valid_o  (dec_valid),
+      .dec_group_o  (dec_group),
+      .dec_ready_i  (dec_ready),
+      .start_valid_o(dec_start_valid),
+      .start_o      (dec_start),
+      .start_ready_i(dec_start_ready),
+      .fill_valid_o (uc_fill_valid),
+      .fill_o       (uc_fill),
+      .idle_o       (dec_idle)
+  );
+
+  // MICROCODE SEQUENCER AND PATCH UNIT
+  cfe_useq #(
+      .Cfg(Cfg)
+  ) u_useq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .redirect_i       (redirect_i),
+      .flush_i          (fetch_flush),
+      .dec_start_valid_i(dec_start_valid),
+      .dec_start_i      (dec_start),
+      .dec_start_ready_o(dec_start_ready),
+      .uc_start_valid_i (uc_start_valid),
+      .uc_start_i       (uc_start),
+      .uc_start_ready_o (uc_start_ready),
+      .seq_valid_o      (seq_valid),
+      .seq_group_o      (seq_group),
+      .seq_ready_i      (seq_ready),
+      .idle_o           (seq_idle),
+      .gen_i            (gen),
+      .commit_pending_i (commit_pending),
+      .events_o         (seq_events)
+  );
+
+  cfe_patch #(
+      .Cfg       (Cfg),
+      .apb_req_t (apb_req_t),
+      .apb_resp_t(apb_resp_t)
+  ) u_patch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .redirect_i       (redirect_i),
+      .apb_req_i        (apb_req_i),
+      .apb_resp_o       (apb_resp_o),
+      .enc_match_o      (enc_match),
+      .gen_o            (gen),
+      .commit_pending_o (commit_pending),
+      .commit_boundary_i(commit_boundary),
+      .patch_swap_o     (patch_swap)
+  );
+
+  // EVENTS
+  always_comb begin
+    events_o.uops_out  = uops_out;
+    events_o.insts_out = insts_out;
+    events_o.pred      = pred_events;
+    events_o.ic        = ic_events;
+    events_o.uc        = uc_events;
+    events_o.uq        = queue_events;
+    events_o.seq       = seq_events;
+  end
+
+endmodule
