@@ -361,6 +361,26 @@ package cfe_pkg;
   } cfe_inst_group_t;
 
   // MICROCODE
+  // Routine entry addresses in the ROM. A trap-entry routine starts at
+  // UcTrapBase + 16 * trap class.
+  localparam logic [UaddrW-1:0] UcVlseg = 12'h040;  // unit-stride segment load
+  localparam logic [UaddrW-1:0] UcVlsseg = 12'h060;  // strided segment load
+  localparam logic [UaddrW-1:0] UcVlxseg = 12'h080;  // indexed segment load
+  localparam logic [UaddrW-1:0] UcVsseg = 12'h0a0;
+  localparam logic [UaddrW-1:0] UcVssseg = 12'h0c0;
+  localparam logic [UaddrW-1:0] UcVsxseg = 12'h0e0;
+  localparam logic [UaddrW-1:0] UcVlr = 12'h100;  // whole-register load
+  localparam logic [UaddrW-1:0] UcVsr = 12'h120;  // whole-register store
+  localparam logic [UaddrW-1:0] UcVmvr = 12'h140;  // whole-register move
+  localparam logic [UaddrW-1:0] UcMret = 12'h160;
+  localparam logic [UaddrW-1:0] UcSret = 12'h180;
+  localparam logic [UaddrW-1:0] UcFence = 12'h1a0;
+  localparam logic [UaddrW-1:0] UcFenceI = 12'h1c0;
+  localparam logic [UaddrW-1:0] UcSfenceVma = 12'h1e0;
+  localparam logic [UaddrW-1:0] UcCsrSerial = 12'h200;  // serializing CSR write
+  localparam logic [UaddrW-1:0] UcTrapBase = 12'h400;
+  localparam logic [UaddrW-1:0] UcPatchBase = 12'h800;  // first patch RAM word
+
   // Start of a routine, from decode 1 or from the micro-op cache data stage
   typedef struct packed {
     logic [UaddrW-1:0] entry;
