@@ -1,0 +1,479 @@
+Interface specification
+=======================
+
+Cefalonia-IFU is the instruction fetch unit of an RV64GCV core. It predicts fetch
+blocks, fetches them through a micro-op cache or an instruction cache, and hands
+micro-ops to rename, up to 8 per cycle. This document gives everything that is
+visible at its ports and registers. The testbench and the reference model are
+written from it.
+
+All ports are synchronous to ``clk_i``. There is one clock domain and one reset,
+so the block has no partial reset. Types are those of ``cfe_pkg``.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Cfg``
+     - ``CfeDefaultCfg``
+     - Configuration struct with every table size. ``CfeSmallCfg`` is the
+       reduced build used for proofs and layout trials (``syn/cfe_ifu_small.sv``).
+   * - ``axi_req_t``, ``axi_resp_t``
+     - ``cfe_axi_req_t``, ``cfe_axi_resp_t``
+     - AXI4 read request and response structs. A replacement type must keep
+       the field names.
+   * - ``ptw_req_t``, ``ptw_resp_t``
+     - ``cfe_ptw_req_t``, ``cfe_ptw_resp_t``
+     - Page-walker request and response structs.
+   * - ``apb_req_t``, ``apb_resp_t``
+     - ``cfe_apb_req_t``, ``cfe_apb_resp_t``
+     - APB4 request and response structs.
+
+The default configuration holds the sizes below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Field
+     - Default
+   * - ``ubtb_entries``
+     - 64
+     - ``ic_sets`` x ``ic_ways``
+     - 256 x 4 (64 KiB, 64-byte lines)
+   * - ``btb_sets`` x ``btb_ways``
+     - 1024 x 4
+     - ``mshr_entries``
+     - 8
+   * - ``bimodal_entries``
+     - 8192
+     - ``itlb_entries``
+     - 48
+   * - ``tage_tables`` x ``tage_entries``
+     - 6 x 1024, histories up to 256 bits
+     - ``uc_sets`` x ``uc_ways`` x ``uc_slots``
+     - 64 x 8 x 8, 3 ways per window
+   * - ``ras_entries``
+     - 32
+     - ``rom_words``, ``patch_words``
+     - 2048, 512
+   * - ``itt_entries``
+     - 512
+     - ``patch_cam_entries``
+     - 32
+   * - ``ftq_entries``
+     - 48
+     - ``uop_queue_entries``
+     - 64
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - Clock, 320 MHz target.
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - Asynchronous active-low reset. It must be released synchronously to
+       ``clk_i``.
+   * - ``test_en_i``
+     - in
+     - ``logic``
+     - Forces the decoder clock gate open for scan. Tie low in operation.
+   * - ``boot_addr_i``
+     - in
+     - ``logic [47:0]``
+     - First fetch address after reset. Sampled while ``rst_ni`` is low and in
+       the first cycle after it rises. Must be halfword aligned.
+   * - ``csr_i``
+     - in
+     - ``cfe_csr_t``
+     - Privilege mode, ``satp`` mode and ASID.
+   * - ``redirect_i``
+     - in
+     - ``cfe_redirect_t``
+     - Back-end redirect, at most one per cycle, no handshake.
+   * - ``commit_i``
+     - in
+     - ``cfe_commit_t``
+     - Commit of fetch blocks, no handshake.
+   * - ``uop_o``
+     - out
+     - ``cfe_uop_group_t``
+     - Up to 8 micro-ops for rename, a valid prefix.
+   * - ``uop_ready_i``
+     - in
+     - ``logic``
+     - Rename takes every valid lane of ``uop_o`` in a cycle with ready high.
+   * - ``axi_req_o``, ``axi_resp_i``
+     - out, in
+     - ``axi_req_t``, ``axi_resp_t``
+     - AXI4 read master to L2 (AR and R channels), 256-bit data.
+   * - ``ptw_req_o``, ``ptw_resp_i``
+     - out, in
+     - ``ptw_req_t``, ``ptw_resp_t``
+     - Request and response port to the core's shared page walker.
+   * - ``apb_req_i``, ``apb_resp_o``
+     - in, out
+     - ``apb_req_t``, ``apb_resp_t``
+     - APB4 slave for microcode patches, from the security controller.
+   * - ``events_o``
+     - out
+     - ``cfe_events_t``
+     - Per-cycle event counts for performance counters.
+
+Micro-op output
+---------------
+
+``uop_o.valid`` is a valid prefix: lane 0 is the oldest micro-op and no valid lane
+follows an invalid one. When ``uop_ready_i`` is high, rename takes every valid lane
+and the next group appears in the next cycle. While ``uop_ready_i`` is low the
+group is held stable. A back-end redirect clears the group in the cycle after
+``redirect_i.valid``, so rename must discard any lane it sees in the redirect's own
+cycle. Micro-ops arrive in program order. An instruction's micro-ops may be split
+across two groups only when they come from the microcode sequencer.
+
+.. list-table:: Micro-op fields (``cfe_uop_t``)
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``unit``
+     - 4
+     - Execution unit class (``cfe_unit_e``). ``UnitNone`` marks a fault or an
+       illegal instruction. ``UnitUcode`` never appears at this port.
+   * - ``op``
+     - 8
+     - Operation within the unit, numbered in the decode table document.
+   * - ``rd``, ``rs1``, ``rs2``, ``rs3``
+     - 8 each
+     - Register class (none, integer, floating point, vector) and index.
+       Indices 32 to 63 of the integer class are microcode temporaries.
+   * - ``use_imm``
+     - 1
+     - The second source is ``imm`` rather than ``rs2``.
+   * - ``imm``
+     - 32
+     - Immediate, formed as the decode table states. For an illegal
+       instruction it holds the instruction bits.
+   * - ``aux``
+     - 16
+     - Operation modifiers (rounding mode, CSR address, fence bits, vector
+       fields), per the decode table.
+   * - ``pc``
+     - 48
+     - Address of the instruction.
+   * - ``rvc``
+     - 1
+     - The instruction is 16 bits long.
+   * - ``ftq_idx``, ``slot``
+     - 6, 4
+     - FTQ entry of the instruction's block and the halfword at which the
+       instruction starts in its 32-byte window. A redirect names an
+       instruction by these two fields.
+   * - ``first``, ``last``
+     - 1, 1
+     - First and last micro-op of the instruction.
+   * - ``fused``
+     - 1
+     - The micro-op carries two adjacent instructions (decode table fusion list).
+       ``pc`` and ``slot`` are those of the first, ``rvc`` that of the second
+       is not kept, and the pair ends 2 or 4 bytes after the second starts.
+   * - ``from_rom``, ``from_patch``
+     - 1, 1
+     - Produced by the microcode sequencer from the ROM or from the patch RAM.
+   * - ``serialize``
+     - 1
+     - Last micro-op of a serializing routine. Nothing follows until a
+       back-end redirect.
+   * - ``pred_taken``, ``pred_target``
+     - 1, 48
+     - Prediction for the control transfer that ends a fetch block. Set only
+       on the last micro-op of that instruction.
+   * - ``fault``, ``fault_upper``
+     - 3, 1
+     - Fetch fault (access fault, page fault, illegal instruction). With
+       ``fault_upper`` the faulting address is ``pc + 2``, the second half of a
+       straddling instruction. Nothing follows a fault micro-op until a
+       back-end redirect.
+   * - ``gen``
+     - 8
+     - Patch generation under which the micro-op was translated.
+
+Redirects
+---------
+
+The back end drives ``redirect_i`` for one cycle. ``ftq_idx`` and ``slot`` name the
+redirecting instruction as delivered, and ``rvc`` its length. The kinds are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Effect
+   * - ``RedirMispredict``
+     - The block of ``ftq_idx`` now ends at the named instruction, with the
+       actual outcome (``taken``, ``target``, ``br_kind``). Every younger block,
+       the queue and every micro-op in flight are dropped, the predictors are
+       repaired, and fetch restarts at ``target`` if taken, otherwise after the
+       instruction.
+   * - ``RedirException``
+     - Everything in flight is dropped and the trap-entry routine of class
+       ``trap`` is delivered from the sequencer. Fetch then stays idle until the
+       next redirect of another kind (normally ``RedirResume`` with the handler
+       address).
+   * - ``RedirFenceI``
+     - As a mispredict to ``target``, and the instruction cache and the micro-op
+       cache are invalidated. Misses in flight complete but are not installed.
+   * - ``RedirSfenceVma``
+     - As a mispredict to ``target``. ITLB entries that match ``sfence_va`` and
+       ``sfence_asid`` (or every address or ASID when ``sfence_all_va`` or
+       ``sfence_all_asid`` is set) are invalidated. Global entries are kept
+       unless ``sfence_all_asid`` is set. A walk in flight is answered but its
+       result is discarded. The micro-op cache is invalidated.
+   * - ``RedirResume``
+     - As a mispredict to ``target``. Used after a serializing routine and after
+       trap entry.
+
+The first micro-op after a redirect is the first micro-op of the instruction at
+the new fetch address. The back end may send a redirect in any cycle, also while
+an earlier one is still taking effect. The younger one wins.
+
+Inside the block, redirects come from four sources with a fixed priority: back
+end, patch restart, pre-decode, P2 override. At most one acts per cycle. A
+redirect that loses is held and acts later unless the winner discarded the block
+it came from.
+
+Commit
+------
+
+``commit_i.valid`` with ``ftq_idx`` reports that every instruction of that block,
+and of every older block, has committed or been discarded. The back end may
+report a block only after it has received every micro-op of the block up to the
+block's last delivered instruction. Entries are trained and freed in order. An
+entry that has not been reported stays allocated, so a back end that never
+commits stops fetch after 48 blocks.
+
+CSR inputs
+----------
+
+``csr_i`` gives the privilege mode (U, S or M), the ``satp`` mode (bare, Sv39,
+Sv48) and the ASID. Fetch in M mode or with ``satp`` bare is untranslated. The
+back end must change these only while fetch is stopped behind a serializing
+micro-op, an exception or a fault, and must follow the change with a redirect.
+
+AXI4 read port
+--------------
+
+The port has the AR and R channels only. Each of the 8 MSHRs owns one ID (the
+MSHR index), so at most one burst per ID is outstanding and responses of
+different IDs may return in any order and interleave beat by beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``ar.addr``
+     - Address of the critical 32-byte half of the 64-byte line
+   * - ``ar.len``, ``ar.size``, ``ar.burst``
+     - 1 (2 beats), 5 (32 bytes), WRAP
+   * - ``ar.cache``
+     - ``4'b0010`` (normal, non-bufferable, modifiable)
+   * - ``ar.prot``
+     - bit 2 set (instruction), bit 1 clear, bit 0 set in S and M mode
+   * - ``r_ready``
+     - Always high once reset has ended
+
+A response of SLVERR or DECERR on either beat leaves the line unallocated. A
+demand fetch that waits for the line receives an instruction access fault. An
+error on a prefetch is dropped, and a later demand for that line issues a new
+request. fence.i marks every request in flight as no-allocate: its data can feed
+the fetch that waits for it but is never installed.
+
+Page-walker port
+----------------
+
+A request is a ``req_valid`` and ``req_ready`` handshake carrying the VPN, the ASID
+and the ``satp`` mode. At most one request is outstanding. The response is a
+one-cycle ``resp_valid`` with the leaf PPN, page size (4 KiB, 2 MiB, 1 GiB), the
+leaf's permission bits, and page-fault and access-fault flags. A response is
+always accepted. One that was made stale by an ``sfence.vma`` or by a redirect is
+discarded. The ITLB checks execute permission, the U bit against the privilege
+mode and the A bit, and raises an instruction page fault on a failure.
+
+APB4 register port
+------------------
+
+The registers are 32 bits wide at the byte offsets below. A transfer completes
+with ``pready`` high in its access phase, except a read of ``RAM_DATA_LO`` or
+``RAM_DATA_HI``, which may add one wait state. Every access is accepted from the
+first cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0xCFE1_0001
+     - Block identifier
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 commit pending, bits 15:8 active generation
+   * - 0x008
+     - ``COMMIT``
+     - WO
+     - 0
+     - Writing 1 to bit 0 requests a commit. Other bits are ignored.
+   * - 0x010
+     - ``RAM_ADDR``
+     - RW
+     - 0
+     - bits 8:0 staging patch RAM word index
+   * - 0x014
+     - ``RAM_DATA_LO``
+     - RW
+     - 0
+     - Low half of the word to write; a read returns the low half of the
+       staging word at ``RAM_ADDR``
+   * - 0x018
+     - ``RAM_DATA_HI``
+     - RW
+     - 0
+     - Writing it stores ``{RAM_DATA_HI, RAM_DATA_LO}`` at ``RAM_ADDR`` in the
+       staging RAM and increments ``RAM_ADDR``
+   * - 0x100 + 8i
+     - ``CAM_ADDR[i]``, i = 0 to 31
+     - RW
+     - 0
+     - bit 31 valid, bits 11:0 microcode address
+   * - 0x104 + 8i
+     - ``CAM_MAP[i]``
+     - RW
+     - 0
+     - bits 24:16 patch RAM word index (its low 2 bits must equal those of
+       the address), bits 11:0 mask of address bits ignored in the match
+   * - 0x200 + 16i
+     - ``ENC_VALUE[i]``, i = 0 to 7
+     - RW
+     - 0
+     - Instruction bits to match
+   * - 0x204 + 16i
+     - ``ENC_MASK[i]``
+     - RW
+     - 0
+     - Bits that take part in the match
+   * - 0x208 + 16i
+     - ``ENC_ENTRY[i]``
+     - RW
+     - 0
+     - bit 31 valid, bits 11:0 microcode entry address
+
+The microcode designer's document on the patch registers gives the same map with
+the detour fields of the CAM. Writes reach only the staging copies. A commit
+swaps the staging and active copies, so after a commit the staging copy holds the
+previous image, and software rewrites every register and the whole RAM before the
+next commit.
+
+These accesses get ``pslverr`` and change nothing:
+
+- any access with ``pprot[1]`` set (non-secure)
+- a write with ``pstrb`` other than ``4'b1111``
+- an access to an unmapped offset, and a write to a read-only register
+- a write to a staging register or the RAM while a commit is pending
+- a write of 1 to ``COMMIT`` while a commit is pending
+
+Patch commit
+------------
+
+A commit completes on APB at once and sets the pending flag. From then on the
+sequencer starts no new routine. It finishes the routine it is running under the
+old image, delivery stops at the next instruction boundary, and then in one
+cycle the images swap, the generation steps, the micro-op cache is invalidated,
+and fetch restarts at the boundary. Micro-ops already delivered or queued are
+older than the boundary. Every instruction delivered after the swap is
+translated under the new image, and no instruction ever has micro-ops from both.
+
+A back-end redirect while a commit is pending makes the swap happen in the
+redirect's own cycle. A trap-entry routine started by that redirect runs on the
+new image.
+
+Events
+------
+
+``events_o`` gives counts for the current cycle. ``uops_out`` and ``insts_out``
+count what rename took. ``pred`` counts P2 overrides, FTQ-full cycles, pre-decode
+redirects and back-end mispredicts; ``ic`` data-way reads, demand misses,
+prefetches, ITLB misses and way mispredicts; ``uc`` micro-op cache hits, misses,
+fills and back-invalidations; ``uq`` the micro-ops written from each source and the
+stream mode; ``seq`` patch hits and commits.
+
+Reset
+-----
+
+While ``rst_ni`` is low every valid bit, pointer and state is cleared,
+``uop_o.valid`` is zero, ``axi_req_o.ar_valid`` and ``ptw_req_o.req_valid`` are low,
+and ``apb_resp_o.pready`` is low. RAM contents are not reset. After reset:
+
+- the predictor sweeps its valid state for about 1,024 cycles and predicts every
+  block fall-through meanwhile, so fetch starts at ``boot_addr_i`` at once
+- ``r_ready`` is high in the first cycle and any R beat is ignored as stale
+  unless it matches a request issued after reset
+- ``redirect_i``, ``commit_i`` and ``uop_ready_i`` are obeyed from the first cycle
+- an APB access in the first cycle is served normally
+- the patch image is empty (no CAM or encoding match valid), the generation is 0,
+  and the ROM is in use
+
+Requests that meet on one resource
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Fill and lookup of one micro-op cache set in one cycle
+     - The fill wins the RAM port and the lookup repeats in the next cycle.
+   * - Instruction cache eviction of a line that a buffered micro-op cache fill
+       was built from
+     - The fill is discarded, so no micro-op line ever outlives its source line.
+   * - fence.i against misses in flight
+     - The misses complete and deliver their bytes to their waiting fetch, but
+       nothing is installed and nothing is cached as micro-ops. A later miss to
+       the same line takes a new MSHR.
+   * - sfence.vma against a walk in flight
+     - The response is taken and discarded, and the fetch that needed it walks
+       again.
+   * - Back-end redirect against held internal redirects
+     - The back-end redirect wins and every held redirect is dropped.
+   * - Back-end redirect against a pending commit
+     - The swap happens in the redirect's cycle, with no rewind.
+   * - Second COMMIT or a staging write during a commit
+     - PSLVERR, no effect.
+   * - Demand miss against a prefetch in flight for the same line
+     - The demand waits on it and the prefetch becomes a demand request that
+       reports its error.
