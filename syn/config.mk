@@ -1,0 +1,17 @@
+# OpenROAD flow configuration, ASAP7
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= cfe_ifu_small
+export DESIGN_NICKNAME     = cfe_ifu
+export VERILOG_FILES       = $(shell sed 's|^|$(CFE_ROOT)/|' $(CFE_ROOT)/rtl/cfe_ifu.f) $(CFE_ROOT)/syn/cfe_ifu_small.sv
+export SDC_FILE            = $(CFE_ROOT)/syn/constraints.sdc
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      =
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+export CORE_UTILIZATION   ?= 40
+export PLACE_DENSITY      ?= 0.60
