@@ -1,0 +1,139 @@
+Microarchitecture
+=================
+
+The fetch unit is decoupled. A branch predictor runs ahead of fetch and writes
+fetch blocks into a 48-entry fetch target queue (FTQ). The fetch side takes the
+blocks in order and turns them into micro-ops along one of two paths:
+
+- the stream path, which reads whole decoded windows from the micro-op cache and
+  leaves the instruction cache data arrays and the decoders idle
+- the build path, which reads the instruction cache, pre-decodes and decodes, and
+  fills the micro-op cache on the way
+
+Instructions that expand past two micro-ops run from the microcode sequencer,
+whose ROM can be patched in the field. Every micro-op passes through one 64-entry
+queue to rename.
+
+.. code-block:: text
+
+                  redirect_i  commit_i
+                      |          |
+        +-------------v----------v---------------+
+        |  cfe_nfp   cfe_dirp   cfe_rasind       |   P0 - P2
+        |        \      |       /                |
+        |         cfe_ftq (48 blocks)            |
+        +-------------------+--------------------+
+                            | fetch blocks, flush
+        +-------------------v--------------------+
+        |  cfe_uop_cache (front end, tags, data) |----> stream -----+
+        +-------------------+--------------------+                  |
+                            | build-mode blocks                     |
+        +-------------------v--------------------+                  |
+        |  cfe_icache + cfe_itlb   <--> AXI4, PTW|                  |
+        +-------------------+--------------------+                  |
+                            | 32-byte windows                       |
+        +-------------------v--------------------+    fills         |
+        |  cfe_predecode -> cfe_decode (6 wide)  |---------> uop $  |
+        +---------+-------------------+----------+                  |
+                  | routine starts    | micro-ops                   |
+        +---------v----------+        |                             |
+        | cfe_useq, cfe_patch|<-- APB4|                             |
+        +---------+----------+        |                             |
+                  |                   v                             v
+        +---------v-------------------------------------------------+
+        |  cfe_uop_queue (64 entries, mode, power enables)           |--> rename, 8 wide
+        +------------------------------------------------------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Notes
+   * - Next-fetch predictor
+     - ``cfe_nfp``
+     - 64-entry micro-BTB, 4,096-entry 4-way BTB, P0 to P2 pipeline and override
+   * - Direction predictor
+     - ``cfe_dirp``
+     - 8K bimodal, 6 tagged tables of 1K, loop predictor, speculative history
+   * - Return and indirect
+     - ``cfe_rasind``
+     - 32-entry return stack, 512-entry indirect target table
+   * - Fetch target queue
+     - ``cfe_ftq``
+     - 48 blocks, redirect arbitration, restart state, training at commit
+   * - Micro-op cache
+     - ``cfe_uop_cache``
+     - 64 sets by 8 ways of 8 slots, fetch front end, fill buffer, invalidation
+   * - Instruction cache and ITLB
+     - ``cfe_icache``, ``cfe_itlb``
+     - 64 KiB 4-way VIPT, way predictor, 8 MSHRs, prefetch, 48-entry ITLB
+   * - Pre-decode
+     - ``cfe_predecode``
+     - Byte buffer across blocks, 6 instructions per cycle, early redirect
+   * - Decoders
+     - ``cfe_decode``
+     - Compressed expansion, cracking, pair fusion, encoding match
+   * - Microcode sequencer
+     - ``cfe_useq``
+     - 2,048-word ROM, 4 micro-ops per cycle, repeat counts
+   * - Patch unit
+     - ``cfe_patch``
+     - APB4 slave, 32-entry CAM, 8 encoding matches, 512-word patch RAM, commit
+   * - Micro-op queue
+     - ``cfe_uop_queue``
+     - Ordered delivery from three sources, mode, clock and data enables
+
+Shared pieces are the package ``cfe_pkg``, the RAM wrappers ``cfe_ram_1p`` and
+``cfe_ram_1r1w``, the clock gate ``cfe_clock_gate`` and the FIFO ``cfe_fifo``.
+Every table size is a field of the configuration struct, and ``CfeSmallCfg``
+elaborates the same RTL at reduced sizes.
+
+Fetch blocks and the delivery point
+-----------------------------------
+
+A fetch block starts at any halfword and ends at the first of its window end, its
+first predicted-taken control transfer or its second conditional branch. It
+never crosses a 32-byte window. The FTQ hands blocks to the fetch side with the
+first byte to deliver and the last halfword at which an instruction of the block
+may start.
+
+We keep one rule for every flush of the fetch side. Whatever the cause (P2
+override, pre-decode redirect, patch restart, back-end redirect), the fetch side
+drops everything it holds and the FTQ presents blocks again from the delivery
+point, the end of the youngest instruction written into the micro-op queue. The
+queue itself is emptied only by a back-end redirect. This keeps the override and
+patch cases simple at the cost of refetching the few blocks that were in flight
+behind the delivery point. Because a block's micro-ops enter the queue only after
+its P2, an override never has to take back a queued micro-op.
+
+A 32-bit instruction that starts at byte 30 ends 2 bytes into the next window.
+Both paths start the next sequential block after those 2 bytes, and the delivery
+point carries them across a rewind.
+
+Microcoded instructions
+-----------------------
+
+Decode and the micro-op cache pass a microcoded instruction on as one placeholder
+lane, and send its start to the sequencer in program order, from decode 1 or from
+the micro-op cache data stage. The queue writes the lanes before the
+placeholder, then the sequencer's routine until its last micro-op, then goes on.
+The placeholder never reaches rename. This lets the sequencer's Q0 overlap the
+rest of the pipeline while keeping one ordered write port into the queue.
+
+Power
+-----
+
+In stream mode the queue lowers the decoder clock enable and the instruction
+cache data-array enables. The decoder clock stays on for a flush and while the
+decoders hold work, so their state always clears.
+
+Unit notes
+----------
+
+The unit documents give the detail: prediction, instruction cache, decode and the
+decode table, micro-op cache, microcode and patch registers, the coherence model,
+and verification.
