@@ -193,8 +193,9 @@ across two groups only when they come from the microcode sequencer.
    * - ``fused``
      - 1
      - The micro-op carries two adjacent instructions (decode table fusion list).
-       ``pc`` and ``slot`` are those of the first, ``rvc`` that of the second
-       is not kept, and the pair ends 2 or 4 bytes after the second starts.
+       ``pc``, ``slot`` and ``rvc`` are those of the second instruction, so a
+       redirect or a fault names the pair by its second instruction. The
+       decode table says how each fused operation uses the first one's address.
    * - ``from_rom``, ``from_patch``
      - 1, 1
      - Produced by the microcode sequencer from the ROM or from the patch RAM.
