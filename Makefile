@@ -16,7 +16,7 @@ VL_SIM      := $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) \
 
 UNITS       := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test unit model clean
+.PHONY: all lint elab test unit mutants model clean
 
 all: lint elab test
 
@@ -43,7 +43,16 @@ unit-%: $(BUILD)/unit/%/Vtb_%
 	cd $(BUILD)/unit/$* && ./Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1; \
 	  rc=$$?; tail -n 5 run.log; grep -q '^PASS' run.log && [ $$rc -eq 0 ]
 
+build-unit-%: $(BUILD)/unit/%/Vtb_%
+	@true
+
 unit: $(addprefix unit-,$(UNITS))
+
+# MUTANTS
+# MUTANT_UNITS lists the units whose own tests pass; their rows of the table run.
+MUTANT_UNITS ?=
+mutants:
+	dv/mutants/run.sh $(MUTANT_UNITS)
 
 -include dv/programs.mk
 -include dv/tests.mk
