@@ -1,31 +1,569 @@
-// Microcode sequencer.
+// Microcode sequencer: three-stage fetch, patch substitution and expansion of routines.
 module cfe_useq
   import cfe_pkg::*;
+  import cfe_ucode_pkg::*;
 #(
     parameter cfe_cfg_t Cfg = CfeDefaultCfg
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  cfe_redirect_t   redirect_i,
-    input  cfe_flush_t      flush_i,
-    input  logic            dec_start_valid_i,
-    input  cfe_seq_start_t  dec_start_i,
-    output logic            dec_start_ready_o,
-    input  logic            uc_start_valid_i,
-    input  cfe_seq_start_t  uc_start_i,
-    output logic            uc_start_ready_o,
-    output logic            seq_valid_o,
-    output cfe_seq_group_t  seq_group_o,
-    input  logic            seq_ready_i,
-    output logic            idle_o,
-    input  logic [GenW-1:0] gen_i,
-    input  logic            commit_pending_i,
-    output cfe_seq_events_t events_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  cfe_redirect_t                                redirect_i,
+    input  cfe_flush_t                                   flush_i,
+    input  logic                                         dec_start_valid_i,
+    input  cfe_seq_start_t                               dec_start_i,
+    output logic                                         dec_start_ready_o,
+    input  logic                                         uc_start_valid_i,
+    input  cfe_seq_start_t                               uc_start_i,
+    output logic                                         uc_start_ready_o,
+    output logic                                         seq_valid_o,
+    output cfe_seq_group_t                               seq_group_o,
+    input  logic                                         seq_ready_i,
+    output logic                                         idle_o,
+    input  logic            [   GenW-1:0]                gen_i,
+    input  logic                                         commit_pending_i,
+    output cfe_seq_events_t                              events_o,
+    output logic            [UcBanks-1:0][   UaddrW-1:0] cam_addr_o,
+    input  cfe_cam_result_t [UcBanks-1:0]                cam_result_i,
+    output logic            [UcBanks-1:0]                pram_en_o,
+    output logic            [UcBanks-1:0][PatchRowW-1:0] pram_row_o,
+    input  logic            [UcBanks-1:0][   UwordW-1:0] pram_rdata_i
 );
-  assign dec_start_ready_o = 1'b0;
-  assign uc_start_ready_o = 1'b0;
-  assign seq_valid_o = 1'b0;
-  assign seq_group_o = '0;
-  assign idle_o = 1'b1;
-  assign events_o = '0;
+
+  localparam int unsigned LaneNumW = 3;  // words in a group, 1 to 4
+  localparam int unsigned TotalW = 6;  // micro-ops of a group, up to 32
+  localparam int unsigned CopyIdxW = 3;
+  localparam int unsigned TrapShift = 4;  // trap routines are 16 words apart
+  localparam logic [LaneNumW-1:0] FullGroup = LaneNumW'(UcBanks);
+
+  // REGISTER AND FIELD HELPERS
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [4:0] inst_field(input logic [31:0] inst, input cfe_ufield_e field);
+    unique case (field)
+      FieldRd:  return inst[11:7];
+      FieldRs1: return inst[19:15];
+      FieldRs2: return inst[24:20];
+      default:  return inst[31:27];
+    endcase
+  endfunction
+
+  function automatic cfe_reg_t sel_reg(input cfe_usel_t sel, input logic [31:0] inst,
+                                       input logic [OffsetW-1:0] offset);
+    cfe_reg_t    reg_out;
+    logic [4:0]  field;
+    reg_out = '0;
+    if (sel.cls != RegNone) begin
+      reg_out.cls = sel.cls;
+      if (sel.field) begin
+        field = inst_field(inst, cfe_ufield_e'(sel.code[1:0]));
+        reg_out.idx = {1'b0, sel.code[2] ? field + offset : field};
+      end else begin
+        reg_out.idx = sel.code;
+      end
+    end
+    return reg_out;
+  endfunction
+
+  function automatic cfe_reg_t field_reg(input cfe_usel_field_t sel, input logic [31:0] inst,
+                                         input logic [OffsetW-1:0] offset);
+    cfe_reg_t reg_out;
+    logic [4:0] field;
+    reg_out = '0;
+    if (sel.cls != RegNone) begin
+      field = inst_field(inst, sel.field);
+      reg_out.cls = sel.cls;
+      reg_out.idx = {1'b0, sel.offset ? field + offset : field};
+    end
+    return reg_out;
+  endfunction
+
+  function automatic logic [CopyW-1:0] word_copies(input cfe_uword_t word, input logic [31:0] inst);
+    unique case (word.count)
+      CountNf: return CopyW'(inst[31:29]) + CopyW'(1);
+      CountNr: return CopyW'(inst[17:15]) + CopyW'(1);
+      default: return CopyW'(1);
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // START BUFFER
+  cfe_seq_start_t start_buf_q;
+  logic           start_buf_valid_q;
+  logic           take_uc;
+  logic           take_dec;
+  logic           take_any;
+  cfe_seq_start_t port_start;
+  cfe_seq_start_t next_start;
+
+  assign uc_start_ready_o  = !start_buf_valid_q;
+  assign dec_start_ready_o = !start_buf_valid_q && !uc_start_valid_i;
+  assign take_uc           = uc_start_valid_i && uc_start_ready_o;
+  assign take_dec          = dec_start_valid_i && dec_start_ready_o;
+  assign take_any          = take_uc || take_dec;
+  assign port_start        = take_uc ? uc_start_i : dec_start_i;
+  assign next_start        = start_buf_valid_q ? start_buf_q : port_start;
+
+  // TRAP START
+  cfe_seq_start_t trap_start_q;
+  logic           trap_pend_q;
+  cfe_seq_start_t trap_start;
+
+  always_comb begin
+    trap_start         = '0;
+    trap_start.entry   = UcTrapBase + (UaddrW'(redirect_i.trap) << TrapShift);
+    trap_start.pc      = redirect_i.target;
+    trap_start.rvc     = redirect_i.rvc;
+    trap_start.ftq_idx = redirect_i.ftq_idx;
+    trap_start.slot    = redirect_i.slot;
+  end
+
+  // ROUTINE STATE
+  logic run_q;
+  cfe_seq_start_t ctx_q;
+  logic ctx_trap_q;
+  logic [UaddrW-1:0] fetch_pc_q;
+  logic fetch_first_q;
+  logic detour_q;  // next group is a detour of detour_len_q + 1 words
+  logic [DetourLenW-1:0] detour_len_q;
+  logic [UaddrW-1:0] detour_ret_q;
+
+  // Q1 AND Q2 REGISTERS
+  logic q1_valid_q;
+  logic q1_tail_q;  // last group issued for the running routine
+  logic [UaddrW-1:0] q1_base_q;
+  logic [LaneNumW-1:0] q1_num_q;
+  logic [UcBanks-1:0] q1_patch_q;  // by lane
+  logic [UcBanks-1:0][UwordW-1:0] q1_rom_q;  // by bank
+  logic q1_first_q;
+  logic q1_trap_q;
+  cfe_seq_start_t q1_ctx_q;
+
+  cfe_uword_t [UcBanks-1:0] q2_word_q;
+  logic [UcBanks-1:0] q2_patch_q;
+  logic [UcBanks-1:0][CopyW-1:0] q2_copies_q;
+  logic [TotalW-1:0] q2_total_q;
+  logic [TotalW-1:0] q2_ptr_q;
+  logic q2_valid_q;
+  logic q2_first_q;
+  logic q2_end_q;
+  logic q2_serial_q;
+  logic q2_trap_q;
+  cfe_seq_start_t q2_ctx_q;
+
+  // Q1 CHECK
+  // The group is cut after its first word that does not fall through. Its
+  // successor is compared with the address Q0 is fetching, and on a mismatch Q0
+  // refetches from the successor, which is the one dead cycle of a jump.
+  cfe_uword_t [UcBanks-1:0] q1_word;
+  logic [UcBanks-1:0][UaddrW-1:0] q1_succ;
+  logic [UcBanks-1:0] q1_keep;
+  logic [UaddrW-1:0] q1_group_succ;
+  logic q1_ends;
+  logic q1_serial;
+  logic check_stop;
+  logic check_redirect;
+
+  always_comb begin
+    logic found;
+    found         = 1'b0;
+    q1_keep       = '0;
+    q1_group_succ = '0;
+    q1_ends       = 1'b0;
+    q1_serial     = 1'b0;
+    for (int unsigned lane = 0; lane < UcBanks; lane++) begin
+      logic [UcBankW-1:0] bank;
+      bank = q1_base_q[UcBankW-1:0] + UcBankW'(lane);
+      q1_word[lane] = q1_patch_q[lane] ? cfe_uword_t'(pram_rdata_i[bank])
+                                        : cfe_uword_t'(q1_rom_q[bank]);
+      q1_succ[lane] = (q1_word[lane].seq == SeqJump) ? q1_word[lane].value
+                                                      : q1_base_q + UaddrW'(lane + 1);
+      if (!found && (LaneNumW'(lane) < q1_num_q)) begin
+        q1_keep[lane] = 1'b1;
+        if (q1_word[lane].seq != SeqNext || LaneNumW'(lane + 1) == q1_num_q) begin
+          found         = 1'b1;
+          q1_group_succ = q1_succ[lane];
+          q1_ends       = q1_word[lane].seq inside {SeqEnd, SeqEndSerial};
+          q1_serial     = q1_word[lane].seq == SeqEndSerial;
+        end
+      end
+    end
+  end
+
+  assign check_stop     = q1_valid_q && q1_tail_q && q1_ends;
+  assign check_redirect = q1_valid_q && q1_tail_q && !q1_ends && (q1_group_succ != fetch_pc_q);
+
+  // Q2 EXPANSION STATE
+  logic q2_last_beat;
+  logic q2_fire;
+  logic q2_accept;
+  logic q1_advance;
+  logic q1_free;
+
+  assign q2_last_beat = (q2_ptr_q + TotalW'(SeqLanes)) >= q2_total_q;
+  assign q2_fire      = q2_valid_q && seq_ready_i && !flush_i.valid && !redirect_i.valid;
+  assign q2_accept    = !q2_valid_q || (q2_fire && q2_last_beat);
+  assign q1_advance   = q1_valid_q && q2_accept;
+  assign q1_free      = !q1_valid_q || q1_advance;
+
+  // ROUTINE BEGIN
+  logic fetch_free;
+  logic begin_trap;
+  logic begin_start;
+  logic q0_issue;
+
+  assign fetch_free = !run_q || check_stop;
+  assign begin_trap = trap_pend_q && !commit_pending_i && fetch_free;
+  assign begin_start = (start_buf_valid_q || take_any) && !trap_pend_q && !commit_pending_i &&
+                       fetch_free && !flush_i.valid;
+  assign q0_issue = run_q && q1_free && !check_stop && !check_redirect;
+
+  // Q0 ADDRESSES AND CAM
+  logic [   UcBanks-1:0][   UaddrW-1:0] bank_addr;
+  logic [   UcBanks-1:0]                bank_patch;
+  logic [   UcBanks-1:0][PatchIdxW-1:0] bank_index;
+  logic [   UcBanks-1:0][  RomRowW-1:0] rom_row;
+  logic [   UcBanks-1:0][   UwordW-1:0] rom_word;
+  logic [   UcBanks-1:0]                lane_valid;
+  logic [   UcBanks-1:0]                lane_patch;
+  logic [   UcBanks-1:0]                bank_valid;
+  logic [  LaneNumW-1:0]                q0_limit;
+  logic [  LaneNumW-1:0]                q0_num;
+  logic [    UaddrW-1:0]                q0_next_pc;
+  logic                                 q0_detour;
+  logic [DetourLenW-1:0]                q0_detour_len;
+  logic [    UaddrW-1:0]                q0_detour_ret;
+  logic                                 q0_hit;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < UcBanks; bank++) begin
+      logic [UcBankW-1:0] lane;
+      lane = UcBankW'(bank) - fetch_pc_q[UcBankW-1:0];
+      bank_addr[bank] = fetch_pc_q + UaddrW'(lane);
+      rom_row[bank] = bank_addr[bank][UaddrW-2:UcBankW];
+    end
+  end
+
+  // The CAM answers combinationally, so its result is used in a block of its own
+  always_comb begin
+    for (int unsigned bank = 0; bank < UcBanks; bank++) begin
+      bank_patch[bank] = cam_result_i[bank].hit || bank_addr[bank][UaddrW-1];
+      bank_index[bank] = cam_result_i[bank].hit ? cam_result_i[bank].index
+                                                : bank_addr[bank][PatchIdxW-1:0];
+    end
+  end
+
+  assign cam_addr_o = bank_addr;
+
+  cfe_ucode_rom u_rom (
+      .row_i (rom_row),
+      .word_o(rom_word)
+  );
+
+  always_comb begin
+    logic found;
+    found         = 1'b0;
+    q0_limit      = detour_q ? LaneNumW'(detour_len_q) + LaneNumW'(1) : FullGroup;
+    q0_num        = q0_limit;
+    q0_detour     = 1'b0;
+    q0_detour_len = '0;
+    q0_detour_ret = '0;
+    q0_next_pc    = detour_q ? detour_ret_q : fetch_pc_q + UaddrW'(UcBanks);
+    q0_hit        = 1'b0;
+    lane_valid    = '0;
+    lane_patch    = '0;
+    for (int unsigned lane = 0; lane < UcBanks; lane++) begin
+      logic [UcBankW-1:0] bank;
+      bank = fetch_pc_q[UcBankW-1:0] + UcBankW'(lane);
+      lane_patch[lane] = bank_patch[bank];
+      if (!found && LaneNumW'(lane) < q0_limit) begin
+        lane_valid[lane] = 1'b1;
+        q0_hit = q0_hit || cam_result_i[bank].hit;
+        if (cam_result_i[bank].hit && cam_result_i[bank].detour) begin
+          found = 1'b1;
+          q0_num = LaneNumW'(lane + 1);
+          q0_detour = 1'b1;
+          q0_detour_len = cam_result_i[bank].length;
+          q0_detour_ret = cam_result_i[bank].ret;
+          q0_next_pc = {
+            1'b1, (UaddrW - 1 - PatchIdxW)'(0), cam_result_i[bank].index + PatchIdxW'(1)
+          };
+        end
+      end
+    end
+    for (int unsigned bank = 0; bank < UcBanks; bank++) begin
+      bank_valid[bank] = lane_valid[UcBankW'(bank)-fetch_pc_q[UcBankW-1:0]];
+    end
+  end
+
+  // PATCH RAM READ
+  always_comb begin
+    for (int unsigned bank = 0; bank < UcBanks; bank++) begin
+      pram_en_o[bank]  = q0_issue && bank_valid[bank] && bank_patch[bank];
+      pram_row_o[bank] = bank_index[bank][PatchIdxW-1:UcBankW];
+    end
+  end
+
+  // Q1 TO Q2 COPIES
+  logic [UcBanks-1:0][CopyW-1:0] q1_copies;
+  logic [ TotalW-1:0]            q1_total;
+
+  always_comb begin
+    q1_total = '0;
+    for (int unsigned lane = 0; lane < UcBanks; lane++) begin
+      q1_copies[lane] = q1_keep[lane] ? word_copies(q1_word[lane], q1_ctx_q.inst) : '0;
+      q1_total        = q1_total + TotalW'(q1_copies[lane]);
+    end
+  end
+
+  // CONTROL FLOPS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_buf_valid_q <= 1'b0;
+      trap_pend_q       <= 1'b0;
+      run_q             <= 1'b0;
+      ctx_trap_q        <= 1'b0;
+      fetch_pc_q        <= '0;
+      fetch_first_q     <= 1'b0;
+      detour_q          <= 1'b0;
+      detour_len_q      <= '0;
+      detour_ret_q      <= '0;
+      q1_valid_q        <= 1'b0;
+      q1_tail_q         <= 1'b0;
+      q1_trap_q         <= 1'b0;
+      q1_first_q        <= 1'b0;
+      q1_base_q         <= '0;
+      q1_num_q          <= '0;
+      q1_patch_q        <= '0;
+      q2_valid_q        <= 1'b0;
+      q2_trap_q         <= 1'b0;
+      q2_first_q        <= 1'b0;
+      q2_end_q          <= 1'b0;
+      q2_serial_q       <= 1'b0;
+      q2_ptr_q          <= '0;
+      q2_total_q        <= '0;
+    end else if (redirect_i.valid) begin
+      start_buf_valid_q <= 1'b0;
+      trap_pend_q       <= redirect_i.kind == RedirException;
+      run_q             <= 1'b0;
+      q1_valid_q        <= 1'b0;
+      q2_valid_q        <= 1'b0;
+    end else begin
+      // start buffer
+      if (flush_i.valid || begin_start) begin
+        start_buf_valid_q <= 1'b0;
+      end else if (take_any) begin
+        start_buf_valid_q <= 1'b1;
+      end
+      if (begin_trap) begin
+        trap_pend_q <= 1'b0;
+      end
+
+      // fetch state
+      // A flush spares a trap-entry routine, because the flush that follows an
+      // exception redirect would otherwise drop the trap.
+      if (begin_trap || begin_start) begin
+        run_q         <= 1'b1;
+        ctx_trap_q    <= begin_trap;
+        fetch_pc_q    <= begin_trap ? trap_start_q.entry : next_start.entry;
+        fetch_first_q <= 1'b1;
+        detour_q      <= 1'b0;
+      end else if (flush_i.valid && !ctx_trap_q) begin
+        run_q <= 1'b0;
+      end else if (check_stop) begin
+        run_q <= 1'b0;
+      end else if (check_redirect) begin
+        fetch_pc_q <= q1_group_succ;
+        detour_q   <= 1'b0;
+      end else if (q0_issue) begin
+        fetch_pc_q    <= q0_next_pc;
+        fetch_first_q <= 1'b0;
+        detour_q      <= q0_detour;
+        detour_len_q  <= q0_detour_len;
+        detour_ret_q  <= q0_detour_ret;
+      end
+
+      // Q1
+      if (flush_i.valid && !q1_trap_q) begin
+        q1_valid_q <= 1'b0;
+      end else if (q0_issue && !(flush_i.valid && !ctx_trap_q)) begin
+        q1_valid_q <= 1'b1;
+        q1_tail_q  <= 1'b1;
+        q1_trap_q  <= ctx_trap_q;
+        q1_first_q <= fetch_first_q;
+        q1_base_q  <= fetch_pc_q;
+        q1_num_q   <= q0_num;
+        q1_patch_q <= lane_patch;
+      end else begin
+        if (q1_advance) begin
+          q1_valid_q <= 1'b0;
+        end
+        if (check_stop) begin
+          q1_tail_q <= 1'b0;
+        end
+      end
+
+      // Q2
+      if (flush_i.valid && !q2_trap_q) begin
+        q2_valid_q <= 1'b0;
+      end else if (q1_advance) begin
+        q2_valid_q  <= 1'b1;
+        q2_trap_q   <= q1_trap_q;
+        q2_first_q  <= q1_first_q;
+        q2_end_q    <= q1_ends;
+        q2_serial_q <= q1_serial;
+        q2_ptr_q    <= '0;
+        q2_total_q  <= q1_total;
+      end else if (q2_fire) begin
+        if (q2_last_beat) begin
+          q2_valid_q <= 1'b0;
+        end else begin
+          q2_ptr_q <= q2_ptr_q + TotalW'(SeqLanes);
+        end
+      end
+    end
+  end
+
+  // DATAPATH FLOPS
+  always_ff @(posedge clk_i) begin
+    if (take_any && !begin_start) begin
+      start_buf_q <= port_start;
+    end
+    if (redirect_i.valid) begin
+      trap_start_q <= trap_start;
+    end
+    if (begin_trap || begin_start) begin
+      ctx_q <= begin_trap ? trap_start_q : next_start;
+    end
+    if (q0_issue) begin
+      q1_rom_q <= rom_word;
+      q1_ctx_q <= ctx_q;
+    end
+    if (q1_advance) begin
+      q2_word_q   <= q1_word;
+      q2_patch_q  <= q1_patch_q;
+      q2_copies_q <= q1_copies;
+      q2_ctx_q    <= q1_ctx_q;
+    end
+  end
+
+  // Q2 FILL
+  always_comb begin
+    seq_group_o = '0;
+    for (int unsigned out = 0; out < SeqLanes; out++) begin
+      logic       [  TotalW-1:0] index;
+      logic       [  TotalW-1:0] start;
+      logic       [ UcBankW-1:0] lane;
+      logic       [CopyIdxW-1:0] copy;
+      logic       [ OffsetW-1:0] offset;
+      /* verilator lint_off UNUSEDSIGNAL */
+      cfe_uword_t                word;
+      /* verilator lint_on UNUSEDSIGNAL */
+      cfe_uop_t                  uop;
+      index = q2_ptr_q + TotalW'(out);
+      lane  = '0;
+      start = '0;
+      for (int unsigned w = 1; w < UcBanks; w++) begin
+        logic [TotalW-1:0] bound;
+        bound = '0;
+        for (int unsigned prev = 0; prev < w; prev++) begin
+          bound = bound + TotalW'(q2_copies_q[prev]);
+        end
+        if (index >= bound && q2_copies_q[w] != '0) begin
+          lane  = UcBankW'(w);
+          start = bound;
+        end
+      end
+      copy = CopyIdxW'(index - start);
+      word = q2_word_q[lane];
+      offset = (word.step[0] ? OffsetW'(copy) : '0) + (word.step[1] ? OffsetW'(copy) << 1 : '0);
+
+      uop = '0;
+      uop.unit = word.unit;
+      uop.op = word.op;
+      uop.rd = sel_reg(word.rd, q2_ctx_q.inst, offset);
+      uop.rs1 = sel_reg(word.rs1, q2_ctx_q.inst, offset);
+      uop.rs2 = sel_reg(word.rs2, q2_ctx_q.inst, offset);
+      uop.rs3 = field_reg(word.rs3, q2_ctx_q.inst, offset);
+      uop.use_imm = word.imm != ImmNone;
+      unique case (word.imm)
+        ImmWord:   uop.imm = {{(32 - UaddrW) {word.value[UaddrW-1]}}, word.value};
+        ImmInst:   uop.imm = q2_ctx_q.inst;
+        ImmOffset: uop.imm = 32'(offset);
+        default:   uop.imm = '0;
+      endcase
+      uop.aux = {
+        q2_ctx_q.inst[28:26],
+        offset,
+        1'b0,
+        q2_ctx_q.inst[31:29],
+        q2_ctx_q.inst[25],
+        q2_ctx_q.inst[14:12]
+      };
+      uop.pc = q2_ctx_q.pc;
+      uop.rvc = q2_ctx_q.rvc;
+      uop.ftq_idx = q2_ctx_q.ftq_idx;
+      uop.slot = q2_ctx_q.slot;
+      uop.first = q2_first_q && index == '0;
+      uop.last = q2_end_q && index == q2_total_q - TotalW'(1);
+      uop.from_rom = !q2_patch_q[lane];
+      uop.from_patch = q2_patch_q[lane];
+      uop.serialize = q2_serial_q && uop.last;
+      uop.gen = gen_i;
+
+      seq_group_o.valid[out] = q2_valid_q && index < q2_total_q;
+      seq_group_o.uop[out] = uop;
+    end
+  end
+
+  assign seq_valid_o = q2_valid_q;
+  assign idle_o      = !run_q && !q1_valid_q && !q2_valid_q;
+
+  // EVENTS
+  logic [GenW-1:0] gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= '0;
+    end else begin
+      gen_q <= gen_i;
+    end
+  end
+
+  assign events_o.patch_hit = q0_issue && q0_hit;
+  assign events_o.commit    = gen_q != gen_i;
+
+  // Only the valid bits and kinds of the redirect and flush are used here
+  logic unused_inputs;
+  assign unused_inputs = ^{redirect_i, flush_i, q2_ctx_q.entry, Cfg};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_valid_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_valid_o |-> seq_group_o.valid[0] && ((seq_group_o.valid & (seq_group_o.valid + 1'b1)) == '0));
+
+  a_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_valid_o && !seq_ready_i && !flush_i.valid && !redirect_i.valid
+    |=> seq_valid_o && $stable(
+      seq_group_o
+  ));
+
+  a_no_begin_while_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_pending_i |-> !begin_trap && !begin_start);
+
+  a_patch_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    q0_issue |-> (cam_result_i[0].hit -> cam_result_i[0].index[UcBankW-1:0] == 2'd0) &&
+                 (cam_result_i[1].hit -> cam_result_i[1].index[UcBankW-1:0] == 2'd1) &&
+                 (cam_result_i[2].hit -> cam_result_i[2].index[UcBankW-1:0] == 2'd2) &&
+                 (cam_result_i[3].hit -> cam_result_i[3].index[UcBankW-1:0] == 2'd3));
+
+  a_start_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_buf_valid_q |-> !take_any);
+
+  a_group_nonempty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) q2_valid_q |-> q2_total_q != '0);
+`endif
+
 endmodule

@@ -1,0 +1,555 @@
+Microcode
+=========
+
+Instructions that expand past two micro-ops are run by the microcode sequencer
+(``cfe_useq``). Decode or the micro-op cache hands the sequencer the 32-bit form
+of the instruction and an entry address, and the sequencer reads 64-bit words
+from a 2,048-word ROM or from the 512-word patch RAM and turns each word into
+one or more micro-ops. Up to 4 micro-ops leave the sequencer per cycle.
+
+This note defines the word format and the expansion rules exactly, so that a
+reference model can expand any microcoded instruction from the ROM hex image
+and the patch image alone.
+
+Address space
+-------------
+
+Microcode addresses are 12 bits wide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Word read
+   * - 0x000 to 0x7FF
+     - ROM word ``a``
+   * - 0x800 to 0xFFF
+     - patch RAM word ``a[8:0]`` (bits 10:9 are ignored)
+
+Every address, ROM or patch, is first looked up in the active patch CAM (see
+`Patch CAM`_). The successor of address ``a`` is ``(a + 1) mod 4096``.
+
+The ROM image is written by the assembler as ``build/ucode/rom.hex``: 2,048
+lines, line ``n`` holds word ``n`` as 16 hexadecimal digits, most significant
+first, readable by ``$readmemh``.
+
+Word format
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:60
+     - ``UNIT``
+     - ``cfe_unit_e`` of the micro-op
+   * - 59:52
+     - ``OP``
+     - operation code, copied to the micro-op
+   * - 51:43
+     - ``RD``
+     - destination selector (9-bit form)
+   * - 42:34
+     - ``RS1``
+     - source 1 selector (9-bit form)
+   * - 33:25
+     - ``RS2``
+     - source 2 selector (9-bit form)
+   * - 24:20
+     - ``RS3``
+     - source 3 selector (5-bit form)
+   * - 19:18
+     - ``SEQ``
+     - 0 next, 1 jump, 2 end, 3 end and serialize
+   * - 17:16
+     - ``COUNT``
+     - 0 once, 1 ``nf + 1``, 2 ``nr + 1``, 3 once (reserved)
+   * - 15:14
+     - ``STEP``
+     - register offset added per copy, 0 to 3
+   * - 13:12
+     - ``IMM``
+     - 0 none, 1 word value, 2 instruction, 3 copy offset
+   * - 11:0
+     - ``VALUE``
+     - jump target when ``SEQ`` is jump, otherwise the immediate for ``IMM = 1``
+
+Every word produces at least one micro-op. There is no word that only
+sequences.
+
+Register selectors
+~~~~~~~~~~~~~~~~~~
+
+The 9-bit selector of ``RD``, ``RS1`` and ``RS2`` is ``{class[1:0], kind,
+code[5:0]}``. The 5-bit selector of ``RS3`` is ``{class[1:0], offset, field[1:0]}``,
+which is always an instruction field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Selector
+     - Register of the micro-op
+   * - class = 0 (``RegNone``)
+     - ``{RegNone, 0}``, every other bit ignored
+   * - kind = 0
+     - ``{class, code}``: a fixed register. For the integer class, indices 32
+       to 63 are the microcode temporaries.
+   * - kind = 1
+     - ``{class, 0, field + offset}``: an instruction field, where ``code[1:0]``
+       selects the field and ``code[2]`` adds the copy offset. ``code[5:3]`` are
+       ignored.
+
+The fields are 0 ``rd`` (``inst[11:7]``), 1 ``rs1`` (``inst[19:15]``), 2 ``rs2``
+(``inst[24:20]``) and 3 ``rs3`` (``inst[31:27]``). When the offset is added the
+sum is taken modulo 32, so the index stays in 0 to 31.
+
+Copies and the register offset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A word is expanded ``n`` times, where ``n`` follows from ``COUNT`` and the
+instruction:
+
+* once: ``n = 1``
+* ``nf + 1``: ``n = inst[31:29] + 1`` (segment count, or register count of a
+  whole-register load or store)
+* ``nr + 1``: ``n = inst[17:15] + 1`` (register count of ``vmv<nr>r.v``, whose
+  ``simm5`` holds ``nr - 1``)
+
+Copy ``k`` (0 to ``n - 1``) has the register offset ``k * STEP``. The offset is
+added to every instruction-field selector whose offset bit is set, and it is
+reported in the immediate (``IMM = 3``) and in ``aux``. All copies of one word
+are identical except for the offset, and only the last copy of the last word
+carries ``last`` (see `Sequencing`_).
+
+Immediate
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``IMM``
+     - ``use_imm``
+     - ``imm``
+   * - 0
+     - 0
+     - 0
+   * - 1
+     - 1
+     - ``VALUE`` sign-extended from 12 bits
+   * - 2
+     - 1
+     - the 32-bit instruction
+   * - 3
+     - 1
+     - the copy offset, zero-extended
+
+A jump word has its target in ``VALUE``, so ``IMM = 1`` on a jump word gives
+the target as the immediate. The assembler refuses that combination.
+
+Other micro-op fields
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``unit``, ``op``
+     - ``UNIT`` and ``OP`` of the word
+   * - ``aux[2:0]``
+     - ``inst[14:12]``
+   * - ``aux[3]``
+     - ``inst[25]`` (``vm``)
+   * - ``aux[6:4]``
+     - ``inst[31:29]`` (``nf``)
+   * - ``aux[7]``
+     - 0
+   * - ``aux[12:8]``
+     - copy offset
+   * - ``aux[15:13]``
+     - ``inst[28:26]`` (``mew``, ``mop``)
+   * - ``pc``, ``rvc``, ``ftq_idx``, ``slot``
+     - from the start of the routine
+   * - ``first``
+     - 1 on the first copy of the entry word only
+   * - ``last``
+     - 1 on the last copy of the word that ends the routine
+   * - ``serialize``
+     - 1 on the micro-op with ``last`` when that word has ``SEQ = 3``
+   * - ``from_rom``, ``from_patch``
+     - ``from_patch`` when the word came from the patch RAM (CAM hit or an
+       address at 0x800 and above), otherwise ``from_rom``. Exactly one is set.
+   * - ``gen``
+     - the patch generation the routine was read under
+   * - ``fused``, ``pred_taken``, ``pred_target``, ``fault``, ``fault_upper``
+     - 0
+
+Sequencing
+----------
+
+After all copies of the word at address ``a``, the routine continues according
+to ``SEQ``:
+
+* 0 next: at ``a + 1``
+* 1 jump: at ``VALUE``
+* 2 end: the routine ends, and its last micro-op is the last copy of this word
+* 3 end and serialize: as end, and that micro-op also has ``serialize``
+
+A routine that never reaches an end word runs until a back-end redirect or a
+fetch-side flush abandons it.
+
+Starts
+------
+
+A routine starts from one of three places. Starts are served in program order,
+one routine at a time, and a routine's micro-ops are all delivered before the
+next routine's first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - Entry address
+     - Instruction and context
+   * - decode 1 (``dec_start_i``)
+     - ``entry``
+     - ``inst``, ``pc``, ``rvc``, ``ftq_idx``, ``slot`` of the start
+   * - micro-op cache data stage (``uc_start_i``)
+     - ``entry``
+     - as above
+   * - back-end exception (``RedirException``)
+     - ``UcTrapBase + 16 * trap``
+     - ``inst = 0``, ``pc = redirect_i.target``, ``rvc``, ``ftq_idx`` and
+       ``slot`` of the redirect
+
+The entry addresses of the instruction routines are the ``Uc`` constants of
+``cfe_pkg``. Decode uses the entry of an encoding-match entry instead when one
+matches (see the decode table), and such an entry may point anywhere,
+including the patch RAM.
+
+The sequencer holds one start beyond the routine it is fetching.
+``uc_start_ready_o`` and ``dec_start_ready_o`` are high while that holding
+place is empty, and the micro-op cache wins when both ports are valid in one
+cycle, because a micro-op cache start is always the older one. A start that
+arrives while the sequencer is free begins in the same cycle.
+
+While a patch commit is pending no routine begins. A held start does not count
+as a routine in progress, so ``idle_o`` stays high and the commit can reach its
+boundary. The fetch-side flush that follows the swap then drops the held start,
+and its instruction is fetched again under the new image. A trap-entry routine
+waits for the pending commit to swap, so it runs entirely on the new image.
+
+A back-end redirect abandons the routine in progress and any start not yet
+begun. A fetch-side flush (``flush_i.valid``) abandons a routine started from
+decode or from the micro-op cache, but not a trap-entry routine or a pending
+trap start, because the flush that follows an exception redirect must not lose
+the trap.
+
+Patch CAM
+---------
+
+The active CAM has 32 entries. Entry ``i`` holds ``VALID``, ``ADDR[11:0]``,
+``MASK[11:0]`` and ``TARGET[8:0]`` (whose low 2 bits always equal ``ADDR[1:0]``)
+plus the detour fields below. Address ``a`` matches entry ``i`` when
+
+``VALID[i] and (a & ~MASK[i]) == (ADDR[i] & ~MASK[i])``
+
+and the lowest matching entry wins. The word at ``a`` is then replaced by patch
+RAM word
+
+``p = ((TARGET & ~MASK) | (a & MASK))[8:0]``, with ``p[1:0] = a[1:0]``
+
+so the substituted word is in the same bank as ``a``. A hit on one word or a
+masked block substitutes in place and costs nothing. The substituted word is
+interpreted exactly like any other, including its ``SEQ`` field, and its
+successor is computed from ``a`` (a next word goes on at ``a + 1``, which is
+looked up in turn).
+
+Detour
+~~~~~~
+
+A patch that needs more words than it replaces jumps out to the patch RAM and
+back. The patched word jumps to patch address ``0x800 + p + 1``, the added words
+follow it in the patch RAM, and the last added word jumps back. The CAM entry
+can describe this detour (``DETOUR``, ``LENGTH`` of 1 to 4 added words, and
+``RETURN`` address) so that the sequencer follows it without waiting to read
+the jump words. The detour applies only when ``a == ADDR`` exactly.
+
+The detour fields are a fetch hint and never change the expansion. The words'
+own ``SEQ`` fields decide which micro-ops are produced. When the hint
+disagrees with the words the sequencer refetches along the words' path and
+only loses cycles.
+
+Timing
+------
+
+The pipeline has three stages:
+
+* Q0 forms 4 consecutive addresses starting at any address (one per bank,
+  bank ``a[1:0]``) and looks each up in the CAM
+* Q1 reads each bank from the ROM or, where its address hit, from the same bank
+  of the patch RAM, and checks the words' sequencing against what Q0 fetched
+* Q2 fills the fields from the instruction and hands up to 4 micro-ops to the
+  micro-op queue
+
+A start is registered, so the first micro-ops leave Q2 three cycles after the
+start is accepted (rename ready). Q0 issues one group of up to 4 words per
+cycle and cuts a group after a word that hits a detour entry. A jump, an end
+or a disagreement with a detour hint is seen in Q1 and costs one dead Q0
+cycle. A word with ``n`` copies is expanded in Q2 at 4 micro-ops per cycle, so
+count loops run at 4 per cycle. Q2 hands over the micro-ops of one Q0 group at
+a time.
+
+Two routines in a row leave one dead Q0 cycle between them, because the end
+of the first is seen in Q1.
+
+Example: an aligned 8-word routine ``w0`` to ``w7`` takes two Q0 cycles. A patch
+adds one word ``q`` after ``w1``: entry ``ADDR = w1``, ``TARGET = p``, detour of
+length 1 returning to ``w2``. The patched ``w1`` (patch word ``p``) jumps to
+``0x800 + p + 1``, where ``q`` jumps back to ``w2``. Q0 then fetches ``w0``
+and ``w1``, then ``q``, then ``w2`` to ``w5``, then ``w6`` and ``w7``: four
+cycles, 2 more than the unpatched routine.
+
+Interface to the patch unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The CAM and the patch RAM belong to the patch unit. The sequencer reaches them
+through these ports (types from ``cfe_ucode_pkg``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``cam_addr[4]``
+     - sequencer to patch unit
+     - Q0 address of each bank
+   * - ``cam_result[4]``
+     - patch unit to sequencer, same cycle
+     - hit, patch word index, detour, detour length and return address
+   * - ``pram_en[4]``, ``pram_row[4]``
+     - sequencer to patch unit
+     - read of one row of each active patch RAM bank at the end of Q0
+   * - ``pram_rdata[4]``
+     - patch unit to sequencer, next cycle
+     - the rows read, held until the next read of that bank
+
+Measured cost
+~~~~~~~~~~~~~
+
+The unit testbench measures trap routine 2 (8 aligned words) from its first
+to its last micro-op with rename always ready:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Extra
+   * - unpatched
+     - 2
+     - 0
+   * - one word substituted in place
+     - 2
+     - 0
+   * - aligned block of 4 words substituted in place (mask 3)
+     - 2
+     - 0
+   * - one word added after ``w1`` with a detour entry
+     - 4
+     - 2
+   * - the same patch without the detour fields
+     - 6
+     - 4
+   * - the same patch with a wrong detour return address
+     - 5
+     - 3
+
+A whole-register load of 8 registers (9 micro-ops) takes 3 cycles.
+
+Routines
+--------
+
+The ROM source is ``ucode/cfe_microcode.uasm``. ``ucode/ucasm.py`` assembles it
+into ``rtl/ucode/cfe_ucode_rom.sv`` and ``build/ucode/rom.hex``. The micro-op
+operation codes used by the ROM are listed below. The back end reads them
+together with the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Code
+     - Name
+     - Operation
+   * - ``UnitAlu``
+     - 0xC0
+     - ``umov``
+     - rd = rs1
+   * - ``UnitAlu``
+     - 0xC1
+     - ``uli``
+     - rd = imm
+   * - ``UnitAlu``
+     - 0xC2
+     - ``upc``
+     - rd = pc of the micro-op
+   * - ``UnitAlu``
+     - 0xC3
+     - ``ustatus_trap``
+     - rd = status rs1 updated for trap entry (``xPIE``, ``xIE``, ``xPP``)
+   * - ``UnitAlu``
+     - 0xC4
+     - ``ustatus_mret``
+     - rd = ``mstatus`` rs1 updated for ``mret``
+   * - ``UnitAlu``
+     - 0xC5
+     - ``ustatus_sret``
+     - rd = ``sstatus`` rs1 updated for ``sret``
+   * - ``UnitCsr``
+     - 0xC0
+     - ``ucsrr``
+     - rd = CSR at ``imm``
+   * - ``UnitCsr``
+     - 0xC1
+     - ``ucsrw``
+     - CSR at ``imm`` = rs1
+   * - ``UnitCsr``
+     - 0xC2
+     - ``ucsrop``
+     - the instruction's own CSR operation (``imm`` = instruction), rd, rs1
+   * - ``UnitStore``
+     - 0xC0
+     - ``udrain``
+     - wait until the store buffer is empty
+   * - ``UnitSystem``
+     - 0xC0
+     - ``uxret``
+     - return to rs1 and restore the privilege from rs2 (status)
+   * - ``UnitSystem``
+     - 0xC1
+     - ``utrap``
+     - jump to the trap vector of CSR ``imm``
+   * - ``UnitSystem``
+     - 0xC2
+     - ``ufence``
+     - order memory as the fence in ``imm`` (instruction)
+   * - ``UnitSystem``
+     - 0xC3
+     - ``ufencei``
+     - synchronize instruction and data streams
+   * - ``UnitSystem``
+     - 0xC4
+     - ``usfence``
+     - address translation fence, address rs1, ASID rs2
+   * - ``UnitSystem``
+     - 0xC5
+     - ``uresume``
+     - request the resume redirect to ``pc + 4``
+   * - ``UnitVload``
+     - 0xC0 to 0xC3
+     - ``usegld``, ``usegls``, ``usegldx``, ``uwrld``
+     - one field of a unit-stride, strided or indexed segment load, one
+       register of a whole-register load. Base rs1, stride or index rs2,
+       field or register number in ``imm``
+   * - ``UnitVstore``
+     - 0xC0 to 0xC3
+     - ``usegst``, ``usegsts``, ``usegstx``, ``uwrst``
+     - as the loads, store data in rs3
+   * - ``UnitVec``
+     - 0xC0
+     - ``uvmvr``
+     - rd = rs2, one register
+
+Temporaries are written ``t0`` to ``t31`` (integer registers 32 to 63). In the
+table below ``rd+k`` means the instruction's ``rd`` field plus the copy offset
+``k``, and ``n`` copies are listed as one line. Every routine starts at its
+entry address and its words are consecutive except where a jump is shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Routine
+     - Entry
+     - Micro-ops
+   * - ``UcVlseg``
+     - 0x040
+     - ``umov t0 = x[rs1]``; ``nf + 1`` x ``usegld v[rd+k] (t0, v0), imm k``, end
+   * - ``UcVlsseg``
+     - 0x060
+     - ``umov t0 = x[rs1]``; ``umov t1 = x[rs2]``; ``nf + 1`` x ``usegls v[rd+k]
+       (t0, t1), imm k``, end
+   * - ``UcVlxseg``
+     - 0x080
+     - ``umov t0 = x[rs1]``; ``nf + 1`` x ``usegldx v[rd+k] (t0, v[rs2]), imm k``,
+       end
+   * - ``UcVsseg``
+     - 0x0A0
+     - ``umov t0 = x[rs1]``; ``nf + 1`` x ``usegst (t0), data v[rd+k], imm k``,
+       end
+   * - ``UcVssseg``
+     - 0x0C0
+     - ``umov t0 = x[rs1]``; ``umov t1 = x[rs2]``; ``nf + 1`` x ``usegsts (t0,
+       t1), data v[rd+k], imm k``, end
+   * - ``UcVsxseg``
+     - 0x0E0
+     - ``umov t0 = x[rs1]``; ``nf + 1`` x ``usegstx (t0, v[rs2]), data v[rd+k],
+       imm k``, end
+   * - ``UcVlr``
+     - 0x100
+     - ``umov t0 = x[rs1]``; ``nf + 1`` x ``uwrld v[rd+k] (t0), imm k``, end
+   * - ``UcVsr``
+     - 0x120
+     - ``umov t0 = x[rs1]``; ``nf + 1`` x ``uwrst (t0), data v[rd+k], imm k``, end
+   * - ``UcVmvr``
+     - 0x140
+     - ``nr + 1`` x ``uvmvr v[rd+k] = v[rs2+k]``, end
+   * - ``UcMret``
+     - 0x160
+     - ``ucsrr t0 = mepc``; ``ucsrr t1 = mstatus``; ``ustatus_mret t2 = t1``;
+       ``ucsrw mstatus = t2``; ``uxret (t0, t1)``, end and serialize
+   * - ``UcSret``
+     - 0x180
+     - as ``UcMret`` with ``sepc``, ``sstatus`` and ``ustatus_sret``
+   * - ``UcFence``
+     - 0x1A0
+     - ``udrain``; ``ufence imm inst``, end
+   * - ``UcFenceI``
+     - 0x1C0
+     - ``udrain``; ``ufencei``; jump to 0x3F0
+   * - ``UcSfenceVma``
+     - 0x1E0
+     - ``udrain``; ``usfence (x[rs1], x[rs2])``; jump to 0x3F0
+   * - ``UcCsrSerial``
+     - 0x200
+     - ``udrain``; ``ucsrop x[rd] = x[rs1], imm inst``; jump to 0x3F0
+   * - resume tail
+     - 0x3F0
+     - ``uresume``, end and serialize
+   * - trap entry, class ``c``
+     - 0x400 + 16c
+     - ``upc t0``; ``ucsrw mepc = t0``; ``uli t1 = c``; ``ucsrw mcause = t1``;
+       ``ucsrr t2 = mstatus``; ``ustatus_trap t2 = t2``; ``ucsrw mstatus = t2``;
+       ``utrap mtvec``, end and serialize
+
+The exact words, including the operand classes, are in the hex image, which is
+the reference. The table is a reading aid.
+
+Patch images and generations
+----------------------------
+
+The patch unit holds an active and a staging image (patch RAM bank, CAM,
+encoding-match table). APB writes reach the staging image only. A commit
+swaps the two when the sequencer is idle at an instruction boundary, or in the
+cycle of a back-end redirect while the commit is pending, and increments the
+generation (8 bits, wrapping, 0 after reset). After a commit the staging image
+holds the previous active image.
+
+Every micro-op carries the generation of the image it was expanded from. A
+reference model keeps the image of each generation and expands a routine with
+the image of the generation on its micro-ops. No routine mixes two images. The
+register map is in the patch register note.
