@@ -16,7 +16,7 @@ VL_SIM      := $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) \
 
 UNITS       := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test unit mutants model clean
+.PHONY: all lint elab test unit mutants model ucode clean
 
 all: lint elab test
 
@@ -56,6 +56,13 @@ mutants:
 
 -include dv/programs.mk
 -include dv/tests.mk
+
+# MICROCODE IMAGE
+ucode: $(BUILD)/ucode/rom.hex
+
+$(BUILD)/ucode/rom.hex: ucode/cfe_microcode.uasm ucode/ucasm.py
+	mkdir -p $(dir $@)
+	python3 ucode/ucasm.py --no-sv --hex $@
 
 # MODEL CHECKING (outside CI)
 model:
