@@ -1,0 +1,63 @@
+PROG_SRC      := dv/tests/cases
+PROG_LIB      := $(PROG_SRC)/lib
+PROG_DIR      := $(BUILD)/programs
+PROG_CC       ?= riscv64-unknown-elf-gcc
+PROG_OBJCOPY  ?= riscv64-unknown-elf-objcopy
+PROG_OBJDUMP  ?= riscv64-unknown-elf-objdump
+QEMU          ?= qemu-system-riscv64
+PYTHON        ?= python3
+comma         := ,
+
+PROG_CFLAGS   := -march=rv64gcv -mabi=lp64d -mcmodel=medany -O2 -nostdlib -nostartfiles \
+                 -ffreestanding -fno-builtin -Wall -Werror -Wl,--no-warn-rwx-segments \
+                 -I$(PROG_LIB) -T $(PROG_LIB)/link.ld
+PROG_DEPS     := $(wildcard $(PROG_LIB)/*)
+
+# QEMU stops a program that has not reached the finisher after this many seconds
+QEMU_TIMEOUT  ?= 120
+QEMU_FLAGS    := -M virt -cpu rv64,v=true,vlen=128,elen=64 -m 128M -smp 1 -bios none \
+                 -display none -serial none -monitor none \
+                 -accel tcg,one-insn-per-tb=on
+QEMU_LOG      := in_asm,exec,nochain,int
+
+RANDOM_SEEDS  := 1 2 3 4 5 6 7 8
+RANDOM_PROGS  := $(addprefix rand_s,$(RANDOM_SEEDS))
+
+# Programs that store to code or page tables, or write satp, need the register dumps
+FULL_TRACE    := smc_fencei page_split_sv39 page_split_sv48
+
+CASE_PROGS    := $(sort $(basename $(notdir $(wildcard $(PROG_SRC)/*.c $(PROG_SRC)/*.S))))
+PROGRAMS      := $(CASE_PROGS) $(RANDOM_PROGS)
+
+.PHONY: programs
+programs: $(foreach p,$(PROGRAMS),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
+
+$(PROG_DIR)/%.elf: $(PROG_SRC)/%.c $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) $(PROG_LIB)/crt0.S $< -o $@
+
+$(PROG_DIR)/%.elf: $(PROG_SRC)/%.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) $(PROG_LIB)/crt0.S $< -o $@
+
+$(PROG_DIR)/rand_s%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --output $@
+
+$(PROG_DIR)/rand_s%.elf: $(PROG_DIR)/rand_s%.S $(PROG_DEPS)
+	$(PROG_CC) $(PROG_CFLAGS) $(PROG_LIB)/crt0.S $< -o $@
+
+$(PROG_DIR)/%.hex: $(PROG_DIR)/%.elf
+	$(PROG_OBJCOPY) -O verilog --verilog-data-width=1 $< $@
+	$(PROG_OBJDUMP) -d $< > $(PROG_DIR)/$*.dis
+
+# The QEMU log is removed once it is converted
+$(PROG_DIR)/%.trace: $(PROG_DIR)/%.elf dv/scripts/qemu_trace.py
+	timeout $(QEMU_TIMEOUT) $(QEMU) $(QEMU_FLAGS) -kernel $< \
+	  -d $(QEMU_LOG)$(if $(filter $*,$(FULL_TRACE)),$(comma)cpu) -D $(PROG_DIR)/$*.qemu.log
+	$(PYTHON) dv/scripts/qemu_trace.py $(if $(filter $*,$(FULL_TRACE)),--full) \
+	  $(PROG_DIR)/$*.qemu.log $@.tmp
+	mv $@.tmp $@
+	rm -f $(PROG_DIR)/$*.qemu.log
+
+.PRECIOUS: $(PROG_DIR)/%.elf $(PROG_DIR)/rand_s%.S

@@ -1,0 +1,2 @@
+#define PAGING_SV48 0
+#include "page_split.inc"
