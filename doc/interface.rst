@@ -475,6 +475,23 @@ Requests that meet on one resource
      - The swap happens in the redirect's cycle, with no rewind.
    * - Second COMMIT or a staging write during a commit
      - PSLVERR, no effect.
+   * - Instruction cache refill of a line whose window is between the cache
+       read and the fill buffer
+     - The back-invalidation kills the window's fill, so nothing from the old
+       line is cached. A back-invalidation also beats a fill write of the same
+       line in the same cycle.
+   * - Flash invalidation (fence.i, sfence.vma, patch swap) against a buffered
+       fill, or a straddler whose two windows carry different epochs
+     - The fill is dropped. Every window of a fill must carry the current
+       epoch when the fill is written.
+   * - Back-invalidation of a group in the cycle a lookup hits it
+     - The lookup still streams the group. Its micro-ops were translated from
+       bytes that were current when they were read.
+   * - Patch commit pending when a microcoded instruction is queued but its
+       routine has not started
+     - The instruction is not partly written, so the boundary falls before it.
+       The flush after the swap ends the queue's wait for the routine and the
+       instruction is fetched again and runs on the new image.
    * - Demand miss against a prefetch in flight for the same line
      - The demand waits on it and the prefetch becomes a demand request that
        reports its error.
