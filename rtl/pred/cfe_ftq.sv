@@ -1,29 +1,686 @@
-// Fetch target queue.
+// Fetch target queue with the redirect arbiter, fetch rewind and commit training.
 module cfe_ftq
   import cfe_pkg::*;
+  import cfe_pred_pkg::*;
 #(
-    parameter cfe_cfg_t Cfg = CfeDefaultCfg
+    parameter cfe_cfg_t    Cfg    = CfeDefaultCfg,
+    parameter int unsigned SweepW = $clog2(Cfg.sweep_cycles)
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic [VaW-1:0]             boot_addr_i,
-    input  cfe_redirect_t              redirect_i,
-    input  cfe_commit_t                commit_i,
-    input  cfe_pd_redirect_t           pd_redirect_i,
-    input  cfe_pd_redirect_t           uc_redirect_i,
-    input  cfe_slot_wb_t               slot_wb_i,
-    input  logic                       patch_restart_i,
-    input  cfe_deliver_t               deliver_i,
-    output logic                       fetch_valid_o,
-    output cfe_fetch_block_t           fetch_blk_o,
-    input  logic                       fetch_ready_i,
-    output cfe_flush_t                 flush_o,
-    output logic [Cfg.ftq_entries-1:0] p2_done_o,
-    output cfe_pred_events_t           events_o
+    // Shared structs are read in part
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic             [            VaW-1:0] boot_addr_i,
+    input  cfe_redirect_t                          redirect_i,
+    input  cfe_commit_t                            commit_i,
+    input  cfe_pd_redirect_t                       pd_redirect_i,
+    input  cfe_pd_redirect_t                       uc_redirect_i,
+    input  cfe_slot_wb_t                           slot_wb_i,
+    input  logic                                   patch_restart_i,
+    input  cfe_deliver_t                           deliver_i,
+    output logic                                   fetch_valid_o,
+    output cfe_fetch_block_t                       fetch_blk_o,
+    input  logic                                   fetch_ready_i,
+    output cfe_flush_t                             flush_o,
+    output logic             [Cfg.ftq_entries-1:0] p2_done_o,
+    output cfe_pred_events_t                       events_o,
+    // Prediction pipeline
+    output logic                                   adv_o,
+    output logic                                   kill_o,
+    output logic                                   restart_valid_o,
+    output logic             [            VaW-1:0] restart_pc_o,
+    output logic                                   override_o,
+    output logic             [        FtqIdxW-1:0] wptr_o,
+    output logic                                   sweep_o,
+    output logic             [         SweepW-1:0] sweep_addr_o,
+    input  logic                                   stall_i,
+    input  logic                                   p1_valid_i,
+    input  cfe_pred_blk_t                          p1_blk_i,
+    input  logic                                   p2_valid_i,
+    input  logic             [        FtqIdxW-1:0] p2_idx_i,
+    input  cfe_pred_blk_t                          p2_blk_i,
+    input  logic                                   p2_override_i,
+    // Repair and training
+    output cfe_repair_t                            repair_o,
+    output logic                                   train_rd_o,
+    output logic             [        FtqIdxW-1:0] train_rd_idx_o,
+    output cfe_train_t                             train_o
+    // verilator lint_on UNUSEDSIGNAL
 );
-  assign fetch_valid_o = 1'b0;
-  assign fetch_blk_o = '0;
-  assign flush_o = '0;
-  assign p2_done_o = '0;
-  assign events_o = '0;
+
+  localparam int unsigned N = Cfg.ftq_entries;
+  localparam int unsigned IdxW = $clog2(N);
+  localparam int unsigned CntW = $clog2(N + 1);
+
+  typedef struct packed {
+    logic            wrap;
+    logic [IdxW-1:0] idx;
+  } ptr_t;
+
+  typedef struct packed {
+    logic [VaW-1:0]                pc;
+    logic [SlotW-1:0]              end_slot;
+    logic                          taken;
+    logic                          taken_rvc;
+    cfe_br_e                       taken_kind;
+    logic [PushMax-1:0]            cond_valid;
+    logic [PushMax-1:0][SlotW-1:0] cond_slot;
+    logic                          corrected;
+    logic                          mispredict;
+    logic                          no_branch;
+    logic [SlotW-1:0]              no_branch_slot;
+  } entry_t;
+
+  // A winning redirect that rewrites one entry
+  typedef struct packed {
+    logic             valid;
+    logic [IdxW-1:0]  idx;
+    logic [SlotW-1:0] slot;
+    logic             rvc;
+    cfe_br_e          kind;
+    logic             taken;
+    logic [VaW-1:0]   target;
+    logic             resume;      // fence.i, sfence.vma or resume: continue at target
+    logic             mispredict;
+    logic             no_branch;
+  } rewrite_t;
+
+  function automatic ptr_t ptr_inc(ptr_t ptr);
+    ptr_t result;
+    result = ptr;
+    if (ptr.idx == IdxW'(N - 1)) begin
+      result.idx  = '0;
+      result.wrap = !ptr.wrap;
+    end else begin
+      result.idx = ptr.idx + 1'b1;
+    end
+    return result;
+  endfunction
+
+  // STORAGE
+  entry_t                entry_q                                          [N];
+  logic   [     VaW-1:1] target_q                                         [N];
+  logic   [WinSlots-1:0] pd_cond_q                                        [N];
+  logic   [WinSlots-1:0] pd_other_q                                       [N];
+  logic   [       N-1:0] p2_done_q;
+  ptr_t                  wptr_q;
+  ptr_t                  fptr_q;
+  ptr_t                  cptr_q;
+  ptr_t                  tptr_q;  // next entry to train
+  ptr_t                  goal_q;  // one past the youngest committed entry
+
+  // POINTER ARITHMETIC
+  logic   [    CntW-1:0] count;
+  logic                  full;
+
+  // Helpers read only the fields they need
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [IdxW-1:0] age_of(logic [IdxW-1:0] idx, ptr_t base);
+    return idx - base.idx + ((idx >= base.idx) ? '0 : IdxW'(N));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic ptr_t ptr_of(logic [IdxW-1:0] idx, ptr_t base);
+    ptr_t result;
+    result.idx  = idx;
+    result.wrap = (idx >= base.idx) ? base.wrap : !base.wrap;
+    return result;
+  endfunction
+
+  assign count = (wptr_q.wrap == cptr_q.wrap) ? CntW'(wptr_q.idx - cptr_q.idx)
+                                              : CntW'(wptr_q.idx) - CntW'(cptr_q.idx) + CntW'(N);
+  assign full = (count == CntW'(N));
+
+  logic [N-1:0] valid_mask;
+
+  for (genvar i = 0; i < N; i++) begin : g_valid
+    assign valid_mask[i] = CntW'(age_of(IdxW'(i), cptr_q)) < count;
+  end
+
+  function automatic logic in_queue(logic [FtqIdxW-1:0] idx, logic [CntW-1:0] cnt, ptr_t base);
+    return (idx < FtqIdxW'(N)) && (CntW'(age_of(IdxW'(idx), base)) < cnt);
+  endfunction
+
+  // RESET STATE AND SWEEP
+  logic              boot_q;
+  logic              idle_q;
+  logic              sweep_q;
+  logic [SweepW-1:0] sweep_cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q      <= 1'b1;
+      sweep_q     <= 1'b1;
+      sweep_cnt_q <= '0;
+    end else begin
+      boot_q <= 1'b0;
+      if (sweep_q) begin
+        sweep_cnt_q <= sweep_cnt_q + 1'b1;
+        if (sweep_cnt_q == SweepW'(Cfg.sweep_cycles - 1)) begin
+          sweep_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign sweep_o      = sweep_q;
+  assign sweep_addr_o = sweep_cnt_q;
+
+  // FLUSH REGISTER
+  cfe_flush_t flush_q;
+  cfe_flush_t flush_d;
+
+  assign flush_o = flush_q;
+
+  // REDIRECT ARBITER
+  // Back end, then patch restart, then pre-decode, then P2 override.
+  logic             be_act;
+  logic             patch_act;
+  logic             pd_act;
+  logic             ov_act;
+  logic             ov_flush;
+  cfe_pd_redirect_t pd_held_q;
+  cfe_pd_redirect_t pd_new;
+  cfe_pd_redirect_t pd_cand;
+  rewrite_t         rewrite;
+
+  assign be_act    = redirect_i.valid;
+  assign patch_act = patch_restart_i && !be_act;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic pd_usable(cfe_pd_redirect_t pd, logic [CntW-1:0] cnt, ptr_t base);
+    return pd.valid && in_queue(pd.ftq_idx, cnt, base);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic cfe_pd_redirect_t pd_older(cfe_pd_redirect_t a, cfe_pd_redirect_t b,
+                                                ptr_t base);
+    if (!a.valid) begin
+      return b;
+    end else if (!b.valid) begin
+      return a;
+    end
+    return (age_of(IdxW'(b.ftq_idx), base) < age_of(IdxW'(a.ftq_idx), base)) ? b : a;
+  endfunction
+
+  // Pre-decode redirects seen in the flush cycle describe discarded work
+  always_comb begin
+    cfe_pd_redirect_t pd_in;
+    cfe_pd_redirect_t uc_in;
+    pd_in = pd_redirect_i;
+    uc_in = uc_redirect_i;
+    pd_in.valid = pd_usable(pd_redirect_i, count, cptr_q) && !flush_q.valid && !idle_q;
+    uc_in.valid = pd_usable(uc_redirect_i, count, cptr_q) && !flush_q.valid && !idle_q;
+    pd_new = pd_older(pd_in, uc_in, cptr_q);
+    pd_cand = pd_older(pd_held_q, pd_new, cptr_q);
+  end
+
+  assign pd_act = pd_cand.valid && !be_act && !patch_act && p2_done_q[IdxW'(pd_cand.ftq_idx)];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_held_q <= '0;
+    end else if (be_act || patch_act || pd_act || ov_flush) begin
+      pd_held_q <= '0;
+    end else begin
+      pd_held_q <= pd_cand;
+    end
+  end
+
+  // Pipeline advance and the override
+  logic p1_write;
+  logic p2_write;
+  logic fetch_take;
+  ptr_t fptr_taken;
+
+  assign adv_o = !stall_i && !(p1_valid_i && full) && !patch_act;
+  assign ov_act = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
+  assign kill_o = be_act || pd_act || boot_q;
+  assign override_o = ov_act && !kill_o;
+  assign p1_write = p1_valid_i && adv_o && !kill_o && !ov_act;
+  assign p2_write = p2_valid_i && adv_o && !kill_o;
+  assign wptr_o = FtqIdxW'(wptr_q.idx);
+
+  // The override flushes the fetch side only if it took the overridden block
+  assign fptr_taken = fetch_take ? ptr_inc(fptr_q) : fptr_q;
+  assign ov_flush = ov_act && (CntW'(age_of(
+      fptr_taken.idx, cptr_q
+  )) > CntW'(age_of(
+      IdxW'(p2_idx_i), cptr_q
+  )) || (fptr_taken.wrap != cptr_q.wrap && fptr_taken.idx == cptr_q.idx));
+
+  // REWRITE OF THE REDIRECTED ENTRY
+  always_comb begin
+    rewrite = '0;
+    if (be_act) begin
+      rewrite.valid      = 1'b1;
+      rewrite.idx        = IdxW'(redirect_i.ftq_idx);
+      rewrite.slot       = redirect_i.slot;
+      rewrite.rvc        = redirect_i.rvc;
+      rewrite.target     = redirect_i.target;
+      rewrite.mispredict = (redirect_i.kind == RedirMispredict);
+      if (redirect_i.kind == RedirMispredict) begin
+        rewrite.kind  = redirect_i.br_kind;
+        rewrite.taken = redirect_i.taken;
+      end else begin
+        rewrite.kind   = BrNone;
+        rewrite.taken  = 1'b0;
+        rewrite.resume = (redirect_i.kind != RedirException);
+      end
+    end else if (pd_act) begin
+      rewrite.valid     = 1'b1;
+      rewrite.idx       = IdxW'(pd_cand.ftq_idx);
+      rewrite.slot      = pd_cand.slot;
+      rewrite.rvc       = pd_cand.rvc;
+      rewrite.kind      = pd_cand.br_kind;
+      rewrite.taken     = pd_cand.taken;
+      rewrite.target    = pd_cand.target;
+      rewrite.no_branch = (pd_cand.kind == PdNoBranch);
+    end
+  end
+
+  entry_t           rw_old;
+  entry_t           rw_new;
+  logic   [VaW-1:0] rw_slot_pc;
+  logic   [VaW-1:0] rw_fall_pc;
+
+  assign rw_old     = entry_q[rewrite.idx];
+  assign rw_slot_pc = {rw_old.pc[VaW-1:5], rewrite.slot, 1'b0};
+  assign rw_fall_pc = rw_slot_pc + (rewrite.rvc ? VaW'(2) : VaW'(4));
+
+  always_comb begin
+    int unsigned n;
+    rw_new            = rw_old;
+    rw_new.end_slot   = rewrite.slot;
+    rw_new.taken      = rewrite.taken || rewrite.resume;
+    rw_new.taken_rvc  = rewrite.rvc;
+    rw_new.taken_kind = rewrite.kind;
+    rw_new.corrected  = !rewrite.resume;
+    rw_new.mispredict = rewrite.mispredict;
+    if (rewrite.no_branch) begin
+      rw_new.no_branch      = 1'b1;
+      rw_new.no_branch_slot = rewrite.slot;
+    end
+    rw_new.cond_valid = '0;
+    rw_new.cond_slot  = '0;
+    repair_o          = '0;
+    n                 = 0;
+    for (int k = 0; k < PushMax; k++) begin
+      if (rw_old.cond_valid[k] && rw_old.cond_slot[k] < rewrite.slot && n < PushMax) begin
+        rw_new.cond_valid[n] = 1'b1;
+        rw_new.cond_slot[n]  = rw_old.cond_slot[k];
+        n++;
+      end
+    end
+    if (rewrite.kind == BrCond && n < PushMax) begin
+      rw_new.cond_valid[n]  = 1'b1;
+      rw_new.cond_slot[n]   = rewrite.slot;
+      repair_o.hist_bits[n] = rewrite.taken;
+      n++;
+    end
+    repair_o.valid    = rewrite.valid;
+    repair_o.ftq_idx  = FtqIdxW'(rewrite.idx);
+    repair_o.hist_cnt = 2'(n);
+    repair_o.slot     = rewrite.slot;
+    repair_o.is_cond  = (rewrite.kind == BrCond);
+    repair_o.taken    = rewrite.taken;
+    repair_o.ras_push = (rewrite.kind == BrCall);
+    repair_o.ras_pop  = (rewrite.kind == BrRet);
+    repair_o.ras_addr = rw_fall_pc;
+  end
+
+  always_comb begin
+    restart_valid_o = 1'b0;
+    restart_pc_o    = boot_addr_i;
+    if (boot_q) begin
+      restart_valid_o = 1'b1;
+    end else if (rewrite.valid && !(be_act && redirect_i.kind == RedirException)) begin
+      restart_valid_o = 1'b1;
+      restart_pc_o    = (rewrite.taken || rewrite.resume) ? rewrite.target : rw_fall_pc;
+    end
+  end
+
+  // ENTRY WRITES
+  always_ff @(posedge clk_i) begin
+    if (p1_write) begin
+      entry_q[wptr_q.idx].pc         <= p1_blk_i.pc;
+      entry_q[wptr_q.idx].end_slot   <= p1_blk_i.end_slot;
+      entry_q[wptr_q.idx].taken      <= p1_blk_i.taken;
+      entry_q[wptr_q.idx].taken_rvc  <= p1_blk_i.taken_rvc;
+      entry_q[wptr_q.idx].taken_kind <= p1_blk_i.taken_kind;
+      entry_q[wptr_q.idx].cond_valid <= p1_blk_i.cond_valid;
+      entry_q[wptr_q.idx].cond_slot  <= p1_blk_i.cond_slot;
+      entry_q[wptr_q.idx].corrected  <= 1'b0;
+      entry_q[wptr_q.idx].mispredict <= 1'b0;
+      entry_q[wptr_q.idx].no_branch  <= 1'b0;
+      target_q[wptr_q.idx]           <= p1_blk_i.target[VaW-1:1];
+      pd_cond_q[wptr_q.idx]          <= '0;
+      pd_other_q[wptr_q.idx]         <= '0;
+    end
+    if (p2_write) begin
+      entry_q[IdxW'(p2_idx_i)].end_slot   <= p2_blk_i.end_slot;
+      entry_q[IdxW'(p2_idx_i)].taken      <= p2_blk_i.taken;
+      entry_q[IdxW'(p2_idx_i)].taken_rvc  <= p2_blk_i.taken_rvc;
+      entry_q[IdxW'(p2_idx_i)].taken_kind <= p2_blk_i.taken_kind;
+      entry_q[IdxW'(p2_idx_i)].cond_valid <= p2_blk_i.cond_valid;
+      entry_q[IdxW'(p2_idx_i)].cond_slot  <= p2_blk_i.cond_slot;
+      if (p2_blk_i.taken) begin
+        target_q[IdxW'(p2_idx_i)] <= p2_blk_i.target[VaW-1:1];
+      end
+    end
+    if (rewrite.valid) begin
+      entry_q[rewrite.idx]  <= rw_new;
+      target_q[rewrite.idx] <= rewrite.target[VaW-1:1];
+    end
+    if (slot_wb_i.valid && slot_wb_i.ftq_idx < FtqIdxW'(N)) begin
+      pd_cond_q[IdxW'(slot_wb_i.ftq_idx)]  <= pd_cond_q[IdxW'(slot_wb_i.ftq_idx)] |
+                                              slot_wb_i.cond_mask;
+      pd_other_q[IdxW'(slot_wb_i.ftq_idx)] <= pd_other_q[IdxW'(slot_wb_i.ftq_idx)] |
+                                              slot_wb_i.other_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_done_q <= '0;
+    end else begin
+      if (p1_write) begin
+        p2_done_q[wptr_q.idx] <= 1'b0;
+      end
+      if (p2_write) begin
+        p2_done_q[IdxW'(p2_idx_i)] <= 1'b1;
+      end
+      if (rewrite.valid) begin
+        p2_done_q[rewrite.idx] <= 1'b1;
+      end
+    end
+  end
+
+  assign p2_done_o = p2_done_q & valid_mask;
+
+  // DELIVERY POINT
+  logic [IdxW-1:0] dp_idx_q;
+  logic [     5:0] dp_end_q;
+  logic            dp_fresh_q;  // nothing delivered from dp_idx_q yet
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dp_idx_q   <= '0;
+      dp_end_q   <= '0;
+      dp_fresh_q <= 1'b1;
+    end else if (be_act) begin
+      dp_idx_q   <= ptr_inc(ptr_of(IdxW'(redirect_i.ftq_idx), cptr_q)).idx;
+      dp_end_q   <= '0;
+      dp_fresh_q <= 1'b1;
+    end else if (deliver_i.valid && !flush_q.valid) begin
+      dp_idx_q   <= IdxW'(deliver_i.ftq_idx);
+      dp_end_q   <= deliver_i.end_byte;
+      dp_fresh_q <= 1'b0;
+    end
+  end
+
+  // REWIND
+  // A flush presents again from the delivery point: inside its entry at the
+  // end of the last delivered instruction, else from the next entry, less the
+  // carried halfword of a straddler when that entry is sequential.
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t           dp_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic             dp_inside;
+  logic             dp_valid;
+  ptr_t             rewind_ptr;
+  logic             rewind_start_valid;
+  logic             rewind_start_cond;
+  logic   [VaW-1:0] rewind_start_pc;
+
+  assign dp_entry  = entry_q[dp_idx_q];
+  assign dp_valid  = valid_mask[dp_idx_q];
+  assign dp_inside = (dp_end_q <= {1'b0, dp_entry.end_slot, 1'b0});
+
+  always_comb begin
+    rewind_ptr         = ptr_of(dp_idx_q, cptr_q);
+    rewind_start_valid = 1'b0;
+    rewind_start_cond  = 1'b0;
+    rewind_start_pc    = {dp_entry.pc[VaW-1:5], dp_end_q[4:0]};
+    if (dp_fresh_q) begin
+      rewind_ptr = (dp_valid || dp_idx_q == wptr_q.idx) ? ptr_of(dp_idx_q, cptr_q) : wptr_q;
+    end else if (!dp_valid) begin
+      rewind_ptr = cptr_q;
+    end else if (dp_inside) begin
+      rewind_start_valid = 1'b1;
+    end else begin
+      rewind_ptr = ptr_inc(ptr_of(dp_idx_q, cptr_q));
+      if (dp_end_q > 6'(WinBytes)) begin
+        rewind_start_valid = 1'b1;
+        rewind_start_cond  = 1'b1;
+        rewind_start_pc    = {dp_entry.pc[VaW-1:5] + 1'b1, 5'd2};
+      end
+    end
+  end
+
+  // FETCH PRESENTATION
+  logic             fstart_valid_q;
+  logic             fstart_cond_q;
+  logic   [VaW-1:0] fstart_pc_q;
+  logic             fetch_bypass;
+  logic             fetch_idle;
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t           fetch_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   [VaW-1:0] fetch_target;
+  logic   [VaW-1:0] fetch_pc;
+
+  assign fetch_bypass = (fptr_q == wptr_q);
+  assign fetch_idle   = idle_q || boot_q || flush_q.valid;
+
+  always_comb begin
+    fetch_entry  = entry_q[fptr_q.idx];
+    fetch_target = {target_q[fptr_q.idx], 1'b0};
+    if (fetch_bypass) begin
+      fetch_entry.pc         = p1_blk_i.pc;
+      fetch_entry.end_slot   = p1_blk_i.end_slot;
+      fetch_entry.taken      = p1_blk_i.taken;
+      fetch_entry.taken_rvc  = p1_blk_i.taken_rvc;
+      fetch_entry.taken_kind = p1_blk_i.taken_kind;
+      fetch_target           = p1_blk_i.target;
+    end
+    fetch_pc = fetch_entry.pc;
+    if (fstart_valid_q && (!fstart_cond_q || fetch_entry.pc == {fstart_pc_q[VaW-1:5], 5'd0})) begin
+      fetch_pc = fstart_pc_q;
+    end
+  end
+
+  assign fetch_valid_o = !fetch_idle && (!fetch_bypass || (p1_valid_i && adv_o));
+  assign fetch_take    = fetch_valid_o && fetch_ready_i;
+
+  always_comb begin
+    fetch_blk_o            = '0;
+    fetch_blk_o.ftq_idx    = FtqIdxW'(fptr_q.idx);
+    fetch_blk_o.pc         = fetch_pc;
+    fetch_blk_o.end_slot   = fetch_entry.end_slot;
+    fetch_blk_o.taken      = fetch_entry.taken;
+    fetch_blk_o.taken_rvc  = fetch_entry.taken_rvc;
+    fetch_blk_o.taken_kind = fetch_entry.taken_kind;
+    fetch_blk_o.target     = fetch_target;
+  end
+
+  // POINTERS
+  ptr_t rewrite_next;
+
+  assign rewrite_next = ptr_inc(ptr_of(rewrite.idx, cptr_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wptr_q         <= '0;
+      fptr_q         <= '0;
+      idle_q         <= 1'b0;
+      fstart_valid_q <= 1'b0;
+      fstart_cond_q  <= 1'b0;
+      fstart_pc_q    <= '0;
+    end else begin
+      // Write pointer
+      if (rewrite.valid) begin
+        wptr_q <= rewrite_next;
+      end else if (ov_act) begin
+        wptr_q <= ptr_inc(ptr_of(IdxW'(p2_idx_i), cptr_q));
+      end else if (p1_write) begin
+        wptr_q <= ptr_inc(wptr_q);
+      end
+
+      // Fetch pointer
+      if (be_act) begin
+        fptr_q         <= rewrite_next;
+        fstart_valid_q <= 1'b0;
+      end else if (flush_q.valid) begin
+        fptr_q         <= rewind_ptr;
+        fstart_valid_q <= rewind_start_valid;
+        fstart_cond_q  <= rewind_start_cond;
+        fstart_pc_q    <= rewind_start_pc;
+      end else if (fetch_take) begin
+        fptr_q         <= ptr_inc(fptr_q);
+        fstart_valid_q <= 1'b0;
+      end
+
+      // Idle after an exception until another redirect
+      if (be_act) begin
+        idle_q <= (redirect_i.kind == RedirException);
+      end
+    end
+  end
+
+  // FLUSH
+  always_comb begin
+    flush_d = '0;
+    if (be_act) begin
+      flush_d = '{valid: 1'b1, src: FlushBackend};
+    end else if (patch_act) begin
+      flush_d = '{valid: 1'b1, src: FlushPatch};
+    end else if (pd_act) begin
+      flush_d = '{valid: 1'b1, src: FlushPredecode};
+    end else if (ov_flush && !boot_q) begin
+      flush_d = '{valid: 1'b1, src: FlushOverride};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= '0;
+    end else begin
+      flush_q <= flush_d;
+    end
+  end
+
+  // COMMIT AND TRAINING
+  // An entry is freed in the cycle after its metadata read, once its
+  // training request has gone out.
+  logic            train_q;
+  logic [IdxW-1:0] train_idx_q;
+  logic            train_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      goal_q <= '0;
+    end else if (commit_i.valid && in_queue(commit_i.ftq_idx, count, cptr_q)) begin
+      goal_q <= ptr_inc(ptr_of(IdxW'(commit_i.ftq_idx), cptr_q));
+    end
+  end
+
+  assign train_go       = (tptr_q != goal_q);
+  assign train_rd_o     = train_go;
+  assign train_rd_idx_o = FtqIdxW'(tptr_q.idx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tptr_q      <= '0;
+      cptr_q      <= '0;
+      train_q     <= 1'b0;
+      train_idx_q <= '0;
+    end else begin
+      train_q <= train_go;
+      if (train_go) begin
+        tptr_q      <= ptr_inc(tptr_q);
+        train_idx_q <= tptr_q.idx;
+      end
+      if (train_q) begin
+        cptr_q <= ptr_inc(cptr_q);
+      end
+    end
+  end
+
+  always_comb begin
+    entry_t ent;
+    ent                    = entry_q[train_idx_q];
+    train_o                = '0;
+    train_o.valid          = train_q && !sweep_q;
+    train_o.ftq_idx        = FtqIdxW'(train_idx_q);
+    train_o.blk.pc         = ent.pc;
+    train_o.blk.end_slot   = ent.end_slot;
+    train_o.blk.taken      = ent.taken;
+    train_o.blk.taken_rvc  = ent.taken_rvc;
+    train_o.blk.taken_kind = ent.taken_kind;
+    train_o.blk.target     = {target_q[train_idx_q], 1'b0};
+    train_o.blk.cond_valid = ent.cond_valid;
+    train_o.blk.cond_slot  = ent.cond_slot;
+    train_o.corrected      = ent.corrected;
+    train_o.mispredict     = ent.mispredict;
+    train_o.no_branch      = ent.no_branch;
+    train_o.no_branch_slot = ent.no_branch_slot;
+    train_o.pd_cond_mask   = pd_cond_q[train_idx_q];
+    train_o.pd_other_mask  = pd_other_q[train_idx_q];
+  end
+
+  // EVENTS
+  always_comb begin
+    events_o               = '0;
+    events_o.overrides     = override_o;
+    events_o.ftq_full      = full;
+    events_o.pd_redirect   = pd_act;
+    events_o.be_mispredict = be_act && (redirect_i.kind == RedirMispredict);
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Pointer order: commit, train and fetch stay within the written entries
+  a_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count <= CntW'(N));
+  a_fetch_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) CntW'(age_of(
+      fptr_q.idx, cptr_q
+  )) <= count || flush_q.valid);
+  a_train_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) CntW'(age_of(
+      tptr_q.idx, cptr_q
+  )) <= count);
+  a_no_write_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p1_write |-> !full);
+  a_one_redirect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {be_act, patch_act, pd_act, override_o}
+  ));
+  a_p2_done_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (p2_done_o & ~valid_mask) == '0);
+  a_be_uncommitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) be_act |-> in_queue(
+      redirect_i.ftq_idx, count, cptr_q
+  ));
+  a_p2_in_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p2_write |-> in_queue(
+      p2_idx_i, count, cptr_q
+  ));
+  // An offered block changes only when an override rewrites it before fetch takes it
+  a_fetch_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_valid_o && !fetch_ready_i && !ov_act |=>
+      flush_q.valid || (fetch_valid_o && $stable(
+      fetch_blk_o
+  )));
+  // The block after a back-end redirect is offered two cycles later
+  a_redirect_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_act && redirect_i.kind != RedirException ##1 !be_act && !patch_act && !stall_i
+      ##1 !be_act && adv_o |-> fetch_valid_o && fetch_blk_o.pc == $past(
+      restart_pc_o, 2
+  ));
+`endif
+
 endmodule

@@ -1,0 +1,1 @@
+dv/unit/dirp/tb_pred_side.sv

@@ -1,0 +1,400 @@
+// Direction predictor testbench: speculative history against a correct-path model.
+module tb_dirp;
+  import cfe_pkg::*;
+  import cfe_pred_pkg::*;
+
+  localparam cfe_cfg_t Cfg = CfeDefaultCfg;
+  localparam int unsigned SweepW = $clog2(Cfg.sweep_cycles);
+  localparam int unsigned FtqN = Cfg.ftq_entries;
+  localparam int unsigned Tables = 6;
+  localparam int unsigned Cycles = 40000;
+
+  // History lengths and fold widths of the specification
+  localparam int HistLen[Tables] = '{5, 10, 22, 48, 110, 256};
+  localparam int FoldWidth[3] = '{9, 8, 7};
+  localparam int MaxHist = 256;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // DUT
+  logic                                 sweep;
+  logic        [ SweepW-1:0]            sweep_addr;
+  logic                                 stall;
+  logic        [    VaW-1:0]            p0_pc;
+  logic                                 p0_req;
+  logic                                 p0_en;
+  logic                                 p0_go;
+  logic                                 p1_go;
+  logic                                 flush;
+  logic                                 p0_loop_exit;
+  logic        [  SlotW-1:0]            p0_loop_slot;
+  cfe_fold_t                            itt_fold;
+  logic                                 p2_fire;
+  logic        [FtqIdxW-1:0]            p2_idx;
+  logic        [PushMax-1:0]            p2_cond_valid;
+  logic        [PushMax-1:0][SlotW-1:0] p2_cond_slot;
+  logic        [PushMax-1:0]            p2_cond_taken;
+  logic        [PushMax-1:0]            p2_cond_loop;
+  logic        [        1:0]            p2_push_cnt;
+  logic        [PushMax-1:0]            p2_push_bits;
+  cfe_repair_t                          repair;
+  logic                                 train_rd;
+  logic        [FtqIdxW-1:0]            train_rd_idx;
+  cfe_train_t                           train;
+  logic                                 p0_want;
+
+  assign p0_req = p0_want && !sweep;
+  assign p0_en  = p0_req && !stall;
+
+  cfe_dirp #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .sweep_i        (sweep),
+      .sweep_addr_i   (sweep_addr),
+      .stall_o        (stall),
+      .p0_pc_i        (p0_pc),
+      .p0_req_i       (p0_req),
+      .p0_en_i        (p0_en),
+      .p0_go_i        (p0_go),
+      .p1_go_i        (p1_go),
+      .flush_i        (flush),
+      .p0_loop_exit_o (p0_loop_exit),
+      .p0_loop_slot_o (p0_loop_slot),
+      .itt_fold_o     (itt_fold),
+      .p2_fire_i      (p2_fire),
+      .p2_idx_i       (p2_idx),
+      .p2_cond_valid_i(p2_cond_valid),
+      .p2_cond_slot_i (p2_cond_slot),
+      .p2_cond_taken_o(p2_cond_taken),
+      .p2_cond_loop_o (p2_cond_loop),
+      .p2_push_cnt_i  (p2_push_cnt),
+      .p2_push_bits_i (p2_push_bits),
+      .repair_i       (repair),
+      .train_rd_i     (train_rd),
+      .train_rd_idx_i (train_rd_idx),
+      .train_i        (train)
+  );
+
+  // WHOLE PREDICTION SIDE
+  logic side_done;
+  int   side_errors;
+  int   side_retired;
+  logic small_done;
+  int   small_errors;
+  int   small_retired;
+
+  tb_pred_side #(
+      .Cfg(CfeDefaultCfg)
+  ) u_side (
+      .clk_i    (clk),
+      .done_o   (side_done),
+      .errors_o (side_errors),
+      .retired_o(side_retired)
+  );
+
+  tb_pred_side #(
+      .Cfg(CfeSmallCfg)
+  ) u_small (
+      .clk_i    (clk),
+      .done_o   (small_done),
+      .errors_o (small_errors),
+      .retired_o(small_retired)
+  );
+
+  // CORRECT-PATH MODEL
+  // Every block that passed P2 and was not dropped, oldest first, with the
+  // conditional branches it holds and the bits it pushed.
+  typedef struct {
+    int idx;
+    int n;
+    int slot[2];
+    bit bits[2];
+    int end_slot;
+  } block_t;
+
+  block_t blocks     [$];
+  bit     hist       [$];  // index 0 is the newest bit
+  int     next_idx;
+  int     errors;
+  int     checks;
+  int     n_fire;
+  int     n_repair;
+  int     n_override;
+  int     n_commit;
+
+  function automatic bit [FoldW-1:0] model_fold(int len, int width);
+    bit [FoldW-1:0] result;
+    result = '0;
+    for (int i = 0; i < len && i < hist.size(); i++) begin
+      result[i%width] ^= hist[i];
+    end
+    return result;
+  endfunction
+
+  function automatic void model_push(bit value);
+    hist.push_front(value);
+    if (hist.size() > 4 * MaxHist) begin
+      void'(hist.pop_back());
+    end
+  endfunction
+
+  // Drops blocks younger than position pos and the bits of block pos itself
+  function automatic void model_truncate(int pos);
+    while (blocks.size() > pos) begin
+      block_t b;
+      b = blocks.pop_back();
+      for (int k = 0; k < b.n; k++) begin
+        void'(hist.pop_front());
+      end
+    end
+  endfunction
+
+  task automatic check_state(string where);
+    bit [FoldW-1:0] expect_fold;
+    checks++;
+    for (int t = 0; t < Tables; t++) begin
+      for (int f = 0; f < 3; f++) begin
+        expect_fold = model_fold(HistLen[t], FoldWidth[f]);
+        if (u_dut.u_ghist.folds_q[t][f] !== expect_fold) begin
+          errors++;
+          if (errors < 10) begin
+            $display("ERROR %s cycle %0t table %0d fold %0d: rtl %h model %h", where, $time, t, f,
+                     u_dut.u_ghist.folds_q[t][f], expect_fold);
+          end
+        end
+      end
+    end
+    for (int i = 0; i < MaxHist && i < hist.size(); i++) begin
+      if (u_dut.u_ghist.hist_q[9'(u_dut.u_ghist.ptr_q+9'(i))] !== hist[i]) begin
+        errors++;
+        if (errors < 10) begin
+          $display("ERROR %s cycle %0t history bit %0d: rtl %b model %b", where, $time, i,
+                   u_dut.u_ghist.hist_q[9'(u_dut.u_ghist.ptr_q+9'(i))], hist[i]);
+        end
+        break;
+      end
+    end
+  endtask
+
+  // The lookup in the cycle after a repair request sees the repaired folds
+  task automatic check_bypass();
+    bit [FoldW-1:0] expect_fold;
+    checks++;
+    for (int t = 0; t < Tables; t++) begin
+      for (int f = 0; f < 3; f++) begin
+        expect_fold = model_fold(HistLen[t], FoldWidth[f]);
+        if (u_dut.u_ghist.folds_o[t][f] !== expect_fold) begin
+          errors++;
+          if (errors < 10) begin
+            $display("ERROR bypass cycle %0t table %0d fold %0d: rtl %h model %h", $time, t, f,
+                     u_dut.u_ghist.folds_o[t][f], expect_fold);
+          end
+        end
+      end
+    end
+  endtask
+
+  // STIMULUS
+  task automatic idle_inputs();
+    p0_want       = 1'b0;
+    p0_go         = 1'b0;
+    p1_go         = 1'b0;
+    flush         = 1'b0;
+    p2_fire       = 1'b0;
+    p2_cond_valid = '0;
+    p2_cond_slot  = '0;
+    p2_push_cnt   = '0;
+    p2_push_bits  = '0;
+    repair        = '0;
+    train_rd      = 1'b0;
+    train         = '0;
+  endtask
+
+  // A random block: up to two conditional branches, ending at a taken one or
+  // at the second one
+  task automatic fire_block();
+    block_t b;
+    int     n_cond;
+    int     s0;
+    int     s1;
+    n_cond = $urandom_range(0, 2);
+    s0 = $urandom_range(0, 14);
+    s1 = $urandom_range(s0 + 1, 15);
+    b.idx = next_idx;
+    b.n = 0;
+    b.end_slot = WinSlots - 1;
+    p2_cond_valid = '0;
+    p2_cond_slot = '0;
+    p2_push_bits = '0;
+    for (int k = 0; k < n_cond; k++) begin
+      b.slot[k] = (k == 0) ? s0 : s1;
+      b.bits[k] = $urandom_range(0, 1);
+      p2_cond_valid[k] = 1'b1;
+      p2_cond_slot[k] = SlotW'(b.slot[k]);
+      p2_push_bits[k] = b.bits[k];
+      b.n++;
+      if (b.bits[k] || k == 1) begin
+        b.end_slot = b.slot[k];
+        break;
+      end
+    end
+    p2_fire     = 1'b1;
+    p2_idx      = FtqIdxW'(b.idx);
+    p2_push_cnt = 2'(b.n);
+    blocks.push_back(b);
+    for (int k = 0; k < b.n; k++) begin
+      model_push(b.bits[k]);
+    end
+    next_idx = (next_idx + 1) % FtqN;
+    n_fire++;
+  endtask
+
+  // Redirect on a random live block at a random instruction of it: the
+  // branches before the instruction keep their not-taken bit, the instruction
+  // pushes its actual direction if it is a conditional branch.
+  task automatic repair_block();
+    int     pos;
+    int     slot;
+    bit     is_cond;
+    bit     taken;
+    block_t b;
+    int     cnt;
+    bit     bits    [2];
+    int     slots   [2];
+    pos = $urandom_range(0, blocks.size() - 1);
+    b = blocks[pos];
+    slot = $urandom_range(0, b.end_slot);
+    is_cond = $urandom_range(0, 1);
+    taken = $urandom_range(0, 1);
+    cnt = 0;
+    for (int k = 0; k < b.n; k++) begin
+      if (b.slot[k] < slot) begin
+        bits[cnt]  = 1'b0;
+        slots[cnt] = b.slot[k];
+        cnt++;
+      end
+    end
+    if (is_cond && cnt < 2) begin
+      bits[cnt]  = taken;
+      slots[cnt] = slot;
+      cnt++;
+    end
+    repair          = '0;
+    repair.valid    = 1'b1;
+    repair.ftq_idx  = FtqIdxW'(b.idx);
+    repair.hist_cnt = 2'(cnt);
+    repair.slot     = SlotW'(slot);
+    repair.is_cond  = is_cond;
+    repair.taken    = taken;
+    for (int k = 0; k < cnt; k++) begin
+      repair.hist_bits[k] = bits[k];
+    end
+    model_truncate(pos);
+    b.n = cnt;
+    for (int k = 0; k < cnt; k++) begin
+      b.bits[k] = bits[k];
+      b.slot[k] = slots[k];
+    end
+    b.end_slot = slot;
+    blocks.push_back(b);
+    for (int k = 0; k < cnt; k++) begin
+      model_push(bits[k]);
+    end
+    next_idx = (b.idx + 1) % FtqN;
+    n_repair++;
+  endtask
+
+  initial begin
+    int quiet;
+    errors   = 0;
+    checks   = 0;
+    next_idx = 0;
+    quiet    = 0;
+    idle_inputs();
+    p0_pc      = '0;
+    p2_idx     = '0;
+    sweep      = 1'b1;
+    sweep_addr = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset sweep with the pipeline running fall-through
+    for (int i = 0; i < Cfg.sweep_cycles; i++) begin
+      sweep_addr = SweepW'(i);
+      @(negedge clk);
+    end
+    sweep = 1'b0;
+    check_state("after sweep");
+
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      idle_inputs();
+      p0_want = ($urandom_range(0, 3) != 0);
+      p0_pc   = {$urandom_range(0, 32'hffff), 5'($urandom_range(0, 31) & ~1)};
+
+      if (quiet > 0) begin
+        quiet--;
+      end else if (blocks.size() > 0 && $urandom_range(0, 15) == 0) begin
+        repair_block();
+        flush = 1'b1;
+        quiet = 2;
+      end else if (blocks.size() < FtqN - 1 && !stall && $urandom_range(0, 2) != 0) begin
+        fire_block();
+        p0_go = p0_want;
+        p1_go = 1'b1;
+        if ($urandom_range(0, 7) == 0) begin
+          flush = 1'b1;
+          n_override++;
+        end
+      end else if (blocks.size() > 8 && $urandom_range(0, 1) == 0) begin
+        void'(blocks.pop_front());
+        n_commit++;
+      end
+      if (stall) begin
+        p0_go = 1'b0;
+      end
+
+      // Training traffic to exercise the write buffers
+      if ($urandom_range(0, 3) == 0) begin
+        train_rd     = 1'b1;
+        train_rd_idx = FtqIdxW'($urandom_range(0, FtqN - 1));
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        train.valid = 1'b1;
+        train.blk.pc = {$urandom_range(0, 32'hffff), 5'd0};
+        train.blk.cond_valid = 2'b01;
+        train.blk.cond_slot[0] = SlotW'($urandom_range(0, 15));
+        train.blk.end_slot = train.blk.cond_slot[0];
+        train.blk.taken_kind = BrCond;
+        train.blk.taken = $urandom_range(0, 1);
+        train.mispredict = $urandom_range(0, 1);
+      end
+
+      @(posedge clk);
+      #1;
+      if (repair.valid) begin
+        check_bypass();
+      end else begin
+        check_state(p2_fire ? "push" : "idle");
+      end
+      @(negedge clk);
+    end
+
+    $display("fires %0d repairs %0d overrides %0d commits %0d checks %0d errors %0d", n_fire,
+             n_repair, n_override, n_commit, checks, errors);
+    wait (side_done && small_done);
+    if (errors == 0 && n_repair > 1000 && n_fire > 10000 && side_errors == 0 &&
+        side_retired > 10000 && small_errors == 0 && small_retired > 10000) begin
+      $display("PASS tb_dirp");
+      $finish;
+    end else begin
+      $display("FAIL tb_dirp");
+      $fatal(1, "history mismatch or too little stimulus");
+    end
+  end
+
+endmodule

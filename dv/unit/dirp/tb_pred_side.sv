@@ -1,0 +1,780 @@
+// Whole prediction side run on a synthetic program with fetch, queue and back-end models.
+module tb_pred_side
+  import cfe_pkg::*;
+#(
+    parameter cfe_cfg_t    Cfg    = CfeDefaultCfg,
+    parameter int unsigned Cycles = 30000
+) (
+    input  logic clk_i,
+    output logic done_o,
+    output int   errors_o,
+    output int   retired_o
+);
+  import cfe_pred_pkg::*;
+
+  localparam int unsigned SweepW = $clog2(Cfg.sweep_cycles);
+  localparam int NMain = 320;
+  localparam int NFunc = 4;
+  localparam int FuncLen = 25;
+  localparam int NChain = 40;  // nested calls, deeper than the return stack
+  localparam int ChainStart = NMain + NFunc * FuncLen;
+  localparam int ChainLen = 12;  // call, padding, return
+  localparam int NInst = ChainStart + ChainLen * NChain;
+  localparam logic [VaW-1:0] Base = 48'h0000_8000_0000;
+  localparam int FetchLatency = 3;
+  localparam int PdLatency = 2;
+
+  // PROGRAM
+  typedef enum int {
+    KPlain,
+    KCond,
+    KJump,
+    KCall,
+    KRet,
+    KIndir   // alternates between target and target + 3
+  } kind_e;
+
+  typedef struct {
+    logic [VaW-1:0] addr;
+    int    len;
+    kind_e kind;
+    int    target;
+    int    period;
+  } inst_t;
+
+  inst_t prog [NInst];
+  int    exec_count [NInst];
+  int    addr_index [logic [VaW-1:0]];
+  int    seed_state;
+
+  function automatic int rnd(int lo, int hi);
+    seed_state = seed_state * 1103515245 + 12345;
+    return lo + int'((seed_state >>> 8) & 32'h7fffff) % (hi - lo + 1);
+  endfunction
+
+  task automatic build_program();
+    logic [VaW-1:0] addr;
+    int func_len;
+    int func_start;
+    seed_state = 7;
+    addr = Base;
+    func_len = FuncLen;
+    for (int i = 0; i < NInst; i++) begin
+      prog[i].addr   = addr;
+      prog[i].len    = (rnd(0, 2) == 0) ? 2 : 4;
+      prog[i].kind   = KPlain;
+      prog[i].target = i + 1;
+      prog[i].period = 1;
+      addr = addr + VaW'(prog[i].len);
+      addr_index[prog[i].addr] = i;
+    end
+    for (int i = 0; i < NMain - 1; i++) begin
+      int pick;
+      pick = rnd(0, 99);
+      if (pick < 12) begin
+        prog[i].kind   = KCond;
+        prog[i].target = i + rnd(2, 10);
+        prog[i].period = rnd(1, 4);
+      end else if (pick < 18 && i > 6) begin
+        prog[i].kind   = KCond;
+        prog[i].target = i - rnd(1, 6);
+        prog[i].period = rnd(2, 9);
+      end else if (pick < 22) begin
+        prog[i].kind   = KJump;
+        prog[i].target = i + rnd(2, 12);
+      end else if (pick < 28 && i < NMain - 8) begin
+        prog[i].kind   = KIndir;
+        prog[i].target = i + rnd(2, 4);
+      end else if (pick < 32) begin
+        prog[i].kind   = KCall;
+        prog[i].target = NMain + func_len * rnd(0, NFunc - 1);
+      end
+      if (prog[i].kind != KCall && prog[i].target >= NMain - 1) begin
+        prog[i].target = NMain - 1;
+      end
+    end
+    prog[NMain/2].kind   = KCall;
+    prog[NMain/2].target = ChainStart;
+    for (int k = 0; k < NChain; k++) begin
+      if (k < NChain - 1) begin
+        prog[ChainStart+ChainLen*k].kind   = KCall;
+        prog[ChainStart+ChainLen*k].target = ChainStart + ChainLen * (k + 1);
+      end
+      prog[ChainStart+ChainLen*k+ChainLen-1].kind = KRet;
+    end
+    prog[NMain-1].kind   = KJump;
+    prog[NMain-1].target = 0;
+    for (int f = 0; f < NFunc; f++) begin
+      func_start = NMain + f * func_len;
+      for (int i = func_start; i < func_start + func_len - 1; i++) begin
+        if (rnd(0, 9) == 0) begin
+          prog[i].kind   = KCond;
+          prog[i].target = i + rnd(2, 5);
+          prog[i].period = rnd(1, 3);
+          if (prog[i].target > func_start + func_len - 1) begin
+            prog[i].target = func_start + func_len - 1;
+          end
+        end
+      end
+      prog[func_start+func_len-1].kind = KRet;
+    end
+  endtask
+
+  function automatic cfe_br_e br_kind_of(kind_e kind);
+    case (kind)
+      KCond:   return BrCond;
+      KJump:   return BrJump;
+      KCall:   return BrCall;
+      KRet:    return BrRet;
+      KIndir:  return BrIndir;
+      default: return BrNone;
+    endcase
+  endfunction
+
+  // DUT
+  logic                                              rst_n;
+  cfe_redirect_t                                     redirect;
+  cfe_commit_t                                       commit;
+  cfe_pd_redirect_t                                  pd_redirect;
+  logic                                              patch_restart;
+  cfe_deliver_t                                      deliver;
+  logic                                              fetch_valid;
+  cfe_fetch_block_t                                  fetch_blk;
+  logic                                              fetch_ready;
+  cfe_flush_t                                        flush;
+  logic             [Cfg.ftq_entries-1:0]            p2_done;
+  cfe_pred_events_t                                  events;
+
+  logic                                              pred_adv;
+  logic                                              pred_kill;
+  logic                                              pred_restart_valid;
+  logic             [            VaW-1:0]            pred_restart_pc;
+  logic                                              pred_override;
+  logic             [        FtqIdxW-1:0]            pred_wptr;
+  logic                                              pred_sweep;
+  logic             [         SweepW-1:0]            pred_sweep_addr;
+  logic                                              nfp_stall;
+  logic                                              dirp_stall;
+  logic                                              rasind_stall;
+  logic                                              p1_valid;
+  cfe_pred_blk_t                                     p1_blk;
+  logic                                              p2_valid;
+  logic             [        FtqIdxW-1:0]            p2_idx;
+  cfe_pred_blk_t                                     p2_blk;
+  logic                                              p2_override;
+  logic                                              p2_fire;
+  logic                                              p0_go;
+  logic                                              p1_go;
+  logic             [            VaW-1:0]            p0_pc;
+  logic                                              p0_req;
+  logic                                              p0_en;
+  logic                                              p0_loop_exit;
+  logic             [          SlotW-1:0]            p0_loop_slot;
+  cfe_fold_t                                         itt_fold;
+  logic             [        PushMax-1:0]            p2_cond_valid;
+  logic             [        PushMax-1:0][SlotW-1:0] p2_cond_slot;
+  logic             [        PushMax-1:0]            p2_cond_taken;
+  logic             [        PushMax-1:0]            p2_cond_loop;
+  logic             [                1:0]            p2_push_cnt;
+  logic             [        PushMax-1:0]            p2_push_bits;
+  logic             [            VaW-1:0]            ras_top;
+  logic                                              itt_hit;
+  logic             [            VaW-1:0]            itt_target;
+  cfe_repair_t                                       pred_repair;
+  logic                                              train_rd;
+  logic             [        FtqIdxW-1:0]            train_rd_idx;
+  cfe_train_t                                        pred_train;
+
+  cfe_ftq #(
+      .Cfg(Cfg)
+  ) u_ftq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .boot_addr_i    (Base),
+      .redirect_i     (redirect),
+      .commit_i       (commit),
+      .pd_redirect_i  (pd_redirect),
+      .uc_redirect_i  ('0),
+      .slot_wb_i      ('0),
+      .patch_restart_i(patch_restart),
+      .deliver_i      (deliver),
+      .fetch_valid_o  (fetch_valid),
+      .fetch_blk_o    (fetch_blk),
+      .fetch_ready_i  (fetch_ready),
+      .flush_o        (flush),
+      .p2_done_o      (p2_done),
+      .events_o       (events),
+      .adv_o          (pred_adv),
+      .kill_o         (pred_kill),
+      .restart_valid_o(pred_restart_valid),
+      .restart_pc_o   (pred_restart_pc),
+      .override_o     (pred_override),
+      .wptr_o         (pred_wptr),
+      .sweep_o        (pred_sweep),
+      .sweep_addr_o   (pred_sweep_addr),
+      .stall_i        (nfp_stall || dirp_stall || rasind_stall),
+      .p1_valid_i     (p1_valid),
+      .p1_blk_i       (p1_blk),
+      .p2_valid_i     (p2_valid),
+      .p2_idx_i       (p2_idx),
+      .p2_blk_i       (p2_blk),
+      .p2_override_i  (p2_override),
+      .repair_o       (pred_repair),
+      .train_rd_o     (train_rd),
+      .train_rd_idx_o (train_rd_idx),
+      .train_o        (pred_train)
+  );
+
+  cfe_nfp #(
+      .Cfg(Cfg)
+  ) u_nfp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .adv_i          (pred_adv),
+      .kill_i         (pred_kill),
+      .restart_valid_i(pred_restart_valid),
+      .restart_pc_i   (pred_restart_pc),
+      .override_i     (pred_override),
+      .wptr_i         (pred_wptr),
+      .sweep_i        (pred_sweep),
+      .sweep_addr_i   (pred_sweep_addr),
+      .stall_o        (nfp_stall),
+      .p1_valid_o     (p1_valid),
+      .p1_blk_o       (p1_blk),
+      .p2_valid_o     (p2_valid),
+      .p2_idx_o       (p2_idx),
+      .p2_blk_o       (p2_blk),
+      .p2_override_o  (p2_override),
+      .p2_fire_o      (p2_fire),
+      .p0_go_o        (p0_go),
+      .p1_go_o        (p1_go),
+      .p0_pc_o        (p0_pc),
+      .p0_req_o       (p0_req),
+      .p0_en_o        (p0_en),
+      .p0_loop_exit_i (p0_loop_exit),
+      .p0_loop_slot_i (p0_loop_slot),
+      .p2_cond_valid_o(p2_cond_valid),
+      .p2_cond_slot_o (p2_cond_slot),
+      .p2_cond_taken_i(p2_cond_taken),
+      .p2_cond_loop_i (p2_cond_loop),
+      .p2_push_cnt_o  (p2_push_cnt),
+      .p2_push_bits_o (p2_push_bits),
+      .ras_top_i      (ras_top),
+      .itt_hit_i      (itt_hit),
+      .itt_target_i   (itt_target),
+      .train_rd_i     (train_rd),
+      .train_rd_idx_i (train_rd_idx),
+      .train_i        (pred_train)
+  );
+
+  cfe_dirp #(
+      .Cfg(Cfg)
+  ) u_dirp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .sweep_i        (pred_sweep),
+      .sweep_addr_i   (pred_sweep_addr),
+      .stall_o        (dirp_stall),
+      .p0_pc_i        (p0_pc),
+      .p0_req_i       (p0_req),
+      .p0_en_i        (p0_en),
+      .p0_go_i        (p0_go),
+      .p1_go_i        (p1_go),
+      .flush_i        (pred_kill || pred_override),
+      .p0_loop_exit_o (p0_loop_exit),
+      .p0_loop_slot_o (p0_loop_slot),
+      .itt_fold_o     (itt_fold),
+      .p2_fire_i      (p2_fire),
+      .p2_idx_i       (p2_idx),
+      .p2_cond_valid_i(p2_cond_valid),
+      .p2_cond_slot_i (p2_cond_slot),
+      .p2_cond_taken_o(p2_cond_taken),
+      .p2_cond_loop_o (p2_cond_loop),
+      .p2_push_cnt_i  (p2_push_cnt),
+      .p2_push_bits_i (p2_push_bits),
+      .repair_i       (pred_repair),
+      .train_rd_i     (train_rd),
+      .train_rd_idx_i (train_rd_idx),
+      .train_i        (pred_train)
+  );
+
+  cfe_rasind #(
+      .Cfg(Cfg)
+  ) u_rasind (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .sweep_i       (pred_sweep),
+      .sweep_addr_i  (pred_sweep_addr),
+      .stall_o       (rasind_stall),
+      .p0_pc_i       (p0_pc),
+      .p0_req_i      (p0_req),
+      .p0_en_i       (p0_en),
+      .p0_go_i       (p0_go),
+      .p1_go_i       (p1_go),
+      .itt_fold_i    (itt_fold),
+      .ras_top_o     (ras_top),
+      .p2_fire_i     (p2_fire),
+      .p2_idx_i      (p2_idx),
+      .p2_blk_i      (p2_blk),
+      .itt_hit_o     (itt_hit),
+      .itt_target_o  (itt_target),
+      .repair_i      (pred_repair),
+      .train_rd_i    (train_rd),
+      .train_rd_idx_i(train_rd_idx),
+      .train_i       (pred_train)
+  );
+
+  // FETCH SIDE MODEL
+  // Instructions of taken blocks wait a fixed latency, then enter the queue
+  // in order while their entry has passed P2.
+  typedef struct {
+    int             ftq_idx;
+    logic [VaW-1:0] pc;
+    int             slot;
+    int             len;
+    int             prog_idx;     // -1 off the program
+    logic           pred_taken;
+    logic [VaW-1:0] pred_target;
+    int             end_byte;
+    int             ready;
+  } finst_t;
+
+  finst_t                     pend                                            [$];
+  finst_t                     bq                                              [$];
+  cfe_pd_redirect_t           pd_sched;
+  int                         pd_when;
+  logic             [VaW-1:0] carry_pc;  // sequential start after a straddler
+  int                         now;
+
+  // Instructions a block delivers, with the pre-decode check of its end
+  task automatic take_block(cfe_fetch_block_t blk);
+    logic   [VaW-1:0] pc;
+    logic   [VaW-1:0] win;
+    int               slot;
+    finst_t           fi;
+    int               idx;
+    bit               stop;
+    pc  = blk.pc;
+    win = {blk.pc[VaW-1:5], 5'd0};
+    if (pc == {carry_pc[VaW-1:5], 5'd0} && carry_pc[4:0] != 5'd0) begin
+      pc = carry_pc;
+    end
+    carry_pc = '0;
+    stop = 1'b0;
+    while (!stop && pc < win + 32 && int'(pc[4:1]) <= int'(blk.end_slot)) begin
+      slot           = int'(pc[4:1]);
+      idx            = addr_index.exists(pc) ? addr_index[pc] : -1;
+      fi.ftq_idx     = int'(blk.ftq_idx);
+      fi.pc          = pc;
+      fi.slot        = slot;
+      fi.len         = (idx >= 0) ? prog[idx].len : 4;
+      fi.prog_idx    = idx;
+      fi.pred_taken  = blk.taken && slot == int'(blk.end_slot);
+      fi.pred_target = blk.target;
+      fi.end_byte    = slot * 2 + fi.len;
+      fi.ready       = now + FetchLatency;
+      pend.push_back(fi);
+      if (idx >= 0 && (prog[idx].kind == KJump || prog[idx].kind == KCall) &&
+          !(fi.pred_taken && blk.target == prog[prog[idx].target].addr)) begin
+        pd_sched         = '0;
+        pd_sched.valid   = 1'b1;
+        pd_sched.kind    = PdMissedJump;
+        pd_sched.ftq_idx = blk.ftq_idx;
+        pd_sched.slot    = SlotW'(slot);
+        pd_sched.rvc     = (fi.len == 2);
+        pd_sched.br_kind = br_kind_of(prog[idx].kind);
+        pd_sched.taken   = 1'b1;
+        pd_sched.target  = prog[prog[idx].target].addr;
+        pd_when          = now + PdLatency;
+        stop             = 1'b1;
+      end else if (blk.taken && slot == int'(blk.end_slot) && (idx < 0 || prog[idx].kind == KPlain)) begin
+        pd_sched         = '0;
+        pd_sched.valid   = 1'b1;
+        pd_sched.kind    = PdNoBranch;
+        pd_sched.ftq_idx = blk.ftq_idx;
+        pd_sched.slot    = SlotW'(slot);
+        pd_sched.rvc     = (fi.len == 2);
+        pd_sched.br_kind = BrNone;
+        pd_when          = now + PdLatency;
+        stop             = 1'b1;
+      end else if (blk.taken && slot < int'(blk.end_slot) && slot + fi.len / 2 > int'(blk.end_slot)) begin
+        pd_sched         = '0;
+        pd_sched.valid   = 1'b1;
+        pd_sched.kind    = PdWrongEnd;
+        pd_sched.ftq_idx = blk.ftq_idx;
+        pd_sched.slot    = SlotW'(slot);
+        pd_sched.rvc     = (fi.len == 2);
+        pd_sched.br_kind = BrNone;
+        pd_when          = now + PdLatency;
+        stop             = 1'b1;
+      end
+      pc = pc + VaW'(fi.len);
+    end
+    if (!stop && !blk.taken && pc > win + 32) begin
+      carry_pc = pc;
+    end
+  endtask
+
+  // BACK-END MODEL
+  int     expect_idx;
+  int     ret_stack   [$];
+  int     errors;
+  int     retired;
+  int     mispredicts;
+  int     exceptions;
+  int     pd_count;
+  int     overrides;
+  int     last_ftq;
+  logic   idle_wait;
+  int     idle_until;
+  finst_t trap_inst;
+
+  function automatic logic [VaW-1:0] next_of(int i, output logic taken);
+    taken = 1'b0;
+    case (prog[i].kind)
+      KCond: begin
+        taken = ((exec_count[i] + 1) % prog[i].period) != 0;
+        return taken ? prog[prog[i].target].addr : prog[i].addr + VaW'(prog[i].len);
+      end
+      KJump, KCall: begin
+        taken = 1'b1;
+        return prog[prog[i].target].addr;
+      end
+      KIndir: begin
+        taken = 1'b1;
+        return prog[prog[i].target+3*(exec_count[i]%2)].addr;
+      end
+      KRet: begin
+        taken = 1'b1;
+        return (ret_stack.size() > 0) ? prog[ret_stack[$]].addr : Base;
+      end
+      default: return prog[i].addr + VaW'(prog[i].len);
+    endcase
+  endfunction
+
+  task automatic back_end_step();
+    int               n;
+    finst_t           fi;
+    logic             taken;
+    logic   [VaW-1:0] next_pc;
+    n = $urandom_range(0, 4);
+    for (int k = 0; k < n && bq.size() > 0 && !redirect.valid; k++) begin
+      fi = bq.pop_front();
+      if (fi.pc != prog[expect_idx].addr) begin
+        errors++;
+        if (errors < 10) begin
+          $display("ERROR pred side cycle %0d: delivered pc %h ftq %0d slot %0d, expected %h", now,
+                   fi.pc, fi.ftq_idx, fi.slot, prog[expect_idx].addr);
+        end
+        bq.delete();
+        break;
+      end
+      if (fi.ftq_idx != last_ftq && last_ftq >= 0) begin
+        commit.valid   = 1'b1;
+        commit.ftq_idx = FtqIdxW'(last_ftq);
+      end
+      last_ftq = fi.ftq_idx;
+
+      // Occasional exception: the entry ends here and fetch idles until resumed
+      if ($urandom_range(0, 399) == 0) begin
+        redirect         = '0;
+        redirect.valid   = 1'b1;
+        redirect.kind    = RedirException;
+        redirect.ftq_idx = FtqIdxW'(fi.ftq_idx);
+        redirect.slot    = SlotW'(fi.slot);
+        redirect.rvc     = (fi.len == 2);
+        redirect.trap    = TrapIllegal;
+        idle_wait        = 1'b1;
+        idle_until       = now + $urandom_range(5, 30);
+        trap_inst        = fi;
+        exceptions++;
+        last_ftq = -1;
+        break;
+      end
+
+      next_pc = next_of(expect_idx, taken);
+      if (prog[expect_idx].kind == KCall) begin
+        ret_stack.push_back(expect_idx + 1);
+        if (ret_stack.size() > 64) begin
+          void'(ret_stack.pop_front());
+        end
+      end else if (prog[expect_idx].kind == KRet && ret_stack.size() > 0) begin
+        void'(ret_stack.pop_back());
+      end
+      exec_count[expect_idx]++;
+      retired++;
+      if (taken != fi.pred_taken || (taken && next_pc != fi.pred_target)) begin
+        redirect         = '0;
+        redirect.valid   = 1'b1;
+        redirect.kind    = RedirMispredict;
+        redirect.ftq_idx = FtqIdxW'(fi.ftq_idx);
+        redirect.slot    = SlotW'(fi.slot);
+        redirect.rvc     = (fi.len == 2);
+        redirect.br_kind = br_kind_of(prog[expect_idx].kind);
+        redirect.taken   = taken;
+        redirect.target  = next_pc;
+        mispredicts++;
+      end
+      expect_idx = addr_index[next_pc];
+    end
+    if (redirect.valid) begin
+      bq.delete();
+    end
+  endtask
+
+  // HISTORY MODEL
+  // Blocks as the predictor formed them at P2, rewritten by the redirects that
+  // act: a rewritten block keeps its conditional branches before the
+  // redirecting instruction (not taken) and adds the instruction itself with
+  // its actual direction if it is a conditional branch.
+  localparam int HistLen[6] = '{5, 10, 22, 48, 110, 256};
+  localparam int FoldWidth[3] = '{$clog2(Cfg.tage_entries / 2), 8, 7};
+
+  typedef struct {
+    int n;
+    int slot[2];
+  } hblock_t;
+
+  hblock_t hblocks     [$];
+  int      hblock_idx  [$];
+  bit      hist        [$];
+  int      hist_checks;
+  logic    repair_seen;
+
+  function automatic bit [FoldW-1:0] model_fold(int len, int width);
+    bit [FoldW-1:0] result;
+    result = '0;
+    for (int i = 0; i < len && i < hist.size(); i++) begin
+      result[i%width] ^= hist[i];
+    end
+    return result;
+  endfunction
+
+  task automatic observe_history();
+    hblock_t b;
+    int      pos;
+    int      cnt;
+    if (u_ftq.rewrite.valid) begin
+      pos = -1;
+      for (int i = hblocks.size() - 1; i >= 0; i--) begin
+        if (hblock_idx[i] == int'(u_ftq.rewrite.idx)) begin
+          pos = i;
+          break;
+        end
+      end
+      if (pos < 0) begin
+        errors++;
+        $display("ERROR pred side cycle %0d: redirect on entry %0d that never passed P2", now,
+                 u_ftq.rewrite.idx);
+      end else begin
+        while (hblocks.size() > pos) begin
+          b = hblocks.pop_back();
+          void'(hblock_idx.pop_back());
+          for (int k = 0; k < b.n; k++) begin
+            void'(hist.pop_front());
+          end
+        end
+        cnt = 0;
+        for (int k = 0; k < b.n; k++) begin
+          if (b.slot[k] < int'(u_ftq.rewrite.slot)) begin
+            b.slot[cnt] = b.slot[k];
+            hist.push_front(1'b0);
+            cnt++;
+          end
+        end
+        if (u_ftq.rewrite.kind == BrCond && cnt < 2) begin
+          b.slot[cnt] = int'(u_ftq.rewrite.slot);
+          hist.push_front(u_ftq.rewrite.taken);
+          cnt++;
+        end
+        b.n = cnt;
+        hblocks.push_back(b);
+        hblock_idx.push_back(int'(u_ftq.rewrite.idx));
+      end
+      repair_seen = 1'b1;
+    end else if (p2_fire) begin
+      b.n = int'(p2_push_cnt);
+      for (int k = 0; k < b.n; k++) begin
+        b.slot[k] = int'(p2_blk.cond_slot[k]);
+        hist.push_front(p2_push_bits[k]);
+      end
+      hblocks.push_back(b);
+      hblock_idx.push_back(int'(p2_idx));
+      if (hblocks.size() > 64) begin
+        void'(hblocks.pop_front());
+        void'(hblock_idx.pop_front());
+      end
+    end
+    if (hist.size() > 1024) begin
+      void'(hist.pop_back());
+    end
+  endtask
+
+  task automatic check_history();
+    hist_checks++;
+    for (int t = 0; t < 6; t++) begin
+      for (int f = 0; f < 3; f++) begin
+        if (u_dirp.u_ghist.folds_q[t][f] !== model_fold(HistLen[t], FoldWidth[f])) begin
+          errors++;
+          if (errors < 10) begin
+            $display("ERROR pred side cycle %0d: table %0d fold %0d rtl %h model %h", now, t, f,
+                     u_dirp.u_ghist.folds_q[t][f], model_fold(HistLen[t], FoldWidth[f]));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Reset in mid-traffic: every model starts again from the boot address
+  task automatic mid_reset();
+    rst_n         = 1'b0;
+    redirect      = '0;
+    commit        = '0;
+    pd_redirect   = '0;
+    patch_restart = 1'b0;
+    deliver       = '0;
+    fetch_ready   = 1'b0;
+    pend.delete();
+    bq.delete();
+    ret_stack.delete();
+    hblocks.delete();
+    hblock_idx.delete();
+    hist.delete();
+    pd_sched    = '0;
+    carry_pc    = '0;
+    expect_idx  = 0;
+    last_ftq    = -1;
+    idle_wait   = 1'b0;
+    repair_seen = 1'b0;
+    for (int i = 0; i < NInst; i++) begin
+      exec_count[i] = 0;
+    end
+    repeat (2) @(negedge clk_i);
+    rst_n = 1'b1;
+  endtask
+
+  // MAIN LOOP
+  initial begin
+    finst_t fi;
+    int     moved;
+    int     width;
+    build_program();
+    rst_n         = 1'b0;
+    done_o        = 1'b0;
+    errors        = 0;
+    retired       = 0;
+    mispredicts   = 0;
+    exceptions    = 0;
+    pd_count      = 0;
+    overrides     = 0;
+    expect_idx    = 0;
+    last_ftq      = -1;
+    idle_wait     = 1'b0;
+    repair_seen   = 1'b0;
+    hist_checks   = 0;
+    carry_pc      = '0;
+    pd_sched      = '0;
+    pd_when       = 0;
+    redirect      = '0;
+    commit        = '0;
+    pd_redirect   = '0;
+    patch_restart = 1'b0;
+    deliver       = '0;
+    fetch_ready   = 1'b0;
+    for (int i = 0; i < NInst; i++) begin
+      exec_count[i] = 0;
+    end
+    repeat (3) @(negedge clk_i);
+    rst_n = 1'b1;
+
+    for (now = 0; now < int'(Cycles); now++) begin
+      @(negedge clk_i);
+      if (now == int'(Cycles) / 2) begin
+        mid_reset();
+      end
+      if (!repair_seen && !pred_sweep) begin
+        check_history();
+      end
+      repair_seen   = 1'b0;
+      redirect      = '0;
+      commit        = '0;
+      pd_redirect   = '0;
+      patch_restart = 1'b0;
+      deliver       = '0;
+
+      // The fetch side drops all its work in a flush cycle
+      if (flush.valid) begin
+        pend.delete();
+        pd_sched = '0;
+        carry_pc = '0;
+      end
+
+      // Resume after an exception at the trapping instruction
+      if (idle_wait) begin
+        if (now >= idle_until) begin
+          redirect         = '0;
+          redirect.valid   = 1'b1;
+          redirect.kind    = RedirResume;
+          redirect.ftq_idx = FtqIdxW'(trap_inst.ftq_idx);
+          redirect.slot    = SlotW'(trap_inst.slot);
+          redirect.rvc     = (trap_inst.len == 2);
+          redirect.target  = trap_inst.pc;
+          idle_wait        = 1'b0;
+        end
+      end else if (!flush.valid) begin
+        back_end_step();
+      end
+
+      if (redirect.valid) begin
+        pend.delete();
+        pd_sched = '0;
+      end else if (!flush.valid && $urandom_range(0, 99) == 0) begin
+        patch_restart = 1'b1;
+      end
+
+      // Pre-decode redirect after its latency
+      if (pd_sched.valid && now >= pd_when && !redirect.valid && !flush.valid) begin
+        pd_redirect = pd_sched;
+        pd_sched    = '0;
+        pd_count++;
+      end
+
+      // Queue write
+      moved = 0;
+      width = $urandom_range(0, 8);
+      if (!redirect.valid && !flush.valid && !patch_restart) begin
+        while (pend.size() > 0 && moved < width && pend[0].ready <= now &&
+               p2_done[pend[0].ftq_idx] && !(pd_redirect.valid &&
+               int'(pd_redirect.ftq_idx) == pend[0].ftq_idx && pend[0].slot > int'(pd_redirect.slot))) begin
+          fi = pend.pop_front();
+          bq.push_back(fi);
+          deliver.valid    = 1'b1;
+          deliver.ftq_idx  = FtqIdxW'(fi.ftq_idx);
+          deliver.end_byte = 6'(fi.end_byte);
+          moved++;
+        end
+      end
+
+      fetch_ready = ($urandom_range(0, 3) != 0) && pend.size() < 48;
+      #1;
+      if (fetch_valid && fetch_ready && !flush.valid) begin
+        take_block(fetch_blk);
+      end
+      if (events.overrides) begin
+        overrides++;
+      end
+      observe_history();
+    end
+
+    $display("pred side: retired %0d mispredicts %0d pre-decode %0d overrides %0d", retired,
+             mispredicts, pd_count, overrides);
+    $display("pred side: exceptions %0d history checks %0d deepest calls %0d errors %0d",
+             exceptions, hist_checks, exec_count[ChainStart+ChainLen*(NChain-1)], errors);
+    errors_o  = errors;
+    retired_o = retired;
+    done_o    = 1'b1;
+    @(negedge clk_i);
+    rst_n = 1'b0;
+  end
+
+endmodule

@@ -1,0 +1,296 @@
+// Loop predictor with speculative iteration counts and an early exit mark for P0.
+module cfe_loop_pred
+  import cfe_pkg::*;
+  import cfe_pred_pkg::*;
+#(
+    parameter int unsigned Entries = 8,
+    parameter int unsigned CountW  = 10,
+    parameter int unsigned IdxW    = $clog2(Entries)
+) (
+    // Shared structs are read in part
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // P0 lookup and the exit mark
+    input  logic       [    VaW-1:0]             p0_pc_i,
+    input  logic                                 p0_go_i,
+    input  logic                                 p1_go_i,
+    input  logic                                 flush_i,             // P0 and P1 blocks dropped
+    output logic                                 p0_exit_o,
+    output logic       [  SlotW-1:0]             p0_slot_o,
+    // P2 prediction and speculative update
+    input  logic       [PushMax-1:0]             p2_cond_valid_i,
+    input  logic       [PushMax-1:0][ SlotW-1:0] p2_cond_slot_i,
+    output logic       [PushMax-1:0]             p2_use_o,
+    output logic       [PushMax-1:0]             p2_taken_o,
+    input  logic                                 p2_fire_i,
+    input  logic       [        1:0]             p2_push_cnt_i,
+    input  logic       [PushMax-1:0]             p2_push_bits_i,
+    // Checkpoint of the speculative counts before the P2 block
+    output logic       [Entries-1:0][CountW-1:0] ckpt_counts_o,
+    output logic                                 ckpt_hit_o,
+    output logic       [   IdxW-1:0]             ckpt_idx_o,
+    output logic       [  SlotW-1:0]             ckpt_slot_o,
+    input  logic                                 repair_i,
+    input  logic       [Entries-1:0][CountW-1:0] repair_counts_i,
+    input  logic                                 repair_hit_i,
+    input  logic       [   IdxW-1:0]             repair_idx_i,
+    input  logic       [  SlotW-1:0]             repair_ckpt_slot_i,
+    input  logic       [  SlotW-1:0]             repair_slot_i,
+    input  logic                                 repair_is_cond_i,
+    input  logic                                 repair_taken_i,
+    // Training at commit
+    input  cfe_train_t                           train_i
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int unsigned LtagW = 14;
+  localparam logic [1:0] ConfMax = 2'd3;
+
+  typedef struct packed {
+    logic [LtagW-1:0]  tag;
+    logic [SlotW-1:0]  slot;
+    logic [CountW-1:0] trip;          // taken outcomes before the exit
+    logic [1:0]        conf;
+    logic [CountW-1:0] commit_count;
+  } entry_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [LtagW-1:0] tag_of(logic [VaW-1:0] pc);
+    return pc[5+:LtagW] ^ LtagW'(pc[VaW-1:5+LtagW]);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // STORAGE
+  logic   [Entries-1:0]             valid_q;
+  entry_t                           entry_q  [Entries];
+  logic   [Entries-1:0][CountW-1:0] spec_q;
+  logic   [   IdxW-1:0]             victim_q;
+
+  // P0 LOOKUP
+  logic   [Entries-1:0]             p0_match;
+  logic                             p0_hit;
+  logic   [   IdxW-1:0]             p0_idx;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_p0_match
+    assign p0_match[i] = valid_q[i] && entry_q[i].tag == tag_of(
+        p0_pc_i
+    ) && entry_q[i].slot >= p0_pc_i[4:1];
+  end
+
+  always_comb begin
+    p0_idx = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (p0_match[i]) begin
+        p0_idx = IdxW'(i);
+      end
+    end
+  end
+
+  assign p0_hit = |p0_match;
+
+  // In-flight iterations in P1 and P2 that the counts do not hold yet
+  logic              p1_hit_q;
+  logic [  IdxW-1:0] p1_idx_q;
+  logic              p1_iter_q;
+  logic              p2_hit_q;
+  logic [  IdxW-1:0] p2_idx_q;
+  logic              p2_iter_q;
+  logic [CountW-1:0] p0_estimate;
+  logic              p0_confident;
+
+  always_comb begin
+    p0_estimate = spec_q[p0_idx];
+    if (p1_hit_q && p1_iter_q && p1_idx_q == p0_idx) begin
+      p0_estimate = p0_estimate + 1'b1;
+    end
+    if (p2_hit_q && p2_iter_q && p2_idx_q == p0_idx) begin
+      p0_estimate = p0_estimate + 1'b1;
+    end
+  end
+
+  assign p0_confident = p0_hit && entry_q[p0_idx].conf == ConfMax;
+  assign p0_exit_o    = p0_confident && (p0_estimate == entry_q[p0_idx].trip);
+  assign p0_slot_o    = entry_q[p0_idx].slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_hit_q <= 1'b0;
+      p2_hit_q <= 1'b0;
+    end else begin
+      if (flush_i) begin
+        p1_hit_q <= 1'b0;
+      end else if (p0_go_i) begin
+        p1_hit_q <= p0_hit;
+      end else if (p1_go_i) begin
+        p1_hit_q <= 1'b0;
+      end
+      if (p1_go_i && !flush_i) begin
+        p2_hit_q <= p1_hit_q;
+      end else if (p2_fire_i || flush_i) begin
+        p2_hit_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p0_go_i) begin
+      p1_idx_q  <= p0_idx;
+      p1_iter_q <= !p0_exit_o;
+    end
+    if (p1_go_i) begin
+      p2_idx_q  <= p1_idx_q;
+      p2_iter_q <= p1_iter_q;
+    end
+  end
+
+  // P2 PREDICTION
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t p2_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   p2_confident;
+
+  assign p2_entry     = entry_q[p2_idx_q];
+  assign p2_confident = p2_hit_q && valid_q[p2_idx_q] && p2_entry.conf == ConfMax;
+
+  for (genvar k = 0; k < PushMax; k++) begin : g_p2
+    assign p2_use_o[k]   = p2_confident && p2_cond_valid_i[k] && p2_cond_slot_i[k] == p2_entry.slot;
+    assign p2_taken_o[k] = (spec_q[p2_idx_q] != p2_entry.trip);
+  end
+
+  // Outcome of the loop branch in the P2 block, if the block reaches it
+  logic p2_reached;
+  logic p2_outcome;
+
+  always_comb begin
+    p2_reached = 1'b0;
+    p2_outcome = 1'b0;
+    for (int k = 0; k < PushMax; k++) begin
+      if (k < int'(p2_push_cnt_i) && p2_cond_slot_i[k] == p2_entry.slot) begin
+        p2_reached = 1'b1;
+        p2_outcome = p2_push_bits_i[k];
+      end
+    end
+  end
+
+  assign ckpt_counts_o = spec_q;
+  assign ckpt_hit_o    = p2_hit_q && valid_q[p2_idx_q];
+  assign ckpt_idx_o    = p2_idx_q;
+  assign ckpt_slot_o   = p2_entry.slot;
+
+  // TRAINING AT COMMIT
+  logic [Entries-1:0] train_match;
+  logic               train_hit;
+  logic [   IdxW-1:0] train_idx;
+  logic               train_reached;
+  logic               train_outcome;
+  logic               allocate;
+  logic [  SlotW-1:0] train_slot;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_train_match
+    assign train_match[i] = valid_q[i] && entry_q[i].tag == tag_of(
+        train_i.blk.pc
+    ) && entry_q[i].slot >= train_i.blk.pc[4:1];
+  end
+
+  always_comb begin
+    train_idx = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (train_match[i]) begin
+        train_idx = IdxW'(i);
+      end
+    end
+  end
+
+  assign train_hit = train_i.valid && |train_match;
+
+  always_comb begin
+    train_reached = 1'b0;
+    train_outcome = 1'b0;
+    for (int k = 0; k < PushMax; k++) begin
+      if (train_i.blk.cond_valid[k] && train_i.blk.cond_slot[k] == entry_q[train_idx].slot) begin
+        train_reached = 1'b1;
+        train_outcome = train_i.blk.taken && train_i.blk.end_slot == train_i.blk.cond_slot[k];
+      end
+    end
+  end
+
+  // A mispredicted fall-through of a conditional branch is a loop exit candidate
+  assign train_slot = train_i.blk.end_slot;
+  assign allocate = train_i.valid && train_i.mispredict && !train_i.blk.taken &&
+                    train_i.blk.taken_kind == BrCond &&
+                    !(|train_match && entry_q[train_idx].slot == train_slot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      victim_q <= '0;
+    end else begin
+      if (allocate) begin
+        valid_q[victim_q] <= 1'b1;
+        victim_q <= (victim_q == IdxW'(Entries - 1)) ? '0 : victim_q + 1'b1;
+      end else if (train_hit && train_reached && train_outcome &&
+                   &entry_q[train_idx].commit_count) begin
+        valid_q[train_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (allocate) begin
+      entry_q[victim_q] <= '{
+          tag: tag_of(train_i.blk.pc),
+          slot: train_slot,
+          trip: '0,
+          conf: '0,
+          commit_count: '0
+      };
+    end else if (train_hit && train_reached) begin
+      if (train_outcome) begin
+        entry_q[train_idx].commit_count <= entry_q[train_idx].commit_count + 1'b1;
+      end else begin
+        entry_q[train_idx].commit_count <= '0;
+        if (entry_q[train_idx].commit_count == entry_q[train_idx].trip) begin
+          if (entry_q[train_idx].conf != ConfMax) begin
+            entry_q[train_idx].conf <= entry_q[train_idx].conf + 1'b1;
+          end
+        end else begin
+          entry_q[train_idx].trip <= entry_q[train_idx].commit_count;
+          entry_q[train_idx].conf <= '0;
+        end
+      end
+    end
+  end
+
+  // SPECULATIVE COUNTS
+  // A repair restores the counts before the block and replays the loop
+  // branch if it lies before or at the redirecting instruction.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spec_q <= '0;
+    end else if (repair_i) begin
+      spec_q <= repair_counts_i;
+      if (repair_hit_i && repair_ckpt_slot_i < repair_slot_i) begin
+        spec_q[repair_idx_i] <= '0;
+      end else if (repair_hit_i && repair_ckpt_slot_i == repair_slot_i && repair_is_cond_i) begin
+        spec_q[repair_idx_i] <= repair_taken_i ? repair_counts_i[repair_idx_i] + 1'b1 : '0;
+      end
+    end else begin
+      if (p2_fire_i && p2_hit_q && p2_reached) begin
+        spec_q[p2_idx_q] <= p2_outcome ? spec_q[p2_idx_q] + 1'b1 : '0;
+      end
+      if (allocate) begin
+        spec_q[victim_q] <= '0;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_use_needs_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |p2_use_o |-> p2_hit_q);
+  a_no_fire_in_repair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_i |-> !p2_fire_i);
+`endif
+
+endmodule

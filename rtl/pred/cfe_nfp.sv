@@ -1,0 +1,516 @@
+// Next-fetch predictor: micro-BTB, main BTB and the P0 to P2 prediction pipeline.
+module cfe_nfp
+  import cfe_pkg::*;
+  import cfe_pred_pkg::*;
+#(
+    parameter cfe_cfg_t    Cfg    = CfeDefaultCfg,
+    parameter int unsigned SweepW = $clog2(Cfg.sweep_cycles)
+) (
+    // Shared structs are read in part
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    // Pipeline control from the fetch target queue
+    input  logic                                   adv_i,
+    input  logic                                   kill_i,
+    input  logic                                   restart_valid_i,
+    input  logic          [    VaW-1:0]            restart_pc_i,
+    input  logic                                   override_i,
+    input  logic          [FtqIdxW-1:0]            wptr_i,
+    input  logic                                   sweep_i,
+    input  logic          [ SweepW-1:0]            sweep_addr_i,
+    output logic                                   stall_o,
+    // P1 write and P2 result
+    output logic                                   p1_valid_o,
+    output cfe_pred_blk_t                          p1_blk_o,
+    output logic                                   p2_valid_o,
+    output logic          [FtqIdxW-1:0]            p2_idx_o,
+    output cfe_pred_blk_t                          p2_blk_o,
+    output logic                                   p2_override_o,
+    output logic                                   p2_fire_o,
+    output logic                                   p0_go_o,
+    output logic                                   p1_go_o,
+    // Direction predictor
+    output logic          [    VaW-1:0]            p0_pc_o,
+    output logic                                   p0_req_o,
+    output logic                                   p0_en_o,
+    input  logic                                   p0_loop_exit_i,
+    input  logic          [  SlotW-1:0]            p0_loop_slot_i,
+    output logic          [PushMax-1:0]            p2_cond_valid_o,
+    output logic          [PushMax-1:0][SlotW-1:0] p2_cond_slot_o,
+    input  logic          [PushMax-1:0]            p2_cond_taken_i,
+    input  logic          [PushMax-1:0]            p2_cond_loop_i,
+    output logic          [        1:0]            p2_push_cnt_o,
+    output logic          [PushMax-1:0]            p2_push_bits_o,
+    // Return stack and indirect table
+    input  logic          [    VaW-1:0]            ras_top_i,
+    input  logic                                   itt_hit_i,
+    input  logic          [    VaW-1:0]            itt_target_i,
+    // Training
+    input  logic                                   train_rd_i,
+    input  logic          [FtqIdxW-1:0]            train_rd_idx_i,
+    input  cfe_train_t                             train_i
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int unsigned Sets = Cfg.btb_sets;
+  localparam int unsigned Ways = Cfg.btb_ways;
+  localparam int unsigned SetW = $clog2(Sets);
+  localparam int unsigned WayW = (Ways > 1) ? $clog2(Ways) : 1;
+  localparam int unsigned BtbTagW = 16;
+  localparam int unsigned BtbBrs = 2;
+
+  // BTB ENTRY
+  typedef struct packed {
+    logic             valid;
+    logic [SlotW-1:0] slot;
+    cfe_br_e          kind;
+    logic             rvc;
+    logic [VaW-1:1]   target;
+  } btb_br_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [BtbTagW-1:0]   tag;
+    btb_br_t [BtbBrs-1:0] br;     // br[0] has the lower slot
+  } btb_entry_t;
+
+  localparam int unsigned BtbEntryW = $bits(btb_entry_t);
+
+  typedef struct packed {
+    logic            hit;
+    logic [WayW-1:0] way;
+    btb_entry_t      entry;
+  } btb_meta_t;
+
+  // Helpers take the whole address and read a field of it
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [SetW-1:0] btb_set(logic [VaW-1:0] pc);
+    return pc[5+:SetW];
+  endfunction
+
+  function automatic logic [BtbTagW-1:0] btb_tag(logic [VaW-1:0] pc);
+    return pc[5+SetW+:BtbTagW] ^ BtbTagW'(pc[VaW-1:5+SetW+BtbTagW]);
+  endfunction
+
+  // Adds one branch to a window entry, keeping the two lowest slots in order
+  function automatic btb_entry_t btb_insert(btb_entry_t entry, logic [SlotW-1:0] slot,
+                                            cfe_br_e kind, logic rvc, logic rvc_known,
+                                            logic [VaW-1:0] target, logic target_known);
+    btb_entry_t result;
+    btb_br_t    item;
+    logic       placed;
+    result = entry;
+    placed = 1'b0;
+    for (int b = 0; b < BtbBrs; b++) begin
+      if (!placed && result.br[b].valid && result.br[b].slot == slot) begin
+        result.br[b].kind = kind;
+        if (rvc_known) begin
+          result.br[b].rvc = rvc;
+        end
+        if (target_known) begin
+          result.br[b].target = target[VaW-1:1];
+        end
+        placed = 1'b1;
+      end
+    end
+    if (!placed) begin
+      item.valid = 1'b1;
+      item.slot = slot;
+      item.kind = kind;
+      item.rvc = rvc_known ? rvc : 1'b0;
+      item.target = target_known ? target[VaW-1:1] : '0;
+      if (!result.br[0].valid) begin
+        result.br[0] = item;
+      end else if (!result.br[1].valid || slot < result.br[1].slot) begin
+        result.br[1] = item;
+      end
+      if (result.br[1].valid && result.br[1].slot < result.br[0].slot) begin
+        result.br[1] = result.br[0];
+        result.br[0] = item;
+      end
+    end
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // P0
+  logic                    p0_valid_q;
+  logic          [VaW-1:0] p0_pc_q;
+  logic                    ubtb_hit;
+  cfe_pred_blk_t           ubtb_pred;
+  cfe_pred_blk_t           p0_blk;
+  logic                    p0_go;
+
+  logic                    ubtb_update;
+  cfe_pred_blk_t           ubtb_update_blk;
+
+  cfe_ubtb #(
+      .Cfg(Cfg)
+  ) u_ubtb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lookup_pc_i (p0_pc_q),
+      .ras_top_i   (ras_top_i),
+      .hit_o       (ubtb_hit),
+      .pred_o      (ubtb_pred),
+      .update_i    (ubtb_update),
+      .update_blk_i(ubtb_update_blk)
+  );
+
+  // Loop exit mark: the loop predictor turns the micro-BTB's taken back edge
+  // into a fall-through on the exit iteration, so a correct exit needs no override.
+  always_comb begin
+    p0_blk = ubtb_pred;
+    if (ubtb_hit && ubtb_pred.taken && ubtb_pred.taken_kind == BrCond && p0_loop_exit_i &&
+        p0_loop_slot_i == ubtb_pred.end_slot) begin
+      p0_blk.taken      = 1'b0;
+      p0_blk.end_slot   = SlotW'(WinSlots - 1);
+      p0_blk.taken_kind = BrNone;
+      p0_blk.taken_rvc  = 1'b0;
+    end
+  end
+
+  assign p0_pc_o  = p0_pc_q;
+  assign p0_req_o = p0_valid_q && !sweep_i;
+  assign p0_en_o  = p0_req_o && adv_i;
+  assign p0_go    = p0_valid_q && adv_i && !kill_i && !override_i;
+
+  // P1
+  logic          p1_valid_q;
+  cfe_pred_blk_t p1_blk_q;
+  logic          p1_go;
+
+  assign p1_valid_o = p1_valid_q;
+  assign p1_blk_o   = p1_blk_q;
+  assign p1_go      = p1_valid_q && adv_i && !kill_i && !override_i;
+  assign p0_go_o    = p0_go;
+  assign p1_go_o    = p1_go;
+
+  // P2
+  logic                        p2_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  cfe_pred_blk_t               p2_ubtb_q;  // the block as written at P1
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [FtqIdxW-1:0] p2_idx_q;
+  btb_meta_t                   p2_btb_q;
+  cfe_pred_blk_t               p2_final;
+  logic                        p2_loop_decided;
+
+  assign p2_valid_o = p2_valid_q;
+  assign p2_idx_o   = p2_idx_q;
+  assign p2_blk_o   = p2_final;
+  assign p2_fire_o  = p2_valid_q && adv_i && !kill_i;
+
+  // PIPELINE REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p0_valid_q <= 1'b0;
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+    end else begin
+      if (kill_i) begin
+        p0_valid_q <= restart_valid_i;
+        p1_valid_q <= 1'b0;
+        p2_valid_q <= 1'b0;
+      end else if (override_i) begin
+        p0_valid_q <= 1'b1;
+        p1_valid_q <= 1'b0;
+        p2_valid_q <= 1'b0;
+      end else if (adv_i) begin
+        p1_valid_q <= p0_valid_q;
+        p2_valid_q <= p1_valid_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (kill_i) begin
+      p0_pc_q <= restart_pc_i;
+    end else if (override_i) begin
+      p0_pc_q <= blk_next_pc(p2_final);
+    end else if (p0_go) begin
+      p0_pc_q <= blk_next_pc(p0_blk);
+    end
+    if (p0_go) begin
+      p1_blk_q <= p0_blk;
+    end
+    if (p1_go) begin
+      p2_ubtb_q <= p1_blk_q;
+      p2_idx_q  <= wptr_i;
+    end
+  end
+
+  // BTB READ
+  logic       [Ways-1:0] btb_block;
+  btb_entry_t [Ways-1:0] btb_rdata;
+  logic       [Ways-1:0] btb_wr;
+  logic       [SetW-1:0] btb_wr_set;
+  btb_entry_t            btb_wr_entry;
+
+  for (genvar w = 0; w < Ways; w++) begin : g_btb_way
+    cfe_pred_table #(
+        .Depth(Sets),
+        .Width(BtbEntryW)
+    ) u_way (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .sweep_i     (sweep_i),
+        .sweep_addr_i(SetW'(sweep_addr_i)),
+        .rd_req_i    (p0_req_o),
+        .rd_en_i     (p0_en_o),
+        .rd_addr_i   (btb_set(p0_pc_q)),
+        .rd_data_o   (btb_rdata[w]),
+        .rd_block_o  (btb_block[w]),
+        .wr_valid_i  (btb_wr[w]),
+        .wr_addr_i   (btb_wr_set),
+        .wr_data_i   (btb_wr_entry)
+    );
+  end
+
+  assign stall_o = |btb_block;
+
+  // P1 TAG MATCH
+  logic      [Ways-1:0] p1_match;
+  logic      [Ways-1:0] p1_empty;
+  btb_meta_t            p1_btb;
+  logic                 p1_sweep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_sweep_q <= 1'b1;
+    end else if (adv_i) begin
+      p1_sweep_q <= sweep_i;
+    end
+  end
+
+  for (genvar w = 0; w < Ways; w++) begin : g_match
+    assign p1_match[w] = btb_rdata[w].valid && (btb_rdata[w].tag == btb_tag(p1_blk_q.pc));
+    assign p1_empty[w] = !btb_rdata[w].valid;
+  end
+
+  // Victim: the first empty way, else a rotating way
+  logic [WayW-1:0] victim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_q <= '0;
+    end else if (train_i.valid) begin
+      victim_q <= (victim_q == WayW'(Ways - 1)) ? '0 : victim_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    p1_btb.hit   = |p1_match && !p1_sweep_q;
+    p1_btb.way   = victim_q;
+    p1_btb.entry = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (p1_empty[w]) begin
+        p1_btb.way = WayW'(w);
+      end
+    end
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (p1_match[w]) begin
+        p1_btb.way   = WayW'(w);
+        p1_btb.entry = btb_rdata[w];
+      end
+    end
+    if (!p1_btb.hit) begin
+      p1_btb.entry = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_go) begin
+      p2_btb_q <= p1_btb;
+    end
+  end
+
+  // P2 FINAL PREDICTION
+  logic [BtbBrs-1:0] p2_cand;
+
+  for (genvar b = 0; b < BtbBrs; b++) begin : g_cand
+    assign p2_cand[b] = p2_btb_q.hit && p2_btb_q.entry.br[b].valid &&
+                        (p2_btb_q.entry.br[b].slot >= p2_ubtb_q.pc[4:1]);
+  end
+
+  // Conditional branches in slot order, for the direction predictor
+  always_comb begin
+    int unsigned n;
+    n = 0;
+    p2_cond_valid_o = '0;
+    p2_cond_slot_o = '0;
+    for (int b = 0; b < BtbBrs; b++) begin
+      if (p2_cand[b] && p2_btb_q.entry.br[b].kind == BrCond && n < PushMax) begin
+        p2_cond_valid_o[n] = 1'b1;
+        p2_cond_slot_o[n]  = p2_btb_q.entry.br[b].slot;
+        n++;
+      end
+    end
+  end
+
+  always_comb begin
+    int unsigned n;
+    logic        done;
+    logic        take;
+    // verilator lint_off UNUSEDSIGNAL
+    btb_br_t     br;
+    // verilator lint_on UNUSEDSIGNAL
+    n                   = 0;
+    done                = 1'b0;
+    take                = 1'b0;
+    br                  = '0;
+    p2_loop_decided     = 1'b0;
+    p2_final            = '0;
+    p2_final.pc         = p2_ubtb_q.pc;
+    p2_final.end_slot   = SlotW'(WinSlots - 1);
+    p2_final.taken_kind = BrNone;
+    p2_push_cnt_o       = '0;
+    p2_push_bits_o      = '0;
+    for (int b = 0; b < BtbBrs; b++) begin
+      br = p2_btb_q.entry.br[b];
+      if (p2_cand[b] && !done) begin
+        if (br.kind == BrCond) begin
+          take                   = p2_cond_taken_i[n];
+          p2_final.cond_valid[n] = 1'b1;
+          p2_final.cond_slot[n]  = br.slot;
+          p2_push_bits_o[n]      = take;
+          p2_push_cnt_o          = 2'(n + 1);
+          if (take || n == PushMax - 1) begin
+            done                = 1'b1;
+            p2_loop_decided     = p2_cond_loop_i[n];
+            p2_final.end_slot   = br.slot;
+            p2_final.taken      = take;
+            p2_final.taken_rvc  = br.rvc;
+            p2_final.taken_kind = BrCond;
+            p2_final.target     = {br.target, 1'b0};
+          end
+          n++;
+        end else begin
+          done                = 1'b1;
+          p2_final.end_slot   = br.slot;
+          p2_final.taken      = 1'b1;
+          p2_final.taken_rvc  = br.rvc;
+          p2_final.taken_kind = br.kind;
+          p2_final.target     = {br.target, 1'b0};
+          if (br.kind == BrRet) begin
+            p2_final.target = ras_top_i;
+          end else if ((br.kind == BrIndir || br.kind == BrCall) && itt_hit_i) begin
+            p2_final.target = itt_target_i;
+          end
+        end
+      end
+    end
+  end
+
+  assign p2_override_o = p2_valid_q && (
+      p2_final.end_slot != p2_ubtb_q.end_slot || p2_final.taken != p2_ubtb_q.taken ||
+      p2_final.taken_kind != p2_ubtb_q.taken_kind || p2_final.taken_rvc != p2_ubtb_q.taken_rvc ||
+      (p2_final.taken && p2_final.target != p2_ubtb_q.target));
+
+  // METADATA
+  btb_meta_t train_meta;
+
+  cfe_ram_1r1w #(
+      .Depth(Cfg.ftq_entries),
+      .Width($bits(btb_meta_t))
+  ) u_meta (
+      .clk_i  (clk_i),
+      .re_i   (train_rd_i),
+      .raddr_i(train_rd_idx_i[$clog2(Cfg.ftq_entries)-1:0]),
+      .rdata_o(train_meta),
+      .we_i   (p2_fire_o),
+      .waddr_i(p2_idx_q[$clog2(Cfg.ftq_entries)-1:0]),
+      .wdata_i(p2_btb_q)
+  );
+
+  // BTB TRAINING
+  // The entry read at prediction is merged with the block's outcome and
+  // written back only when it changes.
+  btb_entry_t train_old;
+  btb_entry_t train_new;
+  logic       train_write;
+
+  always_comb begin
+    cfe_pred_blk_t blk;
+    logic [SlotW-1:0] pd_slot;
+    logic pd_found;
+    blk = train_i.blk;
+    train_old = train_meta.hit ? train_meta.entry : '0;
+    train_new = train_old;
+    train_new.valid = 1'b1;
+    train_new.tag = btb_tag(blk.pc);
+    if (!train_meta.hit) begin
+      train_new.br = '0;
+    end
+    if (train_i.no_branch) begin
+      for (int b = 0; b < BtbBrs; b++) begin
+        if (train_new.br[b].slot == train_i.no_branch_slot) begin
+          train_new.br[b].valid = 1'b0;
+        end
+      end
+      if (!train_new.br[0].valid) begin
+        train_new.br[0] = train_new.br[1];
+        train_new.br[1].valid = 1'b0;
+      end
+    end
+    for (int k = 0; k < PushMax; k++) begin
+      if (blk.cond_valid[k] && !(blk.taken_kind == BrCond && blk.cond_slot[k] == blk.end_slot)) begin
+        train_new = btb_insert(train_new, blk.cond_slot[k], BrCond, 1'b0, 1'b0, '0, 1'b0);
+      end
+    end
+    if (blk.taken_kind != BrNone) begin
+      train_new = btb_insert(train_new, blk.end_slot, blk.taken_kind, blk.taken_rvc, 1'b1,
+                             blk.target, blk.taken);
+    end
+    pd_found = 1'b0;
+    pd_slot  = '0;
+    for (int s = WinSlots - 1; s >= 0; s--) begin
+      if (train_i.pd_cond_mask[s] && SlotW'(s) >= blk.pc[4:1] && SlotW'(s) < blk.end_slot) begin
+        pd_found = 1'b1;
+        pd_slot  = SlotW'(s);
+      end
+    end
+    if (pd_found && !train_new.br[1].valid) begin
+      train_new = btb_insert(train_new, pd_slot, BrCond, 1'b0, 1'b0, '0, 1'b0);
+    end
+    train_write = train_i.valid && !sweep_i && (train_new != train_old || !train_meta.hit) &&
+                  (train_new.br[0].valid || train_meta.hit);
+  end
+
+  for (genvar w = 0; w < Ways; w++) begin : g_btb_wr
+    assign btb_wr[w] = train_write && (train_meta.way == WayW'(w));
+  end
+  assign btb_wr_set   = btb_set(train_i.blk.pc);
+  assign btb_wr_entry = train_new;
+
+  // MICRO-BTB UPDATE
+  // Overrides that came from the loop predictor leave the micro-BTB alone, so
+  // the back edge stays predicted taken for the next pass of the loop.
+  always_comb begin
+    ubtb_update     = 1'b0;
+    ubtb_update_blk = p2_final;
+    if (override_i && !p2_loop_decided) begin
+      ubtb_update = 1'b1;
+    end else if (train_i.valid && train_i.corrected) begin
+      ubtb_update     = 1'b1;
+      ubtb_update_blk = train_i.blk;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_override_from_p2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      override_i |-> p2_valid_q && p2_override_o);
+  a_btb_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p2_valid_q && p2_btb_q.hit && p2_btb_q.entry.br[1].valid |->
+      p2_btb_q.entry.br[0].valid && p2_btb_q.entry.br[0].slot < p2_btb_q.entry.br[1].slot);
+  a_no_read_in_stall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stall_o |-> !adv_i);
+  a_one_btb_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(btb_wr));
+`endif
+
+endmodule
