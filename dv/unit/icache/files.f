@@ -1,0 +1,1 @@
+dv/unit/icache/tb_icache_env.sv
