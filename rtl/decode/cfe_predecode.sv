@@ -1,8 +1,11 @@
-// Pre-decode and alignment.
+// Pre-decode and alignment of fetch windows into instruction groups.
 module cfe_predecode
   import cfe_pkg::*;
 #(
+    // verilator lint_off UNUSEDPARAM
+    // Alignment has no configurable size; the parameter keeps the unit interface uniform.
     parameter cfe_cfg_t Cfg = CfeDefaultCfg
+    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -16,9 +19,554 @@ module cfe_predecode
     output cfe_pd_redirect_t  pd_redirect_o,
     output cfe_slot_wb_t      slot_wb_o
 );
-  assign win_ready_o = 1'b0;
-  assign inst_valid_o = 1'b0;
-  assign inst_group_o = '0;
-  assign pd_redirect_o = '0;
-  assign slot_wb_o = '0;
+
+  localparam int unsigned HalfW = 16;
+  localparam int unsigned CountW = 3;
+  localparam int unsigned EndW = 5;  // instruction end in halfwords, 0 to 17
+  localparam logic [SlotW-1:0] LastSlot = SlotW'(WinSlots - 1);
+  localparam logic [EndW-1:0] WinEnd = EndW'(WinSlots);
+
+  localparam logic [6:0] OpBranch = 7'b1100011;
+  localparam logic [6:0] OpJalr = 7'b1100111;
+  localparam logic [6:0] OpJal = 7'b1101111;
+
+  typedef logic [VaW-1:5] win_addr_t;
+  typedef logic [WinSlots-1:0] slot_mask_t;
+
+  function automatic logic is_link(logic [4:0] r);
+    return (r == 5'd1) || (r == 5'd5);
+  endfunction
+
+  function automatic logic [VaW-1:0] jal_offset(logic [31:12] inst);
+    return VaW'(signed'({inst[31], inst[19:12], inst[20], inst[30:21], 1'b0}));
+  endfunction
+
+  function automatic logic [VaW-1:0] cj_offset(logic [12:2] inst);
+    return VaW'(signed'({
+      inst[12], inst[8], inst[10:9], inst[6], inst[7], inst[2], inst[11], inst[5:3], 1'b0
+    }));
+  endfunction
+
+  // WINDOW STAGE STATE
+  logic s1_valid_q;
+  logic s1_fresh_q;
+  logic [AxiDataW-1:0] s1_data_q;
+  win_addr_t s1_base_q;
+  logic [FtqIdxW-1:0] s1_ftq_q;
+  logic [SlotW-1:0] s1_end_q;
+  logic s1_taken_q;
+  logic s1_taken_rvc_q;
+  logic [VaW-1:0] s1_target_q;
+  cfe_fault_e s1_fault_q;
+  cfe_line_id_t s1_line_q;
+  logic s1_installed_q;
+  logic [EpochW-1:0] s1_epoch_q;
+  logic s1_check_q;  // window is a block whose end is checked
+  slot_mask_t s1_starts_q;
+  slot_mask_t s1_len32_q;
+  slot_mask_t s1_first_q;
+  slot_mask_t s1_last_q;
+  slot_mask_t s1_cond_q;
+  slot_mask_t s1_cti_q;
+  slot_mask_t s1_jump_q;  // direct jump or return
+  slot_mask_t s1_sent_q;
+  logic s1_strad_q;  // a 32-bit instruction at the last slot waits for its upper half
+
+  // Straddler completed by this window
+  logic sg_valid_q;
+  cfe_inst_t sg_inst_q;
+  logic sg_redir_q;
+  cfe_pd_redirect_t sg_redirect_q;
+
+  // Lower half of a straddler
+  logic ph_valid_q;
+  logic [HalfW-1:0] ph_half_q;
+  win_addr_t ph_base_q;
+  logic [FtqIdxW-1:0] ph_ftq_q;
+  logic ph_taken_q;
+  logic [VaW-1:0] ph_target_q;
+  logic ph_first_q;
+  cfe_line_id_t ph_line_q;
+  logic ph_installed_q;
+  logic [EpochW-1:0] ph_epoch_q;
+
+  // Carried end of the last block that was not taken
+  logic carry_valid_q;
+  win_addr_t carry_base_q;
+  logic [EndW-1:0] carry_end_q;
+
+  logic drop_q;
+  logic out_valid_q;
+  cfe_inst_group_t out_group_q;
+  cfe_pd_redirect_t redirect_q;
+  cfe_slot_wb_t slot_wb_q;
+
+  logic unused_flush_src;
+  assign unused_flush_src = ^flush_i.src;
+
+  // WINDOW DECODE
+  logic       [HalfW-1:0] hw        [WinSlots+1];
+  win_addr_t              in_base;
+  logic       [SlotW-1:0] in_slot;
+  logic                   in_fault;
+  logic                   strad_seq;
+  logic                   strad_bad;
+  logic       [ EndW-1:0] start_min;
+  logic       [ EndW-1:0] start;
+  slot_mask_t             in_len32;
+  slot_mask_t             reach;
+  slot_mask_t             in_starts;
+  slot_mask_t             in_first;
+  slot_mask_t             in_last;
+  slot_mask_t             in_cond;
+  slot_mask_t             in_cti;
+  slot_mask_t             in_jump;
+  logic                   in_strad;
+  logic       [ EndW-1:0] in_end;
+  logic       [     31:0] sg_bits;
+  logic                   load;
+
+  always_comb begin
+    for (int k = 0; k < WinSlots; k++) begin
+      hw[k] = win_i.data[k*HalfW+:HalfW];
+    end
+    hw[WinSlots] = '0;
+  end
+
+  assign in_base   = win_i.blk.pc[VaW-1:5];
+  assign in_slot   = win_i.blk.pc[4:1];
+  assign in_fault  = (win_i.fault != FaultNone);
+  assign strad_seq = ph_valid_q && (win_i.extra || (in_base == ph_base_q + 1'b1));
+  assign strad_bad = ph_valid_q && !strad_seq;
+
+  // Start at the later of the block start and the carried end
+  always_comb begin
+    start_min = '0;
+    if (carry_valid_q && (in_base == carry_base_q)) begin
+      start_min = carry_end_q;
+    end else if (carry_valid_q && (in_base == carry_base_q + 1'b1) && (carry_end_q > WinEnd)) begin
+      start_min = carry_end_q - WinEnd;
+    end
+    start = ({1'b0, in_slot} > start_min) ? {1'b0, in_slot} : start_min;
+  end
+
+  // Boundary chain
+  always_comb begin
+    for (int k = 0; k < WinSlots; k++) begin
+      in_len32[k] = (hw[k][1:0] == 2'b11);
+    end
+    for (int k = 0; k < WinSlots; k++) begin
+      reach[k] = (start == EndW'(k));
+      if (k >= 1) reach[k] = reach[k] || (reach[k-1] && !in_len32[k-1]);
+      if (k >= 2) reach[k] = reach[k] || (reach[k-2] && in_len32[k-2]);
+    end
+  end
+
+  always_comb begin
+    in_starts = '0;
+    for (int k = 0; k < WinSlots; k++) begin
+      in_starts[k] = reach[k] && (SlotW'(k) <= win_i.blk.end_slot);
+    end
+    if (win_i.extra || strad_bad) begin
+      in_starts = '0;
+    end else if (in_fault) begin
+      in_starts = in_starts & (~in_starts + 1'b1);
+    end
+    in_first = in_starts & (~in_starts + 1'b1);
+    in_last  = '0;
+    in_end   = '0;
+    for (int k = 0; k < WinSlots; k++) begin
+      if (in_starts[k]) begin
+        in_last = slot_mask_t'(1) << k;
+        in_end  = EndW'(k) + ((in_len32[k] && !in_fault) ? EndW'(2) : EndW'(1));
+      end
+    end
+    in_strad = in_starts[WinSlots-1] && in_len32[WinSlots-1] && !in_fault;
+  end
+
+  // Control transfers by slot
+  always_comb begin
+    for (int k = 0; k < WinSlots; k++) begin
+      logic [15:0] h;
+      logic [4:0] rs1_32;
+      logic jal;
+      logic jalr;
+      logic cj;
+      logic cbr;
+      logic cjr;
+      logic cjalr;
+      h = hw[k];
+      rs1_32 = {hw[k+1][3:0], h[15]};
+      jal = (h[6:0] == OpJal);
+      jalr = (h[6:0] == OpJalr);
+      cj = (h[1:0] == 2'b01) && (h[15:13] == 3'b101);
+      cbr = (h[1:0] == 2'b01) && (h[15:14] == 2'b11);
+      cjr = (h[1:0] == 2'b10) && (h[15:12] == 4'b1000) && (h[6:2] == 5'd0) && (h[11:7] != 5'd0);
+      cjalr = (h[1:0] == 2'b10) && (h[15:12] == 4'b1001) && (h[6:2] == 5'd0) && (h[11:7] != 5'd0);
+      if (in_len32[k]) begin
+        in_cond[k] = (h[6:0] == OpBranch);
+        in_cti[k]  = in_cond[k] || jal || jalr;
+        in_jump[k] = jal || (jalr && is_link(rs1_32) && !is_link(h[11:7]));
+      end else begin
+        in_cond[k] = cbr;
+        in_cti[k]  = cbr || cj || cjr || cjalr;
+        in_jump[k] = cj || (cjr && is_link(h[11:7]));
+      end
+    end
+    // The straddler's jump check waits for its upper half
+    if (in_len32[WinSlots-1]) begin
+      in_jump[WinSlots-1] = 1'b0;
+    end
+  end
+
+  // Straddler completion
+  assign sg_bits = {hw[0], ph_half_q};
+
+  // EMISSION
+  slot_mask_t                    remaining;
+  slot_mask_t                    pick;
+  logic             [CountW-1:0] rank               [WinSlots];
+  logic                          redirect_now;
+  logic                          emit;
+  logic                          can_emit;
+  logic                          last_emit;
+  logic                          s1_done;
+  cfe_pd_redirect_t              win_redirect;
+  logic                          win_redirect_valid;
+  cfe_inst_group_t               group;
+
+  assign remaining = s1_starts_q & ~s1_sent_q & ~(s1_strad_q ? slot_mask_t'(1) << (WinSlots - 1) : '0);
+
+  always_comb begin
+    logic [CountW:0] count;
+    count = '0;
+    for (int k = 0; k < WinSlots; k++) begin
+      rank[k] = (count > (CountW + 1)'(DecodeW)) ? CountW'(DecodeW) : count[CountW-1:0];
+      count   = count + (CountW + 1)'(remaining[k]);
+    end
+  end
+
+  // Redirect check of the block end
+  always_comb begin
+    slot_mask_t jumps;
+    logic [SlotW-1:0] sel;
+    logic [31:0] bits;
+    logic [VaW-1:0] pc;
+    logic wrong_end;
+    logic no_branch;
+    logic len_mismatch;
+    win_redirect = '0;
+    win_redirect_valid = 1'b0;
+    jumps = s1_starts_q & s1_jump_q & ~((s1_taken_q ? slot_mask_t'(1) : '0) << s1_end_q);
+    wrong_end = (s1_taken_q || (s1_end_q != LastSlot)) && !s1_starts_q[s1_end_q];
+    no_branch = s1_taken_q && s1_starts_q[s1_end_q] && !s1_cti_q[s1_end_q];
+    len_mismatch = s1_taken_q && (s1_end_q == LastSlot) && s1_strad_q && s1_taken_rvc_q;
+    sel = s1_end_q;
+    win_redirect.kind = PdNoBranch;
+    for (int k = WinSlots - 1; k >= 0; k--) begin
+      if (jumps[k]) sel = SlotW'(k);
+    end
+    if (|jumps) begin
+      win_redirect.kind = PdMissedJump;
+    end else if (wrong_end) begin
+      win_redirect.kind = PdWrongEnd;
+      if ((s1_end_q != '0) && s1_starts_q[s1_end_q-1'b1] && s1_len32_q[s1_end_q-1'b1]) begin
+        sel = s1_end_q - 1'b1;
+      end
+    end else if (len_mismatch) begin
+      win_redirect.kind = PdWrongEnd;
+    end
+    win_redirect_valid = s1_check_q && ((|jumps) || wrong_end || no_branch || len_mismatch);
+
+    bits = {s1_data_q[(32'(sel)+1)*HalfW%AxiDataW+:HalfW], s1_data_q[32'(sel)*HalfW+:HalfW]};
+    if (sel == LastSlot) bits[31:16] = '0;
+    pc = {s1_base_q, sel, 1'b0};
+    win_redirect.ftq_idx = s1_ftq_q;
+    win_redirect.slot = sel;
+    win_redirect.rvc = !s1_len32_q[sel] || !s1_starts_q[sel];
+    if (win_redirect.kind == PdMissedJump) begin
+      win_redirect.taken = 1'b1;
+      if (!s1_len32_q[sel]) begin
+        win_redirect.br_kind = (bits[15:13] == 3'b101) ? BrJump : BrRet;
+        win_redirect.target  = (bits[15:13] == 3'b101) ? pc + cj_offset(bits[12:2]) : '0;
+      end else if (bits[6:0] == OpJal) begin
+        win_redirect.br_kind = is_link(bits[11:7]) ? BrCall : BrJump;
+        win_redirect.target  = pc + jal_offset(bits[31:12]);
+      end else begin
+        win_redirect.br_kind = BrRet;
+        win_redirect.target  = '0;
+      end
+    end else begin
+      win_redirect.taken   = 1'b0;
+      win_redirect.br_kind = BrNone;
+      win_redirect.target  = pc + (win_redirect.rvc ? VaW'(2) : VaW'(4));
+    end
+  end
+
+  assign redirect_now = s1_valid_q && s1_fresh_q && !drop_q
+                      && ((sg_valid_q && sg_redir_q) || win_redirect_valid);
+  assign can_emit = s1_valid_q && !drop_q && !redirect_now && (!out_valid_q || inst_ready_i);
+  assign emit = can_emit && (sg_valid_q || (|remaining));
+  always_comb begin
+    for (int k = 0; k < WinSlots; k++) begin
+      pick[k] = remaining[k] && (rank[k] < CountW'(DecodeW));
+    end
+  end
+
+  assign last_emit = sg_valid_q ? (remaining == '0) : ((remaining & ~pick) == '0);
+  assign s1_done   = s1_valid_q && (redirect_now || drop_q || (can_emit && last_emit));
+
+  // Group of the straddler or of up to six instructions of the window
+  always_comb begin
+    group = '0;
+    if (sg_valid_q) begin
+      group.valid[0] = 1'b1;
+      group.inst[0]  = sg_inst_q;
+    end else begin
+      for (int lane = 0; lane < DecodeW; lane++) begin
+        for (int k = 0; k < WinSlots; k++) begin
+          if (remaining[k] && (rank[k] == CountW'(lane))) begin
+            group.valid[lane] = 1'b1;
+            group.inst[lane].inst = s1_len32_q[k]
+                ? {s1_data_q[((k+1)%WinSlots)*HalfW+:HalfW], s1_data_q[k*HalfW+:HalfW]}
+                : {16'b0, s1_data_q[k*HalfW+:HalfW]};
+            group.inst[lane].pc = {s1_base_q, SlotW'(k), 1'b0};
+            group.inst[lane].rvc = !s1_len32_q[k] && (s1_fault_q == FaultNone);
+            group.inst[lane].ftq_idx = s1_ftq_q;
+            group.inst[lane].slot = SlotW'(k);
+            group.inst[lane].fault = s1_fault_q;
+            group.inst[lane].pred_taken = s1_taken_q && (SlotW'(k) == s1_end_q);
+            group.inst[lane].pred_target = (s1_taken_q && (SlotW'(k) == s1_end_q)) ? s1_target_q : '0;
+            group.inst[lane].block_first = s1_first_q[k];
+            group.inst[lane].block_last = s1_last_q[k];
+            group.inst[lane].line_valid = 2'b01;
+            group.inst[lane].line[0] = s1_line_q;
+            group.inst[lane].installed = s1_installed_q;
+            group.inst[lane].epoch = s1_epoch_q;
+          end
+        end
+      end
+      if (s1_fault_q != FaultNone) begin
+        for (int lane = 0; lane < DecodeW; lane++) begin
+          group.inst[lane].inst = '0;
+        end
+      end
+    end
+  end
+
+  assign load = win_valid_i && win_ready_o && !drop_q && !flush_i.valid;
+  assign win_ready_o = drop_q || !s1_valid_q || s1_done;
+
+  // STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_fresh_q <= 1'b0;
+      s1_sent_q <= '0;
+      sg_valid_q <= 1'b0;
+      ph_valid_q <= 1'b0;
+      carry_valid_q <= 1'b0;
+      drop_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      redirect_q <= '0;
+      slot_wb_q <= '0;
+    end else if (flush_i.valid) begin
+      s1_valid_q <= 1'b0;
+      s1_fresh_q <= 1'b0;
+      s1_sent_q <= '0;
+      sg_valid_q <= 1'b0;
+      ph_valid_q <= 1'b0;
+      carry_valid_q <= 1'b0;
+      drop_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      redirect_q <= '0;
+      slot_wb_q <= '0;
+    end else begin
+      redirect_q <= '0;
+      slot_wb_q  <= '0;
+
+      // Redirect and drop until the flush
+      if (redirect_now) begin
+        redirect_q <= sg_valid_q && sg_redir_q ? sg_redirect_q : win_redirect;
+        redirect_q.valid <= 1'b1;
+        drop_q <= 1'b1;
+        ph_valid_q <= 1'b0;
+        carry_valid_q <= 1'b0;
+      end else if (s1_valid_q && s1_fresh_q && s1_check_q && !drop_q) begin
+        slot_wb_q.valid <= 1'b1;
+        slot_wb_q.ftq_idx <= s1_ftq_q;
+        slot_wb_q.cond_mask <= s1_starts_q & s1_cond_q;
+        slot_wb_q.other_mask <= s1_starts_q & s1_cti_q & ~s1_cond_q;
+      end
+
+      // Output group
+      if (!out_valid_q || inst_ready_i) begin
+        out_valid_q <= emit;
+      end
+
+      // Window stage progress
+      if (s1_valid_q) begin
+        s1_fresh_q <= 1'b0;
+      end
+      // Nothing after a fault is delivered, so stop until the flush
+      if (emit && (group.inst[0].fault != FaultNone)) begin
+        drop_q <= 1'b1;
+      end
+      if (emit) begin
+        if (sg_valid_q) begin
+          sg_valid_q <= 1'b0;
+        end else begin
+          s1_sent_q <= s1_sent_q | pick;
+        end
+      end
+      if (s1_done) begin
+        s1_valid_q <= 1'b0;
+      end
+
+      if (load) begin
+        s1_valid_q <= 1'b1;
+        s1_fresh_q <= 1'b1;
+        s1_sent_q  <= '0;
+        sg_valid_q <= strad_seq;
+        ph_valid_q <= in_strad;
+        if (in_fault || win_i.blk.taken) begin
+          carry_valid_q <= 1'b0;
+        end else if (|in_starts) begin
+          carry_valid_q <= 1'b1;
+        end
+      end
+      if (drop_q) begin
+        s1_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge clk_i) begin
+    if (emit && (!out_valid_q || inst_ready_i)) begin
+      out_group_q <= group;
+    end
+    if (load) begin
+      s1_data_q <= win_i.data;
+      s1_base_q <= in_base;
+      s1_ftq_q <= win_i.blk.ftq_idx;
+      s1_end_q <= win_i.blk.end_slot;
+      s1_taken_q <= win_i.blk.taken && !win_i.extra;
+      s1_taken_rvc_q <= win_i.blk.taken_rvc;
+      s1_target_q <= win_i.blk.target;
+      s1_fault_q <= win_i.fault;
+      s1_line_q <= win_i.line;
+      s1_installed_q <= win_i.installed;
+      s1_epoch_q <= win_i.epoch;
+      s1_check_q <= !win_i.extra && !in_fault && !strad_bad;
+      s1_starts_q <= in_starts;
+      s1_len32_q <= in_len32;
+      s1_first_q <= in_first;
+      s1_last_q <= in_last & ~(in_strad ? slot_mask_t'(1) << (WinSlots - 1) : '0);
+      s1_cond_q <= in_cond;
+      s1_cti_q <= in_cti;
+      s1_jump_q <= in_jump;
+      s1_strad_q <= in_strad;
+
+      // Straddler assembled from the held half
+      sg_inst_q <= '0;
+      sg_inst_q.inst <= sg_bits;
+      sg_inst_q.pc <= {ph_base_q, LastSlot, 1'b0};
+      sg_inst_q.rvc <= 1'b0;
+      sg_inst_q.ftq_idx <= ph_ftq_q;
+      sg_inst_q.slot <= LastSlot;
+      sg_inst_q.fault <= win_i.fault;
+      sg_inst_q.fault_upper <= in_fault;
+      sg_inst_q.pred_taken <= ph_taken_q;
+      sg_inst_q.pred_target <= ph_taken_q ? ph_target_q : '0;
+      sg_inst_q.block_first <= ph_first_q;
+      sg_inst_q.block_last <= 1'b1;
+      sg_inst_q.line_valid <= 2'b11;
+      sg_inst_q.line[0] <= ph_line_q;
+      sg_inst_q.line[1] <= win_i.line;
+      sg_inst_q.installed <= ph_installed_q && win_i.installed;
+      sg_inst_q.epoch <= ph_epoch_q;
+
+      sg_redir_q <= strad_bad;
+      sg_redirect_q <= '0;
+      sg_redirect_q.ftq_idx <= ph_ftq_q;
+      sg_redirect_q.slot <= LastSlot;
+      sg_redirect_q.rvc <= 1'b0;
+      if (strad_bad) begin
+        sg_redirect_q.kind <= PdWrongEnd;
+        sg_redirect_q.br_kind <= BrNone;
+        sg_redirect_q.taken <= 1'b0;
+        sg_redirect_q.target <= {ph_base_q, LastSlot, 1'b0} + VaW'(4);
+      end else if (!ph_taken_q && !in_fault && (sg_bits[6:0] == OpJal)) begin
+        sg_redir_q <= 1'b1;
+        sg_redirect_q.kind <= PdMissedJump;
+        sg_redirect_q.br_kind <= is_link(sg_bits[11:7]) ? BrCall : BrJump;
+        sg_redirect_q.taken <= 1'b1;
+        sg_redirect_q.target <= {ph_base_q, LastSlot, 1'b0} + jal_offset(sg_bits[31:12]);
+      end else if (!ph_taken_q && !in_fault && (sg_bits[6:0] == OpJalr) && is_link(
+              sg_bits[19:15]
+          ) && !is_link(
+              sg_bits[11:7]
+          )) begin
+        sg_redir_q <= 1'b1;
+        sg_redirect_q.kind <= PdMissedJump;
+        sg_redirect_q.br_kind <= BrRet;
+        sg_redirect_q.taken <= 1'b1;
+        sg_redirect_q.target <= '0;
+      end
+
+      // Lower half of this window's straddler
+      ph_half_q <= hw[WinSlots-1];
+      ph_base_q <= in_base;
+      ph_ftq_q <= win_i.blk.ftq_idx;
+      ph_taken_q <= win_i.blk.taken && (win_i.blk.end_slot == LastSlot);
+      ph_target_q <= win_i.blk.target;
+      ph_first_q <= in_first[WinSlots-1];
+      ph_line_q <= win_i.line;
+      ph_installed_q <= win_i.installed;
+      ph_epoch_q <= win_i.epoch;
+
+      if (|in_starts) begin
+        carry_base_q <= in_base;
+        carry_end_q  <= in_end;
+      end
+    end
+  end
+
+  assign inst_valid_o = out_valid_q;
+  assign inst_group_o = out_group_q;
+  assign pd_redirect_o = redirect_q;
+  assign slot_wb_o = slot_wb_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  for (genvar lane = 1; lane < DecodeW; lane++) begin : gen_group_checks
+    a_valid_prefix :
+    assert property (inst_valid_o && inst_group_o.valid[lane] |-> inst_group_o.valid[lane-1]);
+    a_one_block :
+    assert property (inst_valid_o && inst_group_o.valid[lane]
+                     |-> inst_group_o.inst[lane].ftq_idx == inst_group_o.inst[0].ftq_idx);
+    a_program_order :
+    assert property (inst_valid_o && inst_group_o.valid[lane]
+                     |-> inst_group_o.inst[lane].slot > inst_group_o.inst[lane-1].slot);
+  end
+
+  a_hold_group :
+  assert property (inst_valid_o && !inst_ready_i && !flush_i.valid |=> inst_valid_o && $stable(
+      inst_group_o
+  ));
+  a_lane_zero :
+  assert property (inst_valid_o |-> inst_group_o.valid[0]);
+  a_redirect_pulse :
+  assert property (pd_redirect_o.valid |=> !pd_redirect_o.valid);
+  a_quiet_while_dropping :
+  assert property (drop_q |-> !emit);
+  a_sent_subset :
+  assert property (s1_valid_q |-> (s1_sent_q & ~s1_starts_q) == '0);
+`endif
+
 endmodule

@@ -1,0 +1,261 @@
+Pre-decode and decode
+=====================
+
+The build path turns instruction-cache windows into micro-op groups in two
+units. ``cfe_predecode`` aligns the bytes of each fetch block into
+instructions, checks the block's prediction against what it finds, and hands
+groups of up to 6 instructions of one block to ``cfe_decode``. The decoder
+expands, matches, decodes, cracks and fuses them and writes groups of up to
+8 micro-ops toward the micro-op queue and the micro-op cache fill buffer.
+What each instruction becomes is defined in the decode table document; these
+notes cover the machinery around it.
+
+Pipeline
+--------
+
+====================== ==================================================== =========
+Stage                  Work                                                 Register
+====================== ==================================================== =========
+window                 accept ``cfe_fetch_window_t``, start slot from the   ``s1_*``
+                       block start and the carried end, 16-halfword
+                       boundary chain, control-transfer class per halfword
+align                  end checks and pre-decode redirect, pick up to 6     ``out_*``
+                       instruction starts, build ``cfe_inst_group_t``
+decode 1               compressed expansion, encoding match, table decode,  ``d2_*``
+                       microcode detection, sequencer start
+decode 2               fusion, cracking, packing into at most 8 micro-ops   ``out_*``
+====================== ==================================================== =========
+
+A window taken in cycle *t* gives its first decode group on ``dec_valid_o``
+in cycle *t + 4* when nothing stalls. The boundary chain and the decode with
+fusion are the two long paths of these units, so we end each of them in a
+register.
+A window that holds more than 6 instructions takes one extra align cycle per
+6, and a decode group of more than 8 micro-ops or with a placeholder in the
+middle takes one extra decode 2 cycle per part.
+
+The pre-decode runs on ``clk_i``. The decoder runs on the gated decoder clock,
+so every one of its state changes comes with work or a flush, both of which
+keep the clock enabled. ``idle_o`` is high when the decoder has no group in
+either stage and no group is offered by the pre-decode.
+
+Alignment
+---------
+
+The window register holds the 32 bytes of one block. Its instruction starts
+are found by a chain over the 16 halfwords that begins at the start slot: a
+start at halfword *k* is followed by a start at *k + 1* for a 16-bit and at
+*k + 2* for a 32-bit instruction. Only starts up to ``end_slot`` belong to the
+block, so the last instruction may run past ``end_slot`` or out of the window.
+
+The start slot is the later of the block start (``blk.pc[4:1]``) and the
+carried end. The carried end is the end of the last instruction of the
+previous block when that block was not predicted taken, so a sequential block
+never starts inside an instruction that the previous block delivered. This
+covers the 32-bit instruction at halfword 15, which makes the next window's
+block start at halfword 1, and a block that ends at a conditional branch in
+the middle of a window. The carried end is dropped after a taken block, a
+faulting window and a flush.
+
+A 32-bit instruction at halfword 15 (a straddler) is held as its lower half
+until the next window arrives:
+
+* a sequential window (the next 32 bytes) gives the upper half and then its
+  own block,
+* a window with ``extra = 1`` gives only the upper half and is otherwise
+  dropped. An extra window that arrives when no lower half is held is dropped.
+
+The straddler goes to the decoder alone, as the last instruction of its own
+block (``block_last = 1``), with both source lines (``line_valid = 11``),
+``installed`` of both windows and the epoch of the first.
+
+A window with a fault gives one instruction at the block's start slot with
+the fault, ``inst = 0`` and ``rvc = 0``, and nothing else. A fault on the
+window that completes a straddler is reported on the straddler with
+``fault_upper = 1``. After a fault instruction has been handed over, the
+pre-decode drops every window until the next flush, because the queue takes
+nothing after a fault micro-op.
+
+Pre-decode redirect
+-------------------
+
+When the window of a block is in the align stage for the first cycle, we
+check the instructions found against the prediction. The earliest
+offending instruction raises a one-cycle ``pd_redirect_o``. At the same
+instruction a missed jump wins over an end error.
+
+============== ======================================= ===========================================
+Kind           Condition                               Fields
+============== ======================================= ===========================================
+PdMissedJump   a direct jump (``jal``, ``c.j``) or a   ``slot`` and ``rvc`` of the jump,
+               return starts before ``end_slot``, or   ``taken = 1``, ``br_kind`` BrCall for a
+               at ``end_slot`` of a block not          ``jal`` with ``rd`` x1 or x5, BrRet for a
+               predicted taken                         return, else BrJump, ``target`` the jump
+                                                       target or 0 for a return
+PdNoBranch     predicted taken and the instruction at  ``slot = end_slot``, ``rvc`` of that
+               ``end_slot`` is no control transfer     instruction, ``taken = 0``, BrNone,
+                                                       ``target`` the end of that instruction
+PdWrongEnd     predicted taken, or ``end_slot`` below  ``slot`` and ``rvc`` as below,
+               15, and ``end_slot`` is no instruction  ``taken = 0``, BrNone, ``target`` the end
+               start                                   of that instruction
+PdWrongEnd     predicted taken at halfword 15 as a     ``slot = 15``, ``rvc = 0``, ``taken = 0``,
+               16-bit instruction, but the             BrNone, ``target = pc + 4``
+               instruction there is 32-bit
+============== ======================================= ===========================================
+
+A return is ``jalr`` with ``rs1`` x1 or x5 and ``rd`` neither x1 nor x5, or
+``c.jr`` with ``rs1`` x1 or x5. ``c.jal`` does not exist in RV64C. For a
+wrong end, the slot is that of the 32-bit instruction covering ``end_slot``
+(``rvc = 0``). When no instruction of the block covers it (the block starts
+after ``end_slot``), the slot is ``end_slot`` with ``rvc = 1``, so the block
+is cut at that halfword. The return stack supplies the target of a return,
+so its ``target`` field is 0.
+
+No instruction of the offending window is handed over. The exception is a
+straddling jump or return at halfword 15, which is checked when its upper
+half arrives: the instructions of its block before it have been handed over
+by then. After raising the redirect the pre-decode drops every window until
+``flush_i.valid``. Instructions handed over before the redirect are on the
+correct path and stay valid.
+
+``slot_wb_o`` pulses once for every block whose window was checked without a
+redirect (not for extra windows or faulting windows), with the conditional
+branches (``cond_mask``) and other control transfers (``other_mask``) among
+the block's instruction starts. A straddler at halfword 15 is classified by
+its lower half, which holds the opcode.
+
+Decode
+------
+
+Decode 1 works on the pre-decode output register. Each of the 6 lanes expands
+a compressed instruction, matches the 32-bit form against the 8
+encoding-match entries and decodes it with the table. Decode 1 hands a group
+to decode 2 only after every placeholder of the group has started the
+sequencer. Starts go out one per cycle on ``start_valid_o``/``start_o`` in
+program order, and ``start_valid_o`` is low in a cycle with a flush.
+
+Decode 2 forms fused pairs from the oldest lane up and then packs the lanes
+into groups of whole instructions. A group ends when the next instruction
+does not fit into 8 micro-ops, and right after a placeholder, so a
+placeholder is always the last valid lane. The rest of the pre-decode group
+stays in decode 2 and goes out in the next cycle. A group never mixes two
+pre-decode groups, so it never holds two fetch blocks.
+
+Fill collection
+---------------
+
+Every decode group is also a micro-op cache fill. ``fill_valid_o`` is
+``dec_valid_o && dec_ready_i`` outside a flush cycle, and ``fill_o`` is
+registered with the group.
+
+================= ============================================================
+Field             Value
+================= ============================================================
+``group``         the decode group as handed to the queue
+``window``        ``pc[47:5]`` of the group's first instruction
+``block_first``   the group holds the block's first instruction
+``block_last``    the group holds the block's last instruction
+``line_valid``    01, or 11 when the group holds a straddler
+``line``          the block's line, and the second window's line of a straddler
+``installed``     AND of ``installed`` over the group's instructions
+``epoch``         the epoch of the group's first window
+``cacheable``     0 when any micro-op of the group has a fault (fetch fault or
+                  illegal instruction)
+================= ============================================================
+
+Interface
+---------
+
+``cfe_predecode``:
+
+================= === =====================================================
+Port              Dir Use
+================= === =====================================================
+``flush_i``       in  discards the window, held half, carried end, output
+                      register and drop state at the end of the cycle
+``win_*``         in  one window per handshake, taken only when the
+                      align stage is free or finishes in this cycle
+``inst_*``        out instruction group, valid prefix, one block, held
+                      while ``inst_ready_i`` is low
+``pd_redirect_o`` out one-cycle pulse, registered
+``slot_wb_o``     out one-cycle pulse per checked block, registered
+================= === =====================================================
+
+``cfe_decode``:
+
+================= === ====================================================
+Port              Dir Use
+================= === ====================================================
+``inst_*``        in  instruction group from the pre-decode
+``enc_match_i``   in  read in decode 1
+``gen_i``         in  copied into every micro-op in decode 1
+``dec_*``         out micro-op group, registered, held while ``dec_ready_i``
+                      is low
+``start_*``       out sequencer start, one per placeholder, in order
+``fill_*``        out fill collection, see above
+``idle_o``        out no work held or offered
+================= === ====================================================
+
+Verification
+------------
+
+We test both units together in one testbench (``dv/unit/decode/tb_decode.sv``,
+``make unit-decode``). It builds random programs of segments joined by
+taken jumps (``jal``, ``c.j``, some landing the jump on halfword 15), with
+random RV64GC encodings from the opcode table, random compressed halfwords,
+random 32-bit words, vector arithmetic and memory encodings, CSR, fence and
+system instructions, and fusion candidates with and without matching
+registers. A model of the FTQ and the instruction cache presents the blocks,
+extra windows, random faults, and on purpose wrong predictions of all
+redirect kinds. The queue side applies random backpressure on the decode and
+start ports, and flushes come at random, after each redirect and after each
+fetch fault, restarting from the delivery point as the FTQ does.
+
+The expected values come from a reference decode in the testbench, written
+from the decode table and the RISC-V specification: a name, mask and match
+table of the scalar instructions, a vector decode that reads the legality
+lists in the form of the table, and a compressed expansion that takes its
+immediate scrambles as written in the table. The testbench checks every
+pre-decode instruction, every micro-op field, each sequencer start against
+its placeholder, every fill, every redirect and every slot write-back, and
+the group rules. It fails when a listed case (straddlers, upper-half faults,
+each redirect and fusion kind, placeholders, matches, cracks, a reset in
+mid-traffic) was never reached.
+
+============================== ========================================
+Run                            Result
+============================== ========================================
+``make unit-decode``           PASS, 6 programs, about 6,000 cycles,
+                               about 170 flushes
+seeds 1 to 8                   PASS
+three hand-made RTL faults     each caught (link length of a compressed
+                               jump, carried end, fusion into ``x0``)
+table decode against the       0 differences in 400,000 random 16-bit,
+top-level reference decode     32-bit, vector and system encodings
+(one-off run)
+generic-gate synthesis of      14,100 cells, longest path 101 two-input
+``cfe_predecode`` (Yosys, ABC) levels, from ``end_slot`` through the
+                               redirect target adder (ripple-mapped)
+generic-gate synthesis of      43,500 cells, longest path 47 levels,
+``cfe_decode``                 from the pre-decode output through
+                               expansion, match and table decode
+============================== ========================================
+
+The decoder runs on a clock gate enabled by ``!idle_o`` or a flush, as in
+the top level while the micro-op cache streams, and the testbench counts the
+cycles in which it was gated. Timing in the ASAP7 flow has not been run yet.
+
+Known limits
+------------
+
+* ``inst_ready_o`` of the decoder depends on ``dec_ready_i``, and
+  ``win_ready_o`` of the pre-decode on ``inst_ready_i``, so the ready chain
+  runs from the queue through both units to the instruction cache in one
+  cycle. A skid register in front of decode 1 would cut it at the cost of
+  area.
+* The pre-decode does not report a held straddler half. The queue must not
+  return to stream mode before the block that holds the straddler has been
+  delivered (its ``block_last``).
+* A fused micro-op stands at its second instruction, so a micro-op cache
+  lookup that starts at the first instruction of a fused pair finds no slot
+  at that offset.
