@@ -402,7 +402,9 @@ module cfe_useq
       end
 
       // Q2
-      if (flush_i.valid && !q2_trap_q) begin
+      // Only trap-entry work survives a flush. The flag of the group that Q2
+      // will hold decides, because an empty stage keeps its last group's flag.
+      if (flush_i.valid && !(q1_advance ? q1_trap_q : (q2_valid_q && q2_trap_q))) begin
         q2_valid_q <= 1'b0;
       end else if (q1_advance) begin
         q2_valid_q  <= 1'b1;
