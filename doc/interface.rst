@@ -253,7 +253,10 @@ redirecting instruction as delivered, and ``rvc`` its length. The kinds are:
        trap entry.
 
 The first micro-op after a redirect is the first micro-op of the instruction at
-the new fetch address. The back end may send a redirect in any cycle, also while
+the new fetch address. A redirect whose ``ftq_idx`` names no block the FTQ holds
+(any redirect before the first block is delivered after reset, or a resume after
+trap entry whose block was freed) restarts fetch at ``target`` and changes no FTQ
+entry. A mispredict must name a block the FTQ holds. The back end may send a redirect in any cycle, also while
 an earlier one is still taking effect. The younger one wins.
 
 Inside the block, redirects come from four sources with a fixed priority: back
