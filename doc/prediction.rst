@@ -39,9 +39,9 @@ Pipeline
    * - Stage
      - Work
    * - P0
-     - PC register, micro-BTB lookup and next PC for the following cycle, loop
-       exit mark, return stack top for returns, table indices from the PC and
-       the folded histories, RAM reads issued
+     - PC register, loop predictor lookup, micro-BTB lookup and next PC for the
+       following cycle, return stack top for returns, table indices from the PC
+       and the folded histories, RAM reads issued
    * - P1
      - RAM data returns, BTB tag match, FTQ entry written with the micro-BTB
        block, block offered to fetch when the FTQ holds nothing older to fetch
@@ -67,6 +67,19 @@ After a back-end redirect in cycle T, ``flush_o`` is high in T+1 and P0 runs the
 new address in T+1. The new block is offered to fetch from P1 in T+2, before its
 FTQ write has completed, and its ``p2_done`` bit is set at the end of T+3.
 
+We looked at offering the first block from P0 instead. P0 holds the new address
+only in T+1, which is the flush cycle, and every fetch-side unit drops the work
+it took in that cycle. An offer from P0 would therefore need either a flush that
+is not registered or a fetch side that keeps a block taken in the flush cycle,
+both of which change the interface contract. T+2 is the earliest cycle that
+keeps the contract, so the offer stays at P1. The redirect budget (Cefalonia-IFU
+architecture, "Redirect priority and latency") starts the tag lookup alongside
+P0, so the P1 offer costs one cycle on both paths (at most 9 cycles on a
+micro-op cache hit, 13 on an instruction cache hit). Each path has about three
+cycles of slack there, which leaves about two. The first queue write is not
+delayed, because ``p2_done`` (end of T+3) is set before any micro-op of the
+block can reach the queue.
+
 Block rules
 -----------
 
@@ -86,22 +99,59 @@ Micro-BTB
 ---------
 
 The micro-BTB has 64 fully associative entries in flops. An entry holds a
-16-bit hash of the window address, the branch slot, kind, length, a two-bit
-direction counter for conditional branches, a flag for a second conditional
+16-bit hash of the window address, the branch slot, kind, length, the
+direction state of a conditional branch (below), a flag for a second conditional
 branch that ends the block when not taken, and target bits 19 to 1. The upper
 target bits are taken from the block, so a branch whose target leaves its 1 MiB
 region is never stored and always costs an override.
 
 A lookup considers the entries of the window at or after the start slot that
-end a block (any unconditional entry, a conditional one whose counter says taken
-or which is flagged as second branch) and takes the one with the lowest slot.
-A return takes the return stack top. A miss gives a fall-through block.
+end a block (any unconditional entry, a conditional one that predicts taken or
+which is flagged as second branch) and takes the one with the lowest slot.
+A return takes the return stack top. A miss gives a fall-through block. When
+the loop predictor marks the exit iteration of a loop branch, the conditional
+entry at that slot is left out of the lookup and the block goes on to the next
+entry or to the window end.
 
-The micro-BTB is written by every override except those decided by the loop
-predictor, and at commit by every entry that a redirect corrected. The block's
-own end entry is written or refreshed. Entries of the window between the block
-start and that end ended the block too early: a conditional one moves its
-counter toward not taken, any other is invalidated. Replacement is round robin.
+The micro-BTB learns what P2 predicts, not the outcome, so that the two agree on
+hot blocks. Every block that leaves P2 is written into the micro-BTB one cycle
+later (the registered update keeps the final prediction off the lookup path).
+The block's own end entry is written or refreshed. Entries of the window between
+the block start and that end ended the block too early, so a conditional one is
+trained not taken and any other is invalidated. A block in which the loop
+predictor decided an exit is not written, so the back edge stays taken for the
+next pass. Commit does not write the micro-BTB, because a corrected block
+reaches it through P2 once the main tables have been trained. Replacement is
+round robin.
+
+The direction state of a conditional entry is kept in four fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Use
+   * - ``ctr_q``
+     - 2
+     - hysteresis counter, moved one step toward each P2 direction
+   * - ``alt_q``
+     - 2
+     - P2 direction changes in a row, cleared when the direction repeats
+   * - ``last_q``
+     - 1
+     - latest P2 direction
+   * - ``phase_q``
+     - 1
+     - direction given by the latest lookup (speculative)
+
+With ``alt_q`` at 3 the entry is taken as alternating and predicts the opposite
+of ``phase_q``, else it predicts ``ctr_q[1]``. Every lookup writes its direction
+into ``phase_q`` of the conditional entries it passed or ended at. An override
+drops the P0 and P1 lookups, so the registered update of an overridden block
+puts the P2 direction back into ``phase_q``, and the lookup in that cycle sees it
+through a bypass. A back-end or pre-decode redirect leaves ``phase_q`` as it is,
+which can cost one override per alternating entry until it falls back in step.
 
 Main BTB
 --------
@@ -113,6 +163,17 @@ of its window in slot order, each with slot, kind, length and a 47-bit target.
 P1 compares the tags and keeps the hit way, P2 walks the branches at or after
 the start slot and applies the block rules. The victim is the first empty way,
 else a rotating way.
+
+Because an entry holds two branches, the third and later branches of a window
+are not seen by P2 until an earlier one is removed. A missed jump, call or
+return costs a pre-decode redirect, a missed taken conditional branch costs a
+back-end mispredict, and a missed not-taken conditional branch pushes no
+history bit (prediction and repair agree on this, so the history stays exact).
+Dense call and return code is the usual victim. We kept two branches per window
+entry. Entries keyed by slot, one branch per way, would hold at most 4,096
+branches in the same 4,096 entries instead of 8,192, halve the reach on sparse
+code, and need P2 to sort the hits of four ways by slot, a longer path than the
+present walk of two ordered branches.
 
 At commit, the entry read at prediction time (kept in the metadata RAM) is merged
 with the block's outcome: its conditional branches, its end branch with the
@@ -167,17 +228,26 @@ Loop predictor
 
 Eight entries in flops, each tagged by window and slot, hold a trip count
 (taken outcomes before the exit), a two-bit confidence, a committed count and a
-speculative count. An entry is allocated at commit when a back-end mispredict
-showed a conditional branch falling through. A committed exit whose count equals
-the trip count raises the confidence, any other sets a new trip count and clears
-it. With full confidence the loop predictor decides the branch at P2 (not taken
-when the speculative count equals the trip count).
+speculative count. An entry is allocated at commit for a conditional branch
+that fell through, either after a back-end mispredict or after an override that
+turned the micro-BTB's taken prediction of that branch into not taken (FTQ flag
+``exit_override`` with the slot in ``exit_slot``). The second case catches loops
+whose exit the tagged tables already predict. A confident victim is not replaced
+but loses one step of confidence, so a trained loop survives the first few
+candidates that meet it. A committed exit whose count equals the trip count raises the
+confidence, any other sets a new trip count and clears it. With full confidence
+the loop predictor decides the branch at P2 (not taken when the speculative
+count equals the trip count).
 
-P0 looks the loop predictor up in parallel with the micro-BTB and adds the
-iterations still in P1 and P2 to the speculative count. When that estimate
-reaches the trip count and the micro-BTB predicts the same branch taken, P0
-turns the block into a fall-through, so a correctly predicted exit costs no
-override. The speculative counts are updated at P2 and checkpointed per block.
+P0 looks the loop predictor up ahead of the micro-BTB select. The estimate is
+the speculative count corrected for the blocks in P1 and P2 that hold the loop
+branch (``p0_loop_reach``): each adds one iteration, and a marked exit among
+them starts the count again from zero. When a confident entry's estimate equals
+the trip count, P0 raises the exit mark, the micro-BTB passes over the loop
+branch, and P2 agrees with the fall-through, so a correctly predicted exit costs
+no override. The mark adds the loop tag match and a 10-bit compare in front of
+the micro-BTB select, which is on the next-PC path. The speculative counts are
+updated at P2 and checkpointed per block.
 
 Global history and checkpoints
 ------------------------------
@@ -266,7 +336,8 @@ The FTQ holds 48 entries between three pointers, each with a wrap bit:
 
 An entry holds the start PC, end slot, direction, kind, length, target, the
 conditional branch list, the slots found by pre-decode, and flags for a
-corrected entry, a back-end mispredict and a slot with no branch. When the fetch
+corrected entry, a back-end mispredict, a slot with no branch and an exit
+override. When the fetch
 pointer equals the write pointer, the block in P1 is offered directly.
 
 An offered block stays offered until fetch takes it or a flush comes. Its
@@ -359,7 +430,9 @@ Internal ports
 request (``repair_o``) and the training request (``train_rd_o``,
 ``train_rd_idx_o``, ``train_o``). ``cfe_nfp`` passes the P0 address, the
 conditional branch slots and the history bits to ``cfe_dirp``, and the final
-block to ``cfe_rasind``.
+block to ``cfe_rasind``. ``cfe_dirp`` returns the exit mark and the loop slot
+(``p0_loop_exit``, ``p0_loop_slot``) to the micro-BTB, and ``cfe_nfp`` tells the
+loop predictor whether the P0 block holds that slot (``p0_loop_reach``).
 
 Events
 ------
@@ -381,7 +454,7 @@ Events
 Verification
 ------------
 
-``make unit-dirp`` runs ``dv/unit/dirp/tb_dirp.sv``. It has three parts, all
+``make unit-dirp`` runs ``dv/unit/dirp/tb_dirp.sv``. It has four parts, all
 checked against models written from this document:
 
 - ``cfe_dirp`` alone, 40,000 cycles after the sweep: random blocks of up to two
@@ -404,12 +477,54 @@ checked against models written from this document:
   instruction against the program order, so a lost, repeated or wrong-path
   instruction fails. The history model follows the P2 blocks and the redirects
   that act and checks the folds every cycle.
+- The whole prediction side at full size for 12,000 cycles on a loop kernel
+  with the same models (no exceptions, patch restarts or reset): a counted loop
+  of trip count 10 holding a branch that alternates, a loop of trip count 3 and
+  a jump back to the start. It checks the delivered instructions as above, and
+  it fails if the counted loop has not exited 50 times or if any override hits
+  its exit block between the 11th and the 50th exit.
 - The assertions of the modules: pointer order, no write into a full FTQ, one
   redirect per cycle, ``p2_done`` only on written entries, an offered block held
   until taken, the new block offered two cycles after a back-end redirect, write
-  buffer bounds, one micro-BTB entry per slot, BTB branch order.
+  buffer bounds, one micro-BTB entry per slot, BTB branch order, the exit mark
+  passing over the loop branch, the exit mark only on a loop predictor hit.
 
-With seeds 1 to 6 all three parts pass.
+The testbench counts the blocks that leave P2 after the sweep and prints the
+overrides per thousand blocks of each program. With seeds 1 to 6 all four
+parts pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Overrides per thousand blocks (seeds 1 to 6)
+     - Before
+     - Now
+   * - loop kernel
+     - 276 (seed 1)
+     - 6 to 7
+   * - synthetic program, full size
+     - 341 (seed 1)
+     - 316 to 325
+   * - synthetic program, ``CfeSmallCfg``
+     - 341 (seed 1)
+     - 322 to 326
+   * - overrides at the counted loop's exit, exits 11 to 50
+     - 0 (exit predicted fall-through by the micro-BTB, back edge overridden
+       on every pass)
+     - 0
+
+The "before" column was measured with the same testbench on the previous
+design. It trained the micro-BTB only on overrides and corrected commits, never
+on a block the loop predictor decided, had no alternating mode, allocated loop
+entries only on back-end mispredicts, and turned the exit block into a
+fall-through at the window end. On the loop kernel the back edges stayed
+predicted not taken and about every fourth block overrode. With the mark forced off, the loop kernel gives 278 per thousand
+and 41 exit overrides, and the testbench fails. The synthetic program changes
+little because its overrides come from micro-BTB misses (more than 64 blocks
+end at a taken branch, 8 in the small configuration), from the indirect jumps
+that alternate between two targets, and from returns right behind a call. In a
+one-off run with a 512-entry micro-BTB the full-size figure fell from 320 to
+155 per thousand, which puts about half of it on capacity.
 
 .. list-table::
    :header-rows: 1
@@ -417,27 +532,35 @@ With seeds 1 to 6 all three parts pass.
    * - Per run (seeds 1 to 6)
      - Full size
      - ``CfeSmallCfg``
+     - Loop kernel
    * - instructions checked
-     - 25,200 to 26,100
-     - 18,300 to 19,000
+     - 25,400 to 26,200
+     - 18,600 to 19,000
+     - 21,600 to 22,200
    * - back-end mispredicts
-     - 1,070 to 1,097
-     - 1,462 to 1,501
+     - 1,088 to 1,110
+     - 1,480 to 1,513
+     - 107 to 117
    * - pre-decode redirects
-     - 477 to 531
-     - 473 to 488
+     - 496 to 547
+     - 472 to 512
+     - 88 to 96
    * - overrides
-     - 4,573 to 4,709
-     - 4,029 to 4,155
+     - 4,368 to 4,475
+     - 3,916 to 3,972
+     - 32 to 42
    * - exceptions
-     - 58 to 78
-     - 37 to 56
+     - 63 to 79
+     - 42 to 55
+     - none
    * - passes through the 41st call level after the reset
      - 22
      - 16
+     - no calls
    * - history checks
-     - about 26,550
+     - about 26,530
      - about 27,900
+     - about 10,950
 
 The standalone part runs about 21,000 blocks and 2,200 repairs per seed.
 Hand-made faults in the carried halfword skip, the rewind inside an entry, the
@@ -445,13 +568,8 @@ history replay and the second fold shift were each caught. The small
 configuration found a wrong occupancy count for a power-of-two queue, which is
 fixed.
 
-Not tested here: prediction accuracy and the override rate on real programs (the
-synthetic program overrides about one block in four, mostly on short loops with
-alternating directions, which the micro-BTB counters cannot follow), the loop
-exit mark at P0 (it rarely fires because the micro-BTB seldom predicts the loop
-branch taken at the exit iteration), the expected count of return mispredicts
-after an overflow, the hit rate of the indirect table (it is exercised but not
+Not tested here: prediction accuracy and the override rate on real programs,
+the expected count of return mispredicts after an overflow, the hit rate of the indirect table (it is exercised but not
 measured), and the interaction with the real fetch units, which the top-level
-tests cover. The BTB keeps two branches per window, so windows with more
-branches (dense call and return code) miss on the later ones and pay a
-pre-decode redirect or a mispredict.
+tests cover. The cost of the two-branch BTB entry on dense code is not
+measured.

@@ -69,6 +69,8 @@ module cfe_ftq
     logic                          mispredict;
     logic                          no_branch;
     logic [SlotW-1:0]              no_branch_slot;
+    logic                          exit_override;
+    logic [SlotW-1:0]              exit_slot;
   } entry_t;
 
   // A winning redirect that rewrites one entry
@@ -340,30 +342,44 @@ module cfe_ftq
     end
   end
 
+  // Override that found the micro-BTB's taken conditional branch not taken
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t p2_old;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   p2_exit_override;
+
+  assign p2_old = entry_q[IdxW'(p2_idx_i)];
+  assign p2_exit_override = p2_override_i && p2_old.taken && p2_old.taken_kind == BrCond &&
+      (p2_blk_i.end_slot > p2_old.end_slot ||
+       (p2_blk_i.end_slot == p2_old.end_slot && !p2_blk_i.taken));
+
   // ENTRY WRITES
   always_ff @(posedge clk_i) begin
     if (p1_write) begin
-      entry_q[wptr_q.idx].pc         <= p1_blk_i.pc;
-      entry_q[wptr_q.idx].end_slot   <= p1_blk_i.end_slot;
-      entry_q[wptr_q.idx].taken      <= p1_blk_i.taken;
-      entry_q[wptr_q.idx].taken_rvc  <= p1_blk_i.taken_rvc;
-      entry_q[wptr_q.idx].taken_kind <= p1_blk_i.taken_kind;
-      entry_q[wptr_q.idx].cond_valid <= p1_blk_i.cond_valid;
-      entry_q[wptr_q.idx].cond_slot  <= p1_blk_i.cond_slot;
-      entry_q[wptr_q.idx].corrected  <= 1'b0;
-      entry_q[wptr_q.idx].mispredict <= 1'b0;
-      entry_q[wptr_q.idx].no_branch  <= 1'b0;
-      target_q[wptr_q.idx]           <= p1_blk_i.target[VaW-1:1];
-      pd_cond_q[wptr_q.idx]          <= '0;
-      pd_other_q[wptr_q.idx]         <= '0;
+      entry_q[wptr_q.idx].pc            <= p1_blk_i.pc;
+      entry_q[wptr_q.idx].end_slot      <= p1_blk_i.end_slot;
+      entry_q[wptr_q.idx].taken         <= p1_blk_i.taken;
+      entry_q[wptr_q.idx].taken_rvc     <= p1_blk_i.taken_rvc;
+      entry_q[wptr_q.idx].taken_kind    <= p1_blk_i.taken_kind;
+      entry_q[wptr_q.idx].cond_valid    <= p1_blk_i.cond_valid;
+      entry_q[wptr_q.idx].cond_slot     <= p1_blk_i.cond_slot;
+      entry_q[wptr_q.idx].corrected     <= 1'b0;
+      entry_q[wptr_q.idx].mispredict    <= 1'b0;
+      entry_q[wptr_q.idx].no_branch     <= 1'b0;
+      entry_q[wptr_q.idx].exit_override <= 1'b0;
+      target_q[wptr_q.idx]              <= p1_blk_i.target[VaW-1:1];
+      pd_cond_q[wptr_q.idx]             <= '0;
+      pd_other_q[wptr_q.idx]            <= '0;
     end
     if (p2_write) begin
-      entry_q[IdxW'(p2_idx_i)].end_slot   <= p2_blk_i.end_slot;
-      entry_q[IdxW'(p2_idx_i)].taken      <= p2_blk_i.taken;
-      entry_q[IdxW'(p2_idx_i)].taken_rvc  <= p2_blk_i.taken_rvc;
-      entry_q[IdxW'(p2_idx_i)].taken_kind <= p2_blk_i.taken_kind;
-      entry_q[IdxW'(p2_idx_i)].cond_valid <= p2_blk_i.cond_valid;
-      entry_q[IdxW'(p2_idx_i)].cond_slot  <= p2_blk_i.cond_slot;
+      entry_q[IdxW'(p2_idx_i)].end_slot      <= p2_blk_i.end_slot;
+      entry_q[IdxW'(p2_idx_i)].taken         <= p2_blk_i.taken;
+      entry_q[IdxW'(p2_idx_i)].taken_rvc     <= p2_blk_i.taken_rvc;
+      entry_q[IdxW'(p2_idx_i)].taken_kind    <= p2_blk_i.taken_kind;
+      entry_q[IdxW'(p2_idx_i)].cond_valid    <= p2_blk_i.cond_valid;
+      entry_q[IdxW'(p2_idx_i)].cond_slot     <= p2_blk_i.cond_slot;
+      entry_q[IdxW'(p2_idx_i)].exit_override <= p2_exit_override;
+      entry_q[IdxW'(p2_idx_i)].exit_slot     <= p2_old.end_slot;
       if (p2_blk_i.taken) begin
         target_q[IdxW'(p2_idx_i)] <= p2_blk_i.target[VaW-1:1];
       end
@@ -625,6 +641,8 @@ module cfe_ftq
     train_o.mispredict     = ent.mispredict;
     train_o.no_branch      = ent.no_branch;
     train_o.no_branch_slot = ent.no_branch_slot;
+    train_o.exit_override  = ent.exit_override;
+    train_o.exit_slot      = ent.exit_slot;
     train_o.pd_cond_mask   = pd_cond_q[train_idx_q];
     train_o.pd_other_mask  = pd_other_q[train_idx_q];
   end

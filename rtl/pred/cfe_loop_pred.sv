@@ -16,6 +16,7 @@ module cfe_loop_pred
     input  logic                                 p0_go_i,
     input  logic                                 p1_go_i,
     input  logic                                 flush_i,             // P0 and P1 blocks dropped
+    input  logic                                 p0_reach_i,          // P0 block holds the branch
     output logic                                 p0_exit_o,
     output logic       [  SlotW-1:0]             p0_slot_o,
     // P2 prediction and speculative update
@@ -89,23 +90,34 @@ module cfe_loop_pred
 
   assign p0_hit = |p0_match;
 
-  // In-flight iterations in P1 and P2 that the counts do not hold yet
+  // In-flight iterations and marked exits in P1 and P2 that the counts do
+  // not hold yet
   logic              p1_hit_q;
   logic [  IdxW-1:0] p1_idx_q;
   logic              p1_iter_q;
+  logic              p1_exit_q;
   logic              p2_hit_q;
   logic [  IdxW-1:0] p2_idx_q;
   logic              p2_iter_q;
+  logic              p2_exit_q;
   logic [CountW-1:0] p0_estimate;
   logic              p0_confident;
 
   always_comb begin
     p0_estimate = spec_q[p0_idx];
-    if (p1_hit_q && p1_iter_q && p1_idx_q == p0_idx) begin
-      p0_estimate = p0_estimate + 1'b1;
+    if (p2_hit_q && p2_idx_q == p0_idx) begin
+      if (p2_exit_q) begin
+        p0_estimate = '0;
+      end else if (p2_iter_q) begin
+        p0_estimate = p0_estimate + 1'b1;
+      end
     end
-    if (p2_hit_q && p2_iter_q && p2_idx_q == p0_idx) begin
-      p0_estimate = p0_estimate + 1'b1;
+    if (p1_hit_q && p1_idx_q == p0_idx) begin
+      if (p1_exit_q) begin
+        p0_estimate = '0;
+      end else if (p1_iter_q) begin
+        p0_estimate = p0_estimate + 1'b1;
+      end
     end
   end
 
@@ -136,11 +148,13 @@ module cfe_loop_pred
   always_ff @(posedge clk_i) begin
     if (p0_go_i) begin
       p1_idx_q  <= p0_idx;
-      p1_iter_q <= !p0_exit_o;
+      p1_iter_q <= p0_reach_i && !p0_exit_o;
+      p1_exit_q <= p0_reach_i && p0_exit_o;
     end
     if (p1_go_i) begin
       p2_idx_q  <= p1_idx_q;
       p2_iter_q <= p1_iter_q;
+      p2_exit_q <= p1_exit_q;
     end
   end
 
@@ -186,6 +200,8 @@ module cfe_loop_pred
   logic               train_outcome;
   logic               allocate;
   logic [  SlotW-1:0] train_slot;
+  logic [Entries-1:0] train_present;
+  logic               victim_kept;
 
   for (genvar i = 0; i < Entries; i++) begin : g_train_match
     assign train_match[i] = valid_q[i] && entry_q[i].tag == tag_of(
@@ -215,11 +231,24 @@ module cfe_loop_pred
     end
   end
 
-  // A mispredicted fall-through of a conditional branch is a loop exit candidate
-  assign train_slot = train_i.blk.end_slot;
-  assign allocate = train_i.valid && train_i.mispredict && !train_i.blk.taken &&
-                    train_i.blk.taken_kind == BrCond &&
-                    !(|train_match && entry_q[train_idx].slot == train_slot);
+  // A loop exit candidate is a mispredicted fall-through of a conditional
+  // branch, or a conditional branch that P2 turned from taken to not taken.
+  // A confident victim loses one step of confidence instead of its place.
+  logic mispredict_exit;
+
+  assign mispredict_exit = train_i.mispredict && !train_i.blk.taken &&
+                           train_i.blk.taken_kind == BrCond;
+  assign train_slot = mispredict_exit ? train_i.blk.end_slot : train_i.exit_slot;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_present
+    assign train_present[i] = valid_q[i] && entry_q[i].tag == tag_of(
+        train_i.blk.pc
+    ) && entry_q[i].slot == train_slot;
+  end
+
+  assign allocate = train_i.valid && (mispredict_exit || train_i.exit_override) &&
+                    !(|train_present);
+  assign victim_kept = valid_q[victim_q] && entry_q[victim_q].conf == ConfMax;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,7 +266,9 @@ module cfe_loop_pred
   end
 
   always_ff @(posedge clk_i) begin
-    if (allocate) begin
+    if (allocate && victim_kept) begin
+      entry_q[victim_q].conf <= entry_q[victim_q].conf - 1'b1;
+    end else if (allocate) begin
       entry_q[victim_q] <= '{
           tag: tag_of(train_i.blk.pc),
           slot: train_slot,
@@ -279,7 +310,7 @@ module cfe_loop_pred
       if (p2_fire_i && p2_hit_q && p2_reached) begin
         spec_q[p2_idx_q] <= p2_outcome ? spec_q[p2_idx_q] + 1'b1 : '0;
       end
-      if (allocate) begin
+      if (allocate && !victim_kept) begin
         spec_q[victim_q] <= '0;
       end
     end
@@ -289,6 +320,8 @@ module cfe_loop_pred
 `ifndef SYNTHESIS
   a_use_needs_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |p2_use_o |-> p2_hit_q);
+  a_exit_needs_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p0_exit_o |-> p0_hit);
   a_no_fire_in_repair :
   assert property (@(posedge clk_i) disable iff (!rst_ni) repair_i |-> !p2_fire_i);
 `endif

@@ -36,6 +36,7 @@ module cfe_nfp
     output logic                                   p0_en_o,
     input  logic                                   p0_loop_exit_i,
     input  logic          [  SlotW-1:0]            p0_loop_slot_i,
+    output logic                                   p0_loop_reach_o,
     output logic          [PushMax-1:0]            p2_cond_valid_o,
     output logic          [PushMax-1:0][SlotW-1:0] p2_cond_slot_o,
     input  logic          [PushMax-1:0]            p2_cond_taken_i,
@@ -137,13 +138,13 @@ module cfe_nfp
   // P0
   logic                    p0_valid_q;
   logic          [VaW-1:0] p0_pc_q;
-  logic                    ubtb_hit;
   cfe_pred_blk_t           ubtb_pred;
   cfe_pred_blk_t           p0_blk;
   logic                    p0_go;
 
-  logic                    ubtb_update;
-  cfe_pred_blk_t           ubtb_update_blk;
+  logic                    ubtb_update_q;
+  logic                    ubtb_fix_q;
+  cfe_pred_blk_t           ubtb_update_blk_q;
 
   cfe_ubtb #(
       .Cfg(Cfg)
@@ -152,29 +153,24 @@ module cfe_nfp
       .rst_ni      (rst_ni),
       .lookup_pc_i (p0_pc_q),
       .ras_top_i   (ras_top_i),
-      .hit_o       (ubtb_hit),
+      .lookup_go_i (p0_go),
+      .exit_i      (p0_loop_exit_i),
+      .exit_slot_i (p0_loop_slot_i),
       .pred_o      (ubtb_pred),
-      .update_i    (ubtb_update),
-      .update_blk_i(ubtb_update_blk)
+      .update_i    (ubtb_update_q),
+      .update_fix_i(ubtb_fix_q),
+      .update_blk_i(ubtb_update_blk_q)
   );
 
-  // Loop exit mark: the loop predictor turns the micro-BTB's taken back edge
-  // into a fall-through on the exit iteration, so a correct exit needs no override.
-  always_comb begin
-    p0_blk = ubtb_pred;
-    if (ubtb_hit && ubtb_pred.taken && ubtb_pred.taken_kind == BrCond && p0_loop_exit_i &&
-        p0_loop_slot_i == ubtb_pred.end_slot) begin
-      p0_blk.taken      = 1'b0;
-      p0_blk.end_slot   = SlotW'(WinSlots - 1);
-      p0_blk.taken_kind = BrNone;
-      p0_blk.taken_rvc  = 1'b0;
-    end
-  end
+  // The loop exit mark takes the loop branch out of the micro-BTB lookup, so
+  // the block goes on past it to the next entry or the window end.
+  assign p0_blk          = ubtb_pred;
+  assign p0_loop_reach_o = (p0_blk.end_slot >= p0_loop_slot_i);
 
-  assign p0_pc_o  = p0_pc_q;
-  assign p0_req_o = p0_valid_q && !sweep_i;
-  assign p0_en_o  = p0_req_o && adv_i;
-  assign p0_go    = p0_valid_q && adv_i && !kill_i && !override_i;
+  assign p0_pc_o         = p0_pc_q;
+  assign p0_req_o        = p0_valid_q && !sweep_i;
+  assign p0_en_o         = p0_req_o && adv_i;
+  assign p0_go           = p0_valid_q && adv_i && !kill_i && !override_i;
 
   // P1
   logic          p1_valid_q;
@@ -195,7 +191,6 @@ module cfe_nfp
   logic          [FtqIdxW-1:0] p2_idx_q;
   btb_meta_t                   p2_btb_q;
   cfe_pred_blk_t               p2_final;
-  logic                        p2_loop_decided;
 
   assign p2_valid_o = p2_valid_q;
   assign p2_idx_o   = p2_idx_q;
@@ -360,7 +355,6 @@ module cfe_nfp
     done                = 1'b0;
     take                = 1'b0;
     br                  = '0;
-    p2_loop_decided     = 1'b0;
     p2_final            = '0;
     p2_final.pc         = p2_ubtb_q.pc;
     p2_final.end_slot   = SlotW'(WinSlots - 1);
@@ -378,7 +372,6 @@ module cfe_nfp
           p2_push_cnt_o          = 2'(n + 1);
           if (take || n == PushMax - 1) begin
             done                = 1'b1;
-            p2_loop_decided     = p2_cond_loop_i[n];
             p2_final.end_slot   = br.slot;
             p2_final.taken      = take;
             p2_final.taken_rvc  = br.rvc;
@@ -485,16 +478,34 @@ module cfe_nfp
   assign btb_wr_entry = train_new;
 
   // MICRO-BTB UPDATE
-  // Overrides that came from the loop predictor leave the micro-BTB alone, so
-  // the back edge stays predicted taken for the next pass of the loop.
+  // Every P2 block trains the micro-BTB with the final prediction one cycle
+  // later, so the two agree on hot blocks. A block with a loop exit decided by
+  // the loop predictor is left out, so the back edge stays taken for the next
+  // pass and the exit mark covers the exit.
+  logic p2_loop_exit;
+
   always_comb begin
-    ubtb_update     = 1'b0;
-    ubtb_update_blk = p2_final;
-    if (override_i && !p2_loop_decided) begin
-      ubtb_update = 1'b1;
-    end else if (train_i.valid && train_i.corrected) begin
-      ubtb_update     = 1'b1;
-      ubtb_update_blk = train_i.blk;
+    p2_loop_exit = 1'b0;
+    for (int k = 0; k < PushMax; k++) begin
+      if (k < int'(p2_push_cnt_o) && p2_cond_loop_i[k] && !p2_push_bits_o[k]) begin
+        p2_loop_exit = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ubtb_update_q <= 1'b0;
+      ubtb_fix_q    <= 1'b0;
+    end else begin
+      ubtb_update_q <= p2_fire_o && !p2_loop_exit;
+      ubtb_fix_q    <= override_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p2_fire_o) begin
+      ubtb_update_blk_q <= p2_final;
     end
   end
 

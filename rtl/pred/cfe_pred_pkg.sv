@@ -93,6 +93,8 @@ package cfe_pred_pkg;
     logic mispredict;  // rewritten by a back-end mispredict
     logic no_branch;  // pre-decode found no control transfer at the predicted end
     logic [SlotW-1:0] no_branch_slot;
+    logic exit_override;  // P2 found the micro-BTB's taken conditional branch not taken
+    logic [SlotW-1:0] exit_slot;
     logic [WinSlots-1:0] pd_cond_mask;
     logic [WinSlots-1:0] pd_other_mask;
   } cfe_train_t;

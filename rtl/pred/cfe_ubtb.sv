@@ -5,15 +5,21 @@ module cfe_ubtb
 #(
     parameter cfe_cfg_t Cfg = CfeDefaultCfg
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic          [VaW-1:0] lookup_pc_i,
-    input  logic          [VaW-1:0] ras_top_i,
-    output logic                    hit_o,
-    output cfe_pred_blk_t           pred_o,
-    input  logic                    update_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Lookup
+    input  logic          [  VaW-1:0] lookup_pc_i,
+    input  logic          [  VaW-1:0] ras_top_i,
+    input  logic                      lookup_go_i,
+    output cfe_pred_blk_t             pred_o,
+    // Loop exit mark for the branch at exit_slot_i
+    input  logic                      exit_i,
+    input  logic          [SlotW-1:0] exit_slot_i,
+    // Update from P2, with update_fix_i when the block overrode
+    input  logic                      update_i,
+    input  logic                      update_fix_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  cfe_pred_blk_t           update_blk_i
+    input  cfe_pred_blk_t             update_blk_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -21,6 +27,7 @@ module cfe_ubtb
   localparam int unsigned IdxW = $clog2(Entries);
   localparam int unsigned UtagW = 16;
   localparam int unsigned OffW = 20;  // target bits kept, above them the target equals the block
+  localparam logic [1:0] AltMax = 2'd3;
 
   typedef struct packed {
     logic [UtagW-1:0] tag;
@@ -38,10 +45,28 @@ module cfe_ubtb
   // verilator lint_on UNUSEDSIGNAL
 
   // STORAGE
-  logic   [ Entries-1:0] valid_q;
-  entry_t                entry_q      [Entries];
-  logic   [    IdxW-1:0] victim_q;
-  logic   [         1:0] ctr_q        [Entries];  // direction of a conditional entry
+  logic [Entries-1:0] valid_q;
+  entry_t entry_q[Entries];
+  logic [IdxW-1:0] victim_q;
+  logic [1:0] ctr_q[Entries];  // direction of a conditional entry
+  logic [1:0] alt_q[Entries];  // P2 direction changes in a row
+  logic [Entries-1:0] last_q;  // latest P2 direction
+  logic [Entries-1:0] phase_q;  // latest lookup direction
+
+  // DIRECTION
+  // A conditional entry whose P2 direction changed three times in a row is
+  // taken as alternating and predicts the opposite of its latest lookup. The
+  // lookup phase is speculative. An override puts back the P2 direction, and
+  // the lookup in the cycle of that write sees it through the bypass.
+  logic [Entries-1:0] fix;
+  logic [Entries-1:0] fix_dir;
+  logic [Entries-1:0] phase;
+  logic [Entries-1:0] dir;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_dir
+    assign phase[i] = fix[i] ? fix_dir[i] : phase_q[i];
+    assign dir[i]   = (alt_q[i] == AltMax) ? !phase[i] : ctr_q[i][1];
+  end
 
   // LOOKUP
   // A window can hold several entries, one per branch slot. The entry with the
@@ -49,6 +74,7 @@ module cfe_ubtb
   logic   [   UtagW-1:0] lookup_tag;
   logic   [   SlotW-1:0] start_slot;
   logic   [ Entries-1:0] match;
+  logic                  hit;
   logic   [WinSlots-1:0] slot_hit;
   logic   [   SlotW-1:0] first_slot;
   logic   [ Entries-1:0] lowest_match;
@@ -63,7 +89,8 @@ module cfe_ubtb
   for (genvar i = 0; i < Entries; i++) begin : g_match
     assign match[i] = valid_q[i] && (entry_q[i].tag == lookup_tag) &&
         (entry_q[i].slot >= start_slot) &&
-        (entry_q[i].kind != BrCond || ctr_q[i][1] || entry_q[i].second);
+        (entry_q[i].kind != BrCond || ((dir[i] || entry_q[i].second) &&
+                                        !(exit_i && entry_q[i].slot == exit_slot_i)));
   end
 
   always_comb begin
@@ -95,16 +122,16 @@ module cfe_ubtb
   end
 
   assign match_entry = entry_q[match_idx];
-  assign hit_o = |match;
+  assign hit = |match;
 
   always_comb begin
     pred_o            = '0;
     pred_o.pc         = lookup_pc_i;
     pred_o.end_slot   = SlotW'(WinSlots - 1);
     pred_o.taken_kind = BrNone;
-    if (hit_o) begin
+    if (hit) begin
       pred_o.end_slot   = match_entry.slot;
-      pred_o.taken      = (match_entry.kind != BrCond) || ctr_q[match_idx][1];
+      pred_o.taken      = (match_entry.kind != BrCond) || dir[match_idx];
       pred_o.taken_rvc  = match_entry.rvc;
       pred_o.taken_kind = match_entry.kind;
       pred_o.target     = {lookup_pc_i[VaW-1:OffW], match_entry.target, 1'b0};
@@ -116,6 +143,14 @@ module cfe_ubtb
         pred_o.cond_slot[0]  = match_entry.slot;
       end
     end
+  end
+
+  // Conditional entries the lookup passed or ended at
+  logic [Entries-1:0] seen;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_seen
+    assign seen[i] = valid_q[i] && (entry_q[i].tag == lookup_tag) && entry_q[i].kind == BrCond &&
+        (entry_q[i].slot >= start_slot) && (!hit || entry_q[i].slot <= first_slot);
   end
 
   // UPDATE
@@ -133,6 +168,7 @@ module cfe_ubtb
   logic                 storable;
   entry_t               update_entry;
   logic   [        1:0] update_ctr;
+  logic   [        1:0] update_alt;
 
   assign update_tag   = tag_of(update_blk_i.pc);
   assign update_start = update_blk_i.pc[4:1];
@@ -169,6 +205,7 @@ module cfe_ubtb
     update_entry.kind   = update_blk_i.taken_kind;
     update_entry.target = update_blk_i.target[OffW-1:1];
     update_ctr          = update_blk_i.taken ? 2'b10 : 2'b01;
+    update_alt          = '0;
     if (update_hit && update_cond && entry_q[update_idx].kind == BrCond) begin
       update_ctr = ctr_q[update_idx];
       if (update_blk_i.taken && update_ctr != 2'b11) begin
@@ -176,7 +213,17 @@ module cfe_ubtb
       end else if (!update_blk_i.taken && update_ctr != 2'b00) begin
         update_ctr = update_ctr - 1'b1;
       end
+      if (last_q[update_idx] != update_blk_i.taken) begin
+        update_alt = (alt_q[update_idx] == AltMax) ? AltMax : alt_q[update_idx] + 1'b1;
+      end
     end
+  end
+
+  // Phase put back by an override
+  for (genvar i = 0; i < Entries; i++) begin : g_fix
+    assign fix[i] = update_i && update_fix_i && entry_q[i].kind == BrCond &&
+                    (update_stale[i] || update_same[i]);
+    assign fix_dir[i] = update_same[i] && storable && update_blk_i.taken;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,11 +253,32 @@ module cfe_ubtb
           if (ctr_q[i] != 2'b00) begin
             ctr_q[i] <= ctr_q[i] - 1'b1;
           end
+          alt_q[i]  <= !last_q[i] ? '0 : (alt_q[i] == AltMax) ? AltMax : alt_q[i] + 1'b1;
+          last_q[i] <= 1'b0;
         end
       end
       if (storable) begin
         entry_q[update_idx] <= update_entry;
         ctr_q[update_idx]   <= update_ctr;
+        alt_q[update_idx]   <= update_alt;
+        last_q[update_idx]  <= update_blk_i.taken;
+      end
+    end
+  end
+
+  // Lookup phase, newest writer last
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        if (lookup_go_i && seen[i]) begin
+          phase_q[i] <= dir[i];
+        end else if (fix[i]) begin
+          phase_q[i] <= fix_dir[i];
+        end else if (update_i && storable && !update_hit && IdxW'(i) == update_idx) begin
+          phase_q[i] <= update_blk_i.taken;
+        end
       end
     end
   end
@@ -219,6 +287,11 @@ module cfe_ubtb
 `ifndef SYNTHESIS
   a_one_entry_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lowest_match));
+  a_exit_passes_branch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      exit_i && hit && pred_o.taken_kind == BrCond |-> pred_o.end_slot != exit_slot_i);
+  a_fix_only_on_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |fix |-> update_i && update_fix_i);
 `endif
 
 endmodule

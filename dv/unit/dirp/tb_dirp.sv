@@ -8,6 +8,7 @@ module tb_dirp;
   localparam int unsigned FtqN = Cfg.ftq_entries;
   localparam int unsigned Tables = 6;
   localparam int unsigned Cycles = 40000;
+  localparam int unsigned LoopCycles = 12000;
 
   // History lengths and fold widths of the specification
   localparam int HistLen[Tables] = '{5, 10, 22, 48, 110, 256};
@@ -45,6 +46,7 @@ module tb_dirp;
   logic        [FtqIdxW-1:0]            train_rd_idx;
   cfe_train_t                           train;
   logic                                 p0_want;
+  logic                                 p0_reach;
 
   assign p0_req = p0_want && !sweep;
   assign p0_en  = p0_req && !stall;
@@ -63,6 +65,7 @@ module tb_dirp;
       .p0_go_i        (p0_go),
       .p1_go_i        (p1_go),
       .flush_i        (flush),
+      .p0_loop_reach_i(p0_reach),
       .p0_loop_exit_o (p0_loop_exit),
       .p0_loop_slot_o (p0_loop_slot),
       .itt_fold_o     (itt_fold),
@@ -84,27 +87,66 @@ module tb_dirp;
   logic side_done;
   int   side_errors;
   int   side_retired;
+  int   side_blocks;
+  int   side_overrides;
   logic small_done;
   int   small_errors;
   int   small_retired;
+  int   small_blocks;
+  int   small_overrides;
+  logic loop_done;
+  int   loop_errors;
+  int   loop_retired;
+  int   loop_blocks;
+  int   loop_overrides;
+  int   loop_runs;
+  int   loop_exit_overrides;
 
   tb_pred_side #(
       .Cfg(CfeDefaultCfg)
   ) u_side (
-      .clk_i    (clk),
-      .done_o   (side_done),
-      .errors_o (side_errors),
-      .retired_o(side_retired)
+      .clk_i           (clk),
+      .done_o          (side_done),
+      .errors_o        (side_errors),
+      .retired_o       (side_retired),
+      .blocks_o        (side_blocks),
+      .overrides_o     (side_overrides),
+      .exit_runs_o     (),
+      .exit_overrides_o()
   );
 
   tb_pred_side #(
       .Cfg(CfeSmallCfg)
   ) u_small (
-      .clk_i    (clk),
-      .done_o   (small_done),
-      .errors_o (small_errors),
-      .retired_o(small_retired)
+      .clk_i           (clk),
+      .done_o          (small_done),
+      .errors_o        (small_errors),
+      .retired_o       (small_retired),
+      .blocks_o        (small_blocks),
+      .overrides_o     (small_overrides),
+      .exit_runs_o     (),
+      .exit_overrides_o()
   );
+
+  // Loop kernel: counted loop exits must cost no override after warm-up
+  tb_pred_side #(
+      .Cfg     (CfeDefaultCfg),
+      .Cycles  (LoopCycles),
+      .LoopProg(1'b1)
+  ) u_loop (
+      .clk_i           (clk),
+      .done_o          (loop_done),
+      .errors_o        (loop_errors),
+      .retired_o       (loop_retired),
+      .blocks_o        (loop_blocks),
+      .overrides_o     (loop_overrides),
+      .exit_runs_o     (loop_runs),
+      .exit_overrides_o(loop_exit_overrides)
+  );
+
+  function automatic int per_thousand(int count, int total);
+    return (count * 1000 + total / 2) / ((total > 0) ? total : 1);
+  endfunction
 
   // CORRECT-PATH MODEL
   // Every block that passed P2 and was not dropped, oldest first, with the
@@ -202,6 +244,7 @@ module tb_dirp;
   // STIMULUS
   task automatic idle_inputs();
     p0_want       = 1'b0;
+    p0_reach      = 1'b0;
     p0_go         = 1'b0;
     p1_go         = 1'b0;
     flush         = 1'b0;
@@ -334,7 +377,8 @@ module tb_dirp;
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       idle_inputs();
       p0_want = ($urandom_range(0, 3) != 0);
-      p0_pc   = {$urandom_range(0, 32'hffff), 5'($urandom_range(0, 31) & ~1)};
+      p0_reach = ($urandom_range(0, 1) != 0);
+      p0_pc = {$urandom_range(0, 32'hffff), 5'($urandom_range(0, 31) & ~1)};
 
       if (quiet > 0) begin
         quiet--;
@@ -386,9 +430,15 @@ module tb_dirp;
 
     $display("fires %0d repairs %0d overrides %0d commits %0d checks %0d errors %0d", n_fire,
              n_repair, n_override, n_commit, checks, errors);
-    wait (side_done && small_done);
+    wait (side_done && small_done && loop_done);
+    $display("overrides per thousand blocks: synthetic %0d, small %0d, loop kernel %0d",
+             per_thousand(side_overrides, side_blocks), per_thousand(small_overrides, small_blocks
+             ), per_thousand(loop_overrides, loop_blocks));
+    $display("loop exit: %0d runs, %0d overrides at the exit after warm-up", loop_runs,
+             loop_exit_overrides);
     if (errors == 0 && n_repair > 1000 && n_fire > 10000 && side_errors == 0 &&
-        side_retired > 10000 && small_errors == 0 && small_retired > 10000) begin
+        side_retired > 10000 && small_errors == 0 && small_retired > 10000 &&
+        loop_errors == 0 && loop_runs >= 50 && loop_exit_overrides == 0) begin
       $display("PASS tb_dirp");
       $finish;
     end else begin

@@ -1,14 +1,19 @@
-// Whole prediction side run on a synthetic program with fetch, queue and back-end models.
+// Whole prediction side run on test programs with fetch, queue and back-end models.
 module tb_pred_side
   import cfe_pkg::*;
 #(
-    parameter cfe_cfg_t    Cfg    = CfeDefaultCfg,
-    parameter int unsigned Cycles = 30000
+    parameter cfe_cfg_t    Cfg      = CfeDefaultCfg,
+    parameter int unsigned Cycles   = 30000,
+    parameter bit          LoopProg = 1'b0            // loop kernel program
 ) (
     input  logic clk_i,
     output logic done_o,
     output int   errors_o,
-    output int   retired_o
+    output int   retired_o,
+    output int   blocks_o,
+    output int   overrides_o,
+    output int   exit_runs_o,
+    output int   exit_overrides_o
 );
   import cfe_pred_pkg::*;
 
@@ -22,6 +27,10 @@ module tb_pred_side
   localparam int NInst = ChainStart + ChainLen * NChain;
   localparam logic [VaW-1:0] Base = 48'h0000_8000_0000;
   localparam int FetchLatency = 3;
+  localparam int LoopBranch = 11;  // trip count 10 in the loop kernel
+  localparam int LoopTrip = 10;
+  localparam int WarmRuns = 10;
+  localparam int CheckRuns = 50;
   localparam int PdLatency = 2;
 
   // PROGRAM
@@ -120,6 +129,34 @@ module tb_pred_side
     end
   endtask
 
+  // Loop kernel: a counted loop of trip count 10 with an alternating branch
+  // inside, a loop of trip count 3, and a jump back to the start
+  task automatic build_loop_program();
+    logic [VaW-1:0] addr;
+    seed_state = 11;
+    addr = Base;
+    for (int i = 0; i < NInst; i++) begin
+      prog[i].addr   = addr;
+      prog[i].len    = (rnd(0, 2) == 0) ? 2 : 4;
+      prog[i].kind   = KPlain;
+      prog[i].target = i + 1;
+      prog[i].period = 1;
+      addr = addr + VaW'(prog[i].len);
+      addr_index[prog[i].addr] = i;
+    end
+    prog[6].kind            = KCond;
+    prog[6].target          = 9;
+    prog[6].period          = 2;
+    prog[LoopBranch].kind   = KCond;
+    prog[LoopBranch].target = 3;
+    prog[LoopBranch].period = LoopTrip;
+    prog[17].kind           = KCond;
+    prog[17].target         = 15;
+    prog[17].period         = 3;
+    prog[19].kind           = KJump;
+    prog[19].target         = 0;
+  endtask
+
   function automatic cfe_br_e br_kind_of(kind_e kind);
     case (kind)
       KCond:   return BrCond;
@@ -170,6 +207,7 @@ module tb_pred_side
   logic                                              p0_en;
   logic                                              p0_loop_exit;
   logic             [          SlotW-1:0]            p0_loop_slot;
+  logic                                              p0_loop_reach;
   cfe_fold_t                                         itt_fold;
   logic             [        PushMax-1:0]            p2_cond_valid;
   logic             [        PushMax-1:0][SlotW-1:0] p2_cond_slot;
@@ -253,6 +291,7 @@ module tb_pred_side
       .p0_en_o        (p0_en),
       .p0_loop_exit_i (p0_loop_exit),
       .p0_loop_slot_i (p0_loop_slot),
+      .p0_loop_reach_o(p0_loop_reach),
       .p2_cond_valid_o(p2_cond_valid),
       .p2_cond_slot_o (p2_cond_slot),
       .p2_cond_taken_i(p2_cond_taken),
@@ -281,6 +320,7 @@ module tb_pred_side
       .p0_go_i        (p0_go),
       .p1_go_i        (p1_go),
       .flush_i        (pred_kill || pred_override),
+      .p0_loop_reach_i(p0_loop_reach),
       .p0_loop_exit_o (p0_loop_exit),
       .p0_loop_slot_o (p0_loop_slot),
       .itt_fold_o     (itt_fold),
@@ -417,13 +457,15 @@ module tb_pred_side
 
   // BACK-END MODEL
   int     expect_idx;
-  int     ret_stack   [$];
+  int     ret_stack      [$];
   int     errors;
   int     retired;
   int     mispredicts;
   int     exceptions;
   int     pd_count;
   int     overrides;
+  int     blocks;
+  int     exit_overrides;
   int     last_ftq;
   logic   idle_wait;
   int     idle_until;
@@ -476,7 +518,7 @@ module tb_pred_side
       last_ftq = fi.ftq_idx;
 
       // Occasional exception: the entry ends here and fetch idles until resumed
-      if ($urandom_range(0, 399) == 0) begin
+      if (!LoopProg && $urandom_range(0, 399) == 0) begin
         redirect         = '0;
         redirect.valid   = 1'b1;
         redirect.kind    = RedirException;
@@ -653,34 +695,57 @@ module tb_pred_side
     rst_n = 1'b1;
   endtask
 
+  // Override of the loop kernel's exit block, counted from run 11 to run 50
+  function automatic bit exit_override();
+    int runs;
+    runs = exec_count[LoopBranch] / LoopTrip;
+    if (!LoopProg || runs < WarmRuns || runs >= CheckRuns) begin
+      return 1'b0;
+    end
+    for (int k = 0; k < PushMax; k++) begin
+      if (p2_blk.cond_valid[k] && p2_blk.pc[VaW-1:5] == prog[LoopBranch].addr[VaW-1:5] &&
+          p2_blk.cond_slot[k] == prog[LoopBranch].addr[4:1] &&
+          !(p2_blk.taken && p2_blk.end_slot == p2_blk.cond_slot[k])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // MAIN LOOP
   initial begin
     finst_t fi;
     int     moved;
     int     width;
-    build_program();
-    rst_n         = 1'b0;
-    done_o        = 1'b0;
-    errors        = 0;
-    retired       = 0;
-    mispredicts   = 0;
-    exceptions    = 0;
-    pd_count      = 0;
-    overrides     = 0;
-    expect_idx    = 0;
-    last_ftq      = -1;
-    idle_wait     = 1'b0;
-    repair_seen   = 1'b0;
-    hist_checks   = 0;
-    carry_pc      = '0;
-    pd_sched      = '0;
-    pd_when       = 0;
-    redirect      = '0;
-    commit        = '0;
-    pd_redirect   = '0;
-    patch_restart = 1'b0;
-    deliver       = '0;
-    fetch_ready   = 1'b0;
+    if (LoopProg) begin
+      build_loop_program();
+    end else begin
+      build_program();
+    end
+    rst_n          = 1'b0;
+    done_o         = 1'b0;
+    errors         = 0;
+    retired        = 0;
+    mispredicts    = 0;
+    exceptions     = 0;
+    pd_count       = 0;
+    overrides      = 0;
+    blocks         = 0;
+    exit_overrides = 0;
+    expect_idx     = 0;
+    last_ftq       = -1;
+    idle_wait      = 1'b0;
+    repair_seen    = 1'b0;
+    hist_checks    = 0;
+    carry_pc       = '0;
+    pd_sched       = '0;
+    pd_when        = 0;
+    redirect       = '0;
+    commit         = '0;
+    pd_redirect    = '0;
+    patch_restart  = 1'b0;
+    deliver        = '0;
+    fetch_ready    = 1'b0;
     for (int i = 0; i < NInst; i++) begin
       exec_count[i] = 0;
     end
@@ -689,7 +754,7 @@ module tb_pred_side
 
     for (now = 0; now < int'(Cycles); now++) begin
       @(negedge clk_i);
-      if (now == int'(Cycles) / 2) begin
+      if (now == int'(Cycles) / 2 && !LoopProg) begin
         mid_reset();
       end
       if (!repair_seen && !pred_sweep) begin
@@ -728,7 +793,7 @@ module tb_pred_side
       if (redirect.valid) begin
         pend.delete();
         pd_sched = '0;
-      end else if (!flush.valid && $urandom_range(0, 99) == 0) begin
+      end else if (!flush.valid && !LoopProg && $urandom_range(0, 99) == 0) begin
         patch_restart = 1'b1;
       end
 
@@ -762,17 +827,33 @@ module tb_pred_side
       end
       if (events.overrides) begin
         overrides++;
+        if (exit_override()) begin
+          exit_overrides++;
+        end
+      end
+      if (p2_fire && !pred_sweep) begin
+        blocks++;
       end
       observe_history();
     end
 
     $display("pred side: retired %0d mispredicts %0d pre-decode %0d overrides %0d", retired,
              mispredicts, pd_count, overrides);
+    $display("pred side: blocks %0d overrides per thousand blocks %0d", blocks,
+             (overrides * 1000 + blocks / 2) / ((blocks > 0) ? blocks : 1));
+    if (LoopProg) begin
+      $display("pred side: loop exits %0d, overrides at the exit in runs %0d to %0d: %0d",
+               exec_count[LoopBranch] / LoopTrip, WarmRuns + 1, CheckRuns, exit_overrides);
+    end
     $display("pred side: exceptions %0d history checks %0d deepest calls %0d errors %0d",
              exceptions, hist_checks, exec_count[ChainStart+ChainLen*(NChain-1)], errors);
-    errors_o  = errors;
-    retired_o = retired;
-    done_o    = 1'b1;
+    errors_o         = errors;
+    retired_o        = retired;
+    blocks_o         = blocks;
+    overrides_o      = overrides;
+    exit_runs_o      = exec_count[LoopBranch] / LoopTrip;
+    exit_overrides_o = exit_overrides;
+    done_o           = 1'b1;
     @(negedge clk_i);
     rst_n = 1'b0;
   end
