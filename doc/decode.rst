@@ -22,8 +22,10 @@ window                 accept ``cfe_fetch_window_t``, start slot from the   ``s1
 align                  end checks and pre-decode redirect, pick up to 6     ``out_*``
                        instruction starts, build ``cfe_inst_group_t``
 decode 1               compressed expansion, encoding match, table decode,  ``d2_*``
-                       microcode detection, sequencer start
-decode 2               fusion, cracking, packing into at most 8 micro-ops   ``out_*``
+                       microcode detection, sequencer start, on the skid
+                       register or the pre-decode output register
+decode 2               fusion, cracking, packing into at most 8 micro-ops,  ``out_*``
+                       sequencer starts still owed by the group
 ====================== ==================================================== =========
 
 A window taken in cycle *t* gives its first decode group on ``dec_valid_o``
@@ -32,7 +34,15 @@ fusion are the two long paths of these units, so we end each of them in a
 register.
 A window that holds more than 6 instructions takes one extra align cycle per
 6, and a decode group of more than 8 micro-ops or with a placeholder in the
-middle takes one extra decode 2 cycle per part.
+middle takes one extra decode 2 cycle per part. A placeholder whose start
+goes out from decode 2 leaves one cycle after that start.
+
+Decode 1 takes a group from the pre-decode whenever its skid register
+(``skid_*``) is empty, so ``inst_ready_o`` comes from registers only and
+the ready of the queue ends at decode 1. A group that decode 2 cannot take in
+its first cycle waits in the skid register, and decode 1 works on the skid
+register while it is full. The skid register adds no cycle to the path and
+keeps one group per cycle.
 
 The pre-decode runs on ``clk_i``. The decoder runs on the gated decoder clock,
 so every one of its state changes comes with work or a flush, both of which
@@ -127,12 +137,27 @@ its lower half, which holds the opcode.
 Decode
 ------
 
-Decode 1 works on the pre-decode output register. Each of the 6 lanes expands
-a compressed instruction, matches the 32-bit form against the 8
-encoding-match entries and decodes it with the table. Decode 1 hands a group
-to decode 2 only after every placeholder of the group has started the
-sequencer. Starts go out one per cycle on ``start_valid_o``/``start_o`` in
-program order, and ``start_valid_o`` is low in a cycle with a flush.
+Decode 1 works on the skid register while it is full and on the pre-decode
+output register otherwise. Each of the 6 lanes expands a compressed
+instruction, matches the 32-bit form against the 8 encoding-match entries and
+decodes it with the table.
+
+Starts go out one per cycle on ``start_valid_o``/``start_o`` in program order,
+and ``start_valid_o`` is low in a cycle with a flush. A placeholder normally
+starts the sequencer from decode 1, in the cycle its group arrives there. A
+group does not wait in decode 1 for its starts, though. It moves on to decode
+2 with the starts it still owes (``d2_sent_q`` marks those already sent), and
+decode 2 sends them before decode 1 may send any of the next group. Decode 2
+hands over a group that ends with a placeholder only after the start of that
+placeholder was accepted in an earlier cycle, so every start reaches the
+sequencer before its placeholder reaches the queue.
+
+The sequencer holds only one start beyond the routine it is fetching, and
+that routine waits in the sequencer until the queue has taken its
+placeholder. A decoder that held a group until all of its starts were out
+would therefore deadlock on a group of three or more placeholders (a run of
+vector segment loads, for example). With the rule above the placeholder of
+the oldest started routine can always move on.
 
 Decode 2 forms fused pairs from the oldest lane up and then packs the lanes
 into groups of whole instructions. A group ends when the next instruction
@@ -186,7 +211,9 @@ Port              Dir Use
 ================= === ====================================================
 Port              Dir Use
 ================= === ====================================================
-``inst_*``        in  instruction group from the pre-decode
+``inst_*``        in  instruction group from the pre-decode,
+                      ``inst_ready_o`` is low only while the skid
+                      register is full or in a flush cycle
 ``enc_match_i``   in  read in decode 1
 ``gen_i``         in  copied into every micro-op in decode 1
 ``dec_*``         out micro-op group, registered, held while ``dec_ready_i``
@@ -205,11 +232,26 @@ taken jumps (``jal``, ``c.j``, some landing the jump on halfword 15), with
 random RV64GC encodings from the opcode table, random compressed halfwords,
 random 32-bit words, vector arithmetic and memory encodings, CSR, fence and
 system instructions, and fusion candidates with and without matching
-registers. A model of the FTQ and the instruction cache presents the blocks,
-extra windows, random faults, and on purpose wrong predictions of all
-redirect kinds. The queue side applies random backpressure on the decode and
-start ports, and flushes come at random, after each redirect and after each
-fetch fault, restarting from the delivery point as the FTQ does.
+registers. About one segment in 8 begins with a window of 6 to 8 microcoded
+instructions (segment loads and stores, fences, ``mret``, ``sret``), padded
+to the window start with ``c.nop``, so a whole pre-decode group is
+placeholders. A model of the FTQ and the
+instruction cache presents the blocks, extra windows, random faults, and on
+purpose wrong predictions of all redirect kinds. Flushes come at random,
+after each redirect and after each fetch fault, restarting from the delivery
+point as the FTQ does.
+
+The queue side applies random backpressure on the decode port and models the
+sequencer's start port as the sequencer behaves:
+
+* one routine runs and one more start is held, and the start port is ready
+  only while the held place is empty,
+* a routine ends 3 to 6 cycles after it begins, and not before the queue has
+  taken its placeholder,
+* the queue takes no decode group after a placeholder until that routine has
+  ended.
+
+A watchdog fails the run when no instruction is delivered for 2,000 cycles.
 
 The expected values come from a reference decode in the testbench, written
 from the decode table and the RISC-V specification: a name, mask and match
@@ -219,15 +261,20 @@ immediate scrambles as written in the table. The testbench checks every
 pre-decode instruction, every micro-op field, each sequencer start against
 its placeholder, every fill, every redirect and every slot write-back, and
 the group rules. It fails when a listed case (straddlers, upper-half faults,
-each redirect and fusion kind, placeholders, matches, cracks, a reset in
-mid-traffic) was never reached.
+each redirect and fusion kind, placeholders, a group of 6 placeholders, a
+start accepted after its group has left the pre-decode, matches, cracks, a
+reset in mid-traffic) was never reached.
 
 ============================== ========================================
 Run                            Result
 ============================== ========================================
-``make unit-decode``           PASS, 6 programs, about 6,000 cycles,
-                               about 170 flushes
-seeds 1 to 8                   PASS
+``make unit-decode``           PASS, 6 programs, 10,513 cycles,
+                               161 flushes, 97 groups of 6 placeholders
+seeds 2 to 16                  PASS, 7,700 to 9,900 cycles each
+the same testbench with        FAIL, watchdog: no instruction delivered
+decode 1 holding a group       for 2,000 cycles, at the first window of
+until all of its starts are    placeholders
+out
 three hand-made RTL faults     each caught (link length of a compressed
                                jump, carried end, fusion into ``x0``)
 table decode against the       0 differences in 400,000 random 16-bit,
@@ -236,9 +283,11 @@ top-level reference decode     32-bit, vector and system encodings
 generic-gate synthesis of      14,100 cells, longest path 101 two-input
 ``cfe_predecode`` (Yosys, ABC) levels, from ``end_slot`` through the
                                redirect target adder (ripple-mapped)
-generic-gate synthesis of      43,500 cells, longest path 47 levels,
-``cfe_decode``                 from the pre-decode output through
-                               expansion, match and table decode
+generic-gate synthesis of      46,700 cells (42,900 without the skid
+``cfe_decode`` (Yosys, ABC)    register and the start rework), longest
+                               path 41 levels, from the pre-decode
+                               output through expansion, match and
+                               table decode to ``d2_sent_q``
 ============================== ========================================
 
 The decoder runs on a clock gate enabled by ``!idle_o`` or a flush, as in
@@ -248,11 +297,10 @@ cycles in which it was gated. Timing in the ASAP7 flow has not been run yet.
 Known limits
 ------------
 
-* ``inst_ready_o`` of the decoder depends on ``dec_ready_i``, and
-  ``win_ready_o`` of the pre-decode on ``inst_ready_i``, so the ready chain
-  runs from the queue through both units to the instruction cache in one
-  cycle. A skid register in front of decode 1 would cut it at the cost of
-  area.
+* ``win_ready_o`` of the pre-decode still depends on ``inst_ready_i``
+  within the cycle, but that ready now comes from the decoder's skid
+  register. The skid register holds a whole instruction group (about 1,050
+  flops).
 * The pre-decode does not report a held straddler half. The queue must not
   return to stream mode before the block that holds the straddler has been
   delivered (its ``block_last``).

@@ -45,6 +45,19 @@ module cfe_decode
   localparam cfe_op_t BrFuseCall = 8'h0A;
   localparam int unsigned PosW = $clog2(2 * DecodeW + 1);
 
+  // INPUT SKID REGISTER
+  // A group that decode 2 cannot take waits here, so the ready to the pre-decode
+  // comes from this register alone and the queue's ready stops at decode 1.
+  logic            skid_valid_q;
+  cfe_inst_group_t skid_group_q;
+  logic            head_valid;  // group in decode 1
+  cfe_inst_group_t head_group;
+  logic            d1_take;
+
+  assign head_valid   = skid_valid_q || inst_valid_i;
+  assign head_group   = skid_valid_q ? skid_group_q : inst_group_i;
+  assign inst_ready_o = !skid_valid_q && !flush_i.valid;
+
   // DECODE 1: EXPANSION, MATCH, TABLE
   cfe_uop_t [DecodeW-1:0] d1_uop0;
   cfe_uop_t [DecodeW-1:0] d1_uop1;
@@ -81,7 +94,7 @@ module cfe_decode
     logic                      matched;
     logic      [   UaddrW-1:0] match_entry;
 
-    assign inst = inst_group_i.inst[lane];
+    assign inst = head_group.inst[lane];
     assign d1_meta[lane] = inst;
 
     cfe_rvc_expand u_expand (
@@ -185,33 +198,6 @@ module cfe_decode
   logic unused_flush_src;
   assign unused_flush_src = ^flush_i.src;
 
-  // SEQUENCER START
-  logic [DecodeW-1:0] start_sent_q;
-  logic [DecodeW-1:0] start_pending;
-  logic [DecodeW-1:0] start_pick;
-  logic               start_fire;
-  logic               starts_done;
-
-  assign start_pending = inst_valid_i ? (inst_group_i.valid & d1_holder & ~start_sent_q) : '0;
-  assign start_pick = start_pending & (~start_pending + 1'b1);
-  assign start_valid_o = (|start_pending) && !flush_i.valid;
-  assign start_fire = start_valid_o && start_ready_i;
-  assign starts_done = ((start_pending & ~(start_fire ? start_pick : '0)) == '0);
-
-  always_comb begin
-    start_o = '0;
-    for (int lane = DecodeW - 1; lane >= 0; lane--) begin
-      if (start_pick[lane]) begin
-        start_o.entry = d1_entry[lane];
-        start_o.inst = d1_inst32[lane];
-        start_o.pc = inst_group_i.inst[lane].pc;
-        start_o.rvc = inst_group_i.inst[lane].rvc;
-        start_o.ftq_idx = inst_group_i.inst[lane].ftq_idx;
-        start_o.slot = inst_group_i.inst[lane].slot;
-      end
-    end
-  end
-
   // DECODE 1 TO DECODE 2 REGISTER
   logic                                   d2_valid_q;
   logic      [DecodeW-1:0]                d2_lane_q;
@@ -219,6 +205,7 @@ module cfe_decode
   cfe_uop_t  [DecodeW-1:0]                d2_uop1_q;
   logic      [DecodeW-1:0]                d2_two_q;
   logic      [DecodeW-1:0]                d2_holder_q;
+  logic      [DecodeW-1:0]                d2_sent_q;  // starts of the decode 2 group already out
   logic      [DecodeW-1:0][FuseRoles-1:0] d2_fuse_q;
   logic      [DecodeW-1:0][          4:0] d2_fuse_rd_q;
   logic      [DecodeW-1:0][          4:0] d2_fuse_rs1_q;
@@ -228,7 +215,51 @@ module cfe_decode
   logic                                   d2_done;
   logic                                   d2_advance;
 
-  assign inst_ready_o = (!d2_valid_q || d2_done) && starts_done && !flush_i.valid;
+  assign d1_take = head_valid && (!d2_valid_q || d2_done) && !flush_i.valid;
+
+  // SEQUENCER START
+  // A group moves on to decode 2 with starts still owed, because the sequencer holds
+  // only one start beyond its routine and that routine drains only after the queue
+  // has taken its placeholder. Decode 2 sends what it owes before decode 1 may send.
+  logic [DecodeW-1:0] d1_sent_q;  // starts of the decode 1 group already out
+  logic [DecodeW-1:0] d1_owed;
+  logic [DecodeW-1:0] d1_pick;
+  logic [DecodeW-1:0] d2_owed;
+  logic [DecodeW-1:0] d2_pick;
+  logic               from_d2;
+  logic               start_fire;
+
+  assign d2_owed = d2_valid_q ? (d2_lane_q & d2_holder_q & ~d2_sent_q) : '0;
+  assign d1_owed = head_valid ? (head_group.valid & d1_holder & ~d1_sent_q) : '0;
+  assign from_d2 = |d2_owed;
+  assign d2_pick = d2_owed & (~d2_owed + 1'b1);
+  assign d1_pick = from_d2 ? '0 : (d1_owed & (~d1_owed + 1'b1));
+  assign start_valid_o = (from_d2 || (|d1_owed)) && !flush_i.valid;
+  assign start_fire = start_valid_o && start_ready_i;
+
+  always_comb begin
+    start_o = '0;
+    for (int lane = DecodeW - 1; lane >= 0; lane--) begin
+      if (d1_pick[lane]) begin
+        start_o.entry = d1_entry[lane];
+        start_o.inst = d1_inst32[lane];
+        start_o.pc = head_group.inst[lane].pc;
+        start_o.rvc = head_group.inst[lane].rvc;
+        start_o.ftq_idx = head_group.inst[lane].ftq_idx;
+        start_o.slot = head_group.inst[lane].slot;
+      end
+    end
+    for (int lane = DecodeW - 1; lane >= 0; lane--) begin
+      if (d2_pick[lane]) begin
+        start_o.entry = d2_uop0_q[lane].aux[UaddrW-1:0];
+        start_o.inst = d2_uop0_q[lane].imm;
+        start_o.pc = d2_uop0_q[lane].pc;
+        start_o.rvc = d2_uop0_q[lane].rvc;
+        start_o.ftq_idx = d2_uop0_q[lane].ftq_idx;
+        start_o.slot = d2_uop0_q[lane].slot;
+      end
+    end
+  end
 
   // DECODE 2: FUSION
   logic [DecodeW-1:0] pair_ok;
@@ -314,7 +345,7 @@ module cfe_decode
       pos[lane] = sum;
       take[lane] = 1'b0;
       if (d2_lane_q[lane] && (LaneW'(lane) >= d2_ptr_q)) begin
-        take[lane] = !blocked && ((sum + PosW'(count[lane])) <= PosW'(DeliverW));
+        take[lane] = !blocked && ((sum + PosW'(count[lane])) <= PosW'(DeliverW)) && !d2_owed[lane];
         sum = sum + PosW'(count[lane]);
         blocked = blocked || d2_holder_q[lane] || !take[lane];
       end
@@ -378,26 +409,39 @@ module cfe_decode
     end
   end
 
-  assign d2_advance = d2_valid_q && (!out_valid_q || dec_ready_i);
+  // The owed start of the next lane holds decode 2 (lanes before it owe none)
+  assign d2_advance = d2_valid_q && !d2_owed[d2_ptr_q] && (!out_valid_q || dec_ready_i);
   assign d2_done = d2_advance && (next_ptr == LaneW'(DecodeW));
 
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_sent_q <= '0;
+      skid_valid_q <= 1'b0;
+      d1_sent_q <= '0;
+      d2_sent_q <= '0;
       d2_valid_q <= 1'b0;
       d2_ptr_q <= '0;
       out_valid_q <= 1'b0;
     end else if (flush_i.valid) begin
-      start_sent_q <= '0;
+      skid_valid_q <= 1'b0;
+      d1_sent_q <= '0;
+      d2_sent_q <= '0;
       d2_valid_q <= 1'b0;
       d2_ptr_q <= '0;
       out_valid_q <= 1'b0;
     end else begin
-      if (inst_valid_i && inst_ready_o) begin
-        start_sent_q <= '0;
+      if (inst_valid_i && inst_ready_o && !d1_take) begin
+        skid_valid_q <= 1'b1;
+      end else if (d1_take) begin
+        skid_valid_q <= 1'b0;
+      end
+
+      if (d1_take) begin
+        d1_sent_q <= '0;
+        d2_sent_q <= d1_sent_q | (start_fire ? d1_pick : '0);
       end else if (start_fire) begin
-        start_sent_q <= start_sent_q | start_pick;
+        d1_sent_q <= d1_sent_q | d1_pick;
+        d2_sent_q <= d2_sent_q | d2_pick;
       end
 
       if (d2_advance) begin
@@ -407,7 +451,7 @@ module cfe_decode
         d2_valid_q <= 1'b0;
         d2_ptr_q   <= '0;
       end
-      if (inst_valid_i && inst_ready_o) begin
+      if (d1_take) begin
         d2_valid_q <= 1'b1;
         d2_ptr_q   <= '0;
       end
@@ -420,8 +464,11 @@ module cfe_decode
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    if (inst_valid_i && inst_ready_o) begin
-      d2_lane_q <= inst_group_i.valid;
+    if (inst_valid_i && inst_ready_o && !d1_take) begin
+      skid_group_q <= inst_group_i;
+    end
+    if (d1_take) begin
+      d2_lane_q <= head_group.valid;
       d2_uop0_q <= d1_uop0;
       d2_uop1_q <= d1_uop1;
       d2_two_q <= d1_two;
@@ -442,7 +489,7 @@ module cfe_decode
   assign dec_group_o = out_group_q;
   assign fill_valid_o = out_valid_q && dec_ready_i && !flush_i.valid;
   assign fill_o = out_fill_q;
-  assign idle_o = !inst_valid_i && !d2_valid_q && !out_valid_q;
+  assign idle_o = !inst_valid_i && !skid_valid_q && !d2_valid_q && !out_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -501,6 +548,16 @@ module cfe_decode
   assert property (fill_valid_o |-> dec_valid_o && dec_ready_i);
   a_d2_lane_zero :
   assert property (d2_valid_q |-> d2_lane_q[0]);
+  a_skid_full :
+  assert property (skid_valid_q |-> !inst_ready_o);
+  a_skid_lane_zero :
+  assert property (skid_valid_q |-> skid_group_q.valid[0]);
+  a_sent_holders :
+  assert property (d2_valid_q |-> (d2_sent_q & ~(d2_lane_q & d2_holder_q)) == '0);
+  a_placeholder_after_start :
+  assert property (d2_advance |-> (take & d2_holder_q & ~d2_sent_q) == '0);
+  a_start_order :
+  assert property (start_valid_o && (d1_pick != '0) |-> d2_owed == '0);
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ module tb_decode;
   localparam int unsigned Programs = 6;
   localparam int unsigned SegmentsPerProgram = 70;
   localparam int unsigned CycleLimit = 400000;
+  localparam int unsigned StallLimit = 2000;  // cycles without a delivered instruction
   localparam logic [VaW-1:0] JunkBase = 48'h7000_0000_0000;
 
   // CLOCK AND RESET
@@ -1254,6 +1255,30 @@ module tb_decode;
     if (!rvc) mem[(pc>>1)+1] = w[31:16];
   endfunction
 
+  // One microcoded instruction for a run of placeholders
+  function automatic logic [31:0] pick_ucode();
+    logic [31:0] w;
+    case ($urandom_range(
+        4
+    ))
+      0: w = {$urandom} & ~32'h707f | 32'h000f;
+      1: w = {$urandom} & ~32'h707f | 32'h100f;
+      2: w = $urandom_range(1) ? 32'h30200073 : 32'h10200073;
+      default: begin
+        // unit-stride segment load or store
+        int widths[4] = '{0, 5, 6, 7};
+        w = $urandom;
+        w[6:0] = $urandom_range(1) ? 7'h07 : 7'h27;
+        w[14:12] = 3'(widths[$urandom_range(3)]);
+        w[24:20] = 5'h00;
+        w[27:26] = 2'b00;
+        w[28] = 1'b0;
+        w[31:29] = 3'($urandom_range(1, 7));
+      end
+    endcase
+    return w;
+  endfunction
+
   function automatic void build_program();
     logic [VaW-1:0] pc;
     logic [VaW-1:0] next;
@@ -1270,6 +1295,19 @@ module tb_decode;
       len = $urandom_range(3, 40);
       bits.delete();
       rvcs.delete();
+      if ($urandom_range(7) == 0) begin
+        // A window of 6 to 8 microcoded instructions, so one pre-decode group is all placeholders
+        for (logic [VaW-1:0] a = pc; a[4:0] != 5'd0; a += 2) begin
+          bits.push_back(32'h0000_0001);
+          rvcs.push_back(1);
+        end
+        repeat ($urandom_range(
+            6, 8
+        )) begin
+          bits.push_back(pick_ucode());
+          rvcs.push_back(0);
+        end
+      end
       while (bits.size() < len) gen_insts(bits, rvcs);
       foreach (bits[k]) begin
         if (is_direct_jump(bits[k], rvcs[k]) || is_return(bits[k], rvcs[k])) begin
@@ -1537,6 +1575,8 @@ module tb_decode;
   } exp_uop_t;
 
   exp_uop_t exp_uops[$];
+  int holders_passed;  // placeholders handed over by the pre-decode since the last flush
+  int starts_taken;
   cfe_seq_start_t starts[$];
   int pd_ptr;
   bit pd_ignore;
@@ -1592,6 +1632,8 @@ module tb_decode;
       end
       holder[l] = r[l].ucode;
     end
+    if (holder.sum() with (int'(item)) == DecodeW) hit("placeholder_window");
+    holders_passed += holder.sum() with (int'(item));
 
     // Pairs from the oldest lane up
     for (int l = 0; l + 1 < DecodeW; l++) begin
@@ -1793,6 +1835,34 @@ module tb_decode;
     expect_group(g, idx);
   endfunction
 
+  // SEQUENCER AND QUEUE MODEL
+  // The sequencer runs one routine and holds one start beyond it. A routine ends only
+  // after the queue has taken its placeholder, and the queue takes no decode group
+  // until the routine has ended.
+  bit seq_run;
+  bit seq_held;
+  int seq_wait;
+  bit queue_in_routine;
+
+  function automatic void seq_step(bit start_taken);
+    if (seq_run && seq_wait > 0) seq_wait--;
+    if (seq_run && queue_in_routine && seq_wait == 0) begin
+      queue_in_routine = 0;
+      seq_run = seq_held;
+      seq_held = 0;
+      seq_wait = $urandom_range(3, 6);
+      hit("routine_done");
+    end
+    if (start_taken) begin
+      if (!seq_run) begin
+        seq_run  = 1;
+        seq_wait = $urandom_range(3, 6);
+      end else begin
+        seq_held = 1;
+      end
+    end
+  endfunction
+
   // DECODE CHECK
   bit flush_req;
   int flush_delay;
@@ -1836,6 +1906,7 @@ module tb_decode;
              "micro-op at %x lane %0d\n   seen %p\n   exp  %p", e.uop.pc, l, g.uop[l], e.uop));
       end
       if (g.uop[l].unit == UnitUcode) begin
+        queue_in_routine = 1;
         if (starts.size() == 0) begin
           fail("placeholder without a sequencer start");
         end else begin
@@ -1873,8 +1944,13 @@ module tb_decode;
   int cycles;
   int flushes;
   int delivered_prog;
+  int prog_start;
+  bit reset_done;
 
   bit win_taken;
+  int last_deliver;
+  int stall;
+  bit stuck;
 
   task automatic do_flush_model();
     winq.delete();
@@ -1882,6 +1958,11 @@ module tb_decode;
     win_taken = 0;
     exp_uops.delete();
     starts.delete();
+    holders_passed = 0;
+    starts_taken = 0;
+    seq_run = 0;
+    seq_held = 0;
+    queue_in_routine = 0;
     wrong_mode = 0;
     cur_idx = deliver_idx;
     next_pc = (deliver_idx < prog.size()) ? prog[deliver_idx].pc : '0;
@@ -1931,6 +2012,9 @@ module tb_decode;
       do_flush_model();
       @(negedge clk);
       flush.valid = 0;
+      last_deliver = deliver_idx;
+      stall = 0;
+      prog_start = cycles;
 
       while (deliver_idx < prog.size()) begin
         // Drive
@@ -1940,8 +2024,8 @@ module tb_decode;
           if (win_valid) win = winq[0];
         end
         win_taken   = 0;
-        dec_ready   = !hold_dec && ($urandom_range(9) < 7);
-        start_ready = $urandom_range(9) < 7;
+        dec_ready   = !hold_dec && !queue_in_routine && ($urandom_range(9) < 7);
+        start_ready = !seq_held && ($urandom_range(9) < 8);
         flush.valid = 0;
         if (flush_req && flush_delay == 0) begin
           flush.valid = 1;
@@ -1957,12 +2041,13 @@ module tb_decode;
           hit("random_flush");
         end
         if (flush.valid && $urandom_range(2) == 0) gen = 8'($urandom);
-        if (p == 2 && cycles % 997 == 500 && !flush.valid) begin
+        if (p == 2 && !reset_done && cycles >= prog_start + 500 && !flush.valid) begin
           // Reset in mid-traffic; the model restarts like after a flush
           rst_n = 0;
           @(posedge clk);
           cycles++;
           hit("reset_in_traffic");
+          reset_done = 1;
           if (dec_valid || pd_valid || start_valid || pd_redirect.valid || slot_wb.valid)
             fail("outputs valid in reset");
           do_flush_model();
@@ -1987,10 +2072,15 @@ module tb_decode;
             void'(winq.pop_front());
             win_taken = 1;
           end
-          if (start_valid && start_ready) starts.push_back(start);
+          if (start_valid && start_ready) begin
+            starts.push_back(start);
+            if (starts_taken < holders_passed) hit("start_after_group");
+            starts_taken++;
+          end
           if (pd_valid && pd_ready) check_pd_group(pd_group);
           if (dec_valid && dec_ready) check_dec_group(dec_group, fill, fill_valid);
           else if (fill_valid) fail("fill without a decode handshake");
+          seq_step(start_valid && start_ready);
           if (pd_redirect.valid) begin
             int f;
             f = int'(pd_redirect.ftq_idx);
@@ -2027,10 +2117,22 @@ module tb_decode;
             end
           end
         end
+        if (deliver_idx != last_deliver) begin
+          last_deliver = deliver_idx;
+          stall = 0;
+        end else if (++stall > StallLimit) begin
+          fail($sformatf(
+               "no instruction delivered for %0d cycles, waiting at %x",
+               StallLimit,
+               prog[deliver_idx].pc
+               ));
+          stuck = 1;
+          break;
+        end
         @(negedge clk);
         if (errors > 20) break;
       end
-      if (errors > 20) break;
+      if (errors > 20 || stuck) break;
       delivered_prog++;
       $display("program %0d: %0d instructions, %0d cycles so far, %0d flushes", p, prog.size(),
                cycles, flushes);
@@ -2077,7 +2179,10 @@ module tb_decode;
           "vector",
           "rvc_decoded",
           "reset_in_traffic",
-          "fill_block_last"
+          "fill_block_last",
+          "placeholder_window",
+          "routine_done",
+          "start_after_group"
       };
       foreach (need[k])
       if (!cov.exists(need[k])) fail($sformatf("case never reached: %s", need[k]));
