@@ -1,0 +1,469 @@
+Micro-op cache and delivery
+===========================
+
+The micro-op cache front end takes fetch blocks from the FTQ in program order,
+looks each one up in the micro-op cache, and either streams its micro-ops from the
+cache or passes the block to the instruction cache for the build path. The
+micro-op queue takes micro-ops from the cache, the decoders and the microcode
+sequencer in program order and hands up to 8 per cycle to rename. It also keeps
+the delivery mode and drives the power enables of the decoders and the
+instruction cache data arrays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``cfe_uop_cache``
+     - front end, tag and data arrays, valid bits and source lines, lookup (S1),
+       data stage (S2), fill write, back-invalidation, flash invalidation
+   * - ``cfe_uc_fill_buffer``
+     - assembly of decode's fill groups into one line group per window
+   * - ``cfe_uc_compact``
+     - compaction buffer between the data stage and the queue
+   * - ``cfe_uop_queue``
+     - 64-entry queue, source order, microcode hand-over, commit boundary,
+       delivery mode and power enables
+
+Organisation
+------------
+
+The cache has 64 sets of 8 ways, and a way holds one line of 8 micro-op slots.
+The set is VA[10:5], so every 32-byte window has its own set. A window is cached
+as one line group of up to 3 ways, filled in order, so a group holds up to 24
+micro-ops. A window that needs more is not cached. A set holds at most one valid
+group per window, whatever the context it was filled in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Kind
+   * - Tags, one RAM per way
+     - 64 x 102 bits
+     - ``cfe_ram_1p``
+   * - Data, one RAM per way
+     - 64 x 8 micro-ops (1,752 bits)
+     - ``cfe_ram_1p``, only the ways of the hit group are enabled
+   * - Valid bits
+     - 64 x 8
+     - flops, reset
+   * - Source lines, two per way
+     - 64 x 8 x 2 x (valid, set, way)
+     - flops, valid reset
+   * - Recently-used bits
+     - 64 x 8
+     - flops, reset
+
+A cached micro-op is stored whole. The fields that belong to the fetch block
+(``pc``, ``ftq_idx``, ``pred_taken``, ``pred_target``) are rewritten from the
+current block when the micro-op is streamed, so a cached window serves any block
+that enters it. A microcoded instruction takes one slot that holds its
+``UnitUcode`` placeholder (``imm`` is the instruction, ``aux[11:0]`` the entry
+address).
+
+Tag fields
+----------
+
+Every way of a group carries the same window and context fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``va``
+     - 37
+     - VA[47:11], the window address above the set index
+   * - ``asid``
+     - 16
+     - ASID of the fill, compared only when translated
+   * - ``translated``
+     - 1
+     - regime of the fill: ``satp`` mode not bare and privilege not M
+   * - ``priv``
+     - 2
+     - privilege of the fill, so a user lookup never hits a supervisor group
+   * - ``pos``
+     - 2
+     - place of this way in its group (0 to 2)
+   * - ``len``
+     - 2
+     - ways in the group
+   * - ``count``
+     - 4
+     - slots filled in this way
+   * - ``off``
+     - 8 x 4
+     - start halfword of each slot's instruction
+   * - ``grp_end``
+     - 6
+     - end byte of the group's last instruction (2 to 34)
+
+The entry offset of a group is ``off[0]`` of its first way. The source lines
+(instruction cache set and way, a second one for a straddler into the next line)
+sit in flops beside the valid bits, because back-invalidation compares them every
+cycle.
+
+Lookup and streaming
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - F0
+     - block accepted from the FTQ, tags of its set read from every way
+   * - S1
+     - tag compare, hit or miss, start and end slots, data read of the hit ways
+       or request to the instruction cache
+   * - S2
+     - 24 slots from the hit ways, block fields rewritten, microcode starts, check
+       of the predicted-taken end
+   * - Compaction
+     - up to 8 micro-ops of whole instructions into an output register
+   * - Queue
+     - write in the cycle the compaction output is valid, visible to rename in the
+       next cycle
+
+A block hits when a valid group of its window, in the current context, has an
+instruction that starts at the block's start halfword. The start is the block's
+``pc`` or, for a sequential block after a 32-bit instruction at halfword 15, one
+halfword later. The slots from the start to the instruction that covers
+``end_slot`` are streamed. If the group ends before ``end_slot``, the block is
+split: the head streams and the rest goes to the instruction cache with its
+``pc`` moved to the end of the group. A block that misses goes to the
+instruction cache with its ``pc`` moved past a carried halfword. The matching
+ways are found from the tags alone, and an assertion checks that they form
+exactly one group.
+
+The compaction buffer holds a carry of up to 7 micro-ops and reads the packet in
+S2 directly from the data RAM outputs, which hold while S2 waits. Each cycle it
+takes the carry and then the packet, cuts after the last whole instruction within
+8 lanes or right after a placeholder, and moves the rest of the packet into the
+carry once it fits. Windows are joined, so 8 micro-ops per cycle are sustained
+when windows average 8 or more.
+
+S2 sends one ``cfe_seq_start_t`` per placeholder, in order, on ``start_o``. The
+compaction buffer takes slots only up to the first placeholder whose start has
+not been taken yet. The sequencer holds one start at a time, so each placeholder
+has to reach the queue, which then drains its routine, before the next start is
+taken. Decode starts the
+sequencer for younger instructions through its own port, so the front end sends
+no block to the instruction cache while S2 still holds a start. Otherwise the
+sequencer could take a younger start first and wait on a queue that waits for
+the older placeholder.
+
+For a predicted-taken block that the group covers, S2 checks the end. If no
+instruction starts at ``end_slot`` it raises ``uc_redirect_o`` with
+``PdWrongEnd``; if the instruction there has no ``UnitBranch`` micro-op it raises
+``PdNoBranch``. The redirect names the instruction that covers ``end_slot``
+(slot, length, fall-through target) with ``taken`` = 0. The block streams up to
+that instruction, and the front end then takes no block until ``flush_i``.
+
+``ic_req_extra_o`` is set for a block predicted taken at a 32-bit instruction at
+halfword 15.
+
+Fill buffer
+-----------
+
+Decode sends every group it hands to the queue also on ``fill_i``. The fill
+buffer has an assembling entry and a write entry.
+
+* A group that continues the assembling block (same window, not
+  ``block_first``) is appended. A block that starts in the same window exactly
+  where the assembled one ended, not taken, is appended too, so one group can
+  hold several blocks of a window.
+* The assembling entry is closed when its block ended taken or at the window
+  end, when decode is idle, or when a group of another window arrives. It then
+  moves to the write entry if that is free, and is dropped otherwise.
+* The entry dies when a group has ``installed`` = 0, ``cacheable`` = 0 or
+  another epoch, when it needs more than 24 slots or a third source line, when a
+  back-invalidation matches one of its source lines, and at a flash.
+* A flush or back-end redirect drops an assembling entry that is inside a
+  block. A whole block survives, because its translation is correct on any
+  path.
+* The context (ASID, regime, privilege) is taken from ``csr_i`` when the first
+  group arrives.
+
+The write entry is written in two cycles. W0 reads the tags of its set and W1
+picks the ways and writes tags and data. The ways are chosen in this order: the
+ways of the window's own group and free ways, then ways whose recently-used bit
+is clear, then any way. A victim way takes its whole group with it, and the
+window's old group is always invalidated. A fill whose range an existing group
+of the window already covers in the same context is dropped without a write, so
+entries at different offsets of one window do not evict each other. Replacement
+state is one recently-used bit per way, set for every way of a hit or written
+group, and cleared in the set when all would be set.
+
+Invalidation
+------------
+
+* ``binv_i`` invalidates, in its own cycle, every way whose source lines include
+  that instruction cache line. Only the sets whose windows can come from that
+  line are compared: the two halves of the line and the window before it, whose
+  straddler may end in the line.
+* ``redirect_i`` with ``RedirFenceI`` or ``RedirSfenceVma``, and
+  ``patch_swap_i``, clear every valid bit (flash).
+* ``epoch_o`` steps at every flash and at every back-invalidation. A window that
+  left the instruction cache before a back-invalidation may still be in
+  pre-decode or decode, where no buffered fill can see the invalidation. Its
+  fill carries the older epoch and is not written.
+
+The epoch is 4 bits, so a fill that stays in flight across 16 such steps could
+be taken as current. Decode would have to hold a window for that long while the
+instruction cache installs 16 lines.
+
+Order of colliding requests
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Fill and lookup in one cycle
+     - The fill wins the tag port (W0 and W1). A block accepted in those cycles
+       reads its tags again, and a block whose set W1 writes reads them again
+       after the write. In build mode a block that found the port busy goes to
+       the instruction cache.
+   * - Fill write and data read in one cycle
+     - The data read waits, S1 holds.
+   * - Back-invalidation and lookup in one cycle
+     - The lookup sees the valid bits before the invalidation.
+   * - Back-invalidation against a buffered fill
+     - The fill dies in that cycle, also in its W1 cycle, where the write is
+       suppressed.
+   * - Flash against a buffered fill
+     - The fill dies, and fills still in decode fail the epoch check.
+   * - Flash against a lookup
+     - fence.i and sfence.vma arrive as back-end redirects, which empty the
+       pipeline in the same cycle. After a patch swap the queue takes nothing
+       until the flush that follows.
+
+Delivery mode
+-------------
+
+The front end routes blocks (``fe_build_o``), and the queue keeps the delivery
+mode, which says which source it drains (``stream_o``).
+
+* Stream to build: a block that misses or is split sends the front end to
+  build at that block and offset. The queue moves to build once the cache path
+  (S2, compaction buffer and its output) is empty, because those micro-ops are
+  older than anything decode produces.
+* Build to stream: in build mode every block is still looked up. A block that
+  hits in full switches back once the build path has delivered everything older
+  and the queue is in build mode. The front end records the FTQ index and
+  ``end_slot`` of the last block sent to the instruction cache, and the build
+  path has drained when ``deliver_i`` has reached that block's end and decode
+  is idle. An aligner that holds the first half of a straddler has not
+  delivered the straddler, so this also covers the partial instruction.
+* A hit waits up to 24 cycles for the drain, and does not wait when the last
+  block sent to the instruction cache ran to the window end and decode has been
+  idle for two cycles, because then the missing half of a straddler may only
+  come with this very block.
+* Any flush or back-end redirect returns both to stream.
+* ``fe_build_o`` is registered. A block that switches back to stream followed at
+  once by a block that misses then still gives the queue one cycle of stream
+  mode, in which it turns to the cache source and drains it before it follows
+  the front end to build again.
+
+The carried end is tracked from the tags in stream mode. In build mode the
+aligner keeps it, and blocks go to the instruction cache unchanged. The front end
+still needs it for the lookup that switches back, so it takes it from the
+delivery point: when ``deliver_i`` reaches the end of the last built block with
+an end byte of 34, the next sequential block is looked up from halfword 1.
+
+Micro-op queue
+--------------
+
+The queue has 64 entries in 8 banks by index, written 8 and read 8 per cycle.
+``uop_o`` shows a valid prefix of up to 8 entries with the lanes past it at
+zero, and holds the same group while ``uop_ready_i`` is low. A back-end redirect empties the queue and hides
+the output in its cycle.
+
+One source writes per cycle, and only while its turn has come:
+
+* The cache source in stream mode and the decoders in build mode, a whole group
+  at a time. A group with a placeholder writes the lanes before it, and the
+  queue then takes sequencer groups until one with ``last``.
+* After ``RedirException`` the queue takes the trap-entry routine from the
+  sequencer. Its micro-ops have no fetch block, so the P2 rule does not apply to
+  them and they do not move the delivery point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Behaviour
+   * - P2
+     - a group is written only if ``p2_done_i`` is set for the FTQ entry of
+       every lane
+   * - Flush or redirect
+     - no write in a cycle with ``flush_i.valid`` or ``redirect_i.valid``
+   * - Serialize or fault
+     - after a micro-op with ``serialize`` or a fault, no write until the next
+       back-end redirect
+   * - Space
+     - a group is written only if the queue has room for all of it
+   * - Commit
+     - with ``commit_pending_i``, once ``seq_idle_i`` and no routine partly
+       written, ``commit_boundary_o`` is raised for one cycle, and nothing is
+       written from that cycle until the ``FlushPatch`` flush or a back-end
+       redirect
+   * - Delivery point
+     - ``deliver_o`` names the youngest instruction whose last micro-op was
+       written this cycle, end byte = 2 x slot + 2 or 4
+
+The sequencer drops its routine on a fetch-side flush. To keep the stream free
+of duplicates, the micro-ops of a routine are hidden from rename until its last
+micro-op is written, and a fetch-side flush that meets a partly written routine
+removes those micro-ops again. The refetched instruction then starts its routine
+anew. A routine longer than 60 micro-ops is shown early to avoid a deadlock, and
+is not removed by a flush.
+
+Power enables
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``ic_data_en_o``
+     - low while the queue is in stream mode and the front end routes to the
+       micro-op cache
+   * - ``dec_clk_en_o``
+     - low in that state while decode is idle; high in any cycle with a flush or
+       a back-end redirect, so decode can clear
+
+``uops_out_o`` and ``insts_out_o`` count the micro-ops and the instructions
+(micro-ops with ``last``) that rename took. ``events_o`` of the queue counts the
+micro-ops written from each source and flags stream mode. ``events_o`` of the
+cache flags a hit (a block to S2), a stream-mode miss, a fill write and a
+back-invalidation that removed a way.
+
+Ports added between the two units
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``fe_build``
+     - ``cfe_uop_cache.fe_build_o``
+     - ``cfe_uop_queue.fe_build_i``
+     - blocks go to the instruction cache
+   * - ``uc_idle``
+     - ``cfe_uop_cache.uc_idle_o``
+     - ``cfe_uop_queue.uc_idle_i``
+     - no micro-op in S2 or the compaction buffer
+   * - ``uc_stream``
+     - ``cfe_uop_queue.stream_o``
+     - ``cfe_uop_cache.stream_i``
+     - delivery mode of the queue
+   * - ``deliver``
+     - ``cfe_uop_queue.deliver_o``
+     - ``cfe_uop_cache.deliver_i``
+     - delivery point, for the drain check
+   * - ``dec_idle``
+     - ``cfe_decode.idle_o``
+     - ``cfe_uop_cache.dec_idle_i``
+     - decode holds no work
+
+Verification
+------------
+
+``make unit-uop_cache`` runs ``tb_uop_cache``. It drives the cache with a model
+of the program, the instruction cache and decode, and drives the queue with a
+model of its three sources, on fixed seeds and with assertions on.
+
+For the cache, the testbench keeps a code region of 256 windows (four per set)
+with a random layout of 16- and 32-bit instructions, straddlers, cracked
+instructions, branches and microcoded instructions. A random walk over a hot
+set of windows makes the blocks, with some predicted-taken ends that are wrong.
+The testbench plays the instruction cache (installs with back-invalidation and
+random evictions) and decode (fill groups with source lines, epoch and
+installed, and the delivery point). It adds fetch-side flushes, mispredicts,
+fence.i, sfence.vma, patch swaps and context changes. Every micro-op carries a
+token naming its window, instruction, code version, source line installations
+and context, and the checks are:
+
+* every streamed micro-op is the next one of its block in program order, with
+  the block's ``pc``, ``ftq_idx`` and prediction;
+* no streamed micro-op comes from a line evicted, or a code version replaced,
+  before its block was accepted, or from another context (the subset rule);
+* every block is streamed, sent to the instruction cache, or split between the
+  two at the end of the streamed part, exactly once, and a block sent whole goes
+  at its ``pc`` or its carried start;
+* a stream redirect comes exactly for a wrong predicted-taken end, of the right
+  kind;
+* every microcode start matches its streamed placeholder, in order;
+* with the cache output taken only in the delivery mode the queue would be in,
+  no block streams while an older block is still in the build path.
+
+For the queue, the checks are program order without loss or duplicates across
+flushes mid-routine and back-end redirects, the P2 rule, no write after a
+serializing or fault micro-op or after the commit boundary, the source of each
+mode, and the delivery point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (40,000 cycles, seed 1)
+     - Result
+   * - Cache blocks, streamed micro-ops, build blocks
+     - 13,922, 18,085, 10,278
+   * - Fill groups, back-invalidations, flashes
+     - 13,047, 1,100, 92
+   * - Stream redirects, microcode starts, fill and lookup clashes on one set
+     - 52, 635, 145
+   * - Queue (20,000 cycles): micro-ops delivered, boundaries, redirects,
+       fetch-side flushes
+     - 53,495, 60, 337, 354
+   * - Errors
+     - none, PASS
+
+Three faults put into copies of the RTL were each caught by this test: no
+roll-back of a partly written routine, no back-invalidation of the valid bits,
+and no epoch check in the fill buffer. The first finding of the test was a fill
+built from a line that was evicted while its window was in decode, which led to
+the epoch step at every back-invalidation.
+
+The top-level testbench found four more faults, all fixed: a switch back to
+stream that the queue did not see when the next block missed at once (now
+``fe_build_o`` is registered), a lost carried end when switching back after a
+built straddler (now taken from the delivery point), a deadlock between a
+window of several microcoded instructions and the one-deep start port of the
+sequencer (now the compaction buffer releases slots up to the next unstarted
+placeholder), and a miss that waited for the instruction cache and then left the
+front end in stream mode.
+
+We also ran the top-level testbench with the whole fetch unit as it stood:
+the random and redirect tests on all 23 programs, and the smoke, reset, patch,
+encoding-match, rate and latency tests. All of them passed. The measured targets
+that depend most on this unit were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+   * - Rate, ``loop_alu`` and ``loop_hash``
+     - 7.37 and 7.33 micro-ops per cycle, 99.9% and 99.6% from the cache
+   * - Rate, ``loop_matrix``
+     - 3.47 micro-ops per cycle, 74% from the cache (target missed)
+   * - Redirect to first micro-op on a cache hit
+     - mean 6.0 to 6.2 cycles, worst 10 (target 9 missed in the worst case)
+   * - Redirect to first micro-op on a cache miss
+     - mean 12.6 to 16.4 cycles, worst 28 (target 13 missed)
+
+A miss costs one cycle more than the plan assumes, because the tags are read in
+the cycle the block is accepted and compared in the next, before the request
+goes to the instruction cache. The reduced configuration is only linted.

@@ -1,0 +1,1 @@
+dv/unit/uop_cache/tb_uq_check.sv

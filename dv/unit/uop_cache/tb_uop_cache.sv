@@ -1,0 +1,1067 @@
+// Unit testbench of the micro-op cache against a model of the program, the instruction cache and decode.
+module tb_uop_cache;
+  import cfe_pkg::*;
+
+  localparam cfe_cfg_t Cfg = CfeDefaultCfg;
+  localparam int unsigned Cycles = 40000;
+  localparam int unsigned Windows = 256;  // 8 KiB of code, four windows per set
+  localparam logic [VaW-1:0] CodeBase = 48'h0000_8000_0000;
+  localparam int unsigned MaxInst = 16;
+  localparam int unsigned MaxTokens = 1 << 20;
+  localparam int unsigned IcSets = 256;
+  localparam int unsigned IcWays = 4;
+  localparam int unsigned Alive = 32'h7fff_ffff;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+  // Delivery mode as the queue keeps it: build once the cache path is empty,
+  // stream as soon as the front end leaves build.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fe_build_q <= 1'b0;
+    end else if (!fe_build_q && fe_build && uc_idle && !uc_valid) begin
+      fe_build_q <= 1'b1;
+    end else if (fe_build_q && !fe_build) begin
+      fe_build_q <= 1'b0;
+    end
+  end
+
+  // DUT PORTS
+  cfe_csr_t                      csr;
+  cfe_redirect_t                 redirect;
+  cfe_flush_t                    flush;
+  logic                          patch_swap;
+  logic                          fetch_valid;
+  cfe_fetch_block_t              fetch_blk;
+  logic                          fetch_ready;
+  logic                          ic_req_valid;
+  cfe_fetch_block_t              ic_req_blk;
+  logic                          ic_req_extra;
+  logic                          ic_req_ready;
+  cfe_binv_t                     binv;
+  logic                          fill_valid;
+  cfe_uc_fill_t                  fill;
+  logic             [EpochW-1:0] epoch;
+  logic                          uc_valid;
+  cfe_uop_group_t                uc_group;
+  logic                          uc_ready;
+  logic                          start_valid;
+  cfe_seq_start_t                start;
+  logic                          start_ready;
+  cfe_pd_redirect_t              uc_redirect;
+  cfe_deliver_t                  deliver;
+  logic                          dec_idle;
+  logic                          fe_build;
+  logic                          fe_build_q;  // delivery mode of a queue that follows at once
+  logic                          uc_idle;
+  cfe_uc_events_t                events;
+
+  cfe_uop_cache #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .csr_i         (csr),
+      .redirect_i    (redirect),
+      .flush_i       (flush),
+      .patch_swap_i  (patch_swap),
+      .fetch_valid_i (fetch_valid),
+      .fetch_blk_i   (fetch_blk),
+      .fetch_ready_o (fetch_ready),
+      .ic_req_valid_o(ic_req_valid),
+      .ic_req_blk_o  (ic_req_blk),
+      .ic_req_extra_o(ic_req_extra),
+      .ic_req_ready_i(ic_req_ready),
+      .binv_i        (binv),
+      .fill_valid_i  (fill_valid),
+      .fill_i        (fill),
+      .epoch_o       (epoch),
+      .uc_valid_o    (uc_valid),
+      .uc_group_o    (uc_group),
+      .uc_ready_i    (uc_ready),
+      .start_valid_o (start_valid),
+      .start_o       (start),
+      .start_ready_i (start_ready),
+      .uc_redirect_o (uc_redirect),
+      .deliver_i     (deliver),
+      .dec_idle_i    (dec_idle),
+      .stream_i      (!fe_build_q),
+      .fe_build_o    (fe_build),
+      .uc_idle_o     (uc_idle),
+      .events_o      (events)
+  );
+
+  // QUEUE TEST
+  logic uq_done;
+  int   uq_errors;
+
+  tb_uq_check #(
+      .Cycles(20000)
+  ) u_uq_check (
+      .clk_i   (clk),
+      .start_i (1'b1),
+      .done_o  (uq_done),
+      .errors_o(uq_errors)
+  );
+
+  // ERRORS
+  int errors;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // PROGRAM MODEL
+  // Every window has a layout of instructions for the current memory version. A
+  // version ends at a flash event, when the testbench rewrites the code.
+  int n_inst[Windows];
+  int inst_off[Windows][MaxInst];
+  int inst_len[Windows][MaxInst];  // halfwords
+  int inst_uops[Windows][MaxInst];
+  cfe_unit_e inst_unit[Windows][MaxInst];
+  int mem_version;
+  int version_death[int];
+
+  function automatic logic [VaW-1:0] win_base(int w);
+    return CodeBase + VaW'(w * 32);
+  endfunction
+
+  task automatic make_layout();
+    int carry;
+    carry = 0;
+    for (int w = 0; w < Windows; w++) begin
+      int off;
+      off = carry;
+      n_inst[w] = 0;
+      while (off < 16) begin
+        int r;
+        r = $urandom_range(0, 99);
+        inst_off[w][n_inst[w]] = off;
+        inst_len[w][n_inst[w]] = ($urandom_range(0, 1) == 0) ? 1 : 2;
+        if ((w == Windows - 1) && (off == 15)) begin
+          // The region ends without a straddler so the layout wraps cleanly.
+          inst_len[w][n_inst[w]] = 1;
+        end
+        if (r < 4) begin
+          inst_unit[w][n_inst[w]] = UnitUcode;
+          inst_uops[w][n_inst[w]] = 1;
+        end else if (r < 20) begin
+          inst_unit[w][n_inst[w]] = UnitBranch;
+          inst_uops[w][n_inst[w]] = 1;
+        end else begin
+          inst_unit[w][n_inst[w]] = ($urandom_range(0, 1) == 0) ? UnitAlu : UnitLoad;
+          inst_uops[w][n_inst[w]] = ($urandom_range(0, 99) < 15) ? 2 : 1;
+        end
+        off = off + inst_len[w][n_inst[w]];
+        n_inst[w]++;
+      end
+      carry = off - 16;
+    end
+  endtask
+
+  function automatic int inst_at(int w, int off);
+    for (int i = 0; i < n_inst[w]; i++) begin
+      if (inst_off[w][i] == off) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int first_inst_from(int w, int off);
+    for (int i = 0; i < n_inst[w]; i++) begin
+      if (inst_off[w][i] >= off) begin
+        return i;
+      end
+    end
+    return n_inst[w];
+  endfunction
+
+  // INSTRUCTION CACHE MODEL
+  int ic_line[IcSets][IcWays];  // line number held, -1 when empty
+  int ic_serial[IcSets][IcWays];
+  int serial_death[int];
+  int next_serial;
+
+  typedef struct packed {
+    logic [7:0] set;
+    logic [1:0] way;
+    int         serial;
+  } binv_item_t;
+
+  binv_item_t binv_q[$];
+
+  function automatic int line_of(int w);
+    return int'((win_base(w) >> 6) & 48'hffff_ffff);
+  endfunction
+
+  function automatic int ic_find(int line);
+    int set;
+    set = line % IcSets;
+    for (int way = 0; way < IcWays; way++) begin
+      if (ic_line[set][way] == line) begin
+        return way;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic ic_install(int line);
+    int set;
+    int way;
+    binv_item_t item;
+    set = line % IcSets;
+    if (ic_find(line) >= 0) begin
+      return;
+    end
+    way = $urandom_range(0, IcWays - 1);
+    item.set = 8'(set);
+    item.way = 2'(way);
+    item.serial = ic_serial[set][way];
+    binv_q.push_back(item);
+    ic_line[set][way] = line;
+    ic_serial[set][way] = next_serial;
+    serial_death[next_serial] = Alive;
+    next_serial++;
+  endtask
+
+  task automatic ic_evict_random();
+    int set;
+    int way;
+    binv_item_t item;
+    set = line_of($urandom_range(0, Windows - 1)) % IcSets;
+    way = $urandom_range(0, IcWays - 1);
+    if (ic_line[set][way] < 0) begin
+      return;
+    end
+    item.set = 8'(set);
+    item.way = 2'(way);
+    item.serial = ic_serial[set][way];
+    binv_q.push_back(item);
+    ic_line[set][way] = -1;
+  endtask
+
+  // TOKENS
+  // Each micro-op that decode hands to the fill path carries a token in imm, naming
+  // where it came from, so a streamed micro-op can be traced to its source.
+  typedef struct {
+    int               window;
+    int               inst;
+    int               uop;
+    int               version;
+    int               serial0;
+    int               serial1;
+    cfe_priv_e        priv;
+    logic [AsidW-1:0] asid;
+    int               made;
+  } token_t;
+
+  token_t tokens[int];
+  int next_token;
+
+  // BLOCK RECORDS
+  typedef struct {
+    int               seq;
+    cfe_fetch_block_t blk;
+    int               window;
+    int               accept;
+    int               cursor;         // next instruction expected from the stream
+    int               cursor_uop;
+    int               start_inst;
+    int               end_inst;       // last instruction of the block
+    logic             ic_seen;
+    int               ic_off;
+    logic             redirect_seen;
+    logic             bad_end;
+    logic             wrong_end;
+  } block_t;
+
+  block_t blocks[$];
+  int block_seq;
+
+  function automatic int find_block(logic [FtqIdxW-1:0] idx);
+    for (int i = 0; i < blocks.size(); i++) begin
+      if (blocks[i].blk.ftq_idx == idx) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // STATISTICS
+  int stat_hit_uops;
+  int stat_ic_blocks;
+  int stat_blocks;
+  int stat_redirects;
+  int stat_fills;
+  int stat_binv;
+  int stat_flash;
+  int stat_starts;
+  int stat_same_set;
+  int stat_stale_kill;
+
+  // PROGRAM WALK
+  int walk_window;
+  int walk_off;
+  int hot[8];
+  logic [FtqIdxW-1:0] next_ftq;
+  logic walk_valid;
+  int bad_block_pct;
+
+  task automatic walk_restart();
+    walk_window = hot[$urandom_range(0, 7)];
+    walk_off = inst_off[walk_window][$urandom_range(0, n_inst[walk_window]-1)];
+    walk_valid = 1'b1;
+  endtask
+
+  task automatic make_block(output cfe_fetch_block_t blk, output int w);
+    int first;
+    int last;
+    int r;
+    w = walk_window;
+    first = first_inst_from(w, walk_off);
+    blk = '0;
+    blk.ftq_idx = next_ftq;
+    blk.pc = win_base(w) + VaW'(walk_off * 2);
+    blk.end_slot = 4'd15;
+    last = n_inst[w] - 1;
+    for (int i = first; i < n_inst[w]; i++) begin
+      if ((inst_unit[w][i] == UnitBranch) && ($urandom_range(0, 99) < 60)) begin
+        last = i;
+        break;
+      end
+    end
+    r = $urandom_range(0, 99);
+    if ((inst_unit[w][last] == UnitBranch) || (r < bad_block_pct)) begin
+      int tw;
+      blk.taken = 1'b1;
+      blk.end_slot = 4'(inst_off[w][last]);
+      if (r < bad_block_pct) begin
+        // Predicted-taken end on a slot that holds no branch or no instruction start
+        blk.end_slot = 4'($urandom_range(inst_off[w][first], 15));
+      end
+      blk.taken_rvc = (inst_len[w][last] == 1);
+      blk.taken_kind = BrJump;
+      tw = ($urandom_range(0, 99) < 85) ? hot[$urandom_range(0, 7)] :
+          $urandom_range(0, Windows - 1);
+      blk.target = win_base(tw) + VaW'(inst_off[tw][$urandom_range(0, n_inst[tw]-1)] * 2);
+      walk_window = tw;
+      walk_off = int'(blk.target[4:1]);
+    end else begin
+      walk_window = (w + 1) % Windows;
+      walk_off = 0;
+    end
+    next_ftq = next_ftq + 1'b1;
+  endtask
+
+  // BUILD PATH MODEL
+  typedef struct {
+    int                 due;
+    int                 seq;
+    cfe_fetch_block_t   blk;
+    int                 window;
+    int                 epoch;
+    logic               installed;
+    int                 serial0;
+    int                 serial1;
+    logic [1:0]         line_valid;
+    cfe_line_id_t [1:0] line;
+  } build_t;
+
+  build_t build_q[$];
+  cfe_uc_fill_t fill_q[$];
+  cfe_deliver_t deliver_q[$];
+  int deliver_seq_q[$];
+  bit built_open[int];  // blocks sent to the instruction cache, not yet delivered
+
+  task automatic build_accept(cfe_fetch_block_t blk, int seq);
+    build_t b;
+    int w;
+    int l0;
+    int l1;
+    int first;
+    int last;
+    w = int'((blk.pc - CodeBase) >> 5);
+    b.due = cycle + $urandom_range(2, 8);
+    b.seq = seq;
+    built_open[seq] = 1'b1;
+    b.blk = blk;
+    b.window = w;
+    b.epoch = int'(epoch);
+    b.installed = ($urandom_range(0, 99) < 95);
+    l0 = line_of(w);
+    ic_install(l0);
+    b.line_valid = 2'b01;
+    b.line[0].set = 8'(l0 % IcSets);
+    b.line[0].way = 2'(ic_find(l0));
+    b.serial0 = ic_serial[l0%IcSets][ic_find(l0)];
+    b.serial1 = b.serial0;
+    first = first_inst_from(w, int'(blk.pc[4:1]));
+    last = first;
+    for (int i = first; i < n_inst[w]; i++) begin
+      if (inst_off[w][i] <= int'(blk.end_slot)) begin
+        last = i;
+      end
+    end
+    if ((first < n_inst[w]) && (inst_off[w][last] + inst_len[w][last] > 16)
+        && (w + 1 < Windows) && (line_of(
+            w + 1
+        ) != l0)) begin
+      l1 = line_of(w + 1);
+      ic_install(l1);
+      b.line_valid = 2'b11;
+      b.line[1].set = 8'(l1 % IcSets);
+      b.line[1].way = 2'(ic_find(l1));
+      b.serial1 = ic_serial[l1%IcSets][ic_find(l1)];
+    end
+    build_q.push_back(b);
+  endtask
+
+  task automatic build_emit(build_t b);
+    int w;
+    int first;
+    int last;
+    cfe_uc_fill_t g;
+    int lane;
+    logic cacheable;
+    w = b.window;
+    first = first_inst_from(w, int'(b.blk.pc[4:1]));
+    last = -1;
+    for (int i = first; i < n_inst[w]; i++) begin
+      if (inst_off[w][i] <= int'(b.blk.end_slot)) begin
+        last = i;
+      end
+    end
+    if (last < first) begin
+      built_open.delete(b.seq);
+      return;
+    end
+    cacheable = ($urandom_range(0, 99) < 97);
+    g = '0;
+    lane = 0;
+    g.block_first = 1'b1;
+    for (int i = first; i <= last; i++) begin
+      if (lane + inst_uops[w][i] > DeliverW) begin
+        fill_q.push_back(g);
+        g.group = '0;
+        g.block_first = 1'b0;
+        lane = 0;
+      end
+      for (int u = 0; u < inst_uops[w][i]; u++) begin
+        cfe_uop_t uop;
+        token_t   t;
+        t.window = w;
+        t.inst = i;
+        t.uop = u;
+        t.version = mem_version;
+        t.serial0 = b.serial0;
+        t.serial1 = b.serial1;
+        t.priv = csr.priv;
+        t.asid = csr.asid;
+        t.made = cycle;
+        tokens[next_token] = t;
+        uop = '0;
+        uop.unit = inst_unit[w][i];
+        uop.imm = 32'(next_token);
+        uop.aux = 16'(12'h100 + i);
+        uop.pc = win_base(w) + VaW'(inst_off[w][i] * 2);
+        uop.rvc = (inst_len[w][i] == 1);
+        uop.ftq_idx = b.blk.ftq_idx;
+        uop.slot = 4'(inst_off[w][i]);
+        uop.first = (u == 0);
+        uop.last = (u == inst_uops[w][i] - 1);
+        uop.pred_taken = b.blk.taken && (inst_off[w][i] == int'(b.blk.end_slot))
+            && (inst_unit[w][i] == UnitBranch);
+        uop.pred_target = uop.pred_taken ? b.blk.target : '0;
+        next_token++;
+        g.group.valid[lane] = 1'b1;
+        g.group.uop[lane]   = uop;
+        lane++;
+      end
+      if (inst_unit[w][i] == UnitUcode) begin
+        fill_q.push_back(g);
+        g.group = '0;
+        g.block_first = 1'b0;
+        lane = 0;
+      end
+    end
+    if (lane != 0) begin
+      fill_q.push_back(g);
+    end
+    // Stamp the shared fields on every group of the block
+    for (int k = fill_q.size() - 1; k >= 0; k--) begin
+      if (fill_q[k].window != '0) begin
+        break;
+      end
+      fill_q[k].window = win_base(w) [VaW-1:5];
+      fill_q[k].line_valid = b.line_valid;
+      fill_q[k].line = b.line;
+      fill_q[k].installed = b.installed;
+      fill_q[k].epoch = EpochW'(b.epoch);
+      fill_q[k].cacheable = cacheable;
+      fill_q[k].block_last = 1'b0;
+    end
+    fill_q[fill_q.size()-1].block_last = 1'b1;
+    begin
+      cfe_deliver_t d;
+      d.valid = 1'b1;
+      d.ftq_idx = b.blk.ftq_idx;
+      d.end_byte = 6'((inst_off[w][last] + inst_len[w][last]) * 2);
+      deliver_q.push_back(d);
+      deliver_seq_q.push_back(b.seq);
+    end
+  endtask
+
+  // STREAM CHECK
+  typedef struct {
+    logic [VaW-1:0] pc;
+    logic [11:0]    entry;
+  } ph_t;
+
+  ph_t ph_stream_q[$];
+  ph_t ph_start_q [$];
+
+  task automatic check_uop(cfe_uop_t uop);
+    int b;
+    int w;
+    int i;
+    token_t t;
+    b = find_block(uop.ftq_idx);
+    if (b < 0) begin
+      fail($sformatf("streamed micro-op for unknown FTQ entry %0d", uop.ftq_idx));
+      return;
+    end
+    for (int k = 0; k < b; k++) begin
+      if (blocks[k].cursor <= blocks[k].end_inst && !blocks[k].ic_seen) begin
+        fail($sformatf(
+             "micro-op of block %0d before older block %0d finished", blocks[b].seq, blocks[k].seq
+             ));
+      end
+    end
+    foreach (built_open[k]) begin
+      if (k < blocks[b].seq) begin
+        fail($sformatf(
+             "block %0d streamed while older block %0d is still in the build path", blocks[b].seq, k
+             ));
+      end
+    end
+    w = blocks[b].window;
+    i = blocks[b].cursor;
+    if (i > blocks[b].end_inst) begin
+      fail($sformatf("block %0d streamed past its end", blocks[b].seq));
+      return;
+    end
+    if (!tokens.exists(int'(uop.imm))) begin
+      fail("streamed micro-op without a token");
+      return;
+    end
+    t = tokens[int'(uop.imm)];
+    if ((t.window != w) || (t.inst != i) || (t.uop != blocks[b].cursor_uop)) begin
+      fail($sformatf(
+           "block %0d: got window %0d inst %0d uop %0d, expected %0d %0d %0d",
+           blocks[b].seq,
+           t.window,
+           t.inst,
+           t.uop,
+           w,
+           i,
+           blocks[b].cursor_uop
+           ));
+    end
+    if (version_death[t.version] < blocks[b].accept) begin
+      fail($sformatf("stale code version %0d streamed for block %0d", t.version, blocks[b].seq));
+      stat_stale_kill++;
+    end
+    if ((serial_death[t.serial0] < blocks[b].accept)
+        || (serial_death[t.serial1] < blocks[b].accept)) begin
+      fail($sformatf(
+           "micro-op from an evicted line streamed for block %0d (made %0d, deaths %0d %0d, accept %0d)",
+           blocks[b].seq,
+           t.made,
+           serial_death[t.serial0],
+           serial_death[t.serial1],
+           blocks[b].accept
+           ));
+    end
+    if ((t.priv != csr.priv) || (t.asid != csr.asid)) begin
+      fail($sformatf("micro-op filled in another context hit for block %0d", blocks[b].seq));
+    end
+    if (uop.pc != win_base(w) + VaW'(inst_off[w][i] * 2)) begin
+      fail("streamed pc wrong");
+    end
+    if (uop.pred_taken != (blocks[b].blk.taken && (inst_off[w][i] == int'(blocks[b].blk.end_slot))
+                           && (inst_unit[w][i] == UnitBranch))) begin
+      fail("streamed pred_taken wrong");
+    end
+    if (uop.pred_taken && (uop.pred_target != blocks[b].blk.target)) begin
+      fail("streamed pred_target wrong");
+    end
+    if ((uop.unit != inst_unit[w][i]) || (uop.rvc != (inst_len[w][i] == 1))
+        || (uop.last != (blocks[b].cursor_uop == inst_uops[w][i] - 1))) begin
+      fail("streamed micro-op body wrong");
+    end
+    if (uop.unit == UnitUcode) begin
+      ph_t p;
+      p.pc = uop.pc;
+      p.entry = uop.aux[11:0];
+      ph_stream_q.push_back(p);
+    end
+    stat_hit_uops++;
+    if (blocks[b].cursor_uop == inst_uops[w][i] - 1) begin
+      blocks[b].cursor++;
+      blocks[b].cursor_uop = 0;
+    end else begin
+      blocks[b].cursor_uop++;
+    end
+  endtask
+
+  task automatic finalize(int b);
+    int w;
+    w = blocks[b].window;
+    if (blocks[b].ic_seen) begin
+      int expect_off;
+      expect_off = (blocks[b].cursor <= blocks[b].end_inst) ? inst_off[w][blocks[b].cursor] : 16;
+      if (blocks[b].cursor == blocks[b].start_inst) begin
+        if ((blocks[b].ic_off != expect_off) && (blocks[b].ic_off != int'(blocks[b].blk.pc[4:1]))) begin
+          fail($sformatf(
+               "block %0d sent to the instruction cache at %0d, expected %0d",
+               blocks[b].seq,
+               blocks[b].ic_off,
+               expect_off
+               ));
+        end
+      end else if (blocks[b].ic_off != expect_off) begin
+        fail($sformatf(
+             "block %0d split at %0d, stream ended at %0d (pc %h end %0d taken %0d)",
+             blocks[b].seq,
+             blocks[b].ic_off,
+             expect_off,
+             blocks[b].blk.pc,
+             blocks[b].blk.end_slot,
+             blocks[b].blk.taken
+             ));
+      end
+    end else if (blocks[b].cursor <= blocks[b].end_inst) begin
+      fail($sformatf("block %0d lost: neither streamed nor fetched", blocks[b].seq));
+    end else if (blocks[b].bad_end && !blocks[b].redirect_seen) begin
+      fail($sformatf("block %0d streamed with a bad predicted end and no redirect", blocks[b].seq));
+    end
+  endtask
+
+  // STIMULUS CONTROL
+  int   flush_at;
+  int   flush_kind;  // 0 fetch-side flush, 1 mispredict, 2 fence.i, 3 sfence.vma, 4 patch swap
+  int   halt_flush_at;
+  int   flush_pct_x1000;
+  int   evict_pct;
+  logic ctx_user;
+
+  task automatic drop_in_flight();
+    blocks.delete();
+    build_q.delete();
+    deliver_q.delete();
+    deliver_seq_q.delete();
+    built_open.delete();
+    ph_stream_q.delete();
+    ph_start_q.delete();
+  endtask
+
+  // The old code dies at the flash. The new layout is made at the flush that follows,
+  // once no block of the old layout is in flight.
+  logic bump_pending;
+
+  task automatic bump_version();
+    mem_version++;
+    version_death[mem_version] = Alive;
+    make_layout();
+  endtask
+
+  // MAIN LOOP
+  cfe_fetch_block_t pending_blk;
+  int pending_w;
+  logic pending_valid;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    csr = '0;
+    csr.priv = PrivS;
+    csr.satp_mode = SatpSv39;
+    csr.asid = 16'd1;
+    redirect = '0;
+    flush = '0;
+    patch_swap = 1'b0;
+    fetch_valid = 1'b0;
+    fetch_blk = '0;
+    ic_req_ready = 1'b0;
+    binv = '0;
+    fill_valid = 1'b0;
+    fill = '0;
+    uc_ready = 1'b0;
+    start_ready = 1'b0;
+    deliver = '0;
+    dec_idle = 1'b1;
+    next_ftq = '0;
+    next_token = 1;
+    next_serial = 1;
+    serial_death[0] = Alive;
+    mem_version = 0;
+    version_death[0] = Alive;
+    block_seq = 0;
+    bump_pending = 1'b0;
+    pending_valid = 1'b0;
+    flush_at = -1;
+    halt_flush_at = -1;
+    bad_block_pct = 2;
+    flush_pct_x1000 = 4;
+    evict_pct = 2;
+    for (int s = 0; s < IcSets; s++) begin
+      for (int w = 0; w < IcWays; w++) begin
+        ic_line[s][w]   = -1;
+        ic_serial[s][w] = 0;
+      end
+    end
+    make_layout();
+    for (int h = 0; h < 8; h++) begin
+      hot[h] = $urandom_range(0, Windows - 1);
+    end
+    walk_restart();
+
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    for (int c = 0; c < Cycles; c++) begin
+      // Phases: warm loop without disturbances, then everything random
+      if (c == 4000) begin
+        flush_pct_x1000 = 12;
+        evict_pct = 8;
+      end
+      if (c == Cycles / 2) begin
+        for (int h = 0; h < 8; h++) begin
+          hot[h] = $urandom_range(0, Windows - 1);
+        end
+      end
+      drive_cycle();
+      @(posedge clk);
+      #1;
+    end
+
+    // Drain
+    fetch_valid = 1'b0;
+    redirect = '0;
+    flush = '0;
+    patch_swap = 1'b0;
+    binv = '0;
+    fill_valid = 1'b0;
+    uc_ready = 1'b1;
+    start_ready = 1'b1;
+    ic_req_ready = 1'b1;
+    repeat (40) begin
+      observe_after_edge();
+      @(posedge clk);
+      #1;
+    end
+
+    $display("blocks %0d, streamed micro-ops %0d, build blocks %0d, fills %0d, back-inval %0d",
+             stat_blocks, stat_hit_uops, stat_ic_blocks, stat_fills, stat_binv);
+    $display("flashes %0d, stream redirects %0d, sequencer starts %0d, fill/lookup set clashes %0d",
+             stat_flash, stat_redirects, stat_starts, stat_same_set);
+    $display("build-mode cycles %0d, hits waiting for the build path %0d", stat_build_cycles,
+             stat_wait_cycles);
+    wait (uq_done);
+    errors += uq_errors;
+    if (stat_hit_uops < 10000) begin
+      fail($sformatf("too few hits (%0d micro-ops streamed)", stat_hit_uops));
+    end
+    if (stat_redirects == 0 || stat_starts == 0 || stat_binv == 0 || stat_flash == 0) begin
+      fail("a stimulus class never happened");
+    end
+    if (errors == 0) begin
+      $display("PASS tb_uop_cache");
+      $finish;
+    end else begin
+      $fatal(1, "FAIL tb_uop_cache: %0d errors", errors);
+    end
+  end
+
+  // Signals are driven after each edge and sampled just before the next one.
+  logic [31:0] sampled_cycle;
+
+  task automatic drive_cycle();
+    // Settle the handshakes of the previous edge first
+    observe_after_edge();
+
+    redirect = '0;
+    flush = '0;
+    patch_swap = 1'b0;
+
+    if (flush_at == cycle) begin
+      case (flush_kind)
+        0: flush.valid = 1'b1;
+        1: begin
+          redirect.valid = 1'b1;
+          redirect.kind  = RedirMispredict;
+        end
+        2: begin
+          redirect.valid = 1'b1;
+          redirect.kind  = RedirFenceI;
+        end
+        3: begin
+          redirect.valid = 1'b1;
+          redirect.kind  = RedirSfenceVma;
+        end
+        default: patch_swap = 1'b1;
+      endcase
+      if (flush_kind == 4) begin
+        flush_at   = cycle + 1;
+        flush_kind = 0;
+      end else begin
+        flush_at = -1;
+      end
+    end else if ((flush_at < 0) && ($urandom_range(0, 999) < flush_pct_x1000)) begin
+      flush_at   = cycle + 1;
+      flush_kind = ($urandom_range(0, 99) < 80) ? $urandom_range(0, 1) : $urandom_range(2, 4);
+    end
+
+    // Back-invalidations, one per cycle
+    binv = '0;
+    if ($urandom_range(0, 99) < evict_pct) begin
+      ic_evict_random();
+    end
+    if (binv_q.size() != 0) begin
+      binv_item_t item;
+      item = binv_q.pop_front();
+      binv.valid = 1'b1;
+      binv.line.set = item.set;
+      binv.line.way = item.way;
+      serial_death[item.serial] = cycle;
+      stat_binv++;
+    end
+
+    // Fill groups and delivery point from the build path
+    fill_valid = 1'b0;
+    deliver = '0;
+    while ((build_q.size() != 0) && (build_q[0].due <= cycle)) begin
+      build_emit(build_q.pop_front());
+    end
+    if (fill_q.size() != 0 && ($urandom_range(0, 99) < 80)) begin
+      fill = fill_q.pop_front();
+      fill_valid = 1'b1;
+      stat_fills++;
+    end
+    if (deliver_q.size() != 0 && fill_q.size() == 0) begin
+      deliver = deliver_q.pop_front();
+      built_open.delete(deliver_seq_q.pop_front());
+    end
+    dec_idle = (build_q.size() == 0) && (fill_q.size() == 0) && (deliver_q.size() == 0);
+
+    // Fetch blocks
+    if (!pending_valid && walk_valid && (blocks.size() < 40)) begin
+      make_block(pending_blk, pending_w);
+      pending_valid = 1'b1;
+    end
+    fetch_valid = pending_valid && (flush_at != cycle) && !flush.valid && !redirect.valid
+        && !patch_swap && ($urandom_range(0, 99) < 90);
+    fetch_blk = pending_blk;
+
+    uc_ready = ($urandom_range(0, 99) < 85) && !fe_build_q;
+    start_ready = ($urandom_range(0, 99) < 70);
+    ic_req_ready = ($urandom_range(0, 99) < 80);
+
+    if (halt_flush_at == cycle) begin
+      flush.valid   = 1'b1;
+      halt_flush_at = -1;
+    end
+  endtask
+
+  // Called after the edge with the values that were sampled at it
+  cfe_fetch_block_t prev_fetch_blk;
+  logic prev_fetch_fire;
+  logic prev_ic_fire;
+  cfe_fetch_block_t prev_ic_blk;
+  logic prev_uc_fire;
+  cfe_uop_group_t prev_uc_group;
+  logic prev_start_fire;
+  cfe_seq_start_t prev_start;
+  logic prev_kill;
+  logic prev_flash;
+  logic prev_user_switch;
+  cfe_pd_redirect_t prev_uc_redirect;
+  int prev_w;
+
+  // Cycles the front end spends in build mode, and hits that wait for the build path
+  int stat_build_cycles;
+  int stat_wait_cycles;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      stat_build_cycles += int'(u_dut.route_build_q);
+      stat_wait_cycles += int'(u_dut.route_build_q && u_dut.full_hit && (u_dut.s1_act == 0));
+    end
+  end
+
+  always @(negedge clk) begin
+    prev_fetch_fire <= fetch_valid && fetch_ready;
+    prev_fetch_blk <= fetch_blk;
+    prev_w <= pending_w;
+    prev_ic_fire <= ic_req_valid && ic_req_ready;
+    prev_ic_blk <= ic_req_blk;
+    prev_uc_fire <= uc_valid && uc_ready && !flush.valid && !redirect.valid;
+    prev_uc_group <= uc_group;
+    prev_start_fire <= start_valid && start_ready;
+    prev_start <= start;
+    prev_kill <= flush.valid || redirect.valid;
+    prev_flash <= patch_swap || (redirect.valid && (redirect.kind inside {RedirFenceI, RedirSfenceVma}));
+    prev_uc_redirect <= uc_redirect;
+    if (rst_n && u_dut.w1_write && u_dut.s1_valid_q && (u_dut.fill_set == u_dut.s1_set)) begin
+      stat_same_set <= stat_same_set + 1;
+    end
+  end
+
+  task automatic observe_after_edge();
+    if (!rst_n) begin
+      return;
+    end
+
+    // Streamed micro-ops, then instruction cache requests, in the order they left
+    if (prev_uc_fire && !prev_kill) begin
+      for (int k = 0; k < DeliverW; k++) begin
+        if (prev_uc_group.valid[k]) begin
+          check_uop(prev_uc_group.uop[k]);
+        end
+      end
+    end
+
+    if (prev_start_fire && !prev_kill) begin
+      ph_t p;
+      p.pc = prev_start.pc;
+      p.entry = prev_start.entry;
+      ph_start_q.push_back(p);
+      stat_starts++;
+    end
+    while ((ph_start_q.size() != 0) && (ph_stream_q.size() != 0)) begin
+      ph_t a;
+      ph_t s;
+      a = ph_start_q.pop_front();
+      s = ph_stream_q.pop_front();
+      if ((a.pc != s.pc) || (a.entry != s.entry)) begin
+        fail("sequencer start does not match the streamed placeholder");
+      end
+    end
+
+    if (prev_ic_fire && !prev_kill) begin
+      int b;
+      b = find_block(prev_ic_blk.ftq_idx);
+      if (b < 0) begin
+        fail("instruction cache request for an unknown block");
+      end else begin
+        if (blocks[b].ic_seen) begin
+          fail("block sent to the instruction cache twice");
+        end
+        blocks[b].ic_seen = 1'b1;
+        blocks[b].ic_off  = int'(prev_ic_blk.pc[4:1]);
+        if ((prev_ic_blk.end_slot != blocks[b].blk.end_slot)
+            || (prev_ic_blk.taken != blocks[b].blk.taken)) begin
+          fail("instruction cache request changed the block end");
+        end
+        stat_ic_blocks++;
+        build_accept(prev_ic_blk, blocks[b].seq);
+      end
+    end
+
+    if (prev_uc_redirect.valid && !prev_kill) begin
+      int b;
+      b = find_block(prev_uc_redirect.ftq_idx);
+      stat_redirects++;
+      if (b < 0) begin
+        fail("stream redirect for an unknown block");
+      end else begin
+        if (!blocks[b].bad_end) begin
+          fail($sformatf("stream redirect for block %0d whose end is fine", blocks[b].seq));
+        end else if ((prev_uc_redirect.kind == PdWrongEnd) != blocks[b].wrong_end) begin
+          fail("stream redirect of the wrong kind");
+        end
+        blocks[b].redirect_seen = 1'b1;
+      end
+      halt_flush_at = cycle + 2;
+    end
+
+    if (prev_fetch_fire && !prev_kill) begin
+      block_t r;
+      int w;
+      int e;
+      w = int'((prev_fetch_blk.pc - CodeBase) >> 5);
+      r.seq = block_seq++;
+      r.blk = prev_fetch_blk;
+      r.window = w;
+      r.accept = cycle - 1;
+      r.start_inst = first_inst_from(w, int'(prev_fetch_blk.pc[4:1]));
+      r.cursor = r.start_inst;
+      r.cursor_uop = 0;
+      r.end_inst = r.start_inst - 1;
+      for (int i = r.start_inst; i < n_inst[w]; i++) begin
+        if (inst_off[w][i] <= int'(prev_fetch_blk.end_slot)) begin
+          r.end_inst = i;
+        end
+      end
+      r.ic_seen = 1'b0;
+      r.ic_off = 0;
+      r.redirect_seen = 1'b0;
+      e = inst_at(w, int'(prev_fetch_blk.end_slot));
+      r.wrong_end = prev_fetch_blk.taken && (e < 0);
+      r.bad_end = prev_fetch_blk.taken && ((e < 0) || (inst_unit[w][e] != UnitBranch));
+      blocks.push_back(r);
+      pending_valid = 1'b0;
+      stat_blocks++;
+    end
+
+    if (prev_flash) begin
+      version_death[mem_version] = cycle - 1;
+      bump_pending = 1'b1;
+      stat_flash++;
+    end
+    if (prev_kill) begin
+      if (bump_pending) begin
+        bump_version();
+        bump_pending = 1'b0;
+      end
+      drop_in_flight();
+      fill_q.delete();
+      pending_valid = 1'b0;
+      // Context changes only at a flush, as a real mode change does.
+      if ($urandom_range(0, 99) < 20) begin
+        csr.priv = ($urandom_range(0, 1) == 0) ? PrivU : PrivS;
+        csr.asid = 16'($urandom_range(1, 2));
+      end
+      walk_restart();
+    end
+
+    // Retire finished blocks in order
+    while (blocks.size() != 0) begin
+      if ((blocks[0].cursor > blocks[0].end_inst) && uc_idle) begin
+        finalize(0);
+        void'(blocks.pop_front());
+      end else if (blocks[0].ic_seen && uc_idle) begin
+        finalize(0);
+        void'(blocks.pop_front());
+      end else begin
+        break;
+      end
+    end
+  endtask
+
+endmodule

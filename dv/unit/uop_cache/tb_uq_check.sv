@@ -1,0 +1,552 @@
+// Random test of the micro-op queue against a program-order model of its three sources.
+module tb_uq_check
+  import cfe_pkg::*;
+#(
+    parameter int unsigned Cycles = 20000
+) (
+    input  logic clk_i,
+    input  logic start_i,
+    output logic done_o,
+    output int   errors_o
+);
+
+  localparam cfe_cfg_t Cfg = CfeDefaultCfg;
+
+  // DUT PORTS
+  logic                                    rst_n;
+  cfe_redirect_t                           redirect;
+  cfe_flush_t                              flush;
+  logic              [Cfg.ftq_entries-1:0] p2_done;
+  logic                                    fe_build;
+  logic                                    uc_idle;
+  logic                                    stream;
+  logic                                    uc_valid;
+  cfe_uop_group_t                          uc_group;
+  logic                                    uc_ready;
+  logic                                    dec_valid;
+  cfe_uop_group_t                          dec_group;
+  logic                                    dec_ready;
+  logic                                    seq_valid;
+  cfe_seq_group_t                          seq_group;
+  logic                                    seq_ready;
+  logic                                    seq_idle;
+  logic                                    dec_idle;
+  logic                                    commit_pending;
+  logic                                    commit_boundary;
+  cfe_uop_group_t                          uop;
+  logic                                    uop_ready;
+  cfe_deliver_t                            deliver;
+  logic                                    dec_clk_en;
+  logic                                    ic_data_en;
+  logic              [                3:0] uops_out;
+  logic              [                3:0] insts_out;
+  cfe_queue_events_t                       events;
+
+  cfe_uop_queue #(
+      .Cfg(Cfg)
+  ) u_queue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .redirect_i       (redirect),
+      .flush_i          (flush),
+      .p2_done_i        (p2_done),
+      .fe_build_i       (fe_build),
+      .uc_idle_i        (uc_idle),
+      .stream_o         (stream),
+      .uc_valid_i       (uc_valid),
+      .uc_group_i       (uc_group),
+      .uc_ready_o       (uc_ready),
+      .dec_valid_i      (dec_valid),
+      .dec_group_i      (dec_group),
+      .dec_ready_o      (dec_ready),
+      .seq_valid_i      (seq_valid),
+      .seq_group_i      (seq_group),
+      .seq_ready_o      (seq_ready),
+      .seq_idle_i       (seq_idle),
+      .dec_idle_i       (dec_idle),
+      .commit_pending_i (commit_pending),
+      .commit_boundary_o(commit_boundary),
+      .uop_o            (uop),
+      .uop_ready_i      (uop_ready),
+      .deliver_o        (deliver),
+      .dec_clk_en_o     (dec_clk_en),
+      .ic_data_en_o     (ic_data_en),
+      .uops_out_o       (uops_out),
+      .insts_out_o      (insts_out),
+      .events_o         (events)
+  );
+
+  int errors;
+  int cycle;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR queue test cycle %0d: %s", cycle, msg);
+  endtask
+
+  // PROGRAM
+  // An instruction has 1 or 2 micro-ops, or is microcoded with a routine of 1 to 10
+  // micro-ops. imm holds the instruction number and the micro-op number.
+  typedef struct {
+    int                 id;
+    logic [FtqIdxW-1:0] ftq_idx;
+    logic [SlotW-1:0]   slot;
+    logic               rvc;
+    int                 uops;
+    logic               ucode;
+    logic               stops;    // serializing routine or fault
+    logic               trap;
+  } inst_t;
+
+  inst_t prog[$];  // not yet fully written, in order
+  int next_id;
+  logic [FtqIdxW-1:0] cur_ftq;
+  int cur_slot;
+
+  function automatic cfe_uop_t make_uop(inst_t in, int u, logic from_seq);
+    cfe_uop_t m;
+    m = '0;
+    m.unit = UnitAlu;
+    m.imm = {in.id[23:0], 8'(u)};
+    m.ftq_idx = in.ftq_idx;
+    m.slot = in.slot;
+    m.rvc = in.rvc;
+    m.pc = VaW'(in.id);
+    m.first = (u == 0);
+    m.last = (u == in.uops - 1);
+    m.from_rom = from_seq;
+    if (in.stops && (u == in.uops - 1)) begin
+      if (from_seq) begin
+        m.serialize = 1'b1;
+      end else begin
+        m.fault = FaultIllegal;
+        m.unit  = UnitNone;
+      end
+    end
+    return m;
+  endfunction
+
+  task automatic gen_inst();
+    inst_t in;
+    int r;
+    r = $urandom_range(0, 99);
+    in.id = next_id++;
+    if ($urandom_range(0, 99) < 30) begin
+      cur_ftq  = (cur_ftq == FtqIdxW'(Cfg.ftq_entries - 1)) ? '0 : cur_ftq + 1'b1;
+      cur_slot = $urandom_range(0, 3);
+    end
+    in.ftq_idx = cur_ftq;
+    in.rvc = ($urandom_range(0, 1) == 0);
+    in.slot = 4'(cur_slot % 16);
+    cur_slot = cur_slot + (in.rvc ? 1 : 2);
+    in.ucode = (r < 10);
+    in.uops = in.ucode ? $urandom_range(1, 10) : $urandom_range(1, 2);
+    in.stops = ($urandom_range(0, 999) < 8);
+    in.trap = 1'b0;
+    prog.push_back(in);
+  endtask
+
+  // SOURCES
+  // The testbench keeps one presentation pointer for the fetch sources and one for
+  // the routine that the sequencer is delivering.
+  int   present;  // index in prog of the next instruction to present
+  int   group_n;  // instructions in the group on offer, 0 when none
+  logic group_on_uc;
+  int   routine;  // index in prog of the routine on offer, -1 when none
+  int   routine_uop;
+  int   routine_take;
+  logic pending_mode_build;
+  logic stopped;
+  logic boundary_seen;
+  int   resume_at;
+
+  task automatic build_group(output cfe_uop_group_t g, output int n);
+    int lane;
+    g = '0;
+    n = 0;
+    lane = 0;
+    while (present + n < prog.size()) begin
+      inst_t in;
+      int need;
+      in   = prog[present+n];
+      need = in.ucode ? 1 : in.uops;
+      if (lane + need > DeliverW) begin
+        break;
+      end
+      if (in.ucode) begin
+        g.valid[lane] = 1'b1;
+        g.uop[lane] = make_uop(in, 0, 1'b0);
+        g.uop[lane].unit = UnitUcode;
+        g.uop[lane].imm = {in.id[23:0], 8'hff};
+        n++;
+        break;
+      end
+      for (int u = 0; u < in.uops; u++) begin
+        g.valid[lane] = 1'b1;
+        g.uop[lane]   = make_uop(in, u, 1'b0);
+        lane++;
+      end
+      n++;
+      if (in.stops) begin
+        break;
+      end
+    end
+  endtask
+
+  task automatic build_seq(output cfe_seq_group_t g, output int n);
+    inst_t in;
+    g  = '0;
+    n  = 0;
+    in = prog[routine];
+    for (int k = 0; k < SeqLanes; k++) begin
+      if (routine_uop + k < in.uops) begin
+        g.valid[k] = 1'b1;
+        g.uop[k]   = make_uop(in, routine_uop + k, 1'b1);
+        n++;
+      end
+    end
+  endtask
+
+  // EXPECTED OUTPUT
+  // Output micro-ops must come in program order, each once.
+  int out_id;
+  int out_uop;
+  int delivered;
+
+  task automatic expect_out(cfe_uop_t m);
+    int id;
+    int u;
+    id = int'(m.imm[31:8]);
+    u  = int'(m.imm[7:0]);
+    if ((id != out_id) || (u != out_uop)) begin
+      fail($sformatf(
+           "delivered instruction %0d micro-op %0d, expected %0d %0d", id, u, out_id, out_uop));
+      out_id  = id;
+      out_uop = u;
+    end
+    if (m.unit == UnitUcode) begin
+      fail("placeholder delivered");
+    end
+    if (m.last) begin
+      out_id  = id + 1;
+      out_uop = 0;
+    end else begin
+      out_uop = u + 1;
+    end
+    delivered++;
+  endtask
+
+  // Instructions whose micro-ops will never arrive are skipped in the expected order
+  // only at a back-end redirect, which empties the queue.
+  task automatic restart_program(logic trap);
+    prog.delete();
+    present = 0;
+    group_n = 0;
+    routine = -1;
+    stopped = 1'b0;
+    if (trap) begin
+      inst_t in;
+      in.id = next_id++;
+      in.ftq_idx = '0;
+      in.slot = '0;
+      in.rvc = 1'b0;
+      in.uops = $urandom_range(2, 9);
+      in.ucode = 1'b1;
+      in.stops = 1'b0;
+      in.trap = 1'b1;
+      prog.push_back(in);
+      routine = 0;
+      routine_uop = 0;
+    end
+    out_id  = next_id - (trap ? 1 : 0);
+    out_uop = 0;
+  endtask
+
+  // MAIN
+  logic [1:0] flush_kind;
+  int stat_writes[3];
+  int stat_redirects;
+  int stat_flushes;
+  int stat_boundaries;
+  int stat_rollbacks;
+
+  initial begin
+    done_o = 1'b0;
+    errors = 0;
+    errors_o = 0;
+    rst_n = 1'b0;
+    redirect = '0;
+    flush = '0;
+    p2_done = '0;
+    fe_build = 1'b0;
+    uc_idle = 1'b1;
+    uc_valid = 1'b0;
+    uc_group = '0;
+    dec_valid = 1'b0;
+    dec_group = '0;
+    seq_valid = 1'b0;
+    seq_group = '0;
+    seq_idle = 1'b1;
+    dec_idle = 1'b1;
+    commit_pending = 1'b0;
+    uop_ready = 1'b0;
+    next_id = 0;
+    cur_ftq = '0;
+    cur_slot = 0;
+    pending_mode_build = 1'b0;
+    boundary_seen = 1'b0;
+    resume_at = -1;
+    delivered = 0;
+    restart_program(1'b0);
+    wait (start_i);
+    repeat (3) @(posedge clk_i);
+    #1 rst_n = 1'b1;
+
+    for (cycle = 0; cycle < Cycles; cycle++) begin
+      drive();
+      @(negedge clk_i);
+      sample ();
+      @(posedge clk_i);
+      #1;
+      update();
+    end
+    $display(
+        "queue test: %0d micro-ops delivered, writes uc %0d dec %0d seq %0d, redirects %0d, flushes %0d, boundaries %0d",
+        delivered, stat_writes[0], stat_writes[1], stat_writes[2], stat_redirects, stat_flushes,
+        stat_boundaries);
+    if (delivered < 20000 || stat_boundaries == 0 || stat_writes[2] == 0) begin
+      fail("queue test did not reach its stimulus targets");
+    end
+    errors_o = errors;
+    done_o   = 1'b1;
+  end
+
+  // Values offered in this cycle
+  logic fire_uc;
+  logic fire_dec;
+  logic fire_seq;
+  int seq_n;
+  cfe_deliver_t deliver_expect;
+
+  task automatic drive();
+    cfe_uop_group_t g;
+    cfe_seq_group_t sg;
+    int n;
+
+    while (prog.size() < present + 12) begin
+      gen_inst();
+    end
+
+    redirect = '0;
+    flush = '0;
+
+    // Back-end redirects and fetch-side flushes
+    if (resume_at == cycle) begin
+      redirect.valid = 1'b1;
+      redirect.kind = ($urandom_range(0, 3) == 0) ? RedirException : RedirResume;
+      resume_at = -1;
+    end else if (boundary_seen) begin
+      flush.valid = 1'b1;
+      flush.src   = FlushPatch;
+    end else if ($urandom_range(0, 999) < 5) begin
+      redirect.valid = 1'b1;
+      redirect.kind  = RedirMispredict;
+    end else if (((routine < 0) || !prog[routine].trap) && ($urandom_range(0, 999) < 15)) begin
+      flush.valid = 1'b1;
+      flush.src   = ($urandom_range(0, 1) == 0) ? FlushPredecode : FlushOverride;
+    end
+
+    // Mode changes at group boundaries
+    if ((group_n == 0) && ($urandom_range(0, 99) < 5)) begin
+      pending_mode_build = !pending_mode_build;
+    end
+    fe_build = pending_mode_build;
+
+    // Fetch source group
+    if (group_n == 0) begin
+      logic can_offer;
+      can_offer = !(prog.size() > 0 && prog[0].trap);
+      if (can_offer && ($urandom_range(0, 99) < 80)) begin
+        build_group(g, n);
+        if (n != 0) begin
+          group_n = n;
+          group_on_uc = !fe_build;
+          if (group_on_uc) begin
+            uc_group = g;
+          end else begin
+            dec_group = g;
+          end
+        end
+      end
+    end
+    uc_valid  = (group_n != 0) && group_on_uc;
+    dec_valid = (group_n != 0) && !group_on_uc;
+    uc_idle   = !uc_valid;
+    dec_idle  = !dec_valid;
+
+    // The sequencer starts a routine once its placeholder is on offer or written,
+    // but no new one while a commit is pending.
+    if ((routine < 0) && !commit_pending) begin
+      for (int i = 0; i < present + group_n && i < prog.size(); i++) begin
+        if (prog[i].ucode) begin
+          routine = i;
+          routine_uop = 0;
+          break;
+        end
+      end
+    end
+    seq_valid = 1'b0;
+    seq_n = 0;
+    if (routine >= 0) begin
+      build_seq(sg, seq_n);
+      seq_group = sg;
+      seq_valid = (seq_n != 0) && ($urandom_range(0, 99) < 85);
+    end
+    seq_idle = (routine < 0);
+
+    // Commit requests
+    if (!commit_pending && ($urandom_range(0, 999) < 4)) begin
+      commit_pending = 1'b1;
+    end
+
+    for (int e = 0; e < Cfg.ftq_entries; e++) begin
+      p2_done[e] = ($urandom_range(0, 99) < 90);
+    end
+    uop_ready = ($urandom_range(0, 99) < 75);
+  endtask
+
+  logic sampled_boundary;
+  cfe_uop_group_t sampled_out;
+  logic sampled_take;
+  cfe_deliver_t sampled_deliver;
+
+  task automatic sample ();
+    fire_uc = uc_valid && uc_ready;
+    fire_dec = dec_valid && dec_ready;
+    fire_seq = seq_valid && seq_ready;
+    sampled_boundary = commit_boundary;
+    sampled_out = uop;
+    sampled_take = uop_ready;
+    sampled_deliver = deliver;
+    if ((fire_uc || fire_dec || fire_seq) && stopped) begin
+      fail("write taken after a serializing or fault micro-op");
+    end
+    if ((fire_uc || fire_dec || fire_seq) && (boundary_seen || commit_boundary)) begin
+      fail("write taken after the commit boundary");
+    end
+    if ((fire_uc && !stream) || (fire_dec && stream)) begin
+      fail("write from the source of the other mode");
+    end
+    if (fire_uc || fire_dec) begin
+      cfe_uop_group_t gg;
+      gg = fire_uc ? uc_group : dec_group;
+      for (int k = 0; k < DeliverW; k++) begin
+        if (gg.valid[k] && !p2_done[gg.uop[k].ftq_idx]) begin
+          fail("write of a micro-op whose block has not passed P2");
+        end
+      end
+    end
+  endtask
+
+  task automatic update();
+    // Output side
+    if (sampled_take && !redirect.valid) begin
+      for (int k = 0; k < DeliverW; k++) begin
+        if (sampled_out.valid[k]) begin
+          expect_out(sampled_out.uop[k]);
+        end
+      end
+    end
+
+    if (redirect.valid) begin
+      stat_redirects++;
+      commit_pending = 1'b0;
+      boundary_seen  = 1'b0;
+      restart_program(redirect.kind == RedirException);
+      return;
+    end
+
+    // Writes
+    if (fire_uc || fire_dec) begin
+      logic  ends_in_ph;
+      inst_t last_in;
+      stat_writes[fire_uc?0 : 1]++;
+      last_in = prog[present+group_n-1];
+      ends_in_ph = last_in.ucode;
+      for (int i = 0; i < group_n; i++) begin
+        if (!prog[present+i].ucode && prog[present+i].stops) begin
+          stopped   = 1'b1;
+          resume_at = cycle + $urandom_range(3, 20);
+        end
+      end
+      // Drop fully written instructions from the front
+      present = present + group_n;
+      group_n = 0;
+      if (!ends_in_ph || (sampled_deliver.valid && !ends_in_ph)) begin
+        if (!sampled_deliver.valid || (sampled_deliver.ftq_idx != last_in.ftq_idx)
+            || (sampled_deliver.end_byte != 6'({last_in.slot, 1'b0} + (last_in.rvc ? 2 : 4)))) begin
+          fail("delivery point does not name the youngest written instruction");
+        end
+      end
+      while ((present > 0) && !prog[0].ucode) begin
+        void'(prog.pop_front());
+        present--;
+        if (routine >= 0) begin
+          routine--;
+        end
+      end
+    end
+    if (fire_seq) begin
+      inst_t in;
+      stat_writes[2]++;
+      in = prog[routine];
+      routine_uop = routine_uop + seq_n;
+      if (routine_uop >= in.uops) begin
+        if (!in.trap && (!sampled_deliver.valid || (sampled_deliver.ftq_idx != in.ftq_idx))) begin
+          fail("delivery point missing at the end of a routine");
+        end
+        if (in.stops) begin
+          stopped   = 1'b1;
+          resume_at = cycle + $urandom_range(3, 20);
+        end
+        // The routine's instruction is now written
+        prog.delete(routine);
+        if (present > routine) begin
+          present--;
+        end
+        routine = -1;
+        while ((present > 0) && !prog[0].ucode) begin
+          void'(prog.pop_front());
+          present--;
+        end
+      end
+    end
+
+    if (sampled_boundary) begin
+      boundary_seen = 1'b1;
+      stat_boundaries++;
+    end
+
+    // A fetch-side flush drops what the fetch side and the sequencer hold, and the
+    // fetch side presents again from the first instruction not fully written.
+    if (flush.valid) begin
+      stat_flushes++;
+      if (flush.src == FlushPatch) begin
+        commit_pending = 1'b0;
+        boundary_seen  = 1'b0;
+      end
+      if ((routine >= 0) && (routine_uop != 0) && !prog[routine].trap) begin
+        stat_rollbacks++;
+      end
+      if ((routine < 0) || !prog[routine].trap) begin
+        routine = -1;
+        present = 0;
+        group_n = 0;
+      end
+    end
+  endtask
+
+  // Micro-ops of a rolled-back routine were never visible, so the expected order
+  // does not move back.
+
+endmodule

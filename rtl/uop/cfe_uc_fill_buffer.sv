@@ -1,0 +1,252 @@
+// Fill buffer that collects decoded groups of one window for the micro-op cache.
+module cfe_uc_fill_buffer
+  import cfe_pkg::*;
+#(
+    parameter int unsigned Slots = 24  // micro-ops in one line group
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  cfe_csr_t                           csr_i,
+    input  logic                               flush_i,
+    input  logic                               flash_i,
+    input  logic         [         EpochW-1:0] epoch_i,
+    input  cfe_binv_t                          binv_i,
+    input  logic                               dec_idle_i,
+    input  logic                               fill_valid_i,
+    input  cfe_uc_fill_t                       fill_i,
+    output logic                               req_valid_o,
+    output logic         [            VaW-1:5] req_window_o,
+    output logic         [          AsidW-1:0] req_asid_o,
+    output logic                               req_translated_o,
+    output cfe_priv_e                          req_priv_o,
+    output cfe_uop_t     [          Slots-1:0] req_uop_o,
+    output logic         [$clog2(Slots+1)-1:0] req_count_o,
+    output logic         [                1:0] req_line_valid_o,
+    output cfe_line_id_t [                1:0] req_line_o,
+    output logic         [                5:0] req_end_byte_o,
+    input  logic                               req_done_i
+);
+
+  localparam int unsigned CntW = $clog2(Slots + 1);
+  localparam int unsigned LaneW = $clog2(DeliverW + 1);
+  localparam logic [5:0] WinEnd = 6'd32;
+
+  typedef struct packed {
+    logic               valid;
+    logic               open;         // inside a block, block_last not seen yet
+    logic               alive;
+    logic [VaW-1:5]     window;
+    logic [AsidW-1:0]   asid;
+    logic               translated;
+    cfe_priv_e          priv;
+    logic [CntW-1:0]    count;
+    logic [1:0]         line_valid;
+    cfe_line_id_t [1:0] line;
+    logic [EpochW-1:0]  epoch;
+    logic [5:0]         end_byte;
+    logic               ended_taken;
+  } fill_meta_t;
+
+  // ENTRIES
+  // The assembling entry takes decode groups. The write entry waits for the array.
+  fill_meta_t             asm_q;
+  cfe_uop_t   [Slots-1:0] asm_uop_q;
+  fill_meta_t             wr_q;
+  cfe_uop_t   [Slots-1:0] wr_uop_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic line_hit(fill_meta_t meta, cfe_binv_t binv);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned j = 0; j < 2; j++) begin
+      if (binv.valid && meta.line_valid[j] && (meta.line[j] == binv.line)) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // INCOMING GROUP
+  logic [LaneW-1:0] in_count;
+  logic [      5:0] in_first_byte;
+  logic [      5:0] in_end_byte;
+  logic             in_taken;
+  logic             cont_block;
+  logic             cont_window;
+  logic             append;
+
+  always_comb begin
+    in_count    = '0;
+    in_end_byte = '0;
+    in_taken    = 1'b0;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (fill_i.group.valid[k]) begin
+        in_count = LaneW'(k + 1);
+        in_end_byte = {1'b0, fill_i.group.uop[k].slot, 1'b0}
+            + (fill_i.group.uop[k].rvc ? 6'd2 : 6'd4);
+        in_taken = fill_i.group.uop[k].pred_taken;
+      end
+    end
+    in_first_byte = {1'b0, fill_i.group.uop[0].slot, 1'b0};
+  end
+
+  assign cont_block = asm_q.valid && asm_q.open && !fill_i.block_first
+      && (fill_i.window == asm_q.window);
+  assign cont_window = asm_q.valid && !asm_q.open && fill_i.block_first && !asm_q.ended_taken
+      && (fill_i.window == asm_q.window) && (in_first_byte == asm_q.end_byte);
+  assign append = fill_valid_i && (cont_block || cont_window);
+
+  // CLOSING AND HAND-OVER
+  logic asm_complete;
+  logic asm_close;
+  logic asm_to_wr;
+  logic wr_free;
+
+  // A whole-block fill is closed at a taken end, at the window end, when decode goes
+  // idle, or when a group of another window arrives.
+  assign asm_complete = asm_q.valid && !asm_q.open
+      && (asm_q.ended_taken || (asm_q.end_byte >= WinEnd) || dec_idle_i);
+  assign asm_close = asm_complete || (fill_valid_i && !append && asm_q.valid && !asm_q.open);
+  assign wr_free = !wr_q.valid || req_done_i;
+  assign asm_to_wr = asm_close && wr_free && !flash_i;
+
+  // ASSEMBLY
+  fill_meta_t             asm_d;
+  cfe_uop_t   [Slots-1:0] asm_uop_d;
+
+  always_comb begin
+    asm_d     = asm_q;
+    asm_uop_d = asm_uop_q;
+
+    if (asm_to_wr || (fill_valid_i && !append)) begin
+      asm_d.valid = 1'b0;
+    end
+
+    if (fill_valid_i && (append || fill_i.block_first)) begin
+      if (!append) begin
+        asm_d            = '0;
+        asm_d.valid      = 1'b1;
+        asm_d.alive      = 1'b1;
+        asm_d.window     = fill_i.window;
+        asm_d.asid       = csr_i.asid;
+        asm_d.translated = (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
+        asm_d.priv       = csr_i.priv;
+        asm_d.epoch      = fill_i.epoch;
+      end
+      asm_d.open        = !fill_i.block_last;
+      asm_d.end_byte    = in_end_byte;
+      asm_d.ended_taken = fill_i.block_last && in_taken;
+      if (!fill_i.installed || !fill_i.cacheable || (fill_i.epoch != asm_d.epoch)) begin
+        asm_d.alive = 1'b0;
+      end
+      if ((asm_d.count + CntW'(in_count)) > CntW'(Slots)) begin
+        asm_d.alive = 1'b0;
+      end
+      for (int unsigned i = 0; i < Slots; i++) begin
+        for (int unsigned k = 0; k < DeliverW; k++) begin
+          if ((k < in_count) && (CntW'(i) == asm_d.count + CntW'(k))) begin
+            asm_uop_d[i] = fill_i.group.uop[k];
+          end
+        end
+      end
+      if (asm_d.alive) begin
+        asm_d.count = asm_d.count + CntW'(in_count);
+      end
+
+      // A window gathers at most two source lines, its own and a straddler's second.
+      for (int unsigned j = 0; j < 2; j++) begin
+        if (fill_i.line_valid[j]) begin
+          if ((asm_d.line_valid[0] && (asm_d.line[0] == fill_i.line[j]))
+              || (asm_d.line_valid[1] && (asm_d.line[1] == fill_i.line[j]))) begin
+            asm_d.alive = asm_d.alive;
+          end else if (!asm_d.line_valid[0]) begin
+            asm_d.line_valid[0] = 1'b1;
+            asm_d.line[0]       = fill_i.line[j];
+          end else if (!asm_d.line_valid[1]) begin
+            asm_d.line_valid[1] = 1'b1;
+            asm_d.line[1]       = fill_i.line[j];
+          end else begin
+            asm_d.alive = 1'b0;
+          end
+        end
+      end
+    end
+
+    if (line_hit(asm_d, binv_i) || flash_i) begin
+      asm_d.alive = 1'b0;
+    end
+    if (line_hit(asm_q, binv_i)) begin
+      asm_d.alive = 1'b0;
+    end
+
+    // A partial block dies on a flush, a whole block survives it.
+    if (flush_i && asm_d.open) begin
+      asm_d.valid = 1'b0;
+    end
+    if (!asm_d.alive) begin
+      asm_d.valid = asm_d.valid && asm_d.open;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asm_q <= '0;
+    end else begin
+      asm_q <= asm_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    asm_uop_q <= asm_uop_d;
+  end
+
+  // WRITE ENTRY
+  logic wr_alive_now;
+
+  assign wr_alive_now = wr_q.valid && wr_q.alive && !line_hit(
+      wr_q, binv_i
+  ) && !flash_i && (wr_q.epoch == epoch_i) && (wr_q.count != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q <= '0;
+    end else begin
+      if (asm_to_wr) begin
+        wr_q       <= asm_q;
+        wr_q.alive <= asm_q.alive && !line_hit(asm_q, binv_i);
+      end else if (req_done_i || !wr_alive_now) begin
+        wr_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (asm_to_wr) begin
+      wr_uop_q <= asm_uop_q;
+    end
+  end
+
+  assign req_valid_o      = wr_alive_now;
+  assign req_window_o     = wr_q.window;
+  assign req_asid_o       = wr_q.asid;
+  assign req_translated_o = wr_q.translated;
+  assign req_priv_o       = wr_q.priv;
+  assign req_uop_o        = wr_uop_q;
+  assign req_count_o      = wr_q.count;
+  assign req_line_valid_o = wr_q.line_valid;
+  assign req_line_o       = wr_q.line;
+  assign req_end_byte_o   = wr_q.end_byte;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  a_done_needs_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_done_i |-> req_valid_o);
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      asm_q.valid |-> asm_q.count <= CntW'(Slots));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

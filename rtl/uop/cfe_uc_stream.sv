@@ -1,0 +1,243 @@
+// Data stage of the micro-op cache: slots of the hit group, microcode starts and the end check.
+module cfe_uc_stream
+  import cfe_pkg::*;
+#(
+    parameter int unsigned Ways      = 8,
+    parameter int unsigned LineSlots = 8,
+    parameter int unsigned GroupWays = 3
+) (
+    input  logic                                                                clk_i,
+    input  logic                                                                rst_ni,
+    input  logic                                                                kill_i,
+    input  logic                                                                load_i,
+    input  cfe_fetch_block_t                                                    blk_i,
+    input  logic             [                    GroupWays-1:0][     Ways-1:0] pos_way_i,
+    input  logic             [          GroupWays*LineSlots-1:0][    SlotW-1:0] off_i,
+    input  logic             [          GroupWays*LineSlots-1:0]                sel_i,
+    input  logic             [  $clog2(GroupWays*LineSlots)-1:0]                first_i,
+    input  logic             [$clog2(GroupWays*LineSlots+1)-1:0]                count_i,
+    input  logic                                                                check_i,
+    input  logic                                                                wrong_end_i,
+    input  logic             [                        SlotW-1:0]                cover_off_i,
+    input  logic             [                              5:0]                cover_end_i,
+    input  cfe_uop_t         [                         Ways-1:0][LineSlots-1:0] data_rdata_i,
+    output logic                                                                free_o,
+    output logic                                                                start_valid_o,
+    output cfe_seq_start_t                                                      start_o,
+    input  logic                                                                start_ready_i,
+    output cfe_pd_redirect_t                                                    redirect_o,
+    output logic                                                                redirect_now_o,
+    output logic                                                                starts_pending_o,
+    output logic                                                                uc_valid_o,
+    output cfe_uop_group_t                                                      uc_group_o,
+    input  logic                                                                uc_ready_i,
+    output logic                                                                idle_o
+);
+
+  localparam int unsigned Slots = GroupWays * LineSlots;
+  localparam int unsigned IdxW = $clog2(Slots);
+  localparam int unsigned CntW = $clog2(Slots + 1);
+
+  logic                                        s2_valid_q;
+  logic                                        s2_release;
+
+  // STAGE REGISTERS
+  // verilator lint_off UNUSEDSIGNAL
+  cfe_fetch_block_t                            s2_blk_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic             [GroupWays-1:0][ Ways-1:0] s2_pos_way_q;
+  logic             [    Slots-1:0][SlotW-1:0] s2_off_q;
+  logic             [    Slots-1:0]            s2_sel_q;
+  logic             [     IdxW-1:0]            s2_first_q;
+  logic             [     CntW-1:0]            s2_count_q;
+  logic                                        s2_check_q;  // predicted-taken end to be checked
+  logic                                        s2_wrong_end_q;
+  logic             [    SlotW-1:0]            s2_cover_off_q;
+  logic             [          5:0]            s2_cover_end_q;
+  logic             [    Slots-1:0]            s2_started_q;
+  logic                                        s2_checked_q;
+
+  cfe_uop_t         [    Slots-1:0]            s2_uop;
+  logic             [    Slots-1:0]            s2_ph;
+  logic                                        s2_branch_at_end;
+
+  always_comb begin
+    s2_branch_at_end = 1'b0;
+    for (int unsigned p = 0; p < GroupWays; p++) begin
+      for (int unsigned j = 0; j < LineSlots; j++) begin
+        cfe_uop_t uop;
+        logic [IdxW-1:0] i;
+        i   = IdxW'(p * LineSlots + j);
+        uop = '0;
+        for (int unsigned w = 0; w < Ways; w++) begin
+          if (s2_pos_way_q[p][w]) begin
+            uop = data_rdata_i[w][j];
+          end
+        end
+        uop.pc = {s2_blk_q.pc[VaW-1:5], s2_off_q[i], 1'b0};
+        uop.ftq_idx = s2_blk_q.ftq_idx;
+        uop.pred_taken  = s2_blk_q.taken && (s2_off_q[i] == s2_blk_q.end_slot)
+            && (uop.unit == UnitBranch);
+        uop.pred_target = uop.pred_taken ? s2_blk_q.target : '0;
+        s2_uop[i] = uop;
+        s2_ph[i] = s2_sel_q[i] && (uop.unit == UnitUcode) && !s2_started_q[i];
+        if (s2_sel_q[i] && (s2_off_q[i] == s2_blk_q.end_slot) && (uop.unit == UnitBranch)) begin
+          s2_branch_at_end = 1'b1;
+        end
+      end
+    end
+  end
+
+  // MICROCODE STARTS
+  logic [Slots-1:0] s2_ph_first;
+
+  always_comb begin
+    s2_ph_first = '0;
+    start_o     = '0;
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (s2_ph[i]) begin
+        s2_ph_first     = '0;
+        s2_ph_first[i]  = 1'b1;
+        start_o.entry   = s2_uop[i].aux[UaddrW-1:0];
+        start_o.inst    = s2_uop[i].imm;
+        start_o.pc      = s2_uop[i].pc;
+        start_o.rvc     = s2_uop[i].rvc;
+        start_o.ftq_idx = s2_uop[i].ftq_idx;
+        start_o.slot    = s2_uop[i].slot;
+      end
+    end
+  end
+
+  // The compaction buffer may take the slots up to the first placeholder whose
+  // start has not been taken. The sequencer holds one start at a time, so a
+  // placeholder must reach the queue before the next one can start.
+  logic [CntW-1:0] s2_avail;
+  always_comb begin
+    s2_avail = s2_count_q;
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (s2_ph[i]) begin
+        s2_avail = CntW'(i) - CntW'(s2_first_q);
+      end
+    end
+  end
+  assign start_valid_o = s2_valid_q && !kill_i && (s2_ph != '0);
+
+  // STREAM CHECK OF THE PREDICTED-TAKEN END
+  cfe_pd_redirect_t uc_redirect_d;
+  cfe_pd_redirect_t uc_redirect_q;
+
+  always_comb begin
+    uc_redirect_d = '0;
+    if (s2_valid_q && s2_check_q && !s2_checked_q && !kill_i
+        && (s2_wrong_end_q || !s2_branch_at_end)) begin
+      uc_redirect_d.valid   = 1'b1;
+      uc_redirect_d.kind    = s2_wrong_end_q ? PdWrongEnd : PdNoBranch;
+      uc_redirect_d.ftq_idx = s2_blk_q.ftq_idx;
+      uc_redirect_d.slot    = s2_cover_off_q;
+      uc_redirect_d.rvc     = (s2_cover_end_q - {1'b0, s2_cover_off_q, 1'b0}) == 6'd2;
+      uc_redirect_d.br_kind = BrNone;
+      uc_redirect_d.taken   = 1'b0;
+      uc_redirect_d.target  = {s2_blk_q.pc[VaW-1:5], 5'd0} + VaW'(s2_cover_end_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uc_redirect_q <= '0;
+    end else begin
+      uc_redirect_q <= uc_redirect_d;
+    end
+  end
+
+  assign redirect_o     = uc_redirect_q;
+  assign redirect_now_o = uc_redirect_d.valid;
+
+  // COMPACTION
+  logic pk_valid;
+  logic pk_ready;
+  logic compact_idle;
+
+  assign pk_valid   = s2_valid_q && !kill_i;
+  assign s2_release = pk_valid && pk_ready;
+
+  cfe_uc_compact #(
+      .Slots(Slots)
+  ) u_compact (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .kill_i     (kill_i),
+      .pk_valid_i (pk_valid),
+      .pk_uop_i   (s2_uop),
+      .pk_first_i (s2_first_q),
+      .pk_count_i (s2_count_q),
+      .pk_avail_i (s2_avail),
+      .pk_ready_o (pk_ready),
+      .out_valid_o(uc_valid_o),
+      .out_group_o(uc_group_o),
+      .out_ready_i(uc_ready_i),
+      .idle_o     (compact_idle)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q     <= 1'b0;
+      s2_blk_q       <= '0;
+      s2_pos_way_q   <= '0;
+      s2_off_q       <= '0;
+      s2_sel_q       <= '0;
+      s2_first_q     <= '0;
+      s2_count_q     <= '0;
+      s2_check_q     <= 1'b0;
+      s2_wrong_end_q <= 1'b0;
+      s2_cover_off_q <= '0;
+      s2_cover_end_q <= '0;
+      s2_started_q   <= '0;
+      s2_checked_q   <= 1'b0;
+    end else if (kill_i) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      if (load_i) begin
+        s2_valid_q     <= 1'b1;
+        s2_blk_q       <= blk_i;
+        s2_pos_way_q   <= pos_way_i;
+        s2_off_q       <= off_i;
+        s2_sel_q       <= sel_i;
+        s2_first_q     <= first_i;
+        s2_count_q     <= count_i;
+        s2_check_q     <= check_i;
+        s2_wrong_end_q <= wrong_end_i;
+        s2_cover_off_q <= cover_off_i;
+        s2_cover_end_q <= cover_end_i;
+        s2_started_q   <= '0;
+        s2_checked_q   <= 1'b0;
+      end else if (s2_release) begin
+        s2_valid_q <= 1'b0;
+      end else begin
+        if (start_valid_o && start_ready_i) begin
+          s2_started_q <= s2_started_q | s2_ph_first;
+        end
+        if (s2_valid_q) begin
+          s2_checked_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign free_o = !s2_valid_q || s2_release;
+  assign starts_pending_o = s2_valid_q && (s2_ph != '0);
+  assign idle_o = !s2_valid_q && compact_idle;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  a_start_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+      start_valid_o && !start_ready_i |=> start_valid_o && $stable(
+      start_o
+  ));
+  a_load_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> free_o);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
