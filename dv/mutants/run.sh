@@ -1,24 +1,23 @@
 #!/usr/bin/env bash
 # Applies each drawn fault to a copy of the tree and runs the test that must catch it.
+# The rows of dv/mutants/mutants.tsv are deliberate test bugs, never part of the product.
 # Usage: dv/mutants/run.sh UNIT...   (no argument: every unit in the table)
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
 work="$root/build/mutants"
+jobs=${MUTANT_JOBS:-4}
 [ -f "$table" ] || { echo "mutants: table missing"; exit 1; }
 mkdir -p "$work"
 
-killed=0; survived=0; waived=0; broken=0
-while IFS=$'\t' read -r id unit file line class old new test waiver; do
-  [ "$id" = id ] && continue
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$unit"; then continue; fi
-  copy="$work/$id"
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 class=$5 old=$6 new=$7 test=$8 waiver=$9
+  local copy="$work/$id" current
   rm -rf "$copy"; mkdir -p "$copy"
-  (cd "$root" && cp -r Makefile rtl dv syn ucode include "$copy"/ 2>/dev/null)
+  (cd "$root" && cp -r Makefile rtl dv syn ucode include "$copy"/)
   current=$(sed -n "${line}p" "$copy/$file" | sed 's|//.*||; s/[[:space:]]*$//; s/^[[:space:]]*//')
   if [ "$current" != "$old" ]; then
-    echo "mutant $id: line $file:$line no longer matches, row must leave the table"
-    broken=$((broken + 1)); continue
+    echo "gone $id $unit $class: $file:$line no longer holds the drawn line"; return
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
@@ -27,21 +26,32 @@ lines = open(path).read().split("\n")
 lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
-  if ! make -C "$copy" -s "$(echo "$test" | sed 's/^unit-/build-unit-/')" BUILD="$copy/build" > "$copy/build.log" 2>&1; then
-    echo "mutant $id ($unit $class): does not build, not a kill"
-    broken=$((broken + 1)); continue
+  if ! make -C "$copy" -s "build-$test" BUILD="$copy/build" JOBS=2 > "$copy/build.log" 2>&1; then
+    echo "unbuilt $id $unit $class: $file:$line does not build, not a kill"; return
   fi
   if make -C "$copy" -s "$test" BUILD="$copy/build" > "$copy/run.log" 2>&1; then
     if [ -n "$waiver" ]; then
-      echo "mutant $id ($unit $class): survived, waived: $waiver"; waived=$((waived + 1))
+      echo "waived $id $unit $class: $waiver"
     else
-      echo "mutant $id ($unit $class): SURVIVED $file:$line"; survived=$((survived + 1))
+      echo "survived $id $unit $class: $file:$line"
     fi
   else
-    echo "mutant $id ($unit $class): killed by $test"; killed=$((killed + 1))
+    echo "killed $id $unit $class: by $test"
   fi
-done < "$table"
+  rm -rf "$copy/build"
+}
+export -f run_one
+export root work
 
-echo "mutants: $killed passed, $survived failed"
-echo "mutants detail: killed $killed, survived $survived, waived $waived, not built $broken"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit rest; do
+  if [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx "$unit"; then
+    printf '%s\t%s\t%s\n' "$id" "$unit" "$rest"
+  fi
+done | tr '\t' '\0' | xargs -0 -n 9 -P "$jobs" bash -c 'run_one "$@"' _ > "$work/results.txt"
+
+sort -n -k2 "$work/results.txt"
+killed=$(grep -c '^killed' "$work/results.txt")
+survived=$(grep -c '^survived' "$work/results.txt")
+other=$(grep -vc '^killed\|^survived\|^waived' "$work/results.txt")
+echo "mutants: $killed passed, $((survived + other)) failed"
+[ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
