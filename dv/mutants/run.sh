@@ -47,7 +47,7 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit rest; do
   if [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx "$unit"; then
     printf '%s\t%s\t%s\n' "$id" "$unit" "$rest"
   fi
-done | tr '\t' '\0' | xargs -0 -n 9 -P "$jobs" bash -c 'run_one "$@"' _ > "$work/results.txt"
+done | tr '\t\n' '\0\0' | xargs -0 -n 9 -P "$jobs" bash -c 'run_one "$@"' _ > "$work/results.txt"
 
 sort -n -k2 "$work/results.txt"
 killed=$(grep -c '^killed' "$work/results.txt")
