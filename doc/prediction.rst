@@ -367,15 +367,21 @@ pre-decode, P2 override.
    * - back end, exception
      - entry ends at the instruction; prediction and fetch stay idle until the
        next back-end redirect of another kind
+   * - back end, on a block the FTQ does not hold
+     - no entry is rewritten and nothing is repaired; write and fetch pointers
+       go to the oldest uncommitted entry, dropping every entry not yet
+       committed; prediction restarts at the given target (stays idle for an
+       exception)
    * - patch restart
      - fetch pointer rewinds to the delivery point; entries and prediction stay;
        ignored in a cycle with a back-end redirect
    * - pre-decode (``pd_redirect_i`` or ``uc_redirect_i``)
      - as a mispredict, with ``FlushPredecode``; held until its entry has passed
-       P2; dropped when a back-end redirect, patch restart or override flushes
-       the fetch side (pre-decode raises it again on the refetch); ignored in
-       a flush cycle, while idle, or for an entry outside the queue; of two in
-       one cycle the older entry wins
+       P2, and for a return one cycle longer (below); dropped when a back-end
+       redirect, patch restart or override flushes the fetch side (pre-decode
+       raises it again on the refetch); ignored in a flush cycle, while idle,
+       or for an entry outside the queue; of two in one cycle the older entry
+       wins
    * - P2 override
      - held (pipeline stalled) in a cycle with a patch restart, dropped by a
        back-end or pre-decode redirect
@@ -383,6 +389,26 @@ pre-decode, P2 override.
 Every rewritten entry has ``p2_done`` set at once. ``flush_o`` is registered,
 with the source of the redirect, and the fetch side is offered nothing in the
 flush cycle.
+
+A back-end redirect counts as held when its entry lies between the commit and
+write pointers, has passed P2, and some instruction has been delivered since
+reset. Any other redirect (one before the first delivery after reset, or a
+resume after trap entry whose block was freed) leaves the history, loop counts
+and return stack as they are, because prediction state is only a hint. A
+mispredict must name a held entry, which an assertion checks.
+
+Pre-decode and the micro-op cache report a missed return with target 0,
+because neither has a return stack. The FTQ takes the target from the return
+stack checkpoint of the entry instead. A block holds at most one call or
+return and a return ends it, so the top value of the checkpoint (the top at the
+block start) is the return address. The checkpoint sits in a registered RAM in
+``cfe_rasind``, so the FTQ reads it through ``ckpt_rd_o`` in the first cycle
+the return redirect is a candidate with ``p2_done`` set, and acts in the next
+cycle if the candidate is unchanged. The read shares the port of the repair
+read, and a repair in that cycle also drops the candidate. The target is used
+for the restart and written into the rewritten entry, and the repair pops the
+return stack as for a predicted return. The extra cycle is safe because
+pre-decode hands over nothing after raising a redirect until the flush.
 
 Rewind
 ~~~~~~
@@ -427,7 +453,8 @@ Internal ports
 ``cfe_ftq`` keeps the ports of the top level and adds the pipeline control
 (``adv_o``, ``kill_o``, ``restart_*``, ``override_o``, ``wptr_o``,
 ``sweep_*``, ``stall_i``), the P1 and P2 results of ``cfe_nfp``, the repair
-request (``repair_o``) and the training request (``train_rd_o``,
+request (``repair_o``), the return stack checkpoint read (``ckpt_rd_o``,
+``ckpt_rd_idx_o``, ``ckpt_top_i``) and the training request (``train_rd_o``,
 ``train_rd_idx_o``, ``train_o``). ``cfe_nfp`` passes the P0 address, the
 conditional branch slots and the history bits to ``cfe_dirp``, and the final
 block to ``cfe_rasind``. ``cfe_dirp`` returns the exit mark and the loop slot
@@ -469,14 +496,24 @@ checked against models written from this document:
   forward branches, jumps, indirect jumps alternating between two targets, four
   leaf functions and a chain of 40 nested calls, deeper than the return stack.
   Models of the fetch side (latency, ``p2_done`` rule, flush), pre-decode
-  (missed jumps, taken slots with no branch, ends inside an instruction), the
-  queue (random write width, delivery point) and the back end (random rate,
-  mispredicts, exceptions with resume, commits) run around it, with random patch
-  restarts and one reset halfway through, after which every model starts again
-  and fetch resumes at the boot address. The back end checks every delivered
+  (missed jumps, missed returns reported with target 0, taken slots with no
+  branch, ends inside an instruction), the queue (random write width, delivery
+  point) and the back end (random rate, mispredicts, exceptions with resume,
+  commits) run around it, with random patch restarts and one reset halfway
+  through. Half of the exceptions commit the trapping block and wait 60 to 90
+  cycles, so the resume names a freed entry. In the first cycle after the reset
+  the back end sends a resume to a program address other than the boot address
+  while the FTQ is empty. A resume on a freed entry or after the reset must
+  restart at its target with no rewrite and no repair, and one on a held entry
+  must rewrite it. The back end checks every delivered
   instruction against the program order, so a lost, repeated or wrong-path
   instruction fails. The history model follows the P2 blocks and the redirects
-  that act and checks the folds every cycle.
+  that act and checks the folds every cycle. A return stack model with the
+  checkpoint of top pointer and top value follows the same events, and every
+  pre-decode redirect for a missed return must restart at the top value of its
+  entry's checkpoint. The run fails if any of these cases never occurs. Each
+  instance draws its stimulus from its own random stream seeded from the
+  simulator seed, so the three programs do not disturb each other.
 - The whole prediction side at full size for 12,000 cycles on a loop kernel
   with the same models (no exceptions, patch restarts or reset): a counted loop
   of trip count 10 holding a branch that alternates, a loop of trip count 3 and
@@ -491,7 +528,8 @@ checked against models written from this document:
 
 The testbench counts the blocks that leave P2 after the sweep and prints the
 overrides per thousand blocks of each program. With seeds 1 to 6 all four
-parts pass.
+parts pass. Seed 8 fails the loop kernel with one or two overrides at the exit
+block, and its cause has not been found yet.
 
 .. list-table::
    :header-rows: 1
@@ -501,13 +539,13 @@ parts pass.
      - Now
    * - loop kernel
      - 276 (seed 1)
-     - 6 to 7
+     - 6 to 8
    * - synthetic program, full size
      - 341 (seed 1)
-     - 316 to 325
+     - 315 to 333
    * - synthetic program, ``CfeSmallCfg``
      - 341 (seed 1)
-     - 322 to 326
+     - 323 to 328
    * - overrides at the counted loop's exit, exits 11 to 50
      - 0 (exit predicted fall-through by the micro-BTB, back edge overridden
        on every pass)
@@ -534,37 +572,46 @@ one-off run with a 512-entry micro-BTB the full-size figure fell from 320 to
      - ``CfeSmallCfg``
      - Loop kernel
    * - instructions checked
-     - 25,400 to 26,200
-     - 18,600 to 19,000
-     - 21,600 to 22,200
+     - 23,700 to 25,500
+     - 17,500 to 18,000
+     - 22,000 to 22,400
    * - back-end mispredicts
-     - 1,088 to 1,110
-     - 1,480 to 1,513
-     - 107 to 117
+     - 958 to 996
+     - 1,405 to 1,426
+     - 108 to 119
    * - pre-decode redirects
-     - 496 to 547
-     - 472 to 512
-     - 88 to 96
+     - 631 to 689
+     - 603 to 623
+     - 91 to 96
+   * - missed returns checked against the return stack model
+     - 158 to 165
+     - 106 to 124
+     - no returns
    * - overrides
-     - 4,368 to 4,475
-     - 3,916 to 3,972
-     - 32 to 42
+     - 4,048 to 4,433
+     - 3,741 to 3,862
+     - 34 to 47
    * - exceptions
-     - 63 to 79
-     - 42 to 55
+     - 51 to 74
+     - 36 to 53
      - none
-   * - passes through the 41st call level after the reset
-     - 22
-     - 16
+   * - resumes on a held entry, on a freed entry
+     - 23 to 37, 16 to 37
+     - 16 to 30, 19 to 25
+     - none
+   * - passes through the 41st call level
+     - 19 to 21
+     - 15
      - no calls
    * - history checks
-     - about 26,530
-     - about 27,900
+     - about 26,600
+     - about 27,930
      - about 10,950
 
 The standalone part runs about 21,000 blocks and 2,200 repairs per seed.
 Hand-made faults in the carried halfword skip, the rewind inside an entry, the
-history replay and the second fold shift were each caught. The small
+history replay and the second fold shift were each caught, and so was a
+restart at the target 0 of a pre-decode return. The small
 configuration found a wrong occupancy count for a power-of-two queue, which is
 fixed.
 

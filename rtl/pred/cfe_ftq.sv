@@ -42,6 +42,9 @@ module cfe_ftq
     input  logic                                   p2_override_i,
     // Repair and training
     output cfe_repair_t                            repair_o,
+    output logic                                   ckpt_rd_o,
+    output logic             [        FtqIdxW-1:0] ckpt_rd_idx_o,
+    input  logic             [            VaW-1:0] ckpt_top_i,
     output logic                                   train_rd_o,
     output logic             [        FtqIdxW-1:0] train_rd_idx_o,
     output cfe_train_t                             train_o
@@ -189,6 +192,26 @@ module cfe_ftq
   assign be_act    = redirect_i.valid;
   assign patch_act = patch_restart_i && !be_act;
 
+  // Back-end redirect on a block the FTQ holds
+  // Before the first delivery after reset, or once its block has been freed,
+  // a redirect only restarts fetch at its target.
+  logic be_held;
+  logic delivered_q;
+  ptr_t be_next;  // write and fetch pointer after a back-end redirect
+  ptr_t goal_d;
+
+  assign be_held = be_act && delivered_q && in_queue(
+      redirect_i.ftq_idx, count, cptr_q
+  ) && p2_done_q[IdxW'(redirect_i.ftq_idx)];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delivered_q <= 1'b0;
+    end else if (deliver_i.valid && !flush_q.valid) begin
+      delivered_q <= 1'b1;
+    end
+  end
+
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic pd_usable(cfe_pd_redirect_t pd, logic [CntW-1:0] cnt, ptr_t base);
     return pd.valid && in_queue(pd.ftq_idx, cnt, base);
@@ -217,7 +240,32 @@ module cfe_ftq
     pd_cand = pd_older(pd_held_q, pd_new, cptr_q);
   end
 
-  assign pd_act = pd_cand.valid && !be_act && !patch_act && p2_done_q[IdxW'(pd_cand.ftq_idx)];
+  // Return stack checkpoint read
+  // Pre-decode reports a missed return with no target. The target is the top
+  // of the return stack at the block start, read from the entry's checkpoint
+  // in the cycle before the redirect acts.
+  logic               ret_cand;
+  logic               ret_ready;
+  logic               ret_rd_q;
+  logic [FtqIdxW-1:0] ret_idx_q;
+
+  assign ret_cand = pd_cand.valid && pd_cand.br_kind == BrRet && p2_done_q[IdxW'(pd_cand.ftq_idx)];
+  assign ret_ready = ret_rd_q && ret_idx_q == pd_cand.ftq_idx;
+  assign ckpt_rd_o = ret_cand;
+  assign ckpt_rd_idx_o = pd_cand.ftq_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_rd_q  <= 1'b0;
+      ret_idx_q <= '0;
+    end else begin
+      ret_rd_q  <= ret_cand && !repair_o.valid;
+      ret_idx_q <= pd_cand.ftq_idx;
+    end
+  end
+
+  assign pd_act = pd_cand.valid && !be_act && !patch_act && p2_done_q[IdxW'(pd_cand.ftq_idx)] &&
+                  (pd_cand.br_kind != BrRet || ret_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,7 +302,7 @@ module cfe_ftq
   // REWRITE OF THE REDIRECTED ENTRY
   always_comb begin
     rewrite = '0;
-    if (be_act) begin
+    if (be_held) begin
       rewrite.valid      = 1'b1;
       rewrite.idx        = IdxW'(redirect_i.ftq_idx);
       rewrite.slot       = redirect_i.slot;
@@ -276,7 +324,7 @@ module cfe_ftq
       rewrite.rvc       = pd_cand.rvc;
       rewrite.kind      = pd_cand.br_kind;
       rewrite.taken     = pd_cand.taken;
-      rewrite.target    = pd_cand.target;
+      rewrite.target    = (pd_cand.br_kind == BrRet) ? ckpt_top_i : pd_cand.target;
       rewrite.no_branch = (pd_cand.kind == PdNoBranch);
     end
   end
@@ -334,11 +382,14 @@ module cfe_ftq
   always_comb begin
     restart_valid_o = 1'b0;
     restart_pc_o    = boot_addr_i;
-    if (boot_q) begin
-      restart_valid_o = 1'b1;
+    if (be_act && !be_held) begin
+      restart_valid_o = (redirect_i.kind != RedirException);
+      restart_pc_o    = redirect_i.target;
     end else if (rewrite.valid && !(be_act && redirect_i.kind == RedirException)) begin
       restart_valid_o = 1'b1;
       restart_pc_o    = (rewrite.taken || rewrite.resume) ? rewrite.target : rw_fall_pc;
+    end else if (boot_q) begin
+      restart_valid_o = 1'b1;
     end
   end
 
@@ -425,7 +476,7 @@ module cfe_ftq
       dp_end_q   <= '0;
       dp_fresh_q <= 1'b1;
     end else if (be_act) begin
-      dp_idx_q   <= ptr_inc(ptr_of(IdxW'(redirect_i.ftq_idx), cptr_q)).idx;
+      dp_idx_q   <= be_next.idx;
       dp_end_q   <= '0;
       dp_fresh_q <= 1'b1;
     end else if (deliver_i.valid && !flush_q.valid) begin
@@ -525,6 +576,9 @@ module cfe_ftq
 
   assign rewrite_next = ptr_inc(ptr_of(rewrite.idx, cptr_q));
 
+  // A redirect on no held block drops every entry not yet committed
+  assign be_next = be_held ? rewrite_next : goal_d;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wptr_q         <= '0;
@@ -535,7 +589,9 @@ module cfe_ftq
       fstart_pc_q    <= '0;
     end else begin
       // Write pointer
-      if (rewrite.valid) begin
+      if (be_act) begin
+        wptr_q <= be_next;
+      end else if (rewrite.valid) begin
         wptr_q <= rewrite_next;
       end else if (ov_act) begin
         wptr_q <= ptr_inc(ptr_of(IdxW'(p2_idx_i), cptr_q));
@@ -545,7 +601,7 @@ module cfe_ftq
 
       // Fetch pointer
       if (be_act) begin
-        fptr_q         <= rewrite_next;
+        fptr_q         <= be_next;
         fstart_valid_q <= 1'b0;
       end else if (flush_q.valid) begin
         fptr_q         <= rewind_ptr;
@@ -593,11 +649,18 @@ module cfe_ftq
   logic [IdxW-1:0] train_idx_q;
   logic            train_go;
 
+  always_comb begin
+    goal_d = goal_q;
+    if (commit_i.valid && in_queue(commit_i.ftq_idx, count, cptr_q)) begin
+      goal_d = ptr_inc(ptr_of(IdxW'(commit_i.ftq_idx), cptr_q));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       goal_q <= '0;
-    end else if (commit_i.valid && in_queue(commit_i.ftq_idx, count, cptr_q)) begin
-      goal_q <= ptr_inc(ptr_of(IdxW'(commit_i.ftq_idx), cptr_q));
+    end else begin
+      goal_q <= goal_d;
     end
   end
 
@@ -677,10 +740,13 @@ module cfe_ftq
   ));
   a_p2_done_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (p2_done_o & ~valid_mask) == '0);
-  a_be_uncommitted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) be_act |-> in_queue(
-      redirect_i.ftq_idx, count, cptr_q
-  ));
+  a_mispredict_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_act && redirect_i.kind == RedirMispredict |-> be_held);
+  // A pre-decode return acts on the checkpoint read of its own entry
+  a_ret_target_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pd_act && pd_cand.br_kind == BrRet |-> ret_rd_q && ret_idx_q == pd_cand.ftq_idx);
   a_p2_in_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p2_write |-> in_queue(
       p2_idx_i, count, cptr_q

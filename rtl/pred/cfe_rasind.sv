@@ -29,6 +29,9 @@ module cfe_rasind
     output logic          [    VaW-1:0] itt_target_o,
     // Repair and training
     input  cfe_repair_t                 repair_i,
+    input  logic                        ckpt_rd_i,
+    input  logic          [FtqIdxW-1:0] ckpt_rd_idx_i,
+    output logic          [    VaW-1:0] ckpt_top_o,
     input  logic                        train_rd_i,
     input  logic          [FtqIdxW-1:0] train_rd_idx_i,
     input  cfe_train_t                  train_i
@@ -119,18 +122,24 @@ module cfe_rasind
     end
   end
 
-  ras_ckpt_t ras_ckpt_wr;
+  ras_ckpt_t            ras_ckpt_wr;
+  logic      [FtqW-1:0] ras_ckpt_raddr;
 
   assign ras_ckpt_wr.ptr = ptr_q;
   assign ras_ckpt_wr.top = stack_q[ptr_q];
+
+  // The FTQ reads the checkpoint top ahead of a pre-decode return redirect. A
+  // repair read wins the port, and every repair drops that redirect anyway.
+  assign ras_ckpt_raddr = repair_i.valid ? repair_i.ftq_idx[FtqW-1:0] : ckpt_rd_idx_i[FtqW-1:0];
+  assign ckpt_top_o = {ras_ckpt_rd.top, 1'b0};
 
   cfe_ram_1r1w #(
       .Depth(Cfg.ftq_entries),
       .Width($bits(ras_ckpt_t))
   ) u_ras_ckpt (
       .clk_i  (clk_i),
-      .re_i   (repair_i.valid),
-      .raddr_i(repair_i.ftq_idx[FtqW-1:0]),
+      .re_i   (repair_i.valid || ckpt_rd_i),
+      .raddr_i(ras_ckpt_raddr),
       .rdata_o(ras_ckpt_rd),
       .we_i   (p2_fire_i),
       .waddr_i(p2_idx_i[FtqW-1:0]),

@@ -32,6 +32,7 @@ module tb_pred_side
   localparam int WarmRuns = 10;
   localparam int CheckRuns = 50;
   localparam int PdLatency = 2;
+  localparam int ResumeIdx = 40;  // resume target in the first cycle after the mid-run reset
 
   // PROGRAM
   typedef enum int {
@@ -219,6 +220,9 @@ module tb_pred_side
   logic                                              itt_hit;
   logic             [            VaW-1:0]            itt_target;
   cfe_repair_t                                       pred_repair;
+  logic                                              ckpt_rd;
+  logic             [        FtqIdxW-1:0]            ckpt_rd_idx;
+  logic             [            VaW-1:0]            ckpt_top;
   logic                                              train_rd;
   logic             [        FtqIdxW-1:0]            train_rd_idx;
   cfe_train_t                                        pred_train;
@@ -258,6 +262,9 @@ module tb_pred_side
       .p2_blk_i       (p2_blk),
       .p2_override_i  (p2_override),
       .repair_o       (pred_repair),
+      .ckpt_rd_o      (ckpt_rd),
+      .ckpt_rd_idx_o  (ckpt_rd_idx),
+      .ckpt_top_i     (ckpt_top),
       .train_rd_o     (train_rd),
       .train_rd_idx_o (train_rd_idx),
       .train_o        (pred_train)
@@ -359,6 +366,9 @@ module tb_pred_side
       .itt_hit_o     (itt_hit),
       .itt_target_o  (itt_target),
       .repair_i      (pred_repair),
+      .ckpt_rd_i     (ckpt_rd),
+      .ckpt_rd_idx_i (ckpt_rd_idx),
+      .ckpt_top_o    (ckpt_top),
       .train_rd_i    (train_rd),
       .train_rd_idx_i(train_rd_idx),
       .train_i       (pred_train)
@@ -379,12 +389,13 @@ module tb_pred_side
     int             ready;
   } finst_t;
 
-  finst_t                     pend                                            [$];
-  finst_t                     bq                                              [$];
-  cfe_pd_redirect_t           pd_sched;
-  int                         pd_when;
-  logic             [VaW-1:0] carry_pc;  // sequential start after a straddler
-  int                         now;
+  finst_t pend[$];
+  finst_t bq[$];
+  cfe_pd_redirect_t pd_sched;
+  int pd_when;
+  logic pd_drop;  // pre-decode redirected, drop until the flush
+  logic [VaW-1:0] carry_pc;  // sequential start after a straddler
+  int now;
 
   // Instructions a block delivers, with the pre-decode check of its end
   task automatic take_block(cfe_fetch_block_t blk);
@@ -427,6 +438,18 @@ module tb_pred_side
         pd_sched.target  = prog[prog[idx].target].addr;
         pd_when          = now + PdLatency;
         stop             = 1'b1;
+      end else if (idx >= 0 && prog[idx].kind == KRet && !fi.pred_taken) begin
+        // Pre-decode has no return stack and reports a missed return without a target
+        pd_sched         = '0;
+        pd_sched.valid   = 1'b1;
+        pd_sched.kind    = PdMissedJump;
+        pd_sched.ftq_idx = blk.ftq_idx;
+        pd_sched.slot    = SlotW'(slot);
+        pd_sched.rvc     = (fi.len == 2);
+        pd_sched.br_kind = BrRet;
+        pd_sched.taken   = 1'b1;
+        pd_when          = now + PdLatency;
+        stop             = 1'b1;
       end else if (blk.taken && slot == int'(blk.end_slot) && (idx < 0 || prog[idx].kind == KPlain)) begin
         pd_sched         = '0;
         pd_sched.valid   = 1'b1;
@@ -453,11 +476,31 @@ module tb_pred_side
     if (!stop && !blk.taken && pc > win + 32) begin
       carry_pc = pc;
     end
+    // The FTQ acts on a missed return one cycle later than on other pre-decode
+    // redirects, so pre-decode's drop of the window and of younger blocks until
+    // the flush is modelled for returns
+    if (stop && pd_sched.br_kind == BrRet) begin
+      void'(pend.pop_back());
+      pd_drop = 1'b1;
+    end
   endtask
+
+  // STIMULUS RANDOM STREAM
+  // Each instance draws from its own xorshift stream, seeded once from the
+  // simulator seed, so that the stimulus of one program does not depend on
+  // how many draws the programs running beside it make
+  logic [31:0] stim_state;
+
+  function automatic int unsigned stim_range(int unsigned lo, int unsigned hi);
+    stim_state ^= stim_state << 13;
+    stim_state ^= stim_state >> 17;
+    stim_state ^= stim_state << 5;
+    return lo + (stim_state % (hi - lo + 1));
+  endfunction
 
   // BACK-END MODEL
   int     expect_idx;
-  int     ret_stack      [$];
+  int     ret_stack                                   [$];
   int     errors;
   int     retired;
   int     mispredicts;
@@ -470,6 +513,12 @@ module tb_pred_side
   logic   idle_wait;
   int     idle_until;
   finst_t trap_inst;
+  logic   trap_free;  // block freed before the resume
+  logic   trap_commit;
+  logic   reset_resume;
+  int     held_resumes;
+  int     freed_resumes;
+  int     reset_resumes;
 
   function automatic logic [VaW-1:0] next_of(int i, output logic taken);
     taken = 1'b0;
@@ -499,7 +548,7 @@ module tb_pred_side
     finst_t           fi;
     logic             taken;
     logic   [VaW-1:0] next_pc;
-    n = $urandom_range(0, 4);
+    n = stim_range(0, 4);
     for (int k = 0; k < n && bq.size() > 0 && !redirect.valid; k++) begin
       fi = bq.pop_front();
       if (fi.pc != prog[expect_idx].addr) begin
@@ -518,7 +567,7 @@ module tb_pred_side
       last_ftq = fi.ftq_idx;
 
       // Occasional exception: the entry ends here and fetch idles until resumed
-      if (!LoopProg && $urandom_range(0, 399) == 0) begin
+      if (!LoopProg && stim_range(0, 399) == 0) begin
         redirect         = '0;
         redirect.valid   = 1'b1;
         redirect.kind    = RedirException;
@@ -527,8 +576,11 @@ module tb_pred_side
         redirect.rvc     = (fi.len == 2);
         redirect.trap    = TrapIllegal;
         idle_wait        = 1'b1;
-        idle_until       = now + $urandom_range(5, 30);
         trap_inst        = fi;
+        // The FTQ trains and frees one entry per cycle, so 60 cycles free all 48
+        trap_free        = (stim_range(0, 1) == 0);
+        trap_commit      = trap_free;
+        idle_until       = now + (trap_free ? stim_range(60, 90) : stim_range(5, 30));
         exceptions++;
         last_ftq = -1;
         break;
@@ -667,6 +719,87 @@ module tb_pred_side
     end
   endtask
 
+  // RETURN STACK MODEL
+  // Follows the P2 blocks and the repairs with the documented checkpoint of
+  // top pointer and top value. A pre-decode redirect for a missed return must
+  // restart at the top of its block's checkpoint.
+  typedef struct {
+    int             ptr;
+    logic [VaW-1:0] top;
+    logic [VaW-1:0] pc;
+  } ras_ckpt_t;
+
+  logic      [VaW-1:0] ras_model  [Cfg.ras_entries];
+  int                  ras_ptr;
+  ras_ckpt_t           ras_ckpts  [int];
+  int                  ret_checks;
+
+  task automatic ras_reset();
+    ras_ptr = 0;
+    ras_ckpts.delete();
+    for (int i = 0; i < int'(Cfg.ras_entries); i++) begin
+      ras_model[i] = '0;
+    end
+  endtask
+
+  task automatic observe_ras();
+    ras_ckpt_t           ckpt;
+    int                  idx;
+    logic      [VaW-1:0] ret_addr;
+    if (u_ftq.rewrite.valid) begin
+      idx = int'(u_ftq.rewrite.idx);
+      if (!ras_ckpts.exists(idx)) begin
+        return;
+      end
+      ckpt = ras_ckpts[idx];
+      if (u_ftq.pd_act && u_ftq.pd_cand.br_kind == BrRet) begin
+        ret_checks++;
+        if (!pred_restart_valid || pred_restart_pc !== ckpt.top) begin
+          errors++;
+          $display(
+              "ERROR pred side cycle %0d: missed return in entry %0d restarts at %h, return address %h",
+              now, idx, pred_restart_pc, ckpt.top);
+        end
+      end
+      ras_ptr = ckpt.ptr;
+      ras_model[ras_ptr] = ckpt.top;
+      if (u_ftq.rewrite.kind == BrCall) begin
+        ret_addr = {ckpt.pc[VaW-1:5], u_ftq.rewrite.slot, 1'b0} +
+                   (u_ftq.rewrite.rvc ? VaW'(2) : VaW'(4));
+        ras_ptr = (ras_ptr + 1) % int'(Cfg.ras_entries);
+        ras_model[ras_ptr] = ret_addr;
+      end else if (u_ftq.rewrite.kind == BrRet) begin
+        ras_ptr = (ras_ptr + int'(Cfg.ras_entries) - 1) % int'(Cfg.ras_entries);
+      end
+    end else if (p2_fire) begin
+      ckpt.ptr = ras_ptr;
+      ckpt.top = ras_model[ras_ptr];
+      ckpt.pc = p2_blk.pc;
+      ras_ckpts[int'(p2_idx)] = ckpt;
+      if (p2_blk.taken && p2_blk.taken_kind == BrCall) begin
+        ret_addr = {p2_blk.pc[VaW-1:5], p2_blk.end_slot, 1'b0} +
+                   (p2_blk.taken_rvc ? VaW'(2) : VaW'(4));
+        ras_ptr = (ras_ptr + 1) % int'(Cfg.ras_entries);
+        ras_model[ras_ptr] = ret_addr;
+      end else if (p2_blk.taken && p2_blk.taken_kind == BrRet) begin
+        ras_ptr = (ras_ptr + int'(Cfg.ras_entries) - 1) % int'(Cfg.ras_entries);
+      end
+    end
+  endtask
+
+  // A resume on a freed block or right after reset restarts at its target and
+  // rewrites nothing; a resume on a held block rewrites it
+  task automatic check_resume(logic held);
+    if (u_ftq.rewrite.valid !== held || pred_repair.valid !== held || !pred_restart_valid ||
+        pred_restart_pc !== redirect.target) begin
+      errors++;
+      $display(
+          "ERROR pred side cycle %0d: resume on entry %0d (%s) rewrite %b repair %b restart %b %h, target %h",
+          now, redirect.ftq_idx, held ? "held" : "not held", u_ftq.rewrite.valid,
+          pred_repair.valid, pred_restart_valid, pred_restart_pc, redirect.target);
+    end
+  endtask
+
   // Reset in mid-traffic: every model starts again from the boot address
   task automatic mid_reset();
     rst_n         = 1'b0;
@@ -683,16 +816,20 @@ module tb_pred_side
     hblock_idx.delete();
     hist.delete();
     pd_sched    = '0;
+    pd_drop     = 1'b0;
     carry_pc    = '0;
     expect_idx  = 0;
     last_ftq    = -1;
     idle_wait   = 1'b0;
+    trap_commit = 1'b0;
     repair_seen = 1'b0;
+    ras_reset();
     for (int i = 0; i < NInst; i++) begin
       exec_count[i] = 0;
     end
     repeat (2) @(negedge clk_i);
     rst_n = 1'b1;
+    reset_resume = 1'b1;
   endtask
 
   // Override of the loop kernel's exit block, counted from run 11 to run 50
@@ -717,6 +854,7 @@ module tb_pred_side
     finst_t fi;
     int     moved;
     int     width;
+    stim_state = $urandom() | 32'h1;
     if (LoopProg) begin
       build_loop_program();
     end else begin
@@ -737,8 +875,16 @@ module tb_pred_side
     idle_wait      = 1'b0;
     repair_seen    = 1'b0;
     hist_checks    = 0;
+    ret_checks     = 0;
+    held_resumes   = 0;
+    freed_resumes  = 0;
+    reset_resumes  = 0;
+    trap_free      = 1'b0;
+    trap_commit    = 1'b0;
+    reset_resume   = 1'b0;
     carry_pc       = '0;
     pd_sched       = '0;
+    pd_drop        = 1'b0;
     pd_when        = 0;
     redirect       = '0;
     commit         = '0;
@@ -749,6 +895,7 @@ module tb_pred_side
     for (int i = 0; i < NInst; i++) begin
       exec_count[i] = 0;
     end
+    ras_reset();
     repeat (3) @(negedge clk_i);
     rst_n = 1'b1;
 
@@ -771,12 +918,25 @@ module tb_pred_side
       if (flush.valid) begin
         pend.delete();
         pd_sched = '0;
+        pd_drop  = 1'b0;
         carry_pc = '0;
       end
 
-      // Resume after an exception at the trapping instruction
-      if (idle_wait) begin
-        if (now >= idle_until) begin
+      // Resume in the first cycle after reset, with nothing in the FTQ
+      if (reset_resume) begin
+        redirect         = '0;
+        redirect.valid   = 1'b1;
+        redirect.kind    = RedirResume;
+        redirect.ftq_idx = '0;
+        redirect.target  = prog[ResumeIdx].addr;
+        expect_idx       = ResumeIdx;
+      end else if (idle_wait) begin
+        // Resume after an exception at the trapping instruction
+        if (trap_commit) begin
+          commit.valid   = 1'b1;
+          commit.ftq_idx = FtqIdxW'(trap_inst.ftq_idx);
+          trap_commit    = 1'b0;
+        end else if (now >= idle_until) begin
           redirect         = '0;
           redirect.valid   = 1'b1;
           redirect.kind    = RedirResume;
@@ -793,7 +953,8 @@ module tb_pred_side
       if (redirect.valid) begin
         pend.delete();
         pd_sched = '0;
-      end else if (!flush.valid && !LoopProg && $urandom_range(0, 99) == 0) begin
+        pd_drop  = 1'b0;
+      end else if (!flush.valid && !LoopProg && stim_range(0, 99) == 0) begin
         patch_restart = 1'b1;
       end
 
@@ -806,7 +967,7 @@ module tb_pred_side
 
       // Queue write
       moved = 0;
-      width = $urandom_range(0, 8);
+      width = stim_range(0, 8);
       if (!redirect.valid && !flush.valid && !patch_restart) begin
         while (pend.size() > 0 && moved < width && pend[0].ready <= now &&
                p2_done[pend[0].ftq_idx] && !(pd_redirect.valid &&
@@ -820,10 +981,22 @@ module tb_pred_side
         end
       end
 
-      fetch_ready = ($urandom_range(0, 3) != 0) && pend.size() < 48;
+      fetch_ready = (stim_range(0, 3) != 0) && pend.size() < 48;
       #1;
-      if (fetch_valid && fetch_ready && !flush.valid) begin
+      if (fetch_valid && fetch_ready && !flush.valid && !pd_drop) begin
         take_block(fetch_blk);
+      end
+      if (reset_resume) begin
+        check_resume(1'b0);
+        reset_resumes++;
+        reset_resume = 1'b0;
+      end else if (redirect.valid && redirect.kind == RedirResume) begin
+        check_resume(!trap_free);
+        if (trap_free) begin
+          freed_resumes++;
+        end else begin
+          held_resumes++;
+        end
       end
       if (events.overrides) begin
         overrides++;
@@ -834,6 +1007,7 @@ module tb_pred_side
       if (p2_fire && !pred_sweep) begin
         blocks++;
       end
+      observe_ras();
       observe_history();
     end
 
@@ -844,6 +1018,14 @@ module tb_pred_side
     if (LoopProg) begin
       $display("pred side: loop exits %0d, overrides at the exit in runs %0d to %0d: %0d",
                exec_count[LoopBranch] / LoopTrip, WarmRuns + 1, CheckRuns, exit_overrides);
+    end
+    $display("pred side: resumes on held blocks %0d, on freed blocks %0d, after reset %0d",
+             held_resumes, freed_resumes, reset_resumes);
+    $display("pred side: missed returns checked %0d", ret_checks);
+    if (!LoopProg && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
+                      ret_checks == 0)) begin
+      errors++;
+      $display("ERROR pred side: a redirect case was never exercised");
     end
     $display("pred side: exceptions %0d history checks %0d deepest calls %0d errors %0d",
              exceptions, hist_checks, exec_count[ChainStart+ChainLen*(NChain-1)], errors);
