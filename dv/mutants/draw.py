@@ -87,7 +87,7 @@ def main():
 
     next_id = len(existing) + 1
     with TABLE.open("a", newline="") as handle:
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         if not existing:
             writer.writeheader()
         for name, number, code, kind in picked:

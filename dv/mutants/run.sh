@@ -43,7 +43,7 @@ PY
 export -f run_one
 export root work
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit rest; do
+tr -d '\r' < "$table" | tail -n +2 | while IFS=$'\t' read -r id unit rest; do
   if [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx "$unit"; then
     printf '%s\t%s\t%s\n' "$id" "$unit" "$rest"
   fi
