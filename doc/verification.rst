@@ -1,0 +1,629 @@
+Verification
+============
+
+Bus-functional models
+---------------------
+
+The L2 model and the page walker model share one sparse byte memory
+(``cfe_tb_mem_pkg``). The testbench loads the program image into it, and the back-end
+model writes the program's committed stores into it through the L2 model. Bytes that were
+never loaded or written read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``mem_load_hex(path)``
+     - load a program image, returns the number of bytes
+   * - ``mem_read8``, ``mem_read(addr, size)``, ``mem_read64``, ``mem_read256``
+     - little-endian reads, ``mem_read256`` returns the aligned 32-byte window
+   * - ``mem_write8``, ``mem_write(addr, data, size)``
+     - little-endian writes of 1 to 8 bytes
+   * - ``mem_present``, ``mem_clear``
+     - byte loaded or written, empty the memory
+
+The L2 and walker models change their outputs at the rising clock edge, and the APB
+master drives on the falling edge. The L2 and walker models count the protocol errors they
+find in ``protocol_errors`` and also report them with ``$error``, which stops the run
+unless Verilator's error limit is raised.
+
+L2 model
+~~~~~~~~
+
+``cfe_axi_l2_bfm`` is an AXI4 read slave (AR and R channels). It accepts INCR and WRAP
+bursts of up to 32 bytes a beat. Every burst waits a random latency, then its beats go out
+one per cycle when the R channel is free, with random cycles without a beat. Bursts of one
+ID return in order, while bursts of different IDs return out of order and their beats
+interleave. Data is read from the memory at the AR handshake by default. A line requested
+before a store commits then returns the old bytes, which is how the stale-line case of
+self-modifying code is reached. ``RVALID`` and the beat are held until ``RREADY``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Plusarg
+     - Default
+     - Effect
+   * - ``set_latency(min, max)``
+     - ``+l2_lat_min=``, ``+l2_lat_max=``
+     - 4, 20
+     - cycles from the AR handshake to the first beat
+   * - ``set_r_stall(pct)``
+     - ``+l2_r_stall=``
+     - 10
+     - chance of no beat in a cycle with one ready
+   * - ``set_ar_stall(pct)``
+     - ``+l2_ar_stall=``
+     - 10
+     - chance of ``ARREADY`` low
+   * - ``set_order(reorder, interleave)``
+     - ``+l2_in_order`` clears both
+     - 1, 1
+     - return order across IDs and beat interleaving
+   * - ``set_sample_at_ar(on)``
+     -
+     - 1
+     - read the memory at the AR handshake (1) or at each beat (0)
+   * - ``add_error_range(base, limit, resp)``, ``clear_error_ranges``
+     -
+     - none
+     - every beat of a burst that touches the range answers ``resp`` (SLVERR or DECERR)
+   * - ``apply_store(addr, data, size)``
+     -
+     -
+     - write a committed store into the memory
+   * - ``set_unique_ids(on)``
+     -
+     - 1
+     - flag a second burst on an ID with one outstanding
+   * - ``set_rready_check(on)``
+     -
+     - 1
+     - flag ``RREADY`` low out of reset (``+l2_no_rready_check`` clears it)
+
+The model checks that the AR channel stays stable while ``ARREADY`` is low, that the burst
+type is INCR or WRAP, that a WRAP burst has 2, 4, 8 or 16 beats and an address aligned to
+the beat size, that the beat size is at most the bus width, and that an INCR burst stays in
+one 4 KiB page. It counts AR handshakes (``ar_count``), beats (``beat_count``) and error
+beats (``error_count``). Its own reset drops every burst. To model an L2 that runs through
+a reset of the fetch unit alone, its ``rst_ni`` is tied high.
+
+Page walker model
+~~~~~~~~~~~~~~~~~
+
+``cfe_ptw_bfm`` walks Sv39 and Sv48 tables in the shared memory from the root given by
+``set_satp`` (the full ``satp`` value from the trace), ``set_root`` or ``+ptw_root=``
+(hexadecimal PPN). It takes a request when ``req_ready`` is high, which drops at random
+(``set_ready_stall``, ``+ptw_stall=``, default 10%), and answers after a random latency
+(``set_latency``, ``+ptw_lat_min=``, ``+ptw_lat_max=``, default 2 to 12 cycles) with a
+one-cycle ``resp_valid``. Leaves at level 0, 1 and 2 give 4 KiB, 2 MiB and 1 GiB pages, and
+``perm`` holds the leaf's low 8 bits.
+
+The walk raises a page fault for an invalid entry, a writable entry without read, nonzero
+bits 63:54, a pointer at level 0, a misaligned superpage, a leaf at level 3 (Sv48) and a
+VPN that is not sign-extended in Sv39. It raises an access fault when a table read falls
+in a range set with ``add_access_fault_range``, or when the leaf's PPN does not fit in the
+physical address. The A, U and X bits are left to the ITLB. A second request while a walk
+is outstanding, and a request that changes or drops before ``req_ready``, are protocol
+errors.
+
+APB master
+~~~~~~~~~~
+
+``cfe_apb_bfm`` drives the patch port. A transfer drives its setup phase on a falling
+edge, its access phase one cycle later, and waits for ``PREADY`` for at most 1,000 cycles.
+A reset during a transfer ends it with an error and counts it in ``aborted_count``.
+Transfers are separated by one idle cycle. The staging tasks use the register map of the
+patch registers note and secure, privileged accesses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Effect
+   * - ``apb_write(addr, data, strb, prot, err)``, ``apb_read(addr, data, err)``
+     - one transfer, ``err`` is ``PSLVERR``
+   * - ``stage_ram(first, words, err)``
+     - ``RAM_ADDR`` once, then a ``RAM_DATA_LO`` and ``RAM_DATA_HI`` pair per word
+   * - ``stage_cam(index, addr_word, map_word, err)``
+     - raw ``CAM_ADDR`` and ``CAM_MAP`` values, detour fields included
+   * - ``stage_cam_simple(index, addr, mask, target, err)``
+     - valid substitution entry
+   * - ``stage_enc(index, entry, err)``
+     - ``ENC_VALUE``, ``ENC_MASK`` and ``ENC_ENTRY`` from a ``cfe_enc_match_t``
+   * - ``clear_staging(err)``
+     - every CAM and encoding-match entry invalid
+   * - ``stage_image(path, err)``
+     - ``clear_staging``, then every entry of a patch image file
+   * - ``commit(err)``, ``wait_commit_done(max_polls, err)``
+     - write ``COMMIT``, poll ``STATUS.PENDING`` until it clears
+
+A patch image file holds one entry a line, with hexadecimal fields, and ``#`` starts a
+comment. Consecutive RAM words are staged with one ``RAM_ADDR`` write.
+
+::
+
+   ram INDEX WORD
+   cam INDEX CAM_ADDR CAM_MAP
+   enc INDEX ENC_VALUE ENC_MASK ENC_ENTRY
+
+Programs and their images
+-------------------------
+
+Test programs live in ``dv/tests/cases``. They are built with
+``riscv64-unknown-elf-gcc`` for rv64gcv (``-O2 -mcmodel=medany``), linked by
+``lib/link.ld`` to start at ``0x8000_0000`` in M mode (the testbench boot address), and
+started by ``lib/crt0.S``. The start-up code opens one PMP entry over the whole address
+space (QEMU starts with none, and S and U code would fault), sets ``mstatus.FS`` and
+``mstatus.VS``, clears the BSS and calls ``main``. A zero return writes ``0x5555`` to
+the test finisher at ``0x10_0000``. A nonzero return, a ``test_fail(code)`` call or an
+unexpected trap writes a failure code instead, which makes QEMU exit with a nonzero
+status and the build stop. ``make programs`` builds, for every program ``NAME``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``build/programs/NAME.elf``
+     - linked program
+   * - ``build/programs/NAME.hex``
+     - memory image
+   * - ``build/programs/NAME.dis``
+     - disassembly
+   * - ``build/programs/NAME.trace``
+     - correct-path instruction trace
+
+The memory image is the byte-wide Verilog hex format of ``objcopy -O verilog
+--verilog-data-width=1``, so ``$readmemh`` reads it into a byte array. A line ``@ADDR``
+sets the byte address (hexadecimal, no prefix) and every other token is one byte at the
+next address. Addresses are physical (the load addresses of the ELF sections). Page tables
+are static data in the image, so the page walker model finds them without running any
+start-up code.
+
+Directed programs
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Content
+   * - ``loop_alu``
+     - counted loop over 96 straight-line integer instructions, 16- and 32-bit mixed
+   * - ``loop_hash``
+     - C hash loop, unrolled 16 times
+   * - ``loop_matrix``
+     - C integer matrix product, inner loop unrolled, self-checking
+   * - ``call_heavy``
+     - nested calls of small functions and calls through a pointer table
+   * - ``switch_table``
+     - ``switch`` compiled to a jump table, mostly a repeating case pattern
+   * - ``straddle``
+     - 32-bit instructions at byte 30 of a window in a hot loop (including the back
+       edge, a call and a branch target) and in cold code that crosses lines and a page
+   * - ``vector_seg``
+     - loop of segment (unit-stride, strided, indexed) and whole-register loads, stores
+       and moves
+   * - ``trap_mret``
+     - ``ecall`` from M, S and U, illegal instruction, ``ebreak`` and ``c.ebreak``,
+       ``mret``, ``sret`` with U ecalls delegated to S
+   * - ``page_split_sv39``
+     - S mode under Sv39 (see below)
+   * - ``page_split_sv48``
+     - U mode under Sv48 (see below)
+   * - ``smc_fencei``
+     - hot loop whose 32-bit and 16-bit instructions are rewritten before each of 16
+       passes, each rewrite followed by ``fence.i``, then 8 cold sites each rewritten on
+       the line right behind its own store and ``fence.i`` (so the old line is requested
+       before the store commits), self-checking
+   * - ``patch_midflight``
+     - loop of microcoded instructions (``vmv8r.v``, ``vlseg8e32.v``, ``vs8r.v``,
+       ``vl4re32.v``) in which the testbench commits a patch
+   * - ``enc_match``
+     - hot loop holding ``xori a5, a5, 0x5a5`` (``0x5a57c793``) and ``c.slli a4, 5``
+       (expanded ``0x00571713``), the encodings that the testbench matches once the loop
+       is cached
+   * - ``redirect_fill``
+     - 9 KiB of straight-line code run 12 times, larger than the micro-op cache, with a
+       branch on a random bit every 12 instructions, so mispredicts meet fills
+   * - ``ras_overflow``
+     - recursion 40 to 47 deep, a random branch and a call of one of two leaves in each
+       frame on the way back up
+
+The paging programs share ``lib/page_split.inc``. The page tables map:
+
+.. list-table::
+   :header-rows: 1
+
+   * - VA
+     - Page
+     - PA
+     - Content
+   * - ``0x4000_0000``
+     - 4 KiB
+     - ``0x8020_0000``
+     - ends in a 32-bit instruction that crosses into the next page
+   * - ``0x4000_1000``
+     - 4 KiB
+     - ``0x8020_5000``
+     - ends in a 16-bit instruction
+   * - ``0x4000_2000``
+     - 4 KiB
+     - ``0x8020_7000``
+     - ends in a 32-bit instruction whose upper half is on the invalid page
+   * - ``0x4000_3000``
+     - invalid
+     -
+     -
+   * - ``0x4020_0000``
+     - 2 MiB
+     - ``0x8040_0000``
+     - leaf function
+   * - ``0x8000_0000``
+     - 1 GiB
+     - ``0x8000_0000``
+     - identity, holds a leaf function
+
+Before each crossing the program drops the next page from the TLB (``sfence.vma`` with
+that address, issued by M mode on a U-mode ecall under Sv48), so the first half hits and
+the second half misses. The third crossing takes an instruction page fault with ``tval``
+``0x4000_3000``, and the M-mode handler resumes the loop. Each program runs 50 rounds.
+
+Random programs
+~~~~~~~~~~~~~~~
+
+``dv/scripts/gen_random.py --seed N`` writes ``build/programs/rand_sN.S``, a pass loop
+over random segments: straight-line integer code in 16- and 32-bit forms, forward branches
+on an LFSR bit, short counted loops, calls of leaf functions, jump tables indexed by the
+LFSR, whole-register and segment vector operations, ``fence`` and ``fence.i``, and shifts
+by a halfword or to a window start. The seeds are fixed in ``RANDOM_SEEDS``
+(``dv/programs.mk``), 1 to 8, and the generator draws only from Python's seeded
+``random.Random``, so every build gives the same programs.
+
+Program statistics
+~~~~~~~~~~~~~~~~~~
+
+``dv/scripts/trace_stats.py`` splits a trace into fetch blocks as the predictor forms them
+(a block ends at a taken transfer, at its window end or at its second conditional branch)
+and counts the windows that hold 90% of the executed instructions. The loop programs meet
+the block size that the rate target needs, and their hot code fits the micro-op cache:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Instructions
+     - Instructions per block
+     - Hot windows
+   * - ``loop_alu``
+     - 147,036
+     - 9.80
+     - 9
+   * - ``loop_hash``
+     - 151,837
+     - 9.95
+     - 26
+   * - ``loop_matrix``
+     - 145,491
+     - 7.57
+     - 15
+
+Instruction trace
+-----------------
+
+The correct-path instruction stream comes from QEMU (``qemu-system-riscv64 -M virt
+-bios none``), not from Spike, because Spike is not served by any package registry we can
+reach. QEMU runs with one instruction per translation block (``-accel
+tcg,one-insn-per-tb=on``) and logs every executed block, every translation and every trap
+(``-d in_asm,exec,nochain,int``). Each run is bounded by ``QEMU_TIMEOUT`` (120 s).
+``dv/scripts/qemu_trace.py`` converts the log into the trace. It drops the reset stub
+that QEMU runs below ``0x8000_0000`` and the jump-to-self loop that may run after the
+finisher write. It fails when the log does not end at the finisher, and when the ``next``
+field of a line is not the ``pc`` of the line after it.
+
+The trace holds one executed instruction per line, in program order. Lines starting with
+``#`` are comments. Every line has the same eleven fields, separated by single spaces, all
+in hexadecimal without a prefix:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Name
+     - Meaning
+   * - 1
+     - ``pc``
+     - address of the instruction
+   * - 2
+     - ``insn``
+     - instruction bits, four digits for a 16-bit instruction and eight for a 32-bit one
+   * - 3
+     - ``len``
+     - 2 or 4, or 0 for a fetch that faulted (``insn`` is then 0)
+   * - 4
+     - ``priv``
+     - privilege the instruction runs in (0 U, 1 S, 3 M)
+   * - 5
+     - ``cause``
+     - trap class taken by this instruction (``cfe_trap_e``), or ``ff`` for none
+   * - 6
+     - ``tval``
+     - trap value, 0 without a trap
+   * - 7
+     - ``next``
+     - address of the next executed instruction, the handler when a trap is taken
+   * - 8
+     - ``satp``
+     - ``satp`` in effect for the next instruction
+   * - 9
+     - ``st_addr``
+     - address of a store made by this instruction
+   * - 10
+     - ``st_size``
+     - bytes stored (1, 2, 4 or 8), 0 without a store
+   * - 11
+     - ``st_data``
+     - stored data, right aligned
+
+An instruction with a cause other than ``ff`` did not retire. A fetch fault on the second
+half of an instruction that crosses a page has ``tval`` equal to the page boundary, which
+is ``pc + 2``. The privilege of a faulting fetch is that of the instruction before it,
+because QEMU logs no block for it, so a program must not ``mret`` or ``sret`` straight to
+a faulting address. The last line is the store to the test finisher.
+
+Stores and ``satp`` need the register file, which QEMU logs only at a large cost
+(``-d cpu``, about 2 KB per instruction), so each program is traced in one of two modes:
+
+- A plain trace has ``satp`` 0 and no stores. The converter fails if the program writes
+  ``satp`` or if the bytes of an instruction change between two translations.
+- A full trace (programs listed in ``FULL_TRACE`` in ``dv/programs.mk``) records every
+  integer store (``sb`` to ``sd`` and their compressed forms) and every ``satp`` value.
+  The converter fails if code changes at an address that no recorded store wrote, so
+  floating-point, vector and atomic stores must not write code.
+
+The back-end model hands each recorded store to the L2 model (``apply_store``) when the
+store commits, so the next fetch after ``fence.i`` sees the new bytes of self-modifying
+code. It hands each new ``satp`` value to the page walker model (``set_satp``).
+
+Testbench
+---------
+
+The top-level testbench (``dv/tb/cfe_tb_top.sv``) is module based. It holds the fetch
+unit in its default configuration, the AXI4 L2 model, the page-walker model, the APB4
+model and the back-end model (``dv/tb/cfe_backend_bfm.sv``). ``dv/tb/files.f`` lists its
+files after ``rtl/cfe_ifu.f``. It loads the program image into the shared memory, the
+trace and the microcode ROM image into the reference model, ties ``boot_addr_i`` to
+``0x8000_0000`` and starts in M mode with ``satp`` bare. Each run ends with one line,
+``PASS name`` or ``FAIL name: reason``, and a non-zero exit code on failure.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Meaning
+   * - ``+test=NAME``
+     - test sequence (below)
+   * - ``+prog=PATH``
+     - memory image; the trace is the file of the same name ending in ``.trace``
+       unless ``+trace=PATH`` is given
+   * - ``+rom=PATH``
+     - ROM hex image from the microcode assembler
+   * - ``+seed=N``
+     - seed of every random choice in the testbench
+   * - ``+max_insts=N``
+     - random tests stop with a pass after N retired instructions
+   * - ``+max_cycles=N``
+     - a run that has not finished by then fails
+
+Back-end model
+--------------
+
+The back-end model takes micro-op groups under random backpressure (or with
+``uop_ready_i`` always high for the target runs). It walks the trace one instruction at a
+time and expands each one through the reference model when its first micro-op arrives.
+Every delivered micro-op on the correct path is compared with the expected one, field by
+field, except ``ftq_idx``, ``pred_taken`` and ``pred_target``, which belong to the
+design. A micro-op that is missing, repeated, altered or out of order fails the test at
+once.
+
+The model redirects as the core's back end would:
+
+- At the last micro-op of a control transfer it compares the prediction on the
+  ``UnitBranch`` micro-op with the trace. On a wrong direction or target it sends
+  ``RedirMispredict`` after a random resolution delay, with the FTQ index and slot of the
+  branch as delivered, the actual direction, target and branch kind, and drops every
+  micro-op until then. A conditional branch whose target equals its fall-through address
+  is taken to be predicted right.
+- Delivery that leaves the trace after any other instruction, or after a correctly
+  predicted branch, is an error.
+- A trap in the trace (including a fetch fault micro-op) gets ``RedirException`` with
+  the trap class and the instruction's address as target. The trap-entry routine is then
+  checked against the ROM image, and its serializing micro-op gets ``RedirResume`` at the
+  handler address from the trace.
+- The serializing micro-op of a routine gets ``RedirFenceI`` (for ``fence.i``),
+  ``RedirSfenceVma`` with every address and ASID (for ``sfence.vma``) or
+  ``RedirResume`` (otherwise), with the next address from the trace. The privilege and
+  ``satp`` of ``csr_i`` change with that redirect.
+- Some tests also inject interrupts (``RedirException`` of class ``TrapInterrupt``,
+  then ``RedirResume`` at the interrupted instruction), ``fence.i``, ``sfence.vma`` and
+  resume redirects after random instructions.
+
+Lanes seen in a redirect's own cycle are dropped, as the interface requires. A block is
+reported on ``commit_i`` one to four cycles after the first instruction of a younger
+block, or a redirect, has been taken. Stores recorded in the trace go to the L2 model
+and new ``satp`` values to the walker model when their instruction retires.
+
+The model also checks:
+
+- ``uop_o`` is a valid prefix, and its valid mask and valid lanes stay stable while
+  ``uop_ready_i`` is low,
+- no ``UnitUcode`` placeholder is delivered, and ``pred_taken`` sits only on a
+  ``UnitBranch`` micro-op,
+- every micro-op of an instruction has the same generation, generations never step
+  back in program order and never pass the active one, and after a swap at most 72
+  micro-ops of an older generation (a full queue and one output group) are delivered,
+- a watchdog fails a run that delivers no correct-path micro-op for 4,000 cycles.
+
+Reference model
+---------------
+
+The reference model (``dv/tb/cfe_ref_decode_pkg.sv`` and ``dv/tb/cfe_ref_model_pkg.sv``)
+is written from the decode table, the microcode note and the patch register note, never
+from the RTL. It decodes the 32-bit form after compressed expansion, applies the
+encoding-match entries of the micro-op's generation first, and expands microcoded
+instructions word by word through the CAM, the patch RAM and the ROM image
+(``build/tb/rom.hex``), with the copy counts, register offsets, immediates and
+``aux`` fields of the word format.
+
+It mirrors every APB write that the design accepts into a staging image and swaps
+staging and active images when ``events_o.seq.commit`` reports a swap, so it holds the
+image of every generation. A reset clears the tables and the generation and keeps the
+RAM contents.
+
+Fusion depends on the pre-decode group, which cannot be seen at the ports. The model
+accepts a pair either fused or not when both instructions are adjacent in one 32-byte
+window, decode through the table, match a row of the fusion list and carry no trap. A
+fused micro-op for any other pair is an error. It carries the common fields of the
+second instruction.
+
+Test list
+---------
+
+``make test`` builds the testbench once with Verilator (assertions on, random initial
+state), runs every unit test and every top-level test below with fixed seeds and
+``+verilator+rand+reset+2``, prints the measured targets, and closes with
+``test: N passed, N failed``. It fails when a test that is not in
+``dv/tests/known_failures.txt`` fails. Known failures still run and are reported.
+``make test-list`` prints the names. Logs are in ``build/tb/logs``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program
+     - Stimulus
+   * - ``smoke``
+     - first loop program
+     - rename always ready, fixed L2 latency
+   * - ``random_NAME``
+     - every program
+     - rename not ready 30% of cycles, L2 latency 2 to 40 cycles with AR and R stalls,
+       reordered and interleaved responses, walker latency 1 to 30 cycles,
+       mispredict resolution after 1 to 12 cycles
+   * - ``redirects_NAME``
+     - every program
+     - as ``random``, plus injected interrupts, ``fence.i``, ``sfence.vma`` and resume
+       redirects
+   * - ``reset_NAME``
+     - a loop and a random program
+     - reset at a random cycle in mid-traffic, then in the first cycle after reset an
+       APB read of ``ID``, a resume redirect to the boot address and rename ready;
+       the trace is then checked from its start
+   * - ``patch_mid``, ``patch_jump``
+     - patch program (a loop of microcoded instructions)
+     - an in-place or jump patch of the most frequent routine committed while it runs,
+       then a second commit; checks ``STATUS`` and the generation on every micro-op
+   * - ``enc_match_xori``, ``enc_match_cslli``
+     - encoding-match program
+     - a hot ``xori``, or a ``c.slli`` that would fuse with the next ``srli``, is
+       diverted to a one-word routine in the patch RAM by an encoding match while its
+       window is in the micro-op cache
+   * - ``rate_NAME``
+     - every loop program
+     - target 1
+   * - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
+       ``latency_patched``
+     - loop, vector, straddler and patch programs
+     - target 2, with resume redirects injected after 2% of instructions; the last
+       one runs with an in-place patch of its hot routine committed
+   * - ``patch_cost``
+     - patch program
+     - target 3
+   * - ``patch_latency``
+     - patch program
+     - target 4
+
+Measured targets
+----------------
+
+Each figure is measured with rename always ready and printed by ``make test`` as a
+``TARGET`` line, with ``met`` or ``MISSED`` against the requirement's figure.
+
+#. Rate: a window of 20,000 cycles that starts at the first micro-op, so that cold
+   misses fall inside it. Micro-ops per cycle counts correct-path micro-ops taken by the back end. The
+   micro-op cache share is ``events_o.uq.from_uc`` over all micro-ops written to the
+   queue. Data-way reads per instruction are ``events_o.ic.data_reads`` over retired
+   instructions. Overrides (``events_o.pred.overrides``) and back-end mispredicts per
+   1,000 instructions are printed beside them.
+#. Redirect latency: from the cycle in which ``redirect_i`` is valid (cycle 0) to the
+   cycle in which the first correct-path micro-op is on ``uop_o``, for every mispredict
+   and resume redirect. Samples are grouped by the first micro-op cache lookup after the
+   redirect (``events_o.uc.hit`` or ``miss``, else the source of the first queue write)
+   and by the target: plain, microcoded (``from_rom``), patched (``from_patch``) or a
+   32-bit instruction at halfword 15. The worst case of each group is compared with 9
+   cycles (hit) or 13 cycles (miss, served by the instruction cache).
+#. Patched entry cost: for each instance of the most frequent routine, the cycles from
+   the previous instruction's last micro-op to the routine's last micro-op, averaged over
+   20 instances without a redirect in between, unpatched, with an in-place patch of the
+   entry word and with a one-word detour. The difference must be at most 2 cycles.
+#. Patch commit latency: from the cycle of the ``COMMIT`` write to the first micro-op
+   with ``from_patch`` set, for an in-place patch of a routine that runs in a loop, at
+   most 64 cycles.
+
+The last full run of ``make test`` (all 67 tests passed) measured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Program or case
+     - Measured
+     - Requirement
+     - Status
+   * - 1, rate
+     - ``loop_alu``, ``loop_hash``
+     - 7.35, 7.30 micro-ops per cycle
+     - at least 5.5
+     - met
+   * - 1, rate
+     - ``loop_matrix``
+     - 3.46 micro-ops per cycle
+     - at least 5.5
+     - missed
+   * - 1, micro-op cache share
+     - ``loop_alu``, ``loop_hash``, ``loop_matrix``
+     - 99.9%, 99.6%, 74.0%
+     - at least 85%
+     - missed on ``loop_matrix``
+   * - 1, data-way reads per instruction
+     - the three loop programs
+     - 0.002 to 0.044
+     - below 0.2
+     - met
+   * - 2, micro-op cache hit
+     - plain, straddler, microcoded, patched targets
+     - worst 7 to 23 cycles (mean 6 to 10)
+     - at most 9
+     - met on ``loop_alu`` and on straddler targets in the vector and patch
+       programs, missed elsewhere
+   * - 2, instruction cache
+     - plain, microcoded, patched targets
+     - worst 12 to 31 cycles
+     - at most 13
+     - missed except on straddler and one microcoded sample
+   * - 3, patched entry
+     - ``vmv8r.v`` routine, in place and one-word detour
+     - -0.6 and 0.9 cycles more than 2.6
+     - at most 2
+     - met
+   * - 4, commit to first patched micro-op
+     - in-place patch of ``vmv8r.v``
+     - 22 cycles
+     - at most 64
+     - met
+
+Overrides and mispredicts ran at 0.0 to 0.9 and 0.3 to 1.7 per 1,000 instructions on the
+loop programs. ``make test`` prints the figures of the current design on every run.

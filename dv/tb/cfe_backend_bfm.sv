@@ -1,0 +1,625 @@
+// Back-end model: takes micro-ops, checks them against the reference model and drives redirects and commits.
+module cfe_backend_bfm
+  import cfe_pkg::*;
+  import cfe_ref_decode_pkg::*;
+  import cfe_ref_model_pkg::*;
+(
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  cfe_uop_group_t uop_i,
+    output logic           uop_ready_o,
+    output cfe_redirect_t  redirect_o,
+    output cfe_commit_t    commit_o,
+    output cfe_csr_t       csr_o,
+    input  cfe_events_t    events_i
+);
+
+  // A swap leaves at most a full queue and one output group of older micro-ops
+  localparam int unsigned StaleBound = 64 + DeliverW;
+  localparam int unsigned MaxCommitLag = 4;
+
+  typedef enum int {
+    CurNone,
+    CurInst,
+    CurTrap
+  } cur_e;
+
+  typedef struct {
+    bit            valid;
+    int unsigned   delay;
+    cfe_redirect_t redir;
+    int unsigned   next_ptr;
+    bit            expect_trap;
+    bit            csr_update;
+    cfe_csr_t      csr;
+    string         why;
+  } pending_t;
+
+  cfe_ref_model model = new();
+
+  // KNOBS
+  int unsigned stall_pct = 0;  // rename not ready, percent of cycles
+  int unsigned mispredict_delay_min = 1;
+  int unsigned mispredict_delay_max = 1;
+  int unsigned serial_delay_max = 3;
+  int unsigned inject_interrupt_pm = 0;  // per thousand instructions
+  int unsigned inject_fencei_pm = 0;
+  int unsigned inject_sfence_pm = 0;
+  int unsigned inject_resume_pm = 0;
+  int unsigned watchdog_cycles = 4000;
+  longint unsigned max_insts = 0;  // stop after this many instructions, 0 for the whole trace
+  bit enabled = 0;
+  bit verbose = 0;
+
+  // STATE
+  int unsigned ptr;
+  cur_e cur;
+  int unsigned cur_idx;
+  int unsigned cur_count;
+  cfe_uop_t exp_q[$];
+  cfe_uop_t cur_first;
+  bit cur_pred_taken;
+  logic [VaW-1:0] cur_pred_target;
+  cfe_trap_e trap_cls;
+  logic [VaW-1:0] trap_pc;
+  bit trap_rvc;
+  logic [SlotW-1:0] trap_slot;
+  int unsigned trap_resume_ptr;
+  pending_t pend;
+  bit redirect_now;
+  bit discard_prev;
+  bit have_blk;
+  logic [FtqIdxW-1:0] cur_blk;
+  bit commit_want;
+  logic [FtqIdxW-1:0] commit_idx;
+  int unsigned commit_due;
+  logic [7:0] last_gen;
+  int unsigned stale_after_swap;
+  bit swapped;
+  cfe_uop_group_t prev_group;
+  bit prev_held;
+
+  store_t store_q[$];
+  logic [63:0] satp_q[$];
+
+  // RESULT
+  bit failed;
+  string fail_reason;
+  bit done;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+
+  // STATISTICS
+  longint unsigned n_uops;
+  longint unsigned n_insts;
+  longint unsigned n_dropped;
+  longint unsigned n_mispredicts;
+  longint unsigned n_redirects;
+  longint unsigned n_traps;
+  longint unsigned n_fused;
+  longint unsigned n_ucode;
+  longint unsigned n_patched_uops;
+  longint unsigned n_ready_cycles;
+
+  // Redirect-to-first-micro-op samples
+  bit lat_open;
+  bit lat_clean;
+  longint unsigned lat_start;
+  cfe_redir_kind_e lat_kind;
+  int lat_source;  // 0 none yet, 1 micro-op cache, 2 decode, 3 sequencer
+  int lat_samples[$];
+  int lat_class[$];  // source + 4 * target kind (0 plain, 1 microcoded, 2 patched, 3 straddler)
+
+  function automatic void fail(string why);
+    if (!failed) begin
+      failed = 1;
+      fail_reason = $sformatf("cycle %0d: %s", cycle, why);
+      $display("[backend] FAIL %s", fail_reason);
+    end
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned lo, int unsigned hi);
+    if (hi <= lo) return lo;
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic void reset_state();
+    ptr = 0;
+    cur = CurNone;
+    exp_q.delete();
+    pend.valid = 0;
+    redirect_now = 0;
+    have_blk = 0;
+    commit_want = 0;
+    last_gen = '0;
+    stale_after_swap = 0;
+    swapped = 0;
+    prev_held = 0;
+    discard_prev = 0;
+    lat_open = 0;
+    last_progress = cycle;
+    model.reset_images();
+  endfunction
+
+  function automatic cfe_csr_t csr_of(int unsigned idx, logic [63:0] satp);
+    cfe_csr_t c;
+    c.priv = model.trace[idx].priv;
+    c.satp_mode = cfe_satp_mode_e'(satp[63:60]);
+    c.asid = satp[59:44];
+    return c;
+  endfunction
+
+  function automatic void start_test();
+    verbose = $test$plusargs("verbose");
+    reset_state();
+    done = 0;
+    failed = 0;
+    enabled = 1;
+    csr_o = csr_of(0, 64'h0);
+  endfunction
+
+  // A resume to the boot address in the first cycle after reset
+  function automatic void redirect_first_cycle(logic [VaW-1:0] target);
+    cfe_redirect_t r = '0;
+    r.valid  = 1;
+    r.kind   = RedirResume;
+    r.target = target;
+    redirect_o  <= r;
+    uop_ready_o <= 1'b1;
+    redirect_now = 1;
+  endfunction
+
+  // REDIRECTS
+  function automatic void schedule(cfe_redir_kind_e kind, cfe_uop_t named, bit named_rvc,
+                                   logic [VaW-1:0] target, int unsigned next_ptr,
+                                   int unsigned delay, string why);
+    pend = '{default: 0};
+    pend.valid = 1;
+    pend.delay = delay;
+    pend.redir = '0;
+    pend.redir.valid = 1;
+    pend.redir.kind = kind;
+    pend.redir.ftq_idx = named.ftq_idx;
+    pend.redir.slot = named.slot;
+    pend.redir.rvc = named_rvc;
+    pend.redir.target = target;
+    pend.next_ptr = next_ptr;
+    pend.why = why;
+  endfunction
+
+  function automatic void issue_redirect();
+    if (verbose)
+      $display(
+          "[backend] %0d redirect kind %0d ftq %0d slot %0d target %0h (%s)",
+          cycle,
+          pend.redir.kind,
+          pend.redir.ftq_idx,
+          pend.redir.slot,
+          pend.redir.target,
+          pend.why
+      );
+    redirect_o <= pend.redir;
+    redirect_now = 1;
+    n_redirects++;
+    if (pend.csr_update) csr_o <= pend.csr;
+    ptr = pend.next_ptr;
+    exp_q.delete();
+    cur = CurNone;
+    if (pend.expect_trap) begin
+      cur = CurTrap;
+      trap_resume_ptr = pend.next_ptr;
+    end
+    // The block of a trapping instruction is reported only after the resume that
+    // ends the trap-entry routine, because that redirect names it too
+    if (have_blk && !pend.expect_trap) begin
+      if (!commit_want) commit_due = 1 + ($urandom % MaxCommitLag);
+      commit_want = 1;
+      commit_idx = cur_blk;
+      have_blk = 0;
+    end
+    lat_open   = 1;
+    lat_clean  = 1;
+    lat_start  = cycle;
+    lat_kind   = pend.redir.kind;
+    lat_source = 0;
+    pend.valid = 0;
+  endfunction
+
+  // INSTRUCTION END
+  function automatic void finish_instruction(cfe_uop_t last_uop);
+    int unsigned idx = cur_idx + cur_count - 1;
+    trace_entry_t t = model.trace[idx];
+    int unsigned next_ptr = idx + 1;
+    logic [VaW-1:0] next_pc = t.next[VaW-1:0];
+    bit rvc = model.is_rvc(idx);
+
+    n_insts += cur_count;
+    if (cur_count == 2) n_fused++;
+    for (int unsigned k = cur_idx; k <= idx; k++) begin
+      if (model.trace[k].st_size != 0)
+        store_q.push_back('{model.trace[k].st_addr, model.trace[k].st_data, model.trace[k].st_size
+                          });
+      if (k > 0 && model.trace[k].satp != model.trace[k-1].satp)
+        satp_q.push_back(model.trace[k].satp);
+    end
+
+    // Block accounting
+    if (have_blk && cur_blk != cur_first.ftq_idx) begin
+      if (!commit_want) commit_due = 1 + ($urandom % MaxCommitLag);
+      commit_want = 1;
+      commit_idx  = cur_blk;
+    end
+    have_blk = 1;
+    cur_blk  = last_uop.ftq_idx;
+
+    // Trap taken by this instruction
+    if (t.cause != NoTrap) begin
+      schedule(RedirException, last_uop, rvc, t.pc[VaW-1:0], next_ptr, 1, "trap in trace");
+      pend.redir.trap = cfe_trap_e'(t.cause[3:0]);
+      pend.expect_trap = 1;
+      trap_cls = cfe_trap_e'(t.cause[3:0]);
+      trap_pc = t.pc[VaW-1:0];
+      trap_rvc = rvc;
+      trap_slot = last_uop.slot;
+      n_traps++;
+      return;
+    end
+    if (last_uop.fault != FaultNone) begin
+      fail($sformatf("fault micro-op at %0h where the trace takes no trap", t.pc));
+      return;
+    end
+
+    // Serializing routine
+    if (last_uop.serialize) begin
+      cfe_redir_kind_e kind = RedirResume;
+      if (model.is_fence_i(idx)) kind = RedirFenceI;
+      else if (model.is_sfence(idx)) kind = RedirSfenceVma;
+      schedule(kind, last_uop, rvc, next_pc, next_ptr, rand_range(0, serial_delay_max),
+               "serializing micro-op");
+      if (kind == RedirSfenceVma) begin
+        pend.redir.sfence_all_va   = 1;
+        pend.redir.sfence_all_asid = 1;
+      end
+      if (next_ptr < model.trace.size()) begin
+        pend.csr_update = 1;
+        pend.csr = csr_of(next_ptr, t.satp);
+      end
+      return;
+    end
+
+    // Control transfer outcome
+    if (model.is_ctrl(idx)) begin
+      bit taken = (next_pc != model.fallthrough(idx));
+      cfe_br_e kind = model.br_kind(idx);
+      if (kind == BrCond && model.branch_target(idx) == model.fallthrough(idx))
+        taken = cur_pred_taken;
+      if (kind != BrCond) taken = 1;
+      if (cur_pred_taken != taken || (taken && cur_pred_target != next_pc)) begin
+        schedule(RedirMispredict, last_uop, rvc, taken ? next_pc : model.fallthrough(idx), next_ptr,
+                 rand_range(mispredict_delay_min, mispredict_delay_max), "mispredict");
+        pend.redir.taken   = taken;
+        pend.redir.br_kind = kind;
+        n_mispredicts++;
+        return;
+      end
+    end else if (cur_pred_taken) begin
+      fail($sformatf("pred_taken on %0h, which is not a control transfer", t.pc));
+      return;
+    end
+
+    // Injected events
+    if (next_ptr < model.trace.size()) begin
+      if (rand_range(0, 999) < inject_interrupt_pm) begin
+        schedule(RedirException, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
+                 "injected interrupt");
+        pend.redir.trap = TrapInterrupt;
+        pend.expect_trap = 1;
+        trap_cls = TrapInterrupt;
+        trap_pc = next_pc;
+        trap_rvc = rvc;
+        trap_slot = last_uop.slot;
+        n_traps++;
+      end else if (rand_range(0, 999) < inject_fencei_pm) begin
+        schedule(RedirFenceI, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
+                 "injected fence.i");
+      end else if (rand_range(0, 999) < inject_sfence_pm) begin
+        schedule(RedirSfenceVma, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
+                 "injected sfence.vma");
+        pend.redir.sfence_all_va   = 1;
+        pend.redir.sfence_all_asid = 1;
+      end else if (rand_range(0, 999) < inject_resume_pm) begin
+        schedule(RedirResume, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
+                 "injected resume");
+      end
+    end
+    ptr = next_ptr;
+  endfunction
+
+  // GENERATION RULES
+  function automatic void check_gen(cfe_uop_t u);
+    if (u.gen != cur_first.gen)
+      fail($sformatf("generation changes inside an instruction at %0h", u.pc));
+    if (!u.first) return;
+    // Generations only step forward in program order and never pass the active one
+    if (8'(u.gen - last_gen) > 8'(model.gen - last_gen))
+      fail($sformatf(
+           "generation %0d at %0h after %0d with %0d active", u.gen, u.pc, last_gen, model.gen));
+    last_gen = u.gen;
+  endfunction
+
+  // ONE DELIVERED MICRO-OP
+  function automatic void take(cfe_uop_t u);
+    string why;
+    if (u.unit == UnitUcode) fail($sformatf("placeholder delivered at %0h", u.pc));
+    if (u.pred_taken && u.unit != UnitBranch)
+      fail($sformatf("pred_taken on a non-branch micro-op at %0h", u.pc));
+
+    if (pend.valid || ptr >= model.trace.size() && cur == CurNone) begin
+      n_dropped++;
+      return;
+    end
+
+    // Start of an instruction or routine
+    if (exp_q.size() == 0) begin
+      cur_first = u;
+      cur_pred_taken = 0;
+      if (cur == CurTrap) begin
+        if (!model.expand_trap(trap_cls, trap_pc, trap_rvc, trap_slot, u.gen, exp_q, why)) begin
+          fail(why);
+          return;
+        end
+      end else begin
+        cfe_uop_t f;
+        // A fused micro-op carries the second instruction's address
+        bit fused_ok = u.fused && ptr + 1 < model.trace.size() &&
+            u.pc == model.trace[ptr+1].pc[VaW-1:0];
+        if (u.pc != model.trace[ptr].pc[VaW-1:0] && !fused_ok) begin
+          fail($sformatf(
+               "delivery left the correct path: expected %0h (trace line %0d), seen %s",
+               model.trace[ptr].pc,
+               ptr,
+               uop_str(
+                   u
+               )
+               ));
+          return;
+        end
+        cur = CurInst;
+        cur_idx = ptr;
+        cur_count = 1;
+        if (u.fused) begin
+          if (!model.can_fuse(ptr, u.gen, f)) begin
+            fail($sformatf(
+                 "fused micro-op at %0h for a pair the decode table does not fuse: %s",
+                 u.pc,
+                 uop_str(
+                     u
+                 )
+                 ));
+            return;
+          end
+          exp_q.push_back(f);
+          cur_count = 2;
+        end else if (!model.expand_inst(ptr, u.gen, exp_q, why)) begin
+          fail(why);
+          return;
+        end
+      end
+      if (u.gen != model.gen) stale_after_swap += swapped ? 1 : 0;
+    end
+
+    // Body and flags
+    begin
+      cfe_uop_t e = exp_q.pop_front();
+      if (cur == CurInst && cur_count == 2 && u.pc != model.trace[ptr+1].pc[VaW-1:0])
+        fail($sformatf(
+             "fused micro-op carries pc %0h, second instruction is at %0h",
+             u.pc,
+             model.trace[ptr+1].pc
+             ));
+      if (!model.compare(u, e, !(cur == CurInst && cur_count == 2), why)) begin
+        fail($sformatf(
+             "micro-op mismatch (seen/expected)%s\n  seen     %s\n  expected %s",
+             why,
+             uop_str(
+                 u
+             ),
+             uop_str(
+                 e
+             )
+             ));
+        return;
+      end
+    end
+    check_gen(u);
+    if (swapped && stale_after_swap > StaleBound)
+      fail($sformatf(
+           "%0d micro-ops of an older generation delivered after the swap", stale_after_swap));
+    if (u.gen == model.gen) begin
+      swapped = 0;
+      stale_after_swap = 0;
+    end
+    if (u.pred_taken) begin
+      cur_pred_taken  = 1;
+      cur_pred_target = u.pred_target;
+    end
+    if (u.from_patch) n_patched_uops++;
+    n_uops++;
+    last_progress = cycle;
+
+    // Measured redirect latency ends at the first correct-path micro-op
+    if (lat_open) begin
+      int target_kind = 0;
+      if (u.from_patch) target_kind = 2;
+      else if (u.from_rom) target_kind = 1;
+      else if (!u.rvc && u.slot == 4'hf) target_kind = 3;
+      if (lat_clean && lat_kind inside {RedirMispredict, RedirResume}) begin
+        lat_samples.push_back(int'(cycle - lat_start) - 1);
+        lat_class.push_back(lat_source + 4 * target_kind);
+      end
+      lat_open = 0;
+    end
+
+    if (!u.last) return;
+    if (exp_q.size() != 0) begin
+      fail($sformatf("instruction at %0h ended early", u.pc));
+      return;
+    end
+
+    // End of a trap-entry routine
+    if (cur == CurTrap) begin
+      if (!u.serialize) begin
+        fail("trap-entry routine ended without serialize");
+        return;
+      end
+      schedule(RedirResume, u, trap_rvc,
+               (trap_resume_ptr < model.trace.size()) ? model.trace[trap_resume_ptr].pc[VaW-1:0] :
+               trap_pc,
+               trap_resume_ptr, rand_range(0, serial_delay_max), "trap entry done");
+      if (trap_resume_ptr < model.trace.size()) begin
+        pend.csr_update = 1;
+        pend.csr =
+            csr_of(trap_resume_ptr, model.trace[trap_resume_ptr>0?trap_resume_ptr-1 : 0].satp);
+      end
+      cur = CurNone;
+      return;
+    end
+    if (cur_first.from_rom || cur_first.from_patch) n_ucode++;
+    finish_instruction(u);
+    if (!pend.valid) cur = CurNone;
+    if (ptr >= model.trace.size() && !pend.valid) done = 1;
+    if (max_insts != 0 && n_insts >= max_insts && !pend.valid) done = 1;
+  endfunction
+
+  // CYCLE
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uop_ready_o <= 1'b0;
+      redirect_o  <= '0;
+      commit_o    <= '0;
+      if (enabled) reset_state();
+    end else if (enabled) begin
+      bit discard;
+      bit after_redirect;
+      discard = redirect_now;
+      after_redirect = discard_prev;
+      discard_prev = discard;
+      cycle++;
+      redirect_now = 0;
+      redirect_o <= '0;
+      commit_o   <= '0;
+
+      // Patch swap seen on the event port
+      if (events_i.seq.commit) begin
+        model.swap();
+        swapped = 1;
+        stale_after_swap = 0;
+      end
+
+      // Redirect-latency path: the first micro-op cache lookup after the redirect
+      // decides, and the first queue write where no lookup was reported
+      if (lat_open && lat_source == 0) begin
+        if (events_i.uc.hit) lat_source = 1;
+        else if (events_i.uc.miss) lat_source = 2;
+        else if (events_i.uq.from_uc != 0) lat_source = 1;
+        else if (events_i.uq.from_decode != 0) lat_source = 2;
+      end
+      if (lat_open && !uop_ready_o) lat_clean = 0;
+
+      if (verbose && (events_i.uq.from_uc != 0 || events_i.uq.from_decode != 0 ||
+                      events_i.uq.from_seq != 0))
+        $display(
+            "[backend] %0d queue write uc %0d decode %0d sequencer %0d stream %0d",
+            cycle,
+            events_i.uq.from_uc,
+            events_i.uq.from_decode,
+            events_i.uq.from_seq,
+            events_i.uq.stream_mode
+        );
+      if (verbose && uop_i.valid[0])
+        $display(
+            "[backend] %0d out valid %b ready %0d lane0 %s",
+            cycle,
+            uop_i.valid,
+            uop_ready_o,
+            uop_str(
+                uop_i.uop[0]
+            )
+        );
+
+      // Held group must stay stable
+      // Only the valid lanes and the valid mask carry meaning
+      if (prev_held && !discard && !after_redirect) begin
+        bit same;
+        string diff;
+        same = (uop_i.valid == prev_group.valid);
+        diff = "";
+        for (int l = 0; l < DeliverW; l++)
+        if (prev_group.valid[l] && uop_i.uop[l] != prev_group.uop[l]) begin
+          same = 0;
+          diff = {
+            diff,
+            $sformatf(
+                "\n  lane %0d was %h\n  lane %0d now %h", l, prev_group.uop[l], l, uop_i.uop[l]
+            )
+          };
+        end
+        if (!same) fail({"uop_o changed while uop_ready_i was low", diff});
+      end
+      prev_held  = uop_i.valid[0] && !uop_ready_o;
+      prev_group = uop_i;
+
+      // Valid prefix
+      for (int l = 1; l < DeliverW; l++)
+      if (uop_i.valid[l] && !uop_i.valid[l-1]) fail("uop_o.valid is not a valid prefix");
+
+      // Handshake
+      if (uop_ready_o) n_ready_cycles++;
+      if (uop_ready_o && uop_i.valid[0] && !done) begin
+        for (int l = 0; l < DeliverW; l++) begin
+          if (!uop_i.valid[l]) break;
+          if (verbose)
+            $display(
+                "[backend] %0d lane %0d%s %s",
+                cycle,
+                l,
+                discard ? " discarded" : "",
+                uop_str(
+                    uop_i.uop[l]
+                )
+            );
+          if (discard) n_dropped++;
+          else take(uop_i.uop[l]);
+        end
+      end
+
+      // Redirect issue
+      if (pend.valid && !done) begin
+        if (pend.delay == 0) issue_redirect();
+        else pend.delay--;
+      end
+
+      // Commit
+      if (commit_want) begin
+        if (commit_due == 0) begin
+          commit_o.valid   <= 1'b1;
+          commit_o.ftq_idx <= commit_idx;
+          commit_want = 0;
+        end else commit_due--;
+      end
+
+      // Rename backpressure for the next cycle
+      uop_ready_o <= ($urandom % 100) >= stall_pct;
+
+      // Watchdog
+      if (!done && !failed && cycle - last_progress > watchdog_cycles)
+        fail($sformatf(
+             "no correct-path micro-op for %0d cycles, waiting for trace line %0d at %0h",
+             watchdog_cycles,
+             ptr,
+             (ptr < model.trace.size()) ? model.trace[ptr].pc : 0
+             ));
+    end
+  end
+
+endmodule

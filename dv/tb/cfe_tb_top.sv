@@ -1,0 +1,781 @@
+// Top-level testbench: the fetch unit with bus models, the back-end model and the test sequences.
+module cfe_tb_top;
+  import cfe_pkg::*;
+  import cfe_tb_mem_pkg::*;
+  import cfe_ref_decode_pkg::*;
+  import cfe_ref_model_pkg::*;
+
+  localparam int unsigned ClockHalf = 5;
+  localparam logic [VaW-1:0] BootAddr = 48'h8000_0000;
+  localparam logic [31:0] ApbId = 32'hcfe1_0001;
+  localparam int unsigned RateWindow = 20000;
+  localparam int unsigned RateWarmup = 0;
+
+  // Requirement figures
+  localparam real TargetRate = 5.5;
+  localparam real TargetUcShare = 85.0;
+  localparam real TargetReadsPerInst = 0.2;
+  localparam int TargetLatencyUc = 9;
+  localparam int TargetLatencyIc = 13;
+  localparam int TargetPatchCost = 2;
+  localparam int TargetPatchLatency = 64;
+
+  // APB registers
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegStatus = 12'h004;
+  localparam logic [11:0] RegCommit = 12'h008;
+  localparam logic [11:0] RegRamAddr = 12'h010;
+  localparam logic [11:0] RegRamLo = 12'h014;
+  localparam logic [11:0] RegRamHi = 12'h018;
+  localparam logic [11:0] RegCamBase = 12'h100;
+  localparam logic [11:0] RegEncBase = 12'h200;
+
+  logic            clk;
+  logic            rst_n;
+
+  cfe_csr_t        csr;
+  cfe_redirect_t   redirect;
+  cfe_commit_t     commit;
+  cfe_uop_group_t  uop;
+  logic            uop_ready;
+  cfe_axi_req_t    axi_req;
+  cfe_axi_resp_t   axi_resp;
+  cfe_ptw_req_t    ptw_req;
+  cfe_ptw_resp_t   ptw_resp;
+  cfe_apb_req_t    apb_req;
+  cfe_apb_resp_t   apb_resp;
+  cfe_events_t     events;
+
+  string           test_name;
+  string           label;  // test and program, for the target lines
+  string           prog_path;
+  string           trace_path;
+  string           rom_path;
+  int unsigned     seed;
+  longint unsigned max_cycles;
+  bit              test_failed;
+  string           test_reason;
+
+  // CLOCK
+  initial clk = 1'b0;
+  always #(ClockHalf) clk = ~clk;
+
+  // DESIGN
+  cfe_ifu_top #(
+      .Cfg(CfeDefaultCfg)
+  ) u_dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .test_en_i  (1'b0),
+      .boot_addr_i(BootAddr),
+      .csr_i      (csr),
+      .redirect_i (redirect),
+      .commit_i   (commit),
+      .uop_o      (uop),
+      .uop_ready_i(uop_ready),
+      .axi_req_o  (axi_req),
+      .axi_resp_i (axi_resp),
+      .ptw_req_o  (ptw_req),
+      .ptw_resp_i (ptw_resp),
+      .apb_req_i  (apb_req),
+      .apb_resp_o (apb_resp),
+      .events_o   (events)
+  );
+
+  // MODELS
+  cfe_axi_l2_bfm u_l2 (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .resp_o(axi_resp)
+  );
+
+  cfe_ptw_bfm u_ptw (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (ptw_req),
+      .resp_o(ptw_resp)
+  );
+
+  cfe_apb_bfm u_apb (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (apb_req),
+      .resp_i(apb_resp)
+  );
+
+  cfe_backend_bfm u_backend (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .uop_i      (uop),
+      .uop_ready_o(uop_ready),
+      .redirect_o (redirect),
+      .commit_o   (commit),
+      .csr_o      (csr),
+      .events_i   (events)
+  );
+
+  // Committed stores and satp changes go to the memory and walker models
+  always @(posedge clk) begin
+    while (u_backend.store_q.size() != 0) begin
+      store_t s;
+      s = u_backend.store_q.pop_front();
+      u_l2.apply_store(s.addr, s.data, s.size);
+    end
+    while (u_backend.satp_q.size() != 0) u_ptw.set_satp(u_backend.satp_q.pop_front());
+  end
+
+  // EVENT TOTALS
+  longint unsigned ev_uops_out;
+  longint unsigned ev_insts_out;
+  longint unsigned ev_from_uc;
+  longint unsigned ev_from_decode;
+  longint unsigned ev_from_seq;
+  longint unsigned ev_data_reads;
+  longint unsigned ev_overrides;
+  longint unsigned ev_mispredicts;
+  longint unsigned ev_uc_hits;
+  longint unsigned ev_uc_misses;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ev_uops_out += events.uops_out;
+      ev_insts_out += events.insts_out;
+      ev_from_uc += events.uq.from_uc;
+      ev_from_decode += events.uq.from_decode;
+      ev_from_seq += events.uq.from_seq;
+      ev_data_reads += events.ic.data_reads;
+      ev_overrides += events.pred.overrides;
+      ev_mispredicts += events.pred.be_mispredict;
+      ev_uc_hits += events.uc.hit;
+      ev_uc_misses += events.uc.miss;
+    end
+  end
+
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned uops;
+    longint unsigned insts;
+    longint unsigned from_uc;
+    longint unsigned from_decode;
+    longint unsigned from_seq;
+    longint unsigned data_reads;
+    longint unsigned overrides;
+    longint unsigned mispredicts;
+  } snapshot_t;
+
+  function automatic snapshot_t snap();
+    snapshot_t s;
+    s.cycle = u_backend.cycle;
+    s.uops = u_backend.n_uops;
+    s.insts = u_backend.n_insts;
+    s.from_uc = ev_from_uc;
+    s.from_decode = ev_from_decode;
+    s.from_seq = ev_from_seq;
+    s.data_reads = ev_data_reads;
+    s.overrides = ev_overrides;
+    s.mispredicts = u_backend.n_mispredicts;
+    return s;
+  endfunction
+
+  // HELPERS
+  function automatic void fail(string why);
+    if (!test_failed) begin
+      test_failed = 1;
+      test_reason = why;
+      $display("[tb] FAIL %s", why);
+    end
+  endfunction
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic reset_pulse(int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic string verdict(bit met);
+    return met ? "met" : "MISSED";
+  endfunction
+
+  // Mirrored APB write: the model sees only writes that the design accepted
+  task automatic patch_write(logic [11:0] addr, logic [31:0] data);
+    logic err;
+    u_apb.apb_write(addr, data, 4'hf, 3'b000, err);
+    if (err) fail($sformatf("APB write of %03h got PSLVERR", addr));
+    else u_backend.model.apb_write(addr, data);
+  endtask
+
+  task automatic patch_read(logic [11:0] addr, output logic [31:0] data);
+    logic err;
+    u_apb.apb_read(addr, data, err);
+    if (err) fail($sformatf("APB read of %03h got PSLVERR", addr));
+  endtask
+
+  // Clears every staging table entry, so the image written next is the whole image
+  task automatic patch_clear_tables();
+    for (int e = 0; e < 32; e++) begin
+      patch_write(RegCamBase + 12'(8 * e), 32'h0);
+      patch_write(RegCamBase + 12'(8 * e + 4), 32'h0);
+    end
+    for (int e = 0; e < EncMatchN; e++) begin
+      patch_write(RegEncBase + 12'(16 * e), 32'h0);
+      patch_write(RegEncBase + 12'(16 * e + 4), 32'h0);
+      patch_write(RegEncBase + 12'(16 * e + 8), 32'h0);
+    end
+  endtask
+
+  task automatic patch_ram(int unsigned index, logic [63:0] words[$]);
+    patch_write(RegRamAddr, 32'(index));
+    foreach (words[w]) begin
+      patch_write(RegRamLo, words[w][31:0]);
+      patch_write(RegRamHi, words[w][63:32]);
+    end
+  endtask
+
+  longint unsigned commit_cycle;
+
+  task automatic patch_commit_and_wait(output int unsigned polls);
+    logic [31:0] status;
+    logic [ 7:0] gen_before = u_backend.model.gen;
+    patch_write(RegCommit, 32'h1);
+    commit_cycle = u_backend.cycle;
+    polls = 0;
+    do begin
+      patch_read(RegStatus, status);
+      polls++;
+    end while (status[0] && polls < 2000 && !test_failed && !u_backend.failed);
+    if (u_backend.failed) return;
+    if (status[0]) fail("patch commit still pending after 2000 polls");
+    wait_cycles(2);
+    if (status[15:8] != gen_before + 8'd1)
+      fail($sformatf("STATUS.GEN %0d after a commit from generation %0d", status[15:8], gen_before
+           ));
+    if (u_backend.model.gen != gen_before + 8'd1)
+      fail("no commit event seen on events_o.seq.commit for the swap");
+  endtask
+
+  // Most frequent microcode entry among the trace's instructions
+  function automatic int hot_routine();
+    int count[int];
+    int best = -1;
+    int best_n = 0;
+    for (int unsigned i = 0; i < u_backend.model.trace.size(); i++) begin
+      dec_result_t r;
+      if (u_backend.model.trace[i].len == 0) continue;
+      r = u_backend.model.decode_plain(i);
+      if (r.kind == KindUcode) begin
+        int e = int'(r.entry);
+        if (!count.exists(e)) count[e] = 0;
+        count[e]++;
+      end
+    end
+    foreach (count[e])
+    if (count[e] > best_n) begin
+      best   = e;
+      best_n = count[e];
+    end
+    return best;
+  endfunction
+
+  // Most frequent plain 32-bit instruction that is not a control transfer
+  function automatic logic [31:0] hot_instruction();
+    int count[logic [31:0]];
+    logic [31:0] best = '0;
+    int best_n = 0;
+    for (int unsigned i = 0; i < u_backend.model.trace.size(); i++) begin
+      dec_result_t r;
+      if (u_backend.model.trace[i].len != 4) continue;
+      r = u_backend.model.decode_plain(i);
+      if (r.kind != KindUops || u_backend.model.is_ctrl(i)) continue;
+      if (!count.exists(r.inst32)) count[r.inst32] = 0;
+      count[r.inst32]++;
+    end
+    foreach (count[k])
+    if (count[k] > best_n) begin
+      best   = k;
+      best_n = count[k];
+    end
+    return best;
+  endfunction
+
+  // Microcode word fields
+  function automatic logic [63:0] word_with_seq(logic [63:0] w, logic [1:0] seq,
+                                                logic [11:0] value);
+    w[19:18] = seq;
+    w[11:0]  = value;
+    if (seq == 2'd1 && w[13:12] == 2'd1) w[13:12] = 2'd0;
+    return w;
+  endfunction
+
+  // umov t1 = t1 with the given sequencing
+  function automatic logic [63:0] filler_word(logic [1:0] seq, logic [11:0] value);
+    logic [63:0] w = '0;
+    w[63:60] = UnitAlu;
+    w[59:52] = 8'hc0;
+    w[51:43] = {2'd1, 1'b0, 6'd33};
+    w[42:34] = {2'd1, 1'b0, 6'd33};
+    w[19:18] = seq;
+    w[11:0]  = value;
+    return w;
+  endfunction
+
+  // In place: the entry word is replaced by a copy in the patch RAM
+  task automatic stage_inplace_patch(logic [11:0] entry);
+    logic [8:0] p = {7'd16, entry[1:0]};
+    logic [63:0] words[$];
+    patch_clear_tables();
+    words.push_back(u_backend.model.rom[entry[10:0]]);
+    patch_ram(int'(p), words);
+    patch_write(RegCamBase, {1'b1, 19'b0, entry});
+    patch_write(RegCamBase + 12'd4, {7'b0, p, 16'h0000});
+  endtask
+
+  // Detour: the entry word jumps to one added word in the patch RAM, which jumps back
+  task automatic stage_jump_patch(logic [11:0] entry);
+    logic [8:0] p = {7'd32, entry[1:0]};
+    logic [63:0] w0 = u_backend.model.rom[entry[10:0]];
+    logic [63:0] words[$];
+    bit single = (w0[19:18] >= 2'd2);
+    logic [11:0] back = (w0[19:18] == 2'd1) ? w0[11:0] : entry + 12'd1;
+    patch_clear_tables();
+    words.push_back(word_with_seq(w0, 2'd1, 12'h800 + 12'(p) + 12'd1));
+    words.push_back(single ? filler_word(w0[19:18], 12'h0) : filler_word(2'd1, back));
+    patch_ram(int'(p), words);
+    patch_write(RegCamBase, {1'b1, !single, 2'b00, single ? 12'h0 : back, 4'b0, entry});
+    patch_write(RegCamBase + 12'd4, {7'b0, p, 16'h0000});
+  endtask
+
+  // Encoding match: inst becomes a one-word routine in the patch RAM
+  task automatic stage_enc_patch(logic [31:0] inst);
+    logic [63:0] words[$];
+    patch_clear_tables();
+    words.push_back(filler_word(2'd2, 12'h0));
+    patch_ram(64, words);
+    patch_write(RegEncBase, inst);
+    patch_write(RegEncBase + 12'd4, 32'hffff_ffff);
+    patch_write(RegEncBase + 12'd8, {1'b1, 19'b0, 12'h840});
+  endtask
+
+  // RUN UNTIL THE TRACE ENDS
+  task automatic run_to_end();
+    while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
+      @(posedge clk);
+    if (u_backend.failed) fail(u_backend.fail_reason);
+    else if (!u_backend.done && !test_failed)
+      fail($sformatf(
+           "trace not finished after %0d cycles (line %0d of %0d)",
+           max_cycles,
+           u_backend.ptr,
+           u_backend.model.trace.size()
+           ));
+  endtask
+
+  // TARGET 1
+  task automatic measure_rate();
+    snapshot_t a;
+    snapshot_t b;
+    real rate;
+    real share;
+    real reads;
+    real per_k_over;
+    real per_k_mis;
+    longint unsigned cycles;
+    longint unsigned written;
+    while (u_backend.n_uops == 0 && !u_backend.failed && u_backend.cycle < max_cycles)
+      @(posedge clk);
+    wait_cycles(RateWarmup);
+    a = snap();
+    while (!u_backend.done && !u_backend.failed && u_backend.cycle < a.cycle + RateWindow)
+      @(posedge clk);
+    b = snap();
+    cycles = b.cycle - a.cycle;
+    if (u_backend.failed || cycles == 0) begin
+      $display("TARGET 1 %s: not measured, the run failed at cycle %0d MISSED", label,
+               u_backend.cycle);
+      return;
+    end
+    written = (b.from_uc - a.from_uc) + (b.from_decode - a.from_decode) + (b.from_seq - a.from_seq);
+    rate = real'(b.uops - a.uops) / real'(cycles);
+    share = (written == 0) ? 0.0 : 100.0 * real'(b.from_uc - a.from_uc) / real'(written);
+    reads = (b.insts == a.insts) ? 99.0 : real'(b.data_reads - a.data_reads) / real'(b.insts - a.insts);
+    per_k_over = (b.insts == a.insts) ? 0.0 : 1000.0 * real'(b.overrides - a.overrides) / real'(b.insts - a.insts);
+    per_k_mis = (b.insts == a.insts) ? 0.0 : 1000.0 * real'(b.mispredicts - a.mispredicts) / real'(b.insts - a.insts);
+    $display("TARGET 1 %s: %0.2f micro-ops per cycle over %0d cycles (at least %0.1f over %0d) %s",
+             label, rate, cycles, TargetRate, RateWindow,
+             (cycles < RateWindow) ? "MISSED (window short)" : verdict(rate >= TargetRate));
+    $display("TARGET 1 %s: %0.1f%% of micro-ops from the micro-op cache (at least %0.0f%%) %s",
+             label, share, TargetUcShare, verdict(share >= TargetUcShare));
+    $display("TARGET 1 %s: %0.3f data-way reads per instruction (below %0.1f) %s", label, reads,
+             TargetReadsPerInst, verdict(reads < TargetReadsPerInst));
+    $display("TARGET 1 %s: %0.1f overrides and %0.1f mispredicts per 1000 instructions", label,
+             per_k_over, per_k_mis);
+  endtask
+
+  // TARGET 2
+  function automatic void report_latency();
+    string source_name[4] = '{
+        "unclassified",
+        "micro-op cache hit",
+        "micro-op cache miss",
+        "unused"
+    };
+    string kind_name[4] = '{"plain", "microcoded", "patched", "straddler"};
+    int worst[16];
+    int count[16];
+    longint total[16];
+    foreach (worst[c]) begin
+      worst[c] = 0;
+      count[c] = 0;
+      total[c] = 0;
+    end
+    foreach (u_backend.lat_samples[i]) begin
+      int c = u_backend.lat_class[i];
+      count[c]++;
+      total[c] += u_backend.lat_samples[i];
+      if (u_backend.lat_samples[i] > worst[c]) worst[c] = u_backend.lat_samples[i];
+    end
+    for (int c = 0; c < 16; c++) begin
+      int source = c % 4;
+      int limit = (source == 1) ? TargetLatencyUc : TargetLatencyIc;
+      if (count[c] == 0) continue;
+      $display(
+          "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d) %s",
+          label, source_name[source], kind_name[c/4], worst[c], real'(total[c]) / real'(count[c]),
+          count[c], limit, verdict(worst[c] <= limit));
+    end
+    if (u_backend.lat_samples.size() == 0)
+      $display("TARGET 2 %s: no redirect measured with rename ready", label);
+  endfunction
+
+  // TARGET 3
+  // Mean cycles from the previous instruction's end to the end of each instance of routine
+  // entry, with rename ready
+  task automatic routine_time(logic [11:0] entry, int unsigned instances, output real mean,
+                              output int unsigned seen);
+    longint unsigned prev_end = 0;
+    longint unsigned total = 0;
+    longint unsigned redirects = u_backend.n_redirects;
+    longint unsigned insts = u_backend.n_insts;
+    seen = 0;
+    while (seen < instances && !u_backend.done && !u_backend.failed && !test_failed) begin
+      @(posedge clk);
+      if (u_backend.n_insts != insts) begin
+        int unsigned last_idx = u_backend.ptr - 1;
+        if (u_backend.n_redirects == redirects && prev_end != 0 && u_backend.cur_first.first &&
+            (u_backend.cur_first.from_rom || u_backend.cur_first.from_patch) &&
+            u_backend.model.trace[last_idx].len != 0) begin
+          dec_result_t r = u_backend.model.decode_plain(last_idx);
+          if (r.kind == KindUcode && r.entry == entry) begin
+            total += u_backend.cycle - prev_end;
+            seen++;
+          end
+        end
+        prev_end = u_backend.cycle;
+        redirects = u_backend.n_redirects;
+        insts = u_backend.n_insts;
+      end
+    end
+    mean = (seen == 0) ? 0.0 : real'(total) / real'(seen);
+  endtask
+
+  // TESTS
+  task automatic configure_random();
+    u_backend.stall_pct = 30;
+    u_backend.mispredict_delay_min = 1;
+    u_backend.mispredict_delay_max = 12;
+    u_backend.serial_delay_max = 6;
+    u_l2.set_latency(2, 40);
+    u_l2.set_r_stall(20);
+    u_l2.set_ar_stall(20);
+    u_l2.set_order(1, 1);
+    u_ptw.set_latency(1, 30);
+    u_ptw.set_ready_stall(20);
+  endtask
+
+  task automatic configure_fast();
+    u_backend.stall_pct = 0;
+    u_backend.mispredict_delay_min = 1;
+    u_backend.mispredict_delay_max = 1;
+    u_backend.serial_delay_max = 0;
+    u_l2.set_latency(10, 10);
+    u_l2.set_r_stall(0);
+    u_l2.set_ar_stall(0);
+    u_ptw.set_latency(4, 4);
+    u_ptw.set_ready_stall(0);
+  endtask
+
+  task automatic start_backend();
+    u_backend.start_test();
+  endtask
+
+  // Random tests may stop before the end of a long trace
+  task automatic limit_insts();
+    longint unsigned n;
+    if ($value$plusargs("max_insts=%d", n)) u_backend.max_insts = n;
+  endtask
+
+  task automatic test_reset_mid();
+    logic [31:0] id;
+    logic err;
+    int unsigned when = 300 + ($urandom % 2000);
+    configure_random();
+    limit_insts();
+    start_backend();
+    wait_cycles(when);
+    if (u_backend.failed || u_backend.done) return;
+    $display("[tb] reset at cycle %0d, trace line %0d", u_backend.cycle, u_backend.ptr);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3 + $urandom % 5) @(negedge clk);
+
+    // Released just after an edge, so the APB setup phase falls in the first cycle
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // First cycle after reset: rename ready, a resume to the boot address and an APB read
+    u_backend.redirect_first_cycle(BootAddr);
+    u_apb.apb_read(RegId, id, err);
+    if (err || id != ApbId)
+      fail($sformatf("ID read in the first cycle after reset: %08h err %0d", id, err));
+    run_to_end();
+  endtask
+
+  task automatic test_patch_mid(bit jump);
+    int entry = hot_routine();
+    int unsigned polls;
+    configure_random();
+    start_backend();
+    if (entry < 0) begin
+      fail("program has no microcoded instruction to patch");
+      return;
+    end
+    wait_cycles(1500);
+    if (jump) stage_jump_patch(12'(entry));
+    else stage_inplace_patch(12'(entry));
+    patch_commit_and_wait(polls);
+    wait_cycles(1000 + $urandom % 1000);
+    stage_inplace_patch(12'(entry));
+    patch_commit_and_wait(polls);
+    run_to_end();
+    if (u_backend.n_patched_uops == 0) fail("no patched micro-op was delivered");
+  endtask
+
+  task automatic test_enc_match();
+    logic [31:0] inst;
+    int unsigned polls;
+    if (!$value$plusargs("enc_value=%h", inst)) inst = hot_instruction();
+    configure_random();
+    start_backend();
+    if (inst == 0) begin
+      fail("program has no plain 32-bit instruction to divert");
+      return;
+    end
+    $display("[tb] diverting %08h", inst);
+    limit_insts();
+    wait_cycles(3000);
+    stage_enc_patch(inst);
+    patch_commit_and_wait(polls);
+    run_to_end();
+    if (u_backend.n_patched_uops == 0)
+      fail("the diverted instruction never ran from the patch RAM");
+  endtask
+
+  task automatic test_patch_cost();
+    int entry = hot_routine();
+    real base;
+    real in_place;
+    real jump;
+    int unsigned n0;
+    int unsigned n1;
+    int unsigned n2;
+    int unsigned polls;
+    configure_fast();
+    start_backend();
+    if (entry < 0) begin
+      fail("program has no microcoded instruction to patch");
+      return;
+    end
+    routine_time(12'(entry), 20, base, n0);
+    stage_inplace_patch(12'(entry));
+    patch_commit_and_wait(polls);
+    routine_time(12'(entry), 20, in_place, n1);
+    stage_jump_patch(12'(entry));
+    patch_commit_and_wait(polls);
+    routine_time(12'(entry), 20, jump, n2);
+    if (n0 == 0 || n1 == 0 || n2 == 0) begin
+      fail($sformatf("routine 0x%03h measured %0d/%0d/%0d times", entry, n0, n1, n2));
+      return;
+    end
+    $display("TARGET 3 %s: routine 0x%03h takes %0.1f cycles unpatched", label, entry, base);
+    $display("TARGET 3 %s: in-place patch costs %0.1f cycles more (at most %0d) %s", label,
+             in_place - base, TargetPatchCost, verdict(in_place - base <= real'(TargetPatchCost)));
+    $display("TARGET 3 %s: jump patch costs %0.1f cycles more (at most %0d) %s", label,
+             jump - base, TargetPatchCost, verdict(jump - base <= real'(TargetPatchCost)));
+    run_to_end();
+  endtask
+
+  task automatic test_patch_latency();
+    int entry = hot_routine();
+    int unsigned polls;
+    longint unsigned patched_before;
+    longint unsigned start;
+    configure_fast();
+    start_backend();
+    if (entry < 0) begin
+      fail("program has no microcoded instruction to patch");
+      return;
+    end
+    wait_cycles(3000);
+    stage_inplace_patch(12'(entry));
+    patched_before = u_backend.n_patched_uops;
+    patch_write(RegCommit, 32'h1);
+    start = u_backend.cycle;
+    while (u_backend.n_patched_uops == patched_before && !u_backend.failed && !u_backend.done &&
+           u_backend.cycle < start + 5000)
+      @(posedge clk);
+    if (u_backend.n_patched_uops == patched_before) begin
+      fail("no patched micro-op within 5000 cycles of the commit");
+      return;
+    end
+    $display("TARGET 4 %s: commit to first patched micro-op %0d cycles (at most %0d) %s", label,
+             u_backend.cycle - start - 1, TargetPatchLatency, verdict(
+             u_backend.cycle - start - 1 <= TargetPatchLatency));
+    run_to_end();
+  endtask
+
+  // Expected micro-ops of every distinct instruction in the trace, for reading
+  // against the disassembly
+  task automatic decode_dump();
+    bit seen[logic [63:0]];
+    for (int unsigned i = 0; i < u_backend.model.trace.size(); i++) begin
+      cfe_uop_t q[$];
+      string why;
+      if (seen.exists(u_backend.model.trace[i].pc)) continue;
+      seen[u_backend.model.trace[i].pc] = 1;
+      void'(u_backend.model.expand_inst(i, 8'd0, q, why));
+      $display("%0h: %08h %s", u_backend.model.trace[i].pc, u_backend.model.trace[i].insn, why);
+      foreach (q[k]) $display("    %s", uop_str(q[k]));
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int loaded;
+    rst_n = 1'b0;
+    test_failed = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("prog=%s", prog_path)) prog_path = "";
+    if (!$value$plusargs("trace=%s", trace_path)) begin
+      trace_path = prog_path;
+      if (trace_path.len() > 4 && trace_path.substr(
+              trace_path.len() - 4, trace_path.len() - 1
+          ) == ".hex")
+        trace_path = {trace_path.substr(0, trace_path.len() - 5), ".trace"};
+    end
+    if (!$value$plusargs("rom=%s", rom_path)) rom_path = "build/ucode/rom.hex";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    void'($urandom(seed));
+
+    loaded = mem_load_hex(prog_path);
+    if (u_backend.model.load_trace(trace_path) <= 0)
+      fail($sformatf("cannot read trace %s", trace_path));
+    u_backend.model.load_rom(rom_path);
+    if (!u_backend.model.rom_loaded) fail($sformatf("cannot read microcode image %s", rom_path));
+    if (!test_failed && u_backend.model.trace[0].pc[VaW-1:0] != BootAddr)
+      fail("trace does not start at the boot address");
+    label = test_name;
+    for (int i = prog_path.len() - 1; i >= 0; i--) begin
+      if (prog_path[i] == "/") begin
+        label = {test_name, " ", prog_path.substr(i + 1, prog_path.len() - 5)};
+        break;
+      end
+    end
+    $display("[tb] test %s, program %s (%0d bytes, %0d trace lines), seed %0d", test_name,
+             prog_path, loaded, u_backend.model.trace.size(), seed);
+
+    if (!test_failed) begin
+      wait_cycles(5);
+      @(negedge clk);
+      rst_n = 1'b1;
+      case (test_name)
+        "smoke": begin
+          configure_fast();
+          limit_insts();
+          start_backend();
+          run_to_end();
+        end
+        "random": begin
+          configure_random();
+          limit_insts();
+          start_backend();
+          run_to_end();
+        end
+        "redirects": begin
+          configure_random();
+          u_backend.inject_interrupt_pm = 4;
+          u_backend.inject_fencei_pm = 2;
+          u_backend.inject_sfence_pm = 2;
+          u_backend.inject_resume_pm = 6;
+          limit_insts();
+          start_backend();
+          run_to_end();
+        end
+        "reset": test_reset_mid();
+        "patch_mid": test_patch_mid(0);
+        "patch_jump": test_patch_mid(1);
+        "enc_match": test_enc_match();
+        "rate": begin
+          configure_fast();
+          start_backend();
+          measure_rate();
+          if (u_backend.failed) fail(u_backend.fail_reason);
+        end
+        "latency": begin
+          configure_fast();
+          u_backend.inject_resume_pm = 20;
+          start_backend();
+          if ($test$plusargs("patched")) begin
+            int entry;
+            int unsigned polls;
+            entry = hot_routine();
+            if (entry < 0) fail("program has no microcoded instruction to patch");
+            else begin
+              wait_cycles(500);
+              stage_inplace_patch(12'(entry));
+              patch_commit_and_wait(polls);
+            end
+          end
+          run_to_end();
+          report_latency();
+        end
+        "patch_cost": test_patch_cost();
+        "patch_latency": test_patch_latency();
+        "decode_dump": decode_dump();
+        default: fail($sformatf("unknown test %s", test_name));
+      endcase
+    end
+
+    // The back-end model's reason names the first wrong micro-op, so it wins
+    if (u_backend.failed) begin
+      test_failed = 1;
+      test_reason = u_backend.fail_reason;
+    end
+    $display(
+        "[tb] %0d cycles, %0d micro-ops, %0d instructions (%0d fused pairs, %0d microcoded), %0d dropped, %0d mispredicts, %0d redirects, %0d traps",
+        u_backend.cycle, u_backend.n_uops, u_backend.n_insts, u_backend.n_fused, u_backend.n_ucode,
+        u_backend.n_dropped, u_backend.n_mispredicts, u_backend.n_redirects, u_backend.n_traps);
+    if (test_failed) begin
+      $display("FAIL %s: %s", test_name, test_reason);
+      $fatal(1, "test failed");
+    end
+    $display("PASS %s", test_name);
+    $finish(0);
+  end
+
+endmodule

@@ -1,0 +1,8 @@
+dv/tb/cfe_tb_mem_pkg.sv
+dv/tb/cfe_ref_decode_pkg.sv
+dv/tb/cfe_ref_model_pkg.sv
+dv/tb/cfe_axi_l2_bfm.sv
+dv/tb/cfe_ptw_bfm.sv
+dv/tb/cfe_apb_bfm.sv
+dv/tb/cfe_backend_bfm.sv
+dv/tb/cfe_tb_top.sv

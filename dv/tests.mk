@@ -1,0 +1,102 @@
+# Top-level testbench build, the test list and the test run with its summary.
+
+TB_DIR        := $(BUILD)/tb
+TB_BIN        := $(TB_DIR)/Vcfe_tb_top
+TB_ROM        := $(TB_DIR)/rom.hex
+TB_FILES      := dv/tb/files.f
+TB_JOBS       ?= 2
+TB_TIMEOUT    ?= 900
+KNOWN_FAILURES := dv/tests/known_failures.txt
+
+# Instructions retired before a random test stops
+TB_INSTS      ?= 20000
+
+# PROGRAM GROUPS
+# A group left empty by the programs present still gets a test, which fails on the
+# missing program rather than being skipped.
+LOOP_PROGS    := $(or $(filter loop_%,$(CASE_PROGS)),missing_loop_program)
+VECTOR_PROG   := $(or $(firstword $(filter vec%,$(CASE_PROGS))),missing_vector_program)
+STRADDLE_PROG := $(or $(firstword $(filter straddl%,$(CASE_PROGS))),missing_straddler_program)
+PATCH_PROG    := $(or $(filter patch_midflight,$(CASE_PROGS)),$(VECTOR_PROG))
+ENC_PROG      := $(or $(filter enc_match,$(CASE_PROGS)),$(firstword $(LOOP_PROGS)))
+RESET_PROGS   := $(firstword $(LOOP_PROGS)) $(firstword $(RANDOM_PROGS))
+
+# TEST LIST
+# One line per test: name, testbench test, program, seed.
+TOP_TESTS :=
+define top_test
+TOP_TESTS += $(1)
+TEST_ARGS_$(1) := +test=$(2) +prog=$(PROG_DIR)/$(3).hex +seed=$(4) +verilator+seed+$(4)
+endef
+
+$(eval $(call top_test,smoke,smoke,$(firstword $(LOOP_PROGS)),1))
+$(foreach p,$(PROGRAMS),$(eval $(call top_test,random_$(p),random,$(p),11)))
+$(foreach p,$(PROGRAMS),$(eval $(call top_test,redirects_$(p),redirects,$(p),23)))
+$(foreach p,$(RESET_PROGS),$(eval $(call top_test,reset_$(p),reset,$(p),37)))
+$(eval $(call top_test,patch_mid,patch_mid,$(PATCH_PROG),41))
+$(eval $(call top_test,patch_jump,patch_jump,$(PATCH_PROG),43))
+$(eval $(call top_test,enc_match_xori,enc_match,$(ENC_PROG),47))
+$(eval $(call top_test,enc_match_cslli,enc_match,$(ENC_PROG),53))
+TEST_ARGS_enc_match_xori += +enc_value=5a57c793
+TEST_ARGS_enc_match_cslli += +enc_value=00571713
+$(foreach p,$(LOOP_PROGS),$(eval $(call top_test,rate_$(p),rate,$(p),5)))
+$(eval $(call top_test,latency_loop,latency,$(firstword $(LOOP_PROGS)),7))
+$(eval $(call top_test,latency_vector,latency,$(VECTOR_PROG),7))
+$(eval $(call top_test,latency_straddler,latency,$(STRADDLE_PROG),7))
+$(eval $(call top_test,latency_patched,latency,$(PATCH_PROG),7))
+TEST_ARGS_latency_patched += +patched
+$(eval $(call top_test,patch_cost,patch_cost,$(PATCH_PROG),3))
+$(eval $(call top_test,patch_latency,patch_latency,$(PATCH_PROG),3))
+
+UNIT_TESTS    := $(addprefix unit_,$(UNITS))
+ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: test tb test-list
+
+test-list:
+	@for t in $(ALL_TESTS); do echo $$t; done
+
+# BUILD
+$(TB_ROM): ucode/ucasm.py ucode/cfe_microcode.uasm
+	@mkdir -p $(@D)
+	$(PYTHON) ucode/ucasm.py --no-sv --hex $@
+
+$(TB_BIN): $(shell cat $(RTL_F)) $(shell cat $(TB_FILES)) $(RTL_F) $(TB_FILES)
+	@mkdir -p $(TB_DIR)
+	$(VL_SIM) --Mdir $(TB_DIR) -o Vcfe_tb_top --top-module cfe_tb_top \
+	  -f $(RTL_F) -f $(TB_FILES) > $(TB_DIR)/build.log 2>&1 || (tail -n 30 $(TB_DIR)/build.log; false)
+
+tb: $(TB_BIN) $(TB_ROM)
+
+# RUN
+$(TB_DIR)/results/unit_%.result:
+	@mkdir -p $(@D) $(TB_DIR)/logs
+	@if $(MAKE) --no-print-directory JOBS=1 unit-$* > $(TB_DIR)/logs/unit_$*.log 2>&1; \
+	  then echo pass > $@; else echo fail > $@; fi
+
+$(TB_DIR)/results/%.result:
+	@mkdir -p $(@D) $(TB_DIR)/logs
+	@timeout $(TB_TIMEOUT) $(TB_BIN) $(TEST_ARGS_$*) +rom=$(TB_ROM) +max_insts=$(TB_INSTS) \
+	  +verilator+rand+reset+2 > $(TB_DIR)/logs/$*.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(TB_DIR)/logs/$*.log; \
+	  then echo pass > $@; else echo fail > $@; fi
+
+test: tb programs
+	@rm -rf $(TB_DIR)/results
+	@$(MAKE) --no-print-directory -k -j$(TB_JOBS) \
+	  $(foreach t,$(ALL_TESTS),$(TB_DIR)/results/$(t).result) || true
+	@pass=0; fail=0; bad=0; \
+	for t in $(ALL_TESTS); do \
+	  r=$$(cat $(TB_DIR)/results/$$t.result 2>/dev/null || echo fail); \
+	  known=$$(grep -E "^$$t( |$$)" $(KNOWN_FAILURES) 2>/dev/null | head -n 1); \
+	  if [ "$$r" = pass ]; then pass=$$((pass+1)); echo "PASS $$t"; \
+	  else fail=$$((fail+1)); \
+	    why=$$(grep -h -m 1 '^FAIL' $(TB_DIR)/logs/$$t.log 2>/dev/null | cut -c1-200); \
+	    if [ -n "$$known" ]; then echo "FAIL $$t (known) $$why"; \
+	    else bad=$$((bad+1)); echo "FAIL $$t $$why"; fi; \
+	  fi; \
+	done; \
+	echo "Measured targets:"; \
+	for t in $(TOP_TESTS); do grep -h '^TARGET' $(TB_DIR)/logs/$$t.log 2>/dev/null; done; \
+	echo "test: $$pass passed, $$fail failed"; \
+	[ $$bad -eq 0 ]
