@@ -95,7 +95,7 @@ Op   Name       Instructions
 0x12 SLLW       ``sllw``; ``slliw`` (shamt)
 0x1A SRLW       ``srlw``; ``srliw`` (shamt)
 0x1B SRAW       ``sraw``; ``sraiw`` (shamt)
-0x20 AUIPC      ``auipc``: ``rd = pc + imm``, U-imm
+0x20 AUIPC      ``auipc``: ``rd = pc + imm``, U-imm, ``rs1 = RegNone``
 0x21 LUI        ``lui``: ``rd = imm``, U-imm, ``rs1 = RegNone``
 0x22 LINK       second micro-op of a cracked jump: ``rd = pc + imm``, ``imm``
                 is the instruction length (2 or 4)
@@ -158,7 +158,7 @@ Loads and stores
 always cracked into an address micro-op and a data micro-op (see `Cracks`_).
 The operation value is ``funct3`` for integer accesses and ``0x10 | funct3``
 for floating-point accesses, and ``0x80`` is added on the store data
-micro-op.
+micro-op. Loads and stores, integer and floating point, have ``aux = 0``.
 
 ==== ======= =========================== ==================================
 Op   Unit    Load                        Store (address / data)

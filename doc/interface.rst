@@ -206,7 +206,8 @@ across two groups only when they come from the microcode sequencer.
    * - ``pred_taken``, ``pred_target``
      - 1, 48
      - Prediction for the control transfer that ends a fetch block. Set only
-       on the last micro-op of that instruction.
+       on that instruction's control-transfer micro-op, which is the first
+       micro-op of a cracked jump.
    * - ``fault``, ``fault_upper``
      - 3, 1
      - Fetch fault (access fault, page fault, illegal instruction). With
