@@ -64,6 +64,39 @@ $(BUILD)/ucode/rom.hex: ucode/cfe_microcode.uasm ucode/ucasm.py
 	mkdir -p $(dir $@)
 	python3 ucode/ucasm.py --no-sv --hex $@
 
+# SYNTHESIS
+# synth: full size, Yosys and OpenSTA at the slow corner, on a copy of rtl/.
+# pnr: the OpenROAD flow on syn/config.mk at reduced size (outside CI).
+SYNTH_DIR      := $(BUILD)/synth
+ASAP7_LIB      := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_STDCELLS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+                  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
+SYNTH_MACROS   := fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeregfile_64x64
+SYNTH_ENV      := TMPDIR=/tmp SYNTH_TOP=$(TOP) SYNTH_OUT=$(abspath $(SYNTH_DIR)) SYNTH_PERIOD=3125 \
+                  SYNTH_STDCELL_LIBS="$(patsubst %,$(abspath $(SYNTH_DIR))/lib/asap7sc7p5t_%.lib,$(SYNTH_STDCELLS))" \
+                  SYNTH_MACRO_LIBS="$(patsubst %,$(ASAP7_LIB)/%.lib,$(SYNTH_MACROS))"
+
+.PHONY: synth pnr
+
+synth:
+	rm -rf $(SYNTH_DIR)/src
+	mkdir -p $(SYNTH_DIR)/src $(SYNTH_DIR)/lib
+	cp -r rtl syn $(SYNTH_DIR)/src/
+	for cell in $(SYNTH_STDCELLS); do \
+	  zcat -f $(ASAP7_LIB)/asap7sc7p5t_$$cell.lib* > $(SYNTH_DIR)/lib/asap7sc7p5t_$$cell.lib; \
+	done
+	cd $(SYNTH_DIR)/src && iverilog -g2012 -DSYNTHESIS -o ../tb_ram_map.vvp rtl/common/cfe_ram_1p.sv \
+	  rtl/common/cfe_ram_1r1w.sv $(patsubst %,rtl/common/%.sv,$(SYNTH_MACROS)) syn/tb_ram_*.sv
+	vvp -n $(SYNTH_DIR)/tb_ram_map.vvp | tee $(SYNTH_DIR)/tb_ram_map.log | grep -q '^PASS'
+	cd $(SYNTH_DIR)/src && $(SYNTH_ENV) $(YOSYS) -q -l ../yosys.log -c syn/synth.tcl
+	cd $(SYNTH_DIR)/src && $(SYNTH_ENV) sta -no_init -no_splash -exit syn/sta.tcl > ../sta.log
+	cat $(SYNTH_DIR)/wns.txt $(SYNTH_DIR)/tns.txt $(SYNTH_DIR)/unit_paths.txt
+
+pnr:
+	mkdir -p $(BUILD)/pnr
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  CFE_ROOT=$(abspath .) WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=3
+
 # MODEL CHECKING (outside CI)
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model

@@ -15,3 +15,8 @@ export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
+
+# RAM macros of the full and reduced sizes
+CFE_MACROS                 = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeregfile_64x64
+export ADDITIONAL_LEFS     = $(foreach m,$(CFE_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(CFE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

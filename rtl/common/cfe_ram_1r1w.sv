@@ -6,22 +6,184 @@ module cfe_ram_1r1w #(
     input  logic                     clk_i,
     input  logic                     re_i,
     input  logic [$clog2(Depth)-1:0] raddr_i,
-    output logic [Width-1:0]         rdata_o,
+    output logic [        Width-1:0] rdata_o,
     input  logic                     we_i,
     input  logic [$clog2(Depth)-1:0] waddr_i,
-    input  logic [Width-1:0]         wdata_i
+    input  logic [        Width-1:0] wdata_i
 );
 
-  // STORAGE
-  // A read of the address written in the same cycle returns the old contents.
-  logic [Width-1:0] mem_q[Depth];
+`ifdef SYNTHESIS
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned MaxFlopBits = 4096;
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
+  // MACRO SHAPES
+  // Cost is the footprint with its 2 um halo plus a fixed 400 um2 per macro,
+  // as for the one-port wrapper.
+  localparam int unsigned Rf128x64 = 0;
+  localparam int unsigned Rf64x64 = 1;
+  localparam int unsigned Rf32x46 = 2;
+  localparam int unsigned NumShapes = Rf32x46 + 1;
+
+  function automatic int unsigned shape_depth(int unsigned shape);
+    case (shape)
+      Rf128x64: return 128;
+      Rf64x64:  return 64;
+      default:  return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(int unsigned shape);
+    case (shape)
+      Rf128x64: return 64;
+      Rf64x64:  return 64;
+      default:  return 46;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_cost(int unsigned shape);
+    case (shape)
+      Rf128x64: return 865;
+      Rf64x64:  return 796;
+      default:  return 610;
+    endcase
+  endfunction
+
+  function automatic int unsigned tile_count(int unsigned shape);
+    return ((Depth + shape_depth(shape) - 1) / shape_depth(shape)) *
+        ((Width + shape_width(shape) - 1) / shape_width(shape));
+  endfunction
+
+  function automatic int unsigned best_shape();
+    int unsigned best = 0;
+    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
+      if (tile_count(shape) * shape_cost(shape) < tile_count(best) * shape_cost(best)) begin
+        best = shape;
+      end
     end
-    if (re_i) begin
-      rdata_o <= mem_q[raddr_i];
+    return best;
+  endfunction
+
+  localparam int unsigned Shape = best_shape();
+  localparam bit UseMacro = Depth * Width > MaxFlopBits;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (UseMacro) begin : g_macro
+`ifdef SYNTHESIS
+    // TILING
+    localparam int unsigned MacroDepth = shape_depth(Shape);
+    localparam int unsigned MacroWidth = shape_width(Shape);
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
+
+    logic [Cols*MacroWidth-1:0]                      wdata_pad;
+    // The pad bits of the last column are never read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [Cols*MacroWidth-1:0]                      read_word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
+    logic [     MacroAddrW-1:0]                      macro_raddr;
+    logic [     MacroAddrW-1:0]                      macro_waddr;
+    logic [           RowW-1:0]                      read_row;
+    logic [           RowW-1:0]                      write_row;
+    logic [           RowW-1:0]                      read_row_q;
+
+    assign wdata_pad = (Cols * MacroWidth)'(wdata_i);
+
+    if (AddrW >= MacroAddrW) begin : g_addr_split
+      assign macro_raddr = raddr_i[MacroAddrW-1:0];
+      assign macro_waddr = waddr_i[MacroAddrW-1:0];
+      if (Rows > 1) begin : g_row
+        assign read_row  = raddr_i[AddrW-1:MacroAddrW];
+        assign write_row = waddr_i[AddrW-1:MacroAddrW];
+      end else begin : g_single_row
+        assign read_row  = '0;
+        assign write_row = '0;
+      end
+    end else begin : g_addr_pad
+      assign macro_raddr = MacroAddrW'(raddr_i);
+      assign macro_waddr = MacroAddrW'(waddr_i);
+      assign read_row    = '0;
+      assign write_row   = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    assign read_word = row_rdata[read_row_q];
+    assign rdata_o   = read_word[Width-1:0];
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row_tile
+      logic row_re;
+      logic row_we;
+      assign row_re = re_i && (read_row == RowW'(r));
+      assign row_we = we_i && (write_row == RowW'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col_tile
+        logic [MacroWidth-1:0] tile_wdata;
+        logic [MacroWidth-1:0] tile_rdata;
+
+        assign tile_wdata = wdata_pad[c*MacroWidth+:MacroWidth];
+        assign row_rdata[r][c*MacroWidth+:MacroWidth] = tile_rdata;
+
+        if (Shape == Rf128x64) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata),
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ('1)
+          );
+        end else if (Shape == Rf64x64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata),
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ('1)
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (macro_raddr),
+              .rdata_out(tile_rdata),
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (macro_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ('1)
+          );
+        end
+      end
+    end
+`endif
+  end else begin : g_flops
+    // STORAGE
+    // A read of the address written in the same cycle returns the old contents.
+    logic [Width-1:0] mem_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+      if (re_i) begin
+        rdata_o <= mem_q[raddr_i];
+      end
     end
   end
 
