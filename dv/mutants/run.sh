@@ -9,6 +9,7 @@ work="$root/build/mutants"
 jobs=${MUTANT_JOBS:-4}
 [ -f "$table" ] || { echo "mutants: table missing"; exit 1; }
 mkdir -p "$work"
+results="$work/results.$$.txt"
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 class=$5 old=$6 new=$7 test=$8 waiver=$9
@@ -47,11 +48,11 @@ tr -d '\r' < "$table" | tail -n +2 | while IFS=$'\t' read -r id unit rest; do
   if [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx "$unit"; then
     printf '%s\t%s\t%s\n' "$id" "$unit" "$rest"
   fi
-done | tr '\t\n' '\0\0' | xargs -0 -n 9 -P "$jobs" bash -c 'run_one "$@"' _ > "$work/results.txt"
+done | tr '\t\n' '\0\0' | xargs -0 -n 9 -P "$jobs" bash -c 'run_one "$@"' _ > "$results"
 
-sort -n -k2 "$work/results.txt"
-killed=$(grep -c '^killed' "$work/results.txt")
-survived=$(grep -c '^survived' "$work/results.txt")
-other=$(grep -vc '^killed\|^survived\|^waived' "$work/results.txt")
+sort -n -k2 "$results"
+killed=$(grep -c '^killed' "$results")
+survived=$(grep -c '^survived' "$results")
+other=$(grep -vc '^killed\|^survived\|^waived' "$results")
 echo "mutants: $killed passed, $((survived + other)) failed"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
