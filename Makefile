@@ -49,10 +49,11 @@ build-unit-%: $(BUILD)/unit/%/Vtb_%
 unit: $(addprefix unit-,$(UNITS))
 
 # MUTANTS
-# MUTANT_UNITS lists the units whose own tests pass; their rows of the table run.
+# MUTANT_UNITS narrows the run to some units; left empty, every row of the table runs.
 MUTANT_UNITS ?=
+MUTANT_JOBS  ?= 4
 mutants:
-	dv/mutants/run.sh $(MUTANT_UNITS)
+	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
 
 -include dv/programs.mk
 -include dv/tests.mk
