@@ -19,19 +19,21 @@ Stage                  Work                                                 Regi
 window                 accept ``cfe_fetch_window_t``, start slot from the   ``s1_*``
                        block start and the carried end, 16-halfword
                        boundary chain, control-transfer class per halfword
-align                  end checks and pre-decode redirect, pick up to 6     ``out_*``
-                       instruction starts, build ``cfe_inst_group_t``
-decode 1               compressed expansion, encoding match, table decode,  ``d2_*``
+align and decode 1     end checks and pre-decode redirect, pick up to 6     ``d2_*``
+                       instruction starts, build ``cfe_inst_group_t``, then
+                       compressed expansion, encoding match, table decode,
                        microcode detection, sequencer start, on the skid
-                       register or the pre-decode output register
+                       register or the group of the align stage
 decode 2               fusion, cracking, packing into at most 8 micro-ops,  ``out_*``
                        sequencer starts still owed by the group
 ====================== ==================================================== =========
 
 A window taken in cycle *t* gives its first decode group on ``dec_valid_o``
-in cycle *t + 4* when nothing stalls. The boundary chain and the decode with
+in cycle *t + 3* when nothing stalls. The boundary chain and the decode with
 fusion are the two long paths of these units, so we end each of them in a
-register.
+register. The align stage has no output register. Its group selection (start
+ranking and the 16-to-6 lane select) runs in front of decode 1 in the same
+cycle, which saves one cycle on every redirect to the build path.
 A window that holds more than 6 instructions takes one extra align cycle per
 6, and a decode group of more than 8 micro-ops or with a placeholder in the
 middle takes one extra decode 2 cycle per part. A placeholder whose start
@@ -137,8 +139,8 @@ its lower half, which holds the opcode.
 Decode
 ------
 
-Decode 1 works on the skid register while it is full and on the pre-decode
-output register otherwise. Each of the 6 lanes expands a compressed
+Decode 1 works on the skid register while it is full and on the group offered
+by the align stage otherwise. Each of the 6 lanes expands a compressed
 instruction, matches the 32-bit form against the 8 encoding-match entries and
 decodes it with the table.
 
@@ -201,7 +203,9 @@ Port              Dir Use
 ``win_*``         in  one window per handshake, taken only when the
                       align stage is free or finishes in this cycle
 ``inst_*``        out instruction group, valid prefix, one block, held
-                      while ``inst_ready_i`` is low
+                      while ``inst_ready_i`` is low, driven from the
+                      align stage registers (``inst_valid_o`` does not
+                      depend on ``inst_ready_i``)
 ``pd_redirect_o`` out one-cycle pulse, registered
 ``slot_wb_o``     out one-cycle pulse per checked block, registered
 ================= === =====================================================
@@ -268,9 +272,10 @@ reset in mid-traffic) was never reached.
 ============================== ========================================
 Run                            Result
 ============================== ========================================
-``make unit-decode``           PASS, 6 programs, 10,513 cycles,
-                               161 flushes, 97 groups of 6 placeholders
-seeds 2 to 16                  PASS, 7,700 to 9,900 cycles each
+``make unit-decode``           PASS, 6 programs, 8,440 cycles,
+                               189 flushes, 71 groups of 6 placeholders
+seeds 2 to 16                  PASS, 7,600 to 8,700 cycles each, except
+                               seeds 9 and 11 (see known limits)
 the same testbench with        FAIL, watchdog: no instruction delivered
 decode 1 holding a group       for 2,000 cycles, at the first window of
 until all of its starts are    placeholders
@@ -288,6 +293,12 @@ generic-gate synthesis of      46,700 cells (42,900 without the skid
                                path 41 levels, from the pre-decode
                                output through expansion, match and
                                table decode to ``d2_sent_q``
+generic-gate synthesis of      64,000 cells, longest path 103 two-input
+both units together, align     levels (99 with the output register),
+stage without output register  still from ``end_slot`` through the
+(Yosys, ABC)                   redirect target adder, so the new path
+                               through group selection into decode 1
+                               is shorter than that
 ============================== ========================================
 
 The decoder runs on a clock gate enabled by ``!idle_o`` or a flush, as in
@@ -304,6 +315,11 @@ Known limits
 * The pre-decode does not report a held straddler half. The queue must not
   return to stream mode before the block that holds the straddler has been
   delivered (its ``block_last``).
+* With random initial state, seeds 9 and 11 of the unit testbench stop at
+  35 ns on ``a_hold_group``, before the first window. The hold check's
+  flops run on the gated decoder clock and keep a random value when that
+  clock does not tick during reset. Seed 22 stops the same way with the
+  align output register in place, so only the seeds that hit it have moved.
 * A fused micro-op stands at its second instruction, so a micro-op cache
   lookup that starts at the first instruction of a fused pair finds no slot
   at that offset.

@@ -51,7 +51,7 @@ Ports
        too
    * - ``data_en_i``
      - in
-     - data arrays may be read together with the tags
+     - data arrays may be read together with the tags of a queued request
    * - ``epoch_i``
      - in
      - micro-op cache epoch, copied into each window
@@ -159,11 +159,18 @@ is forwarded to the queued requests, so that the second window of a line does
 not repeat the first one's mispredict. The ``way_mispredict`` event counts each
 mispredict, and each costs one cycle.
 
-``data_en_i`` low turns the lookup into a serial one: the tags are read first,
-and the data RAM of the hit way only in the next cycle, through a replay. A miss
-or a fault then reads no data at all. The micro-op queue holds the enable low
-while the micro-op cache streams, when a lookup is rare. A request is never
-refused because of ``data_en_i``.
+``data_en_i`` low turns the lookup of a queued request into a serial one: the
+tags are read first, and the data RAM of the hit way only in the next cycle,
+through a replay. A miss or a fault then reads no data at all. The micro-op
+queue holds the enable low while the micro-op cache streams, when a lookup is
+rare. A request is never refused because of ``data_en_i``.
+
+A request that issues in the cycle of its handshake (the request queue is
+empty) reads its predicted data way whatever ``data_en_i`` says. Only the build
+path sends requests, and the enable rises one cycle after the front end has
+switched to build, so the first block after a redirect to the build path would
+otherwise always replay. On a hit this costs no extra read, because the replay
+would read the same way, and it saves one cycle on that block.
 
 Misses and MSHRs
 ----------------
@@ -394,44 +401,44 @@ costs one cycle.
      - Full size
      - Small
    * - Windows checked
-     - 26,836
-     - 24,096
+     - 28,536
+     - 25,115
    * - Windows with ``installed`` high
-     - 18,393
-     - 15,218
+     - 17,395
+     - 15,698
    * - Good windows with ``installed`` low (alias waiter, line replaced while waiting)
      - 1
-     - 17
+     - 24
    * - Extra windows (of them translated across a page)
-     - 2,865 (12)
-     - 2,608 (10)
+     - 2,984 (10)
+     - 2,749 (10)
    * - Access faults, page faults
-     - 1,204, 7,238
-     - 1,039, 7,822
+     - 1,316, 9,824
+     - 1,087, 8,306
    * - Bursts, of them with an error
-     - 14,317, 708
-     - 10,621, 445
+     - 13,620, 655
+     - 10,807, 541
    * - Back-invalidations
-     - 13,105
-     - 9,794
+     - 12,461
+     - 9,944
    * - Demand misses, prefetches
-     - 9,172, 5,145
-     - 8,661, 1,961
+     - 8,710, 4,910
+     - 8,717, 2,090
    * - Demand misses joining a prefetch that fails
-     - 133
-     - 56
+     - 119
+     - 71
    * - Way mispredicts
-     - 341
-     - 306
+     - 324
+     - 336
    * - Walks
-     - 2,073
-     - 2,633
+     - 2,419
+     - 2,732
    * - fence.i (bursts in flight at the fence)
-     - 286 (479)
-     - 277 (345)
+     - 294 (468)
+     - 250 (299)
    * - sfence.vma, flushes, resets
-     - 395, 395, 1
-     - 399, 357, 1
+     - 384, 414, 1
+     - 408, 394, 1
 
 The run fails when one of these classes is never reached (the good windows with
 ``installed`` low are required at the small size only). Seeds 1 to 9 pass. In

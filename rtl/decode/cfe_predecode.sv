@@ -96,8 +96,6 @@ module cfe_predecode
   logic [EndW-1:0] carry_end_q;
 
   logic drop_q;
-  logic out_valid_q;
-  cfe_inst_group_t out_group_q;
   cfe_pd_redirect_t redirect_q;
   cfe_slot_wb_t slot_wb_q;
 
@@ -227,6 +225,7 @@ module cfe_predecode
   slot_mask_t                    pick;
   logic             [CountW-1:0] rank               [WinSlots];
   logic                          redirect_now;
+  logic                          offer;
   logic                          emit;
   logic                          can_emit;
   logic                          last_emit;
@@ -305,8 +304,11 @@ module cfe_predecode
 
   assign redirect_now = s1_valid_q && s1_fresh_q && !drop_q
                       && ((sg_valid_q && sg_redir_q) || win_redirect_valid);
-  assign can_emit = s1_valid_q && !drop_q && !redirect_now && (!out_valid_q || inst_ready_i);
-  assign emit = can_emit && (sg_valid_q || (|remaining));
+  // The group goes to decode 1 straight from the align stage. Decode takes it into
+  // its skid register when it cannot start on it, so the ready comes from a register.
+  assign can_emit = s1_valid_q && !drop_q && !redirect_now;
+  assign offer = can_emit && (sg_valid_q || (|remaining));
+  assign emit = offer && inst_ready_i;
   always_comb begin
     for (int k = 0; k < WinSlots; k++) begin
       pick[k] = remaining[k] && (rank[k] < CountW'(DecodeW));
@@ -314,7 +316,8 @@ module cfe_predecode
   end
 
   assign last_emit = sg_valid_q ? (remaining == '0) : ((remaining & ~pick) == '0);
-  assign s1_done   = s1_valid_q && (redirect_now || drop_q || (can_emit && last_emit));
+  assign s1_done   = s1_valid_q && (redirect_now || drop_q
+                                  || (can_emit && last_emit && (inst_ready_i || !offer)));
 
   // Group of the straddler or of up to six instructions of the window
   always_comb begin
@@ -367,7 +370,6 @@ module cfe_predecode
       ph_valid_q <= 1'b0;
       carry_valid_q <= 1'b0;
       drop_q <= 1'b0;
-      out_valid_q <= 1'b0;
       redirect_q <= '0;
       slot_wb_q <= '0;
     end else if (flush_i.valid) begin
@@ -378,7 +380,6 @@ module cfe_predecode
       ph_valid_q <= 1'b0;
       carry_valid_q <= 1'b0;
       drop_q <= 1'b0;
-      out_valid_q <= 1'b0;
       redirect_q <= '0;
       slot_wb_q <= '0;
     end else begin
@@ -397,11 +398,6 @@ module cfe_predecode
         slot_wb_q.ftq_idx <= s1_ftq_q;
         slot_wb_q.cond_mask <= s1_starts_q & s1_cond_q;
         slot_wb_q.other_mask <= s1_starts_q & s1_cti_q & ~s1_cond_q;
-      end
-
-      // Output group
-      if (!out_valid_q || inst_ready_i) begin
-        out_valid_q <= emit;
       end
 
       // Window stage progress
@@ -443,9 +439,6 @@ module cfe_predecode
 
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    if (emit && (!out_valid_q || inst_ready_i)) begin
-      out_group_q <= group;
-    end
     if (load) begin
       s1_data_q <= win_i.data;
       s1_base_q <= in_base;
@@ -533,8 +526,8 @@ module cfe_predecode
     end
   end
 
-  assign inst_valid_o = out_valid_q;
-  assign inst_group_o = out_group_q;
+  assign inst_valid_o = offer;
+  assign inst_group_o = group;
   assign pd_redirect_o = redirect_q;
   assign slot_wb_o = slot_wb_q;
 

@@ -259,6 +259,9 @@ module cfe_icache
   assign fill_write   = fill_now && fill_alloc && !fence;
   assign lookup_issue = new_issue || replay_issue;
 
+  // A request taken straight from the port reads its data even with the enable low.
+  // Only the build path sends requests, and the enable rises a cycle after the
+  // front end switches to build, so the first request would otherwise replay.
   always_comb begin
     if (replay_issue) begin
       issue_set  = l_set;
@@ -274,7 +277,7 @@ module cfe_icache
       issue_set  = head_va[LineOffW+:SetBits];
       issue_half = head_va[WinOffW];
       issue_way  = head_way;
-      issue_data = data_en_i;
+      issue_data = data_en_i || head_is_input;
     end
   end
 
