@@ -29,10 +29,13 @@ Organisation
 ------------
 
 The cache has 64 sets of 8 ways, and a way holds one line of 8 micro-op slots.
-The set is VA[10:5], so every 32-byte window has its own set. A window is cached
-as one line group of up to 3 ways, filled in order, so a group holds up to 24
-micro-ops. A window that needs more is not cached. A set holds at most one valid
-group per window, whatever the context it was filled in.
+The set is VA[10:5], so every 32-byte window has its own set. A line group
+holds the instructions of one byte range of a window, in up to 3 ways filled in
+order, so a group holds up to 24 micro-ops. A range that needs more is not
+cached. A window can have several groups, as long as their byte ranges do not
+overlap, whatever the context they were filled in. This keeps two hot blocks of
+one window apart when they do not share bytes, for example a function that
+returns at 0x0a and another one that starts at 0x10 of the same window.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +44,7 @@ group per window, whatever the context it was filled in.
      - Size
      - Kind
    * - Tags, one RAM per way
-     - 64 x 102 bits
+     - 64 x 122 bits
      - ``cfe_ram_1p``
    * - Data, one RAM per way
      - 64 x 8 micro-ops (1,752 bits)
@@ -97,15 +100,24 @@ Every way of a group carries the same window and context fields.
      - slots filled in this way
    * - ``off``
      - 8 x 4
-     - start halfword of each slot's instruction
+     - start halfword of each slot's instruction (of the second one for a fused
+       pair)
+   * - ``lead``
+     - 8 x 2
+     - halfwords from the first instruction of a fused pair to ``off`` (0 when
+       not fused)
+   * - ``grp_start``
+     - 4
+     - start halfword of the group's first instruction
    * - ``grp_end``
      - 6
      - end byte of the group's last instruction (2 to 34)
 
-The entry offset of a group is ``off[0]`` of its first way. The source lines
-(instruction cache set and way, a second one for a straddler into the next line)
-sit in flops beside the valid bits, because back-invalidation compares them every
-cycle.
+A group covers the bytes from ``2 x grp_start`` up to ``grp_end``, and all its
+ways carry the same two fields, which also tell the groups of one window apart.
+The source lines (instruction cache set and way, a second one for a straddler
+into the next line) sit in flops beside the valid bits, because
+back-invalidation compares them every cycle.
 
 Lookup and streaming
 --------------------
@@ -129,16 +141,20 @@ Lookup and streaming
      - write in the cycle the compaction output is valid, visible to rename in the
        next cycle
 
-A block hits when a valid group of its window, in the current context, has an
-instruction that starts at the block's start halfword. The start is the block's
-``pc`` or, for a sequential block after a 32-bit instruction at halfword 15, one
-halfword later. The slots from the start to the instruction that covers
-``end_slot`` are streamed. If the group ends before ``end_slot``, the block is
+A block hits when the valid group of its window, in the current context, whose
+byte range holds the block's start halfword has an instruction that starts
+there. The start is the block's ``pc`` or, for a sequential block after a
+32-bit instruction at halfword 15, one halfword later. A fused micro-op stands
+at its second instruction, so the lookup takes its pair to start ``lead``
+halfwords earlier. A block that starts at the second instruction of a pair, or
+ends between the two, misses, because the fused micro-op does the work of
+both. The slots from the start to the instruction that covers ``end_slot`` are
+streamed. If the group ends before ``end_slot``, the block is
 split: the head streams and the rest goes to the instruction cache with its
 ``pc`` moved to the end of the group. A block that misses goes to the
 instruction cache with its ``pc`` moved past a carried halfword. The matching
-ways are found from the tags alone, and an assertion checks that they form
-exactly one group.
+ways are found from the tags alone, and assertions check that they form exactly
+one group and that the groups of one window never overlap.
 
 The compaction buffer holds a carry of up to 7 micro-ops and reads the packet in
 S2 directly from the data RAM outputs, which hold while S2 waits. Each cycle it
@@ -191,13 +207,20 @@ buffer has an assembling entry and a write entry.
 
 The write entry is written in two cycles. W0 reads the tags of its set and W1
 picks the ways and writes tags and data. The ways are chosen in this order: the
-ways of the window's own group and free ways, then ways whose recently-used bit
-is clear, then any way. A victim way takes its whole group with it, and the
-window's old group is always invalidated. A fill whose range an existing group
-of the window already covers in the same context is dropped without a write, so
-entries at different offsets of one window do not evict each other. Replacement
-state is one recently-used bit per way, set for every way of a hit or written
-group, and cleared in the set when all would be set.
+ways of the window's groups that overlap the fill and free ways, then ways whose
+recently-used bit is clear, then any way. A victim way takes its whole group
+with it, and every group of the window that overlaps the fill is invalidated in
+any context. Groups of the window that do not overlap the fill stay. A fill
+whose range a group of the window already covers in the same context is dropped
+without a write, so entries at different offsets of one group do not evict it.
+Replacement state is one recently-used bit per way, set for every way of a hit
+or written group, and cleared in the set when all would be set.
+
+W1 also finds the first instruction of each fused pair. It starts where the
+micro-op before it ends, or 4 bytes back when the pair's head is an ``auipc``
+(``FUSE_AUIPC`` and ``FUSE_CALL`` in the decode table). A fill whose first
+micro-op is another fused pair (``lui`` or ``slli`` may be 16 or 32 bits long)
+has no known start and is not written.
 
 Invalidation
 ------------
@@ -408,6 +431,13 @@ and context, and the checks are:
 * with the cache output taken only in the delivery mode the queue would be in,
   no block streams while an older block is still in the build path.
 
+The run starts with 1,500 cycles that alternate between two blocks of one
+window at disjoint offsets. The first ends at a taken branch, and the second
+starts one instruction after it and jumps back. After the first 500 cycles,
+every block of this phase must stream from the cache. With one group per
+window, as the cache was first built, 131 of the 214 blocks of this phase went
+to the instruction cache and the test failed.
+
 For the queue, the checks are program order without loss or duplicates across
 flushes mid-routine and back-end redirects, the P2 rule, no write after a
 serializing or fault micro-op or after the commit boundary, the source of each
@@ -419,14 +449,16 @@ mode, and the delivery point.
    * - Run (40,000 cycles, seed 1)
      - Result
    * - Cache blocks, streamed micro-ops, build blocks
-     - 13,922, 18,085, 10,278
+     - 14,807, 25,570, 9,742
+   * - Pair phase: blocks after warm-up, blocks sent to the instruction cache
+     - 749, 0
    * - Fill groups, back-invalidations, flashes
-     - 13,047, 1,100, 92
+     - 12,398, 1,111, 81
    * - Stream redirects, microcode starts, fill and lookup clashes on one set
-     - 52, 635, 145
+     - 63, 721, 128
    * - Queue (20,000 cycles): micro-ops delivered, boundaries, redirects,
        fetch-side flushes
-     - 53,495, 60, 337, 354
+     - 54,209, 82, 325, 402
    * - Errors
      - none, PASS
 
@@ -445,6 +477,15 @@ sequencer (now the compaction buffer releases slots up to the next unstarted
 placeholder), and a miss that waited for the instruction cache and then left the
 front end in stream mode.
 
+Only 74% of the micro-ops of ``loop_matrix`` came from the cache at first. A
+window whose first instruction is the ``auipc`` of a fused pair was filled with
+its group starting at the ``addi``, so the sequential block into that window
+missed on every iteration, and the refill was dropped as covered. The lookup
+now starts a fused pair at its first instruction. Several groups per window
+came in at the same time, for two hot blocks of one window at disjoint offsets,
+which replaced each other with one group per window. ``loop_matrix`` does not
+have that case.
+
 We also ran the top-level testbench with the whole fetch unit as it stood:
 the random and redirect tests on all 23 programs, and the smoke, reset, patch,
 encoding-match, rate and latency tests. All of them passed. The measured targets
@@ -456,13 +497,13 @@ that depend most on this unit were:
    * - Measurement
      - Result
    * - Rate, ``loop_alu`` and ``loop_hash``
-     - 7.37 and 7.33 micro-ops per cycle, 99.9% and 99.6% from the cache
+     - 7.35 and 7.30 micro-ops per cycle, 99.9% and 99.6% from the cache
    * - Rate, ``loop_matrix``
-     - 3.47 micro-ops per cycle, 74% from the cache (target missed)
+     - 6.27 micro-ops per cycle, 99.3% from the cache
    * - Redirect to first micro-op on a cache hit
      - mean 6.0 to 6.2 cycles, worst 10 (target 9 missed in the worst case)
    * - Redirect to first micro-op on a cache miss
-     - mean 12.6 to 16.4 cycles, worst 28 (target 13 missed)
+     - mean 12.3 to 15.0 cycles, worst 20 (target 13 missed)
 
 A miss costs one cycle more than the plan assumes, because the tags are read in
 the cycle the block is accepted and compared in the next, before the request

@@ -57,18 +57,22 @@ module cfe_uop_cache
   localparam int unsigned WaitW = $clog2(DrainWait + 1);
   localparam logic [5:0] WinEnd = 6'd32;
   localparam logic [SlotW-1:0] LastSlot = SlotW'(WinSlots - 1);
+  localparam cfe_op_t OpFuseAuipc = 8'h32;  // decode table, auipc + addi
+  localparam int unsigned LeadW = 2;  // halfwords from a fused pair's head to its slot
 
   // TAG FORMAT
   typedef struct packed {
-    logic [TagVaW-1:0]               va;
-    logic [AsidW-1:0]                asid;
-    logic                            translated;
-    cfe_priv_e                       priv;
-    logic [PosW-1:0]                 pos;         // place of the line in its group
-    logic [PosW-1:0]                 len;         // lines in the group
-    logic [LineCntW-1:0]             count;       // filled slots
-    logic [LineSlots-1:0][SlotW-1:0] off;         // start halfword of each slot's instruction
-    logic [5:0]                      grp_end;     // end byte of the group's last instruction
+    logic [TagVaW-1:0] va;
+    logic [AsidW-1:0] asid;
+    logic translated;
+    cfe_priv_e priv;
+    logic [PosW-1:0] pos;  // place of the line in its group
+    logic [PosW-1:0] len;  // lines in the group
+    logic [LineCntW-1:0] count;  // filled slots
+    logic [LineSlots-1:0][SlotW-1:0] off;  // start halfword of each slot's instruction
+    logic [LineSlots-1:0][LeadW-1:0] lead;  // first instruction of a fused pair, halfwords back
+    logic [SlotW-1:0] grp_start;  // start halfword of the group's first instruction
+    logic [5:0] grp_end;  // end byte of the group's last instruction
   } tag_t;
 
   localparam int unsigned TagW = $bits(tag_t);
@@ -188,6 +192,33 @@ module cfe_uop_cache
     );
   end
 
+  // FUSED PAIRS
+  // A fused micro-op carries the slot of its second instruction, but a block that
+  // starts at the pair's first instruction has to hit it. The pair starts where
+  // the micro-op before it ends, or 4 bytes back when the head is an auipc. A fill
+  // that begins with any other pair has an unknown start and is not written.
+  logic [Slots-1:0][LeadW-1:0] fill_lead;
+  logic                        fill_head_unknown;
+
+  always_comb begin
+    fill_head_unknown = 1'b0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      fill_lead[i] = '0;
+      if (fill_req_uop[i].fused) begin
+        if (i == 0) begin
+          if ((fill_req_uop[0].unit == UnitBranch) || (fill_req_uop[0].op == OpFuseAuipc)) begin
+            fill_lead[0] = LeadW'(2);
+          end else begin
+            fill_head_unknown = 1'b1;
+          end
+        end else begin
+          fill_lead[i] = LeadW'(fill_req_uop[i].slot - fill_req_uop[i-1].slot
+              - (fill_req_uop[i-1].rvc ? SlotW'(1) : SlotW'(2)));
+        end
+      end
+    end
+  end
+
   // FILL WRITE PIPELINE
   // W0 reads the tags of the fill's set, W1 picks the ways and writes. Both take the
   // tag port, so a lookup in those cycles reads its tags again afterwards.
@@ -200,7 +231,7 @@ module cfe_uop_cache
 
   assign fill_set = fill_req_window[5+:SetW];
   assign w0 = fill_req_valid && !w1_q;
-  assign w1_write = w1_q && fill_req_valid && !fill_covered;
+  assign w1_write = w1_q && fill_req_valid && !fill_covered && !fill_head_unknown;
   assign port_busy = w0 || w1_q;
   assign fill_done = w1_q && fill_req_valid;
 
@@ -212,10 +243,12 @@ module cfe_uop_cache
     end
   end
 
-  // Victims: the window's own group and free ways first, then ways not recently
-  // used, then any way. A victim's whole group is invalidated with it.
+  // Victims: the window's groups that overlap the fill and free ways first, then
+  // ways not recently used, then any way. A victim's whole group is invalidated with it.
   logic [     PosW-1:0]           fill_lines;
+  logic [    SlotW-1:0]           fill_start;
   logic [     Ways-1:0]           fill_same;
+  logic [     Ways-1:0]           fill_overlap;
   logic [     Ways-1:0]           fill_free;
   logic [     Ways-1:0]           fill_old;
   logic [GroupWays-1:0][Ways-1:0] fill_pick;
@@ -237,10 +270,13 @@ module cfe_uop_cache
   always_comb begin
     logic [Ways-1:0] taken;
     fill_lines = PosW'((fill_req_count + CntW'(LineSlots - 1)) / CntW'(LineSlots));
+    fill_start = fill_req_uop[0].slot - SlotW'(fill_lead[0]);
     for (int unsigned w = 0; w < Ways; w++) begin
       fill_same[w] = valid_q[fill_set][w] && (tag_rdata[w].va == fill_req_window[VaW-1:5+SetW]);
-      fill_free[w] = !valid_q[fill_set][w] || fill_same[w];
-      fill_old[w]  = !nru_q[fill_set][w];
+      fill_overlap[w] = fill_same[w] && ({1'b0, tag_rdata[w].grp_start, 1'b0} < fill_req_end_byte)
+          && ({1'b0, fill_start, 1'b0} < tag_rdata[w].grp_end);
+      fill_free[w] = !valid_q[fill_set][w] || fill_overlap[w];
+      fill_old[w] = !nru_q[fill_set][w];
     end
     taken = '0;
     for (int unsigned p = 0; p < GroupWays; p++) begin
@@ -258,22 +294,25 @@ module cfe_uop_cache
     end
     fill_chosen  = taken;
 
-    // A fill whose range the window's group already holds, in the same context, is
-    // dropped, so entries at different offsets of one window do not evict each other.
+    // A fill whose range a group of the window already holds, in the same context,
+    // is dropped, so entries at different offsets of one group do not evict it.
     fill_covered = 1'b0;
     for (int unsigned w = 0; w < Ways; w++) begin
-      if (fill_same[w] && (tag_rdata[w].pos == '0) && (tag_rdata[w].off[0] <= fill_req_uop[0].slot)
+      if (fill_same[w] && (tag_rdata[w].grp_start <= fill_start)
           && (tag_rdata[w].grp_end >= fill_req_end_byte) && (tag_rdata[w].asid == fill_req_asid)
           && (tag_rdata[w].translated == fill_req_translated)
           && (tag_rdata[w].priv == fill_req_priv)) begin
         fill_covered = 1'b1;
       end
     end
-    fill_evict = fill_same | fill_chosen;
+
+    // Groups of one window are told apart by their start halfword
+    fill_evict = fill_overlap | fill_chosen;
     for (int unsigned w = 0; w < Ways; w++) begin
       for (int unsigned v = 0; v < Ways; v++) begin
         if (fill_chosen[v] && valid_q[fill_set][v] && valid_q[fill_set][w]
-            && (tag_rdata[w].va == tag_rdata[v].va)) begin
+            && (tag_rdata[w].va == tag_rdata[v].va)
+            && (tag_rdata[w].grp_start == tag_rdata[v].grp_start)) begin
           fill_evict[w] = 1'b1;
         end
       end
@@ -305,6 +344,8 @@ module cfe_uop_cache
   logic [GroupWays-1:0][Ways-1:0] s1_pos_way;
   logic [Slots-1:0] s1_slot_valid;
   logic [Slots-1:0][SlotW-1:0] s1_off;
+  logic [Slots-1:0][SlotW-1:0] s1_head;  // start of the slot's first instruction
+  logic [Slots-1:0] s1_mid_end;  // block ends inside a fused pair
   logic [Slots-1:0] s1_sel;
   logic [5:0] s1_grp_end;
   logic s1_hit_start;
@@ -327,19 +368,23 @@ module cfe_uop_cache
     for (int unsigned w = 0; w < Ways; w++) begin
       s1_match[w] = valid_q[s1_set][w] && (tag_rdata[w].va == va_of(s1_blk_q.pc)) &&
           (tag_rdata[w].translated == s1_translated) && (tag_rdata[w].priv == csr_i.priv) &&
-          (!s1_translated || (tag_rdata[w].asid == csr_i.asid));
+          (!s1_translated || (tag_rdata[w].asid == csr_i.asid)) &&
+          (tag_rdata[w].grp_start <= s1_start) && ({1'b0, s1_start, 1'b0} < tag_rdata[w].grp_end);
     end
     s1_grp_end = '0;
     for (int unsigned p = 0; p < GroupWays; p++) begin
       logic [LineCntW-1:0] count;
       logic [LineSlots-1:0][SlotW-1:0] off;
+      logic [LineSlots-1:0][LeadW-1:0] lead;
       count = '0;
       off   = '0;
+      lead  = '0;
       for (int unsigned w = 0; w < Ways; w++) begin
         s1_pos_way[p][w] = s1_match[w] && (tag_rdata[w].pos == PosW'(p));
         if (s1_pos_way[p][w]) begin
           count = count | tag_rdata[w].count;
           off   = off | tag_rdata[w].off;
+          lead  = lead | tag_rdata[w].lead;
         end
         if (s1_match[w]) begin
           s1_grp_end = s1_grp_end | tag_rdata[w].grp_end;
@@ -348,6 +393,7 @@ module cfe_uop_cache
       for (int unsigned j = 0; j < LineSlots; j++) begin
         s1_slot_valid[p*LineSlots+j] = (LineCntW'(j) < count);
         s1_off[p*LineSlots+j]        = off[j];
+        s1_head[p*LineSlots+j]       = off[j] - SlotW'(lead[j]);
       end
     end
   end
@@ -362,8 +408,10 @@ module cfe_uop_cache
     found_next      = 1'b0;
     s1_cover_end    = s1_grp_end;
     for (int i = Slots - 1; i >= 0; i--) begin
-      s1_sel[i] = s1_slot_valid[i] && (s1_off[i] >= s1_start) && (s1_off[i] <= s1_blk_q.end_slot);
-      if (s1_slot_valid[i] && (s1_off[i] == s1_start)) begin
+      s1_sel[i] = s1_slot_valid[i] && (s1_head[i] >= s1_start) && (s1_off[i] <= s1_blk_q.end_slot);
+      s1_mid_end[i] = s1_slot_valid[i] && (s1_head[i] >= s1_start)
+          && (s1_head[i] <= s1_blk_q.end_slot) && (s1_off[i] > s1_blk_q.end_slot);
+      if (s1_slot_valid[i] && (s1_head[i] == s1_start)) begin
         s1_hit_start = 1'b1;
       end
       if (s1_slot_valid[i] && (s1_off[i] == s1_blk_q.end_slot)) begin
@@ -373,8 +421,8 @@ module cfe_uop_cache
         s1_first = IdxW'(i);
         s1_count = s1_count + 1'b1;
       end
-      if (s1_slot_valid[i] && (s1_off[i] > s1_blk_q.end_slot)) begin
-        s1_cover_end = {1'b0, s1_off[i], 1'b0};
+      if (s1_slot_valid[i] && (s1_head[i] > s1_blk_q.end_slot)) begin
+        s1_cover_end = {1'b0, s1_head[i], 1'b0};
         found_next   = 1'b1;
       end
     end
@@ -410,8 +458,8 @@ module cfe_uop_cache
   logic             s1_leave;
 
   assign lookup_ok = s1_valid_q && s1_tags_ok_q && !s1_ic_only_q;
-  assign full_hit = lookup_ok && s1_hit_start && s1_covers;
-  assign part_hit = lookup_ok && s1_hit_start && !s1_covers;
+  assign full_hit = lookup_ok && s1_hit_start && s1_covers && (s1_mid_end == '0);
+  assign part_hit = lookup_ok && s1_hit_start && !s1_covers && (s1_mid_end == '0);
   assign drained = !ic_out_q && dec_idle_i;
   assign build_done = ic_out_q && deliver_i.valid && (deliver_i.ftq_idx == ic_last_idx_q)
       && (deliver_i.end_byte >= ({1'b0, ic_last_end_q, 1'b0} + 6'd2));
@@ -515,11 +563,13 @@ module cfe_uop_cache
           tag_wdata[w].priv = fill_req_priv;
           tag_wdata[w].pos = PosW'(p);
           tag_wdata[w].len = fill_lines;
+          tag_wdata[w].grp_start = fill_start;
           tag_wdata[w].grp_end = fill_req_end_byte;
           tag_wdata[w].count      = ((fill_req_count - CntW'(p * LineSlots)) >= CntW'(LineSlots))
               ? LineCntW'(LineSlots) : LineCntW'(fill_req_count - CntW'(p * LineSlots));
           for (int unsigned j = 0; j < LineSlots; j++) begin
-            tag_wdata[w].off[j] = fill_req_uop[p*LineSlots+j].slot;
+            tag_wdata[w].off[j]  = fill_req_uop[p*LineSlots+j].slot;
+            tag_wdata[w].lead[j] = fill_lead[p*LineSlots+j];
           end
         end
       end
@@ -809,9 +859,28 @@ module cfe_uop_cache
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lookup_ok && (s1_match != '0) |-> s1_one_group);
 
-  a_fill_one_group :
+  // Groups of one window never overlap, whatever their context
+  logic s1_disjoint;
+  always_comb begin
+    s1_disjoint = 1'b1;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      for (int unsigned v = 0; v < Ways; v++) begin
+        if (valid_q[s1_set][w] && valid_q[s1_set][v] && (tag_rdata[w].va == tag_rdata[v].va)
+            && (tag_rdata[w].grp_start != tag_rdata[v].grp_start)
+            && ({1'b0, tag_rdata[w].grp_start, 1'b0} < tag_rdata[v].grp_end)
+            && ({1'b0, tag_rdata[v].grp_start, 1'b0} < tag_rdata[w].grp_end)) begin
+          s1_disjoint = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_groups_disjoint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_ok |-> s1_disjoint);
+
+  a_fill_no_overlap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w1_write |-> ((valid_d[fill_set] & ~fill_chosen & fill_same) == '0));
+      w1_write |-> ((valid_d[fill_set] & ~fill_chosen & fill_overlap) == '0));
 
   a_ic_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || kill || halt_q)

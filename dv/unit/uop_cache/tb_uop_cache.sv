@@ -287,6 +287,7 @@ module tb_uop_cache;
     logic             redirect_seen;
     logic             bad_end;
     logic             wrong_end;
+    logic             pair;           // warm block of the pair phase
   } block_t;
 
   block_t blocks[$];
@@ -327,10 +328,73 @@ module tb_uop_cache;
     walk_valid = 1'b1;
   endtask
 
+  // PAIR PHASE
+  // The run starts by alternating between two blocks of one window at disjoint
+  // offsets. The head ends at a taken branch, the tail starts one instruction
+  // later and jumps back to the head. Once warm, both have to stream.
+  localparam int unsigned PairCycles = 1500;
+  localparam int unsigned PairWarm = 500;
+  int   pair_window;
+  int   pair_head_end;
+  int   pair_tail_start;
+  int   pair_tail_end;
+  logic pair_mode;
+  logic pair_next_tail;
+  int   stat_pair_blocks;
+  int   stat_pair_misses;
+
+  task automatic make_pair_layout();
+    pair_window = -1;
+    for (int w = 0; w < Windows - 1; w++) begin
+      if ((pair_window < 0) && (n_inst[w] >= 7) && (inst_off[w][0] == 0)) begin
+        pair_window = w;
+      end
+    end
+    if (pair_window < 0) begin
+      fail("no window for the pair phase");
+      return;
+    end
+    pair_head_end   = 1;
+    pair_tail_start = 3;
+    pair_tail_end   = n_inst[pair_window] - 1;
+    if (inst_off[pair_window][pair_tail_end] + inst_len[pair_window][pair_tail_end] > 16) begin
+      pair_tail_end--;
+    end
+    for (int i = 0; i < n_inst[pair_window]; i++) begin
+      inst_uops[pair_window][i] = 1;
+      inst_unit[pair_window][i] = ((i == pair_head_end) || (i == pair_tail_end)) ? UnitBranch
+          : UnitAlu;
+    end
+  endtask
+
+  task automatic make_pair_block(output cfe_fetch_block_t blk, output int w);
+    int first;
+    int last;
+    int next;
+    w = pair_window;
+    first = pair_next_tail ? pair_tail_start : 0;
+    last = pair_next_tail ? pair_tail_end : pair_head_end;
+    next = pair_next_tail ? 0 : pair_tail_start;
+    blk = '0;
+    blk.ftq_idx = next_ftq;
+    blk.pc = win_base(w) + VaW'(inst_off[w][first] * 2);
+    blk.end_slot = 4'(inst_off[w][last]);
+    blk.taken = 1'b1;
+    blk.taken_rvc = (inst_len[w][last] == 1);
+    blk.taken_kind = BrJump;
+    blk.target = win_base(w) + VaW'(inst_off[w][next] * 2);
+    pair_next_tail = !pair_next_tail;
+    next_ftq = next_ftq + 1'b1;
+  endtask
+
   task automatic make_block(output cfe_fetch_block_t blk, output int w);
     int first;
     int last;
     int r;
+    if (pair_mode) begin
+      make_pair_block(blk, w);
+      return;
+    end
     w = walk_window;
     first = first_inst_from(w, walk_off);
     blk = '0;
@@ -631,6 +695,10 @@ module tb_uop_cache;
   task automatic finalize(int b);
     int w;
     w = blocks[b].window;
+    if (blocks[b].pair) begin
+      stat_pair_blocks++;
+      stat_pair_misses += int'(blocks[b].ic_seen);
+    end
     if (blocks[b].ic_seen) begin
       int expect_off;
       expect_off = (blocks[b].cursor <= blocks[b].end_inst) ? inst_off[w][blocks[b].cursor] : 16;
@@ -727,8 +795,10 @@ module tb_uop_cache;
     flush_at = -1;
     halt_flush_at = -1;
     bad_block_pct = 2;
-    flush_pct_x1000 = 4;
-    evict_pct = 2;
+    flush_pct_x1000 = 0;
+    evict_pct = 0;
+    pair_mode = 1'b1;
+    pair_next_tail = 1'b0;
     for (int s = 0; s < IcSets; s++) begin
       for (int w = 0; w < IcWays; w++) begin
         ic_line[s][w]   = -1;
@@ -736,6 +806,7 @@ module tb_uop_cache;
       end
     end
     make_layout();
+    make_pair_layout();
     for (int h = 0; h < 8; h++) begin
       hot[h] = $urandom_range(0, Windows - 1);
     end
@@ -745,7 +816,12 @@ module tb_uop_cache;
     #1 rst_n = 1'b1;
 
     for (int c = 0; c < Cycles; c++) begin
-      // Phases: warm loop without disturbances, then everything random
+      // Phases: the pair, a warm loop with few disturbances, then everything random
+      if (c == PairCycles) begin
+        pair_mode = 1'b0;
+        flush_pct_x1000 = 4;
+        evict_pct = 2;
+      end
       if (c == 4000) begin
         flush_pct_x1000 = 12;
         evict_pct = 8;
@@ -782,10 +858,15 @@ module tb_uop_cache;
              stat_flash, stat_redirects, stat_starts, stat_same_set);
     $display("build-mode cycles %0d, hits waiting for the build path %0d", stat_build_cycles,
              stat_wait_cycles);
+    $display("pair phase: window %0d, warm blocks %0d, sent to the instruction cache %0d",
+             pair_window, stat_pair_blocks, stat_pair_misses);
     wait (uq_done);
     errors += uq_errors;
     if (stat_hit_uops < 10000) begin
       fail($sformatf("too few hits (%0d micro-ops streamed)", stat_hit_uops));
+    end
+    if ((stat_pair_blocks < 100) || (stat_pair_misses != 0)) begin
+      fail("two blocks at disjoint offsets of one window do not both hit");
     end
     if (stat_redirects == 0 || stat_starts == 0 || stat_binv == 0 || stat_flash == 0) begin
       fail("a stimulus class never happened");
@@ -937,6 +1018,38 @@ module tb_uop_cache;
       return;
     end
 
+    // A block can go to the instruction cache in the cycle it is accepted, so it is
+    // recorded first.
+    if (prev_fetch_fire && !prev_kill) begin
+      block_t r;
+      int w;
+      int e;
+      w = int'((prev_fetch_blk.pc - CodeBase) >> 5);
+      r.seq = block_seq++;
+      r.blk = prev_fetch_blk;
+      r.window = w;
+      r.accept = cycle - 1;
+      r.start_inst = first_inst_from(w, int'(prev_fetch_blk.pc[4:1]));
+      r.cursor = r.start_inst;
+      r.cursor_uop = 0;
+      r.end_inst = r.start_inst - 1;
+      for (int i = r.start_inst; i < n_inst[w]; i++) begin
+        if (inst_off[w][i] <= int'(prev_fetch_blk.end_slot)) begin
+          r.end_inst = i;
+        end
+      end
+      r.ic_seen = 1'b0;
+      r.ic_off = 0;
+      r.redirect_seen = 1'b0;
+      e = inst_at(w, int'(prev_fetch_blk.end_slot));
+      r.wrong_end = prev_fetch_blk.taken && (e < 0);
+      r.bad_end = prev_fetch_blk.taken && ((e < 0) || (inst_unit[w][e] != UnitBranch));
+      r.pair = pair_mode && (cycle >= PairWarm);
+      blocks.push_back(r);
+      pending_valid = 1'b0;
+      stat_blocks++;
+    end
+
     // Streamed micro-ops, then instruction cache requests, in the order they left
     if (prev_uc_fire && !prev_kill) begin
       for (int k = 0; k < DeliverW; k++) begin
@@ -1000,35 +1113,6 @@ module tb_uop_cache;
       halt_flush_at = cycle + 2;
     end
 
-    if (prev_fetch_fire && !prev_kill) begin
-      block_t r;
-      int w;
-      int e;
-      w = int'((prev_fetch_blk.pc - CodeBase) >> 5);
-      r.seq = block_seq++;
-      r.blk = prev_fetch_blk;
-      r.window = w;
-      r.accept = cycle - 1;
-      r.start_inst = first_inst_from(w, int'(prev_fetch_blk.pc[4:1]));
-      r.cursor = r.start_inst;
-      r.cursor_uop = 0;
-      r.end_inst = r.start_inst - 1;
-      for (int i = r.start_inst; i < n_inst[w]; i++) begin
-        if (inst_off[w][i] <= int'(prev_fetch_blk.end_slot)) begin
-          r.end_inst = i;
-        end
-      end
-      r.ic_seen = 1'b0;
-      r.ic_off = 0;
-      r.redirect_seen = 1'b0;
-      e = inst_at(w, int'(prev_fetch_blk.end_slot));
-      r.wrong_end = prev_fetch_blk.taken && (e < 0);
-      r.bad_end = prev_fetch_blk.taken && ((e < 0) || (inst_unit[w][e] != UnitBranch));
-      blocks.push_back(r);
-      pending_valid = 1'b0;
-      stat_blocks++;
-    end
-
     if (prev_flash) begin
       version_death[mem_version] = cycle - 1;
       bump_pending = 1'b1;
@@ -1041,7 +1125,8 @@ module tb_uop_cache;
       end
       drop_in_flight();
       fill_q.delete();
-      pending_valid = 1'b0;
+      pending_valid  = 1'b0;
+      pair_next_tail = 1'b0;
       // Context changes only at a flush, as a real mode change does.
       if ($urandom_range(0, 99) < 20) begin
         csr.priv = ($urandom_range(0, 1) == 0) ? PrivU : PrivS;
