@@ -320,6 +320,8 @@ Known limits
   flops run on the gated decoder clock and keep a random value when that
   clock does not tick during reset. Seed 22 stops the same way with the
   align output register in place, so only the seeds that hit it have moved.
-* A fused micro-op stands at its second instruction, so a micro-op cache
-  lookup that starts at the first instruction of a fused pair finds no slot
-  at that offset.
+* A fused micro-op stands at its second instruction. The micro-op cache
+  keeps, per slot, how far back the pair starts, so a lookup at the first
+  instruction of a pair hits. A fill that begins with a fused pair other than
+  ``auipc`` + ``addi`` or ``auipc`` + ``jalr`` is not cached, because the first
+  instruction's length is not known there.
