@@ -3,14 +3,14 @@ module cfe_fifo #(
     parameter type         data_t = logic [31:0],
     parameter int unsigned Depth  = 4
 ) (
-    input  logic  clk_i,
-    input  logic  rst_ni,
-    input  logic  flush_i,
-    input  logic  in_valid_i,
-    output logic  in_ready_o,
-    input  data_t in_data_i,
-    output logic  out_valid_o,
-    input  logic  out_ready_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input data_t in_data_i,
+    output logic out_valid_o,
+    input logic out_ready_i,
     output data_t out_data_o,
     output logic [$clog2(Depth+1)-1:0] count_o
 );
@@ -18,12 +18,12 @@ module cfe_fifo #(
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
   // STORAGE AND POINTERS
-  data_t            mem_q[Depth];
-  logic [PtrW-1:0]  rd_ptr_q;
-  logic [PtrW-1:0]  wr_ptr_q;
-  logic [$clog2(Depth+1)-1:0] count_q;
-  logic             push;
-  logic             pop;
+  data_t                       mem_q    [Depth];
+  logic  [           PtrW-1:0] rd_ptr_q;
+  logic  [           PtrW-1:0] wr_ptr_q;
+  logic  [$clog2(Depth+1)-1:0] count_q;
+  logic                        push;
+  logic                        pop;
 
   assign in_ready_o  = (count_q != Depth[$clog2(Depth+1)-1:0]);
   assign out_valid_o = (count_q != '0);
@@ -64,10 +64,13 @@ module cfe_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q <= Depth[$clog2(Depth+1)-1:0]);
-  a_hold_until_ready : assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= Depth[$clog2(Depth+1)-1:0]);
+  a_hold_until_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
+  ));
 `endif
 
 endmodule

@@ -119,8 +119,8 @@ package cfe_pkg;
   } cfe_satp_mode_e;
 
   typedef struct packed {
-    cfe_priv_e      priv;
-    cfe_satp_mode_e satp_mode;
+    cfe_priv_e        priv;
+    cfe_satp_mode_e   satp_mode;
     logic [AsidW-1:0] asid;
   } cfe_csr_t;
 
@@ -168,29 +168,29 @@ package cfe_pkg;
   typedef logic [7:0] cfe_op_t;
 
   typedef struct packed {
-    cfe_unit_e   unit;
-    cfe_op_t     op;
-    cfe_reg_t    rd;
-    cfe_reg_t    rs1;
-    cfe_reg_t    rs2;
-    cfe_reg_t    rs3;
-    logic        use_imm;
+    cfe_unit_e unit;
+    cfe_op_t op;
+    cfe_reg_t rd;
+    cfe_reg_t rs1;
+    cfe_reg_t rs2;
+    cfe_reg_t rs3;
+    logic use_imm;
     logic [31:0] imm;
     logic [15:0] aux;
     logic [VaW-1:0] pc;
-    logic        rvc;  // 16-bit instruction
+    logic rvc;  // 16-bit instruction
     logic [FtqIdxW-1:0] ftq_idx;
     logic [SlotW-1:0] slot;  // halfword of the instruction's start in its window
-    logic        first;
-    logic        last;
-    logic        fused;
-    logic        from_rom;
-    logic        from_patch;
-    logic        serialize;
-    logic        pred_taken;
+    logic first;
+    logic last;
+    logic fused;
+    logic from_rom;
+    logic from_patch;
+    logic serialize;
+    logic pred_taken;
     logic [VaW-1:0] pred_target;
-    cfe_fault_e  fault;
-    logic        fault_upper;  // fault on the second half of a straddler; the faulting address is pc + 2
+    cfe_fault_e fault;
+    logic fault_upper;  // fault on the second half of a straddler; the faulting address is pc + 2
     logic [GenW-1:0] gen;
   } cfe_uop_t;
 
@@ -206,22 +206,22 @@ package cfe_pkg;
 
   // FETCH BLOCKS
   typedef enum logic [2:0] {
-    BrNone   = 3'd0,
-    BrCond   = 3'd1,
-    BrJump   = 3'd2,  // direct jump without link
-    BrCall   = 3'd3,  // direct or indirect jump that writes ra or t0
-    BrRet    = 3'd4,
-    BrIndir  = 3'd5   // other indirect jump
+    BrNone  = 3'd0,
+    BrCond  = 3'd1,
+    BrJump  = 3'd2,  // direct jump without link
+    BrCall  = 3'd3,  // direct or indirect jump that writes ra or t0
+    BrRet   = 3'd4,
+    BrIndir = 3'd5   // other indirect jump
   } cfe_br_e;
 
   typedef struct packed {
     logic [FtqIdxW-1:0] ftq_idx;
-    logic [VaW-1:0] pc;  // first byte to deliver, halfword aligned
-    logic [SlotW-1:0] end_slot;  // last halfword at which an instruction of the block can start
-    logic        taken;
-    logic        taken_rvc;
-    cfe_br_e     taken_kind;
-    logic [VaW-1:0] target;
+    logic [VaW-1:0]     pc;          // first byte to deliver, halfword aligned
+    logic [SlotW-1:0]   end_slot;    // last halfword at which an instruction of the block can start
+    logic               taken;
+    logic               taken_rvc;
+    cfe_br_e            taken_kind;
+    logic [VaW-1:0]     target;
   } cfe_fetch_block_t;
 
   typedef struct packed {
@@ -231,13 +231,13 @@ package cfe_pkg;
 
   // One 32-byte window from the instruction cache
   typedef struct packed {
-    cfe_fetch_block_t blk;
-    logic        extra;  // sequential window fetched only for a straddler's second half
+    cfe_fetch_block_t    blk;
+    logic                extra;      // sequential window fetched only for a straddler's second half
     logic [AxiDataW-1:0] data;
-    cfe_fault_e  fault;
-    cfe_line_id_t line;
-    logic        installed;  // bytes come from a line that is installed in the cache
-    logic [EpochW-1:0] epoch;
+    cfe_fault_e          fault;
+    cfe_line_id_t        line;
+    logic                installed;  // bytes come from a line that is installed in the cache
+    logic [EpochW-1:0]   epoch;
   } cfe_fetch_window_t;
 
   // REDIRECTS AND COMMIT
@@ -250,37 +250,37 @@ package cfe_pkg;
   } cfe_redir_kind_e;
 
   typedef enum logic [3:0] {
-    TrapInstMisaligned = 4'd0,
-    TrapInstAccess     = 4'd1,
-    TrapIllegal        = 4'd2,
-    TrapBreakpoint     = 4'd3,
-    TrapLoadMisaligned = 4'd4,
-    TrapLoadAccess     = 4'd5,
+    TrapInstMisaligned  = 4'd0,
+    TrapInstAccess      = 4'd1,
+    TrapIllegal         = 4'd2,
+    TrapBreakpoint      = 4'd3,
+    TrapLoadMisaligned  = 4'd4,
+    TrapLoadAccess      = 4'd5,
     TrapStoreMisaligned = 4'd6,
-    TrapStoreAccess    = 4'd7,
-    TrapEcallU         = 4'd8,
-    TrapEcallS         = 4'd9,
-    TrapEcallM         = 4'd11,
-    TrapInstPage       = 4'd12,
-    TrapLoadPage       = 4'd13,
-    TrapInterrupt      = 4'd14,
-    TrapStorePage      = 4'd15
+    TrapStoreAccess     = 4'd7,
+    TrapEcallU          = 4'd8,
+    TrapEcallS          = 4'd9,
+    TrapEcallM          = 4'd11,
+    TrapInstPage        = 4'd12,
+    TrapLoadPage        = 4'd13,
+    TrapInterrupt       = 4'd14,
+    TrapStorePage       = 4'd15
   } cfe_trap_e;
 
   typedef struct packed {
-    logic            valid;
-    cfe_redir_kind_e kind;
+    logic               valid;
+    cfe_redir_kind_e    kind;
     logic [FtqIdxW-1:0] ftq_idx;
-    logic [SlotW-1:0] slot;  // the redirecting instruction
-    logic            rvc;
-    cfe_br_e         br_kind;
-    logic            taken;
-    logic [VaW-1:0]  target;
-    cfe_trap_e       trap;
-    logic [VaW-1:0]  sfence_va;
-    logic [AsidW-1:0] sfence_asid;
-    logic            sfence_all_va;
-    logic            sfence_all_asid;
+    logic [SlotW-1:0]   slot;             // the redirecting instruction
+    logic               rvc;
+    cfe_br_e            br_kind;
+    logic               taken;
+    logic [VaW-1:0]     target;
+    cfe_trap_e          trap;
+    logic [VaW-1:0]     sfence_va;
+    logic [AsidW-1:0]   sfence_asid;
+    logic               sfence_all_va;
+    logic               sfence_all_asid;
   } cfe_redirect_t;
 
   typedef struct packed {
@@ -296,21 +296,21 @@ package cfe_pkg;
   } cfe_pd_kind_e;
 
   typedef struct packed {
-    logic            valid;
-    cfe_pd_kind_e    kind;
+    logic               valid;
+    cfe_pd_kind_e       kind;
     logic [FtqIdxW-1:0] ftq_idx;
-    logic [SlotW-1:0] slot;  // instruction at which the block now ends
-    logic            rvc;
-    cfe_br_e         br_kind;
-    logic            taken;
-    logic [VaW-1:0]  target;
+    logic [SlotW-1:0]   slot;     // instruction at which the block now ends
+    logic               rvc;
+    cfe_br_e            br_kind;
+    logic               taken;
+    logic [VaW-1:0]     target;
   } cfe_pd_redirect_t;
 
   // Branch slots found by pre-decode, written back into the FTQ entry for training
   typedef struct packed {
-    logic            valid;
-    logic [FtqIdxW-1:0] ftq_idx;
-    logic [WinSlots-1:0] cond_mask;  // conditional branches starting at each halfword
+    logic                valid;
+    logic [FtqIdxW-1:0]  ftq_idx;
+    logic [WinSlots-1:0] cond_mask;   // conditional branches starting at each halfword
     logic [WinSlots-1:0] other_mask;  // other control transfers
   } cfe_slot_wb_t;
 
@@ -338,21 +338,21 @@ package cfe_pkg;
 
   // PRE-DECODED INSTRUCTIONS
   typedef struct packed {
-    logic [31:0]   inst;  // a 16-bit instruction sits in the low half
-    logic [VaW-1:0] pc;
-    logic          rvc;
+    logic [31:0]        inst;         // a 16-bit instruction sits in the low half
+    logic [VaW-1:0]     pc;
+    logic               rvc;
     logic [FtqIdxW-1:0] ftq_idx;
-    logic [SlotW-1:0] slot;
-    cfe_fault_e    fault;
-    logic          fault_upper;
-    logic          pred_taken;
-    logic [VaW-1:0] pred_target;
-    logic          block_first;
-    logic          block_last;
-    logic [1:0]    line_valid;
+    logic [SlotW-1:0]   slot;
+    cfe_fault_e         fault;
+    logic               fault_upper;
+    logic               pred_taken;
+    logic [VaW-1:0]     pred_target;
+    logic               block_first;
+    logic               block_last;
+    logic [1:0]         line_valid;
     cfe_line_id_t [1:0] line;
-    logic          installed;
-    logic [EpochW-1:0] epoch;
+    logic               installed;
+    logic [EpochW-1:0]  epoch;
   } cfe_inst_t;
 
   typedef struct packed {
@@ -383,18 +383,18 @@ package cfe_pkg;
 
   // Start of a routine, from decode 1 or from the micro-op cache data stage
   typedef struct packed {
-    logic [UaddrW-1:0] entry;
-    logic [31:0]   inst;  // 32-bit form of the instruction
-    logic [VaW-1:0] pc;
-    logic          rvc;
+    logic [UaddrW-1:0]  entry;
+    logic [31:0]        inst;     // 32-bit form of the instruction
+    logic [VaW-1:0]     pc;
+    logic               rvc;
     logic [FtqIdxW-1:0] ftq_idx;
-    logic [SlotW-1:0] slot;
+    logic [SlotW-1:0]   slot;
   } cfe_seq_start_t;
 
   typedef struct packed {
-    logic        valid;
-    logic [31:0] value;
-    logic [31:0] mask;
+    logic              valid;
+    logic [31:0]       value;
+    logic [31:0]       mask;
     logic [UaddrW-1:0] entry;
   } cfe_enc_match_t;
 
@@ -402,15 +402,15 @@ package cfe_pkg;
   // One decode group of whole instructions from one fetch block, in program order.
   // A microcoded instruction travels as one UnitUcode placeholder lane.
   typedef struct packed {
-    cfe_uop_group_t group;
-    logic [VaW-1:5] window;
-    logic          block_first;  // group holds the block's first instruction
-    logic          block_last;  // group holds the block's last instruction
-    logic [1:0]    line_valid;
-    cfe_line_id_t [1:0] line;  // source lines, the second for a straddler
-    logic          installed;
-    logic [EpochW-1:0] epoch;
-    logic          cacheable;  // no fault, no wrong-path end
+    cfe_uop_group_t     group;
+    logic [VaW-1:5]     window;
+    logic               block_first;  // group holds the block's first instruction
+    logic               block_last;   // group holds the block's last instruction
+    logic [1:0]         line_valid;
+    cfe_line_id_t [1:0] line;         // source lines, the second for a straddler
+    logic               installed;
+    logic [EpochW-1:0]  epoch;
+    logic               cacheable;    // no fault, no wrong-path end
   } cfe_uc_fill_t;
 
   typedef struct packed {
@@ -460,30 +460,30 @@ package cfe_pkg;
   } cfe_page_e;
 
   typedef struct packed {
-    logic           req_valid;
-    logic [VpnW-1:0] vpn;
+    logic             req_valid;
+    logic [VpnW-1:0]  vpn;
     logic [AsidW-1:0] asid;
-    cfe_satp_mode_e mode;
+    cfe_satp_mode_e   mode;
   } cfe_ptw_req_t;
 
   typedef struct packed {
-    logic           req_ready;
-    logic           resp_valid;
+    logic            req_ready;
+    logic            resp_valid;
     logic [PpnW-1:0] ppn;
-    cfe_page_e      size;
-    logic [7:0]     perm;  // D A G U X W R V as in the leaf entry
-    logic           page_fault;
-    logic           access_fault;
+    cfe_page_e       size;
+    logic [7:0]      perm;          // D A G U X W R V as in the leaf entry
+    logic            page_fault;
+    logic            access_fault;
   } cfe_ptw_resp_t;
 
   typedef struct packed {
-    logic               psel;
-    logic               penable;
-    logic               pwrite;
+    logic                psel;
+    logic                penable;
+    logic                pwrite;
     logic [ApbAddrW-1:0] paddr;
-    logic [31:0]        pwdata;
-    logic [3:0]         pstrb;
-    logic [2:0]         pprot;
+    logic [31:0]         pwdata;
+    logic [3:0]          pstrb;
+    logic [2:0]          pprot;
   } cfe_apb_req_t;
 
   typedef struct packed {
@@ -494,14 +494,14 @@ package cfe_pkg;
 
   // EVENTS
   typedef struct packed {
-    logic       overrides;
-    logic       ftq_full;
-    logic       pd_redirect;
-    logic       be_mispredict;
+    logic overrides;
+    logic ftq_full;
+    logic pd_redirect;
+    logic be_mispredict;
   } cfe_pred_events_t;
 
   typedef struct packed {
-    logic [1:0] data_reads;  // data-way half reads this cycle
+    logic [1:0] data_reads;      // data-way half reads this cycle
     logic       demand_miss;
     logic       prefetch;
     logic       itlb_miss;
@@ -509,10 +509,10 @@ package cfe_pkg;
   } cfe_ic_events_t;
 
   typedef struct packed {
-    logic       hit;
-    logic       miss;
-    logic       fill;
-    logic       back_inval;
+    logic hit;
+    logic miss;
+    logic fill;
+    logic back_inval;
   } cfe_uc_events_t;
 
   typedef struct packed {
@@ -523,8 +523,8 @@ package cfe_pkg;
   } cfe_queue_events_t;
 
   typedef struct packed {
-    logic       patch_hit;
-    logic       commit;
+    logic patch_hit;
+    logic commit;
   } cfe_seq_events_t;
 
   typedef struct packed {
