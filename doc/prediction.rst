@@ -113,6 +113,13 @@ the loop predictor marks the exit iteration of a loop branch, the conditional
 entry at that slot is left out of the lookup and the block goes on to the next
 entry or to the window end.
 
+The mark comes late in P0 (after the loop predictor's tag match), so it is kept
+off the select. The lookup finds the lowest and the next lowest entry without
+the mark and forms the block and next PC of both. The mark can only remove the
+lowest entry, so a 4-bit compare of its slot with the exit slot picks one of the
+two at the end. ``p0_loop_reach`` is made per entry in the same way: the block
+reaches the exit slot unless a matching entry lies below it.
+
 The micro-BTB learns what P2 predicts, not the outcome, so that the two agree on
 hot blocks. Every block that leaves P2 is written into the micro-BTB one cycle
 later (the registered update keeps the final prediction off the lookup path).
@@ -179,7 +186,9 @@ At commit, the entry read at prediction time (kept in the metadata RAM) is merge
 with the block's outcome: its conditional branches, its end branch with the
 target if taken, and the lowest conditional branch found by pre-decode
 (``slot_wb_i``) that is not yet held. A slot that pre-decode reported as holding
-no branch is removed. The way is written only if the entry changed.
+no branch is removed. The merged entry is registered, and in the next cycle the
+way is written (into its write buffer) only if the entry changed. The chained
+merge and the compare did not fit in one cycle together.
 
 Direction predictor
 -------------------
@@ -245,8 +254,8 @@ branch (``p0_loop_reach``): each adds one iteration, and a marked exit among
 them starts the count again from zero. When a confident entry's estimate equals
 the trip count, P0 raises the exit mark, the micro-BTB passes over the loop
 branch, and P2 agrees with the fall-through, so a correctly predicted exit costs
-no override. The mark adds the loop tag match and a 10-bit compare in front of
-the micro-BTB select, which is on the next-PC path. The speculative counts are
+no override. The mark adds the loop tag match, a 10-bit compare and the late
+select of the micro-BTB (above) to the next-PC path. The speculative counts are
 updated at P2 and checkpointed per block.
 
 Global history and checkpoints
@@ -477,6 +486,56 @@ Events
      - pre-decode redirect acting this cycle
    * - ``be_mispredict``
      - back-end redirect of kind mispredict
+
+Timing
+------
+
+Each unit was synthesized alone at the slow corner with ``make synth
+TOP=cfe_nfp BUILD=build/synth/unit_nfp`` (likewise ``TOP=cfe_ftq`` and
+``TOP=cfe_dirp``), at 3125 ps
+with a third of the cycle budgeted on each side of every port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack before (ps)
+     - Worst slack now (ps)
+     - Worst path now
+   * - ``cfe_nfp``
+     - 50,470
+     - -851.5
+     - +172.4
+     - ``train_i`` to the registered merged BTB entry, 44 levels
+   * - ``cfe_ftq``
+     - 71,946
+     - -1,050.1
+     - -1,050.1 (unchanged)
+     - ``uc_redirect_i`` to ``restart_pc_o``, 45 levels
+   * - ``cfe_dirp``
+     - 22,854
+     - not run
+     - -110.9
+     - ``p0_pc_i`` to ``p0_loop_exit_o``, 23 levels
+
+In ``cfe_nfp`` three changes remove the failing paths: the BTB training merge
+is registered before the change compare and the write buffer (was -380.0 ps),
+``p0_loop_reach`` is made per micro-BTB entry (was -851.5 ps), and the loop
+exit mark selects late between the two lowest micro-BTB entries (the next-PC
+path from ``p0_loop_slot_i`` to ``p0_pc_q`` was -356.7 ps once the reach path
+was fixed). The micro-BTB now holds 34,600 cells.
+
+The FTQ is unchanged. We tried acting on pre-decode and micro-op cache
+redirects from a register one cycle after they arrive. That reached -228.1 ps,
+the worst path then being the back-end redirect to ``restart_pc_o`` (27 levels).
+The unit testbench failed with it on seed 1 (back-end mispredicts rose from 108
+to 132 on the loop kernel, with four overrides at the loop exit), so it was
+taken out. The likely cause, not yet confirmed, is the testbench's queue model:
+it holds back the redirected block's later instructions only in the redirect's
+own cycle, so with the flush one cycle later it writes them. Either the
+flush is raised on arrival (with the entry rewritten before the rewind reads
+it), or the model drops those instructions until the flush as pre-decode does.
 
 Verification
 ------------

@@ -288,10 +288,15 @@ combinationally therefore keeps only a third of the cycle.
      - -1,050.1
      - -147,552
    * - ``cfe_nfp``
-     - 44,675
-     - 5,677
-     - -851.5
-     - -399,882
+     - 50,470
+     - 6,322
+     - +172.4
+     - 0
+   * - ``cfe_dirp``
+     - 22,854
+     - 2,765
+     - -110.9
+     - -110.9
 
 Failing paths
 -------------
@@ -300,22 +305,20 @@ The patch unit passes, but only by 73.8 ps on its combinational CAM lookup
 (``cam_addr_i`` to ``cam_result_o``, 19 levels), which will get tighter once the
 sequencer's side of that path is added.
 
-Next-fetch predictor, BTB training into the write buffer
-  From ``train_i`` (the FTQ's training entry) to ``g_btb_way[*].u_way.buf_q``, the
-  write buffer of every BTB way, 50 levels, -380.0 ps. The new entry is built in one
-  cycle by the chained ``btb_insert`` calls, the scan of the pre-decoded conditional
-  slots and the compare with the old entry that decides ``train_write``. Training is
-  off the prediction loop, so the update should be split over two cycles, with
-  ``train_new`` registered before the change compare and the write buffer.
+The next-fetch predictor now passes (``make synth TOP=cfe_nfp
+BUILD=build/synth/unit_nfp``, worst +172.4 ps from ``train_i`` to the registered
+merged BTB entry, 44 levels). It had three failing paths:
 
-Next-fetch predictor, loop exit reach
-  From ``p0_loop_slot_i`` through the micro-BTB's end-slot selection to
-  ``p0_loop_reach_o``, 40 levels, -851.5 ps. The path leaves the direction predictor,
-  crosses the micro-BTB and returns to the direction predictor in P0, and
-  ``p0_loop_reach_o`` is a magnitude compare placed after the end-slot multiplexer.
-  The compare should be made per micro-BTB way in parallel with the hit logic and
-  selected with the hit, or the loop exit slot taken from a register so that only
-  the compare stays in P0.
+- BTB training into the write buffer, 50 levels, -380.0 ps. The merged entry is
+  now registered, and the change compare and the buffer write follow one
+  cycle later.
+- Loop exit reach, from ``p0_loop_slot_i`` through the micro-BTB's end-slot
+  selection to ``p0_loop_reach_o``, 40 levels, -851.5 ps. The compare is now
+  made per micro-BTB entry beside the tag match (+437.8 ps, 12 levels).
+- Loop exit mark to the next PC, from ``p0_loop_slot_i`` through the micro-BTB
+  select to ``p0_pc_q``, 53 levels, -356.7 ps (hidden behind the reach path
+  before). The micro-BTB now finds the lowest and the next lowest entry without
+  the mark, and the mark selects between their blocks and next PCs at the end.
 
 FTQ, micro-op cache redirect to the restart PC
   From ``uc_redirect_i`` (the stream-mode pre-decode redirect) through the redirect
@@ -324,7 +327,17 @@ FTQ, micro-op cache redirect to the restart PC
   arbitrated and leaves for the predictors in one cycle. ``uc_redirect_i`` should be
   registered at the FTQ (or sent from a flop by the micro-op cache) and
   ``restart_pc_o`` driven from the arbitrated, registered redirect, which adds one
-  cycle to this redirect only.
+  cycle to this redirect only. A registered version of both pre-decode redirects
+  reached -228.1 ps (back-end ``redirect_i`` to ``restart_pc_o``, 27 levels) but
+  failed the prediction unit test, so it is not in, and the figures above stand.
+
+Direction predictor, loop exit mark
+  From ``p0_pc_i`` through the loop predictor's tag match and trip compare to
+  ``p0_loop_exit_o``, 23 levels, -110.9 ps (``make synth TOP=cfe_dirp
+  BUILD=build/synth/unit_dirp``), the only failing path of the unit. It enters and
+  leaves the unit in P0, so it keeps only a third of the cycle here. In the full
+  design it starts at the P0 PC register and ends in the micro-BTB's late exit
+  select, which leaves it more than the port budget, but that has not been timed.
 
 Decode, sequencer start from D1
   From ``inst_group_i`` through RVC expansion and the microcode entry lookup of D1 to
@@ -341,8 +354,8 @@ What was not run
 - Full-size timing. The full-size run had not finished ABC for the micro-op cache,
   the FTQ, both predictors and the indirect predictor, so no full-size path is
   reported and cross-unit paths are only seen through the port budgets above.
-- Unit-alone timing of the micro-op cache, the micro-op queue, the direction
-  predictor, the indirect predictor and the sequencer.
+- Unit-alone timing of the micro-op cache, the micro-op queue, the indirect
+  predictor and the sequencer.
 - Place and route (``make pnr``). The flow's synthesis step accepted the reduced-size
   design with its macros (no memory over 4,096 bits left), and the run was stopped
   there.

@@ -139,6 +139,7 @@ module cfe_nfp
   logic                    p0_valid_q;
   logic          [VaW-1:0] p0_pc_q;
   cfe_pred_blk_t           ubtb_pred;
+  logic          [VaW-1:0] ubtb_next_pc;
   cfe_pred_blk_t           p0_blk;
   logic                    p0_go;
 
@@ -157,6 +158,8 @@ module cfe_nfp
       .exit_i      (p0_loop_exit_i),
       .exit_slot_i (p0_loop_slot_i),
       .pred_o      (ubtb_pred),
+      .next_pc_o   (ubtb_next_pc),
+      .exit_reach_o(p0_loop_reach_o),
       .update_i    (ubtb_update_q),
       .update_fix_i(ubtb_fix_q),
       .update_blk_i(ubtb_update_blk_q)
@@ -164,13 +167,12 @@ module cfe_nfp
 
   // The loop exit mark takes the loop branch out of the micro-BTB lookup, so
   // the block goes on past it to the next entry or the window end.
-  assign p0_blk          = ubtb_pred;
-  assign p0_loop_reach_o = (p0_blk.end_slot >= p0_loop_slot_i);
+  assign p0_blk   = ubtb_pred;
 
-  assign p0_pc_o         = p0_pc_q;
-  assign p0_req_o        = p0_valid_q && !sweep_i;
-  assign p0_en_o         = p0_req_o && adv_i;
-  assign p0_go           = p0_valid_q && adv_i && !kill_i && !override_i;
+  assign p0_pc_o  = p0_pc_q;
+  assign p0_req_o = p0_valid_q && !sweep_i;
+  assign p0_en_o  = p0_req_o && adv_i;
+  assign p0_go    = p0_valid_q && adv_i && !kill_i && !override_i;
 
   // P1
   logic          p1_valid_q;
@@ -225,7 +227,7 @@ module cfe_nfp
     end else if (override_i) begin
       p0_pc_q <= blk_next_pc(p2_final);
     end else if (p0_go) begin
-      p0_pc_q <= blk_next_pc(p0_blk);
+      p0_pc_q <= ubtb_next_pc;
     end
     if (p0_go) begin
       p1_blk_q <= p0_blk;
@@ -419,10 +421,10 @@ module cfe_nfp
 
   // BTB TRAINING
   // The entry read at prediction is merged with the block's outcome and
-  // written back only when it changes.
+  // written back only when it changes. The merge and the write take one cycle
+  // each, because the chained inserts and the compare do not fit in one.
   btb_entry_t train_old;
   btb_entry_t train_new;
-  logic       train_write;
 
   always_comb begin
     cfe_pred_blk_t blk;
@@ -467,15 +469,45 @@ module cfe_nfp
     if (pd_found && !train_new.br[1].valid) begin
       train_new = btb_insert(train_new, pd_slot, BrCond, 1'b0, 1'b0, '0, 1'b0);
     end
-    train_write = train_i.valid && !sweep_i && (train_new != train_old || !train_meta.hit) &&
-                  (train_new.br[0].valid || train_meta.hit);
   end
 
-  for (genvar w = 0; w < Ways; w++) begin : g_btb_wr
-    assign btb_wr[w] = train_write && (train_meta.way == WayW'(w));
+  // Merged entry
+  logic                  train_valid_q;
+  logic                  train_hit_q;
+  logic       [WayW-1:0] train_way_q;
+  logic       [SetW-1:0] train_set_q;
+  btb_entry_t            train_old_q;
+  btb_entry_t            train_new_q;
+  logic                  train_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_valid_q <= 1'b0;
+    end else begin
+      train_valid_q <= train_i.valid && !sweep_i;
+    end
   end
-  assign btb_wr_set   = btb_set(train_i.blk.pc);
-  assign btb_wr_entry = train_new;
+
+  always_ff @(posedge clk_i) begin
+    if (train_i.valid) begin
+      train_hit_q <= train_meta.hit;
+      train_way_q <= train_meta.way;
+      train_set_q <= btb_set(train_i.blk.pc);
+      train_old_q <= train_old;
+      train_new_q <= train_new;
+    end
+  end
+
+  // Write back
+  assign train_write = train_valid_q && !sweep_i &&
+                       (train_new_q != train_old_q || !train_hit_q) &&
+                       (train_new_q.br[0].valid || train_hit_q);
+
+  for (genvar w = 0; w < Ways; w++) begin : g_btb_wr
+    assign btb_wr[w] = train_write && (train_way_q == WayW'(w));
+  end
+  assign btb_wr_set   = train_set_q;
+  assign btb_wr_entry = train_new_q;
 
   // MICRO-BTB UPDATE
   // Every P2 block trains the micro-BTB with the final prediction one cycle

@@ -12,9 +12,11 @@ module cfe_ubtb
     input  logic          [  VaW-1:0] ras_top_i,
     input  logic                      lookup_go_i,
     output cfe_pred_blk_t             pred_o,
+    output logic          [  VaW-1:0] next_pc_o,
     // Loop exit mark for the branch at exit_slot_i
     input  logic                      exit_i,
     input  logic          [SlotW-1:0] exit_slot_i,
+    output logic                      exit_reach_o,  // the block reaches exit_slot_i
     // Update from P2, with update_fix_i when the block overrode
     input  logic                      update_i,
     input  logic                      update_fix_i,
@@ -70,87 +72,143 @@ module cfe_ubtb
 
   // LOOKUP
   // A window can hold several entries, one per branch slot. The entry with the
-  // lowest slot at or after the block start ends the block.
+  // lowest slot at or after the block start ends the block. The loop exit mark
+  // can only remove that lowest entry, so the lowest and the next lowest are
+  // both looked up without it and the mark picks one of them at the end.
   logic   [   UtagW-1:0] lookup_tag;
   logic   [   SlotW-1:0] start_slot;
-  logic   [ Entries-1:0] match;
-  logic                  hit;
+  logic   [ Entries-1:0] taken_match;
   logic   [WinSlots-1:0] slot_hit;
+  logic                  first_found;
+  logic                  second_found;
   logic   [   SlotW-1:0] first_slot;
-  logic   [ Entries-1:0] lowest_match;
-  logic   [    IdxW-1:0] match_idx;
-  // verilator lint_off UNUSEDSIGNAL
-  entry_t                match_entry;
-  // verilator lint_on UNUSEDSIGNAL
+  logic   [   SlotW-1:0] second_slot;
+  logic   [ Entries-1:0] first_sel;
+  logic   [ Entries-1:0] second_sel;
+  logic   [    IdxW-1:0] first_idx;
+  logic   [    IdxW-1:0] second_idx;
+  entry_t                first_entry;
+  entry_t                second_entry;
+  logic                  skip_first;
+  logic                  hit;
+  logic   [   SlotW-1:0] end_slot;
 
   assign lookup_tag = tag_of(lookup_pc_i);
   assign start_slot = lookup_pc_i[4:1];
 
   for (genvar i = 0; i < Entries; i++) begin : g_match
-    assign match[i] = valid_q[i] && (entry_q[i].tag == lookup_tag) &&
+    assign taken_match[i] = valid_q[i] && (entry_q[i].tag == lookup_tag) &&
         (entry_q[i].slot >= start_slot) &&
-        (entry_q[i].kind != BrCond || ((dir[i] || entry_q[i].second) &&
-                                        !(exit_i && entry_q[i].slot == exit_slot_i)));
+        (entry_q[i].kind != BrCond || dir[i] || entry_q[i].second);
   end
 
   always_comb begin
     slot_hit = '0;
     for (int i = 0; i < Entries; i++) begin
-      if (match[i]) begin
+      if (taken_match[i]) begin
         slot_hit[entry_q[i].slot] = 1'b1;
       end
     end
-    first_slot = '0;
-    for (int s = WinSlots - 1; s >= 0; s--) begin
-      if (slot_hit[s]) begin
-        first_slot = SlotW'(s);
+    first_found  = 1'b0;
+    second_found = 1'b0;
+    first_slot   = '0;
+    second_slot  = '0;
+    for (int s = 0; s < WinSlots; s++) begin
+      if (slot_hit[s] && first_found && !second_found) begin
+        second_found = 1'b1;
+        second_slot  = SlotW'(s);
+      end
+      if (slot_hit[s] && !first_found) begin
+        first_found = 1'b1;
+        first_slot  = SlotW'(s);
       end
     end
   end
 
   for (genvar i = 0; i < Entries; i++) begin : g_first
-    assign lowest_match[i] = match[i] && (entry_q[i].slot == first_slot);
+    assign first_sel[i]  = taken_match[i] && (entry_q[i].slot == first_slot);
+    assign second_sel[i] = taken_match[i] && second_found && (entry_q[i].slot == second_slot);
   end
 
   always_comb begin
-    match_idx = '0;
+    first_idx  = '0;
+    second_idx = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
-      if (lowest_match[i]) begin
-        match_idx = IdxW'(i);
+      if (first_sel[i]) begin
+        first_idx = IdxW'(i);
+      end
+      if (second_sel[i]) begin
+        second_idx = IdxW'(i);
       end
     end
   end
 
-  assign match_entry = entry_q[match_idx];
-  assign hit = |match;
+  assign first_entry  = entry_q[first_idx];
+  assign second_entry = entry_q[second_idx];
 
-  always_comb begin
-    pred_o            = '0;
-    pred_o.pc         = lookup_pc_i;
-    pred_o.end_slot   = SlotW'(WinSlots - 1);
-    pred_o.taken_kind = BrNone;
-    if (hit) begin
-      pred_o.end_slot   = match_entry.slot;
-      pred_o.taken      = (match_entry.kind != BrCond) || dir[match_idx];
-      pred_o.taken_rvc  = match_entry.rvc;
-      pred_o.taken_kind = match_entry.kind;
-      pred_o.target     = {lookup_pc_i[VaW-1:OffW], match_entry.target, 1'b0};
-      if (match_entry.kind == BrRet) begin
-        pred_o.target = ras_top_i;
+  // Block ending at each candidate
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic cfe_pred_blk_t block_of(logic [VaW-1:0] pc, logic [VaW-1:0] ras_top,
+                                             logic found, entry_t entry, logic taken);
+    cfe_pred_blk_t blk;
+    blk            = '0;
+    blk.pc         = pc;
+    blk.end_slot   = SlotW'(WinSlots - 1);
+    blk.taken_kind = BrNone;
+    if (found) begin
+      blk.end_slot   = entry.slot;
+      blk.taken      = (entry.kind != BrCond) || taken;
+      blk.taken_rvc  = entry.rvc;
+      blk.taken_kind = entry.kind;
+      blk.target     = {pc[VaW-1:OffW], entry.target, 1'b0};
+      if (entry.kind == BrRet) begin
+        blk.target = ras_top;
       end
-      if (match_entry.kind == BrCond) begin
-        pred_o.cond_valid[0] = 1'b1;
-        pred_o.cond_slot[0]  = match_entry.slot;
+      if (entry.kind == BrCond) begin
+        blk.cond_valid[0] = 1'b1;
+        blk.cond_slot[0]  = entry.slot;
       end
     end
+    return blk;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  cfe_pred_blk_t first_blk;
+  cfe_pred_blk_t second_blk;
+  logic [VaW-1:0] first_next_pc;
+  logic [VaW-1:0] second_next_pc;
+
+  assign first_blk = block_of(lookup_pc_i, ras_top_i, first_found, first_entry, dir[first_idx]);
+  assign second_blk = block_of(lookup_pc_i, ras_top_i, second_found, second_entry, dir[second_idx]);
+  assign first_next_pc = blk_next_pc(first_blk);
+  assign second_next_pc = blk_next_pc(second_blk);
+
+  // Late exit select
+  assign skip_first = exit_i && first_found && first_entry.kind == BrCond &&
+                      (first_slot == exit_slot_i);
+  assign hit = skip_first ? second_found : first_found;
+  assign end_slot = skip_first ? second_slot : first_slot;
+  assign pred_o = skip_first ? second_blk : first_blk;
+  assign next_pc_o = skip_first ? second_next_pc : first_next_pc;
+
+  // Loop exit reach
+  // The block reaches the exit slot unless it ends before it. An entry below
+  // the exit slot is never the exit branch itself, so the test is made per
+  // entry beside the tag match and stays off the end slot choice.
+  logic [Entries-1:0] ends_before_exit;
+
+  for (genvar i = 0; i < Entries; i++) begin : g_reach
+    assign ends_before_exit[i] = taken_match[i] && (entry_q[i].slot < exit_slot_i);
   end
+
+  assign exit_reach_o = !(|ends_before_exit);
 
   // Conditional entries the lookup passed or ended at
   logic [Entries-1:0] seen;
 
   for (genvar i = 0; i < Entries; i++) begin : g_seen
     assign seen[i] = valid_q[i] && (entry_q[i].tag == lookup_tag) && entry_q[i].kind == BrCond &&
-        (entry_q[i].slot >= start_slot) && (!hit || entry_q[i].slot <= first_slot);
+        (entry_q[i].slot >= start_slot) && (!hit || entry_q[i].slot <= end_slot);
   end
 
   // UPDATE
@@ -286,10 +344,19 @@ module cfe_ubtb
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_one_entry_per_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lowest_match));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      first_sel
+  ) && $onehot0(
+      second_sel
+  ));
+  a_next_pc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_pc_o == blk_next_pc(pred_o));
   a_exit_passes_branch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       exit_i && hit && pred_o.taken_kind == BrCond |-> pred_o.end_slot != exit_slot_i);
+  a_reach_matches_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      exit_reach_o == (pred_o.end_slot >= exit_slot_i));
   a_fix_only_on_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |fix |-> update_i && update_fix_i);
 `endif
