@@ -10,88 +10,134 @@ module cfe_ifu_top
     parameter type      apb_req_t  = cfe_apb_req_t,
     parameter type      apb_resp_t = cfe_apb_resp_t
 ) (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  logic           test_en_i,
-    input  logic [VaW-1:0] boot_addr_i,
-    input  cfe_csr_t       csr_i,
-    input  cfe_redirect_t  redirect_i,
-    input  cfe_commit_t    commit_i,
-    output cfe_uop_group_t uop_o,
-    input  logic           uop_ready_i,
-    output axi_req_t       axi_req_o,
-    input  axi_resp_t      axi_resp_i,
-    output ptw_req_t       ptw_req_o,
-    input  ptw_resp_t      ptw_resp_i,
-    input  apb_req_t       apb_req_i,
-    output apb_resp_t      apb_resp_o,
-    output cfe_events_t    events_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     test_en_i,
+    input  logic           [VaW-1:0] boot_addr_i,
+    input  cfe_csr_t                 csr_i,
+    input  cfe_redirect_t            redirect_i,
+    input  cfe_commit_t              commit_i,
+    output cfe_uop_group_t           uop_o,
+    input  logic                     uop_ready_i,
+    output axi_req_t                 axi_req_o,
+    input  axi_resp_t                axi_resp_i,
+    output ptw_req_t                 ptw_req_o,
+    input  ptw_resp_t                ptw_resp_i,
+    input  apb_req_t                 apb_req_i,
+    output apb_resp_t                apb_resp_o,
+    output cfe_events_t              events_o
 );
 
   // CROSS-UNIT SIGNALS
-  logic                          fetch_valid;
-  logic                          fetch_ready;
-  cfe_fetch_block_t              fetch_blk;
-  cfe_flush_t                    fetch_flush;
-  logic [Cfg.ftq_entries-1:0]    p2_done;
-  cfe_pd_redirect_t              pd_redirect;
-  cfe_pd_redirect_t              uc_redirect;
-  cfe_slot_wb_t                  slot_wb;
-  cfe_deliver_t                  deliver;
+  logic                                    fetch_valid;
+  logic                                    fetch_ready;
+  cfe_fetch_block_t                        fetch_blk;
+  cfe_flush_t                              fetch_flush;
+  logic              [Cfg.ftq_entries-1:0] p2_done;
+  cfe_pd_redirect_t                        pd_redirect;
+  cfe_pd_redirect_t                        uc_redirect;
+  cfe_slot_wb_t                            slot_wb;
+  cfe_deliver_t                            deliver;
 
-  logic                          ic_req_valid;
-  logic                          ic_req_ready;
-  cfe_fetch_block_t              ic_req_blk;
-  logic                          ic_req_extra;
-  logic                          win_valid;
-  logic                          win_ready;
-  cfe_fetch_window_t             win;
-  cfe_binv_t                     binv;
-  logic [EpochW-1:0]             uc_epoch;
-  logic                          ic_data_en;
+  logic                                    ic_req_valid;
+  logic                                    ic_req_ready;
+  cfe_fetch_block_t                        ic_req_blk;
+  logic                                    ic_req_extra;
+  logic                                    win_valid;
+  logic                                    win_ready;
+  cfe_fetch_window_t                       win;
+  cfe_binv_t                               binv;
+  logic              [         EpochW-1:0] uc_epoch;
+  logic                                    ic_data_en;
 
-  logic                          pd_valid;
-  logic                          pd_ready;
-  cfe_inst_group_t               pd_group;
-  logic                          dec_valid;
-  logic                          dec_ready;
-  cfe_uop_group_t                dec_group;
-  logic                          dec_idle;
-  logic                          dec_clk_en;
-  logic                          dec_clk;
-  cfe_uc_fill_t                  uc_fill;
-  logic                          uc_fill_valid;
+  logic                                    pd_valid;
+  logic                                    pd_ready;
+  cfe_inst_group_t                         pd_group;
+  logic                                    dec_valid;
+  logic                                    dec_ready;
+  cfe_uop_group_t                          dec_group;
+  logic                                    dec_idle;
+  logic                                    dec_clk_en;
+  logic                                    dec_clk;
+  cfe_uc_fill_t                            uc_fill;
+  logic                                    uc_fill_valid;
 
-  logic                          uc_valid;
-  logic                          uc_ready;
-  cfe_uop_group_t                uc_group;
+  logic                                    uc_valid;
+  logic                                    uc_ready;
+  cfe_uop_group_t                          uc_group;
 
-  logic                          dec_start_valid;
-  logic                          dec_start_ready;
-  cfe_seq_start_t                dec_start;
-  logic                          uc_start_valid;
-  logic                          uc_start_ready;
-  cfe_seq_start_t                uc_start;
-  logic                          seq_valid;
-  logic                          seq_ready;
-  cfe_seq_group_t                seq_group;
-  logic                          seq_idle;
+  logic                                    dec_start_valid;
+  logic                                    dec_start_ready;
+  cfe_seq_start_t                          dec_start;
+  logic                                    uc_start_valid;
+  logic                                    uc_start_ready;
+  cfe_seq_start_t                          uc_start;
+  logic                                    seq_valid;
+  logic                                    seq_ready;
+  cfe_seq_group_t                          seq_group;
+  logic                                    seq_idle;
 
-  cfe_enc_match_t [EncMatchN-1:0] enc_match;
-  logic [GenW-1:0]               gen;
-  logic                          commit_pending;
-  logic                          commit_boundary;
-  logic                          patch_swap;
+  cfe_enc_match_t    [      EncMatchN-1:0] enc_match;
+  logic              [           GenW-1:0] gen;
+  logic                                    commit_pending;
+  logic                                    commit_boundary;
+  logic                                    patch_swap;
 
-  cfe_pred_events_t              pred_events;
-  cfe_ic_events_t                ic_events;
-  cfe_uc_events_t                uc_events;
-  cfe_queue_events_t             queue_events;
-  cfe_seq_events_t               seq_events;
-  logic [3:0]                    uops_out;
-  logic [3:0]                    insts_out;
+  cfe_pred_events_t                        pred_events;
+  cfe_ic_events_t                          ic_events;
+  cfe_uc_events_t                          uc_events;
+  cfe_queue_events_t                       queue_events;
+  cfe_seq_events_t                         seq_events;
+  logic              [                3:0] uops_out;
+  logic              [                3:0] insts_out;
 
   // PREDICTION AND FETCH TARGET QUEUE
+  localparam int unsigned PredSweepW = $clog2(Cfg.sweep_cycles);
+
+  logic                                                               pred_adv;
+  logic                                                               pred_kill;
+  logic                                                               pred_restart_valid;
+  logic                        [                  VaW-1:0]            pred_restart_pc;
+  logic                                                               pred_override;
+  logic                        [              FtqIdxW-1:0]            pred_wptr;
+  logic                                                               pred_sweep;
+  logic                        [           PredSweepW-1:0]            pred_sweep_addr;
+  logic                                                               nfp_stall;
+  logic                                                               dirp_stall;
+  logic                                                               rasind_stall;
+  logic                                                               p1_valid;
+  cfe_pred_pkg::cfe_pred_blk_t                                        p1_blk;
+  logic                                                               p2_valid;
+  logic                        [              FtqIdxW-1:0]            p2_idx;
+  cfe_pred_pkg::cfe_pred_blk_t                                        p2_blk;
+  logic                                                               p2_override;
+  logic                                                               p2_fire;
+  logic                                                               p0_go;
+  logic                                                               p1_go;
+  logic                        [                  VaW-1:0]            p0_pc;
+  logic                                                               p0_req;
+  logic                                                               p0_en;
+  logic                                                               p0_loop_exit;
+  logic                        [                SlotW-1:0]            p0_loop_slot;
+  logic                                                               p0_loop_reach;
+  cfe_pred_pkg::cfe_fold_t                                            itt_fold;
+  logic                        [cfe_pred_pkg::PushMax-1:0]            p2_cond_valid;
+  logic                        [cfe_pred_pkg::PushMax-1:0][SlotW-1:0] p2_cond_slot;
+  logic                        [cfe_pred_pkg::PushMax-1:0]            p2_cond_taken;
+  logic                        [cfe_pred_pkg::PushMax-1:0]            p2_cond_loop;
+  logic                        [                      1:0]            p2_push_cnt;
+  logic                        [cfe_pred_pkg::PushMax-1:0]            p2_push_bits;
+  logic                        [                  VaW-1:0]            ras_top;
+  logic                                                               itt_hit;
+  logic                        [                  VaW-1:0]            itt_target;
+  cfe_pred_pkg::cfe_repair_t                                          pred_repair;
+  logic                                                               ckpt_rd;
+  logic                        [              FtqIdxW-1:0]            ckpt_rd_idx;
+  logic                        [                  VaW-1:0]            ckpt_top;
+  logic                                                               train_rd;
+  logic                        [              FtqIdxW-1:0]            train_rd_idx;
+  cfe_pred_pkg::cfe_train_t                                           pred_train;
+
   cfe_ftq #(
       .Cfg(Cfg)
   ) u_ftq (
@@ -110,38 +156,173 @@ module cfe_ifu_top
       .fetch_ready_i  (fetch_ready),
       .flush_o        (fetch_flush),
       .p2_done_o      (p2_done),
-      .events_o       (pred_events)
+      .events_o       (pred_events),
+      .adv_o          (pred_adv),
+      .kill_o         (pred_kill),
+      .restart_valid_o(pred_restart_valid),
+      .restart_pc_o   (pred_restart_pc),
+      .override_o     (pred_override),
+      .wptr_o         (pred_wptr),
+      .sweep_o        (pred_sweep),
+      .sweep_addr_o   (pred_sweep_addr),
+      .stall_i        (nfp_stall || dirp_stall || rasind_stall),
+      .p1_valid_i     (p1_valid),
+      .p1_blk_i       (p1_blk),
+      .p2_valid_i     (p2_valid),
+      .p2_idx_i       (p2_idx),
+      .p2_blk_i       (p2_blk),
+      .p2_override_i  (p2_override),
+      .repair_o       (pred_repair),
+      .ckpt_rd_o      (ckpt_rd),
+      .ckpt_rd_idx_o  (ckpt_rd_idx),
+      .ckpt_top_i     (ckpt_top),
+      .train_rd_o     (train_rd),
+      .train_rd_idx_o (train_rd_idx),
+      .train_o        (pred_train)
+  );
+
+  cfe_nfp #(
+      .Cfg(Cfg)
+  ) u_nfp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .adv_i          (pred_adv),
+      .kill_i         (pred_kill),
+      .restart_valid_i(pred_restart_valid),
+      .restart_pc_i   (pred_restart_pc),
+      .override_i     (pred_override),
+      .wptr_i         (pred_wptr),
+      .sweep_i        (pred_sweep),
+      .sweep_addr_i   (pred_sweep_addr),
+      .stall_o        (nfp_stall),
+      .p1_valid_o     (p1_valid),
+      .p1_blk_o       (p1_blk),
+      .p2_valid_o     (p2_valid),
+      .p2_idx_o       (p2_idx),
+      .p2_blk_o       (p2_blk),
+      .p2_override_o  (p2_override),
+      .p2_fire_o      (p2_fire),
+      .p0_go_o        (p0_go),
+      .p1_go_o        (p1_go),
+      .p0_pc_o        (p0_pc),
+      .p0_req_o       (p0_req),
+      .p0_en_o        (p0_en),
+      .p0_loop_exit_i (p0_loop_exit),
+      .p0_loop_slot_i (p0_loop_slot),
+      .p0_loop_reach_o(p0_loop_reach),
+      .p2_cond_valid_o(p2_cond_valid),
+      .p2_cond_slot_o (p2_cond_slot),
+      .p2_cond_taken_i(p2_cond_taken),
+      .p2_cond_loop_i (p2_cond_loop),
+      .p2_push_cnt_o  (p2_push_cnt),
+      .p2_push_bits_o (p2_push_bits),
+      .ras_top_i      (ras_top),
+      .itt_hit_i      (itt_hit),
+      .itt_target_i   (itt_target),
+      .train_rd_i     (train_rd),
+      .train_rd_idx_i (train_rd_idx),
+      .train_i        (pred_train)
+  );
+
+  cfe_dirp #(
+      .Cfg(Cfg)
+  ) u_dirp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sweep_i        (pred_sweep),
+      .sweep_addr_i   (pred_sweep_addr),
+      .stall_o        (dirp_stall),
+      .p0_pc_i        (p0_pc),
+      .p0_req_i       (p0_req),
+      .p0_en_i        (p0_en),
+      .p0_go_i        (p0_go),
+      .p1_go_i        (p1_go),
+      .flush_i        (pred_kill || pred_override),
+      .p0_loop_reach_i(p0_loop_reach),
+      .p0_loop_exit_o (p0_loop_exit),
+      .p0_loop_slot_o (p0_loop_slot),
+      .itt_fold_o     (itt_fold),
+      .p2_fire_i      (p2_fire),
+      .p2_idx_i       (p2_idx),
+      .p2_cond_valid_i(p2_cond_valid),
+      .p2_cond_slot_i (p2_cond_slot),
+      .p2_cond_taken_o(p2_cond_taken),
+      .p2_cond_loop_o (p2_cond_loop),
+      .p2_push_cnt_i  (p2_push_cnt),
+      .p2_push_bits_i (p2_push_bits),
+      .repair_i       (pred_repair),
+      .train_rd_i     (train_rd),
+      .train_rd_idx_i (train_rd_idx),
+      .train_i        (pred_train)
+  );
+
+  cfe_rasind #(
+      .Cfg(Cfg)
+  ) u_rasind (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .sweep_i       (pred_sweep),
+      .sweep_addr_i  (pred_sweep_addr),
+      .stall_o       (rasind_stall),
+      .p0_pc_i       (p0_pc),
+      .p0_req_i      (p0_req),
+      .p0_en_i       (p0_en),
+      .p0_go_i       (p0_go),
+      .p1_go_i       (p1_go),
+      .itt_fold_i    (itt_fold),
+      .ras_top_o     (ras_top),
+      .p2_fire_i     (p2_fire),
+      .p2_idx_i      (p2_idx),
+      .p2_blk_i      (p2_blk),
+      .itt_hit_o     (itt_hit),
+      .itt_target_o  (itt_target),
+      .repair_i      (pred_repair),
+      .ckpt_rd_i     (ckpt_rd),
+      .ckpt_rd_idx_i (ckpt_rd_idx),
+      .ckpt_top_o    (ckpt_top),
+      .train_rd_i    (train_rd),
+      .train_rd_idx_i(train_rd_idx),
+      .train_i       (pred_train)
   );
 
   // MICRO-OP CACHE AND DELIVERY
+  logic uc_fe_build;
+  logic uc_idle;
+  logic uc_stream;
+
   cfe_uop_cache #(
       .Cfg(Cfg)
   ) u_uop_cache (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .csr_i           (csr_i),
-      .redirect_i      (redirect_i),
-      .flush_i         (fetch_flush),
-      .patch_swap_i    (patch_swap),
-      .fetch_valid_i   (fetch_valid),
-      .fetch_blk_i     (fetch_blk),
-      .fetch_ready_o   (fetch_ready),
-      .ic_req_valid_o  (ic_req_valid),
-      .ic_req_blk_o    (ic_req_blk),
-      .ic_req_extra_o  (ic_req_extra),
-      .ic_req_ready_i  (ic_req_ready),
-      .binv_i          (binv),
-      .fill_valid_i    (uc_fill_valid),
-      .fill_i          (uc_fill),
-      .epoch_o         (uc_epoch),
-      .uc_valid_o      (uc_valid),
-      .uc_group_o      (uc_group),
-      .uc_ready_i      (uc_ready),
-      .start_valid_o   (uc_start_valid),
-      .start_o         (uc_start),
-      .start_ready_i   (uc_start_ready),
-      .uc_redirect_o   (uc_redirect),
-      .events_o        (uc_events)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .csr_i         (csr_i),
+      .redirect_i    (redirect_i),
+      .flush_i       (fetch_flush),
+      .patch_swap_i  (patch_swap),
+      .fetch_valid_i (fetch_valid),
+      .fetch_blk_i   (fetch_blk),
+      .fetch_ready_o (fetch_ready),
+      .ic_req_valid_o(ic_req_valid),
+      .ic_req_blk_o  (ic_req_blk),
+      .ic_req_extra_o(ic_req_extra),
+      .ic_req_ready_i(ic_req_ready),
+      .binv_i        (binv),
+      .fill_valid_i  (uc_fill_valid),
+      .fill_i        (uc_fill),
+      .epoch_o       (uc_epoch),
+      .uc_valid_o    (uc_valid),
+      .uc_group_o    (uc_group),
+      .uc_ready_i    (uc_ready),
+      .start_valid_o (uc_start_valid),
+      .start_o       (uc_start),
+      .start_ready_i (uc_start_ready),
+      .uc_redirect_o (uc_redirect),
+      .deliver_i     (deliver),
+      .dec_idle_i    (dec_idle),
+      .stream_i      (uc_stream),
+      .fe_build_o    (uc_fe_build),
+      .uc_idle_o     (uc_idle),
+      .events_o      (uc_events)
   );
 
   cfe_uop_queue #(
@@ -152,6 +333,9 @@ module cfe_ifu_top
       .redirect_i       (redirect_i),
       .flush_i          (fetch_flush),
       .p2_done_i        (p2_done),
+      .fe_build_i       (uc_fe_build),
+      .uc_idle_i        (uc_idle),
+      .stream_o         (uc_stream),
       .uc_valid_i       (uc_valid),
       .uc_group_i       (uc_group),
       .uc_ready_o       (uc_ready),
@@ -183,26 +367,26 @@ module cfe_ifu_top
       .ptw_req_t (ptw_req_t),
       .ptw_resp_t(ptw_resp_t)
   ) u_icache (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .csr_i        (csr_i),
-      .redirect_i   (redirect_i),
-      .flush_i      (fetch_flush),
-      .req_valid_i  (ic_req_valid),
-      .req_blk_i    (ic_req_blk),
-      .req_extra_i  (ic_req_extra),
-      .req_ready_o  (ic_req_ready),
-      .data_en_i    (ic_data_en),
-      .epoch_i      (uc_epoch),
-      .win_valid_o  (win_valid),
-      .win_o        (win),
-      .win_ready_i  (win_ready),
-      .binv_o       (binv),
-      .axi_req_o    (axi_req_o),
-      .axi_resp_i   (axi_resp_i),
-      .ptw_req_o    (ptw_req_o),
-      .ptw_resp_i   (ptw_resp_i),
-      .events_o     (ic_events)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .csr_i      (csr_i),
+      .redirect_i (redirect_i),
+      .flush_i    (fetch_flush),
+      .req_valid_i(ic_req_valid),
+      .req_blk_i  (ic_req_blk),
+      .req_extra_i(ic_req_extra),
+      .req_ready_o(ic_req_ready),
+      .data_en_i  (ic_data_en),
+      .epoch_i    (uc_epoch),
+      .win_valid_o(win_valid),
+      .win_o      (win),
+      .win_ready_i(win_ready),
+      .binv_o     (binv),
+      .axi_req_o  (axi_req_o),
+      .axi_resp_i (axi_resp_i),
+      .ptw_req_o  (ptw_req_o),
+      .ptw_resp_i (ptw_resp_i),
+      .events_o   (ic_events)
   );
 
   // PRE-DECODE AND DECODE
@@ -252,6 +436,12 @@ module cfe_ifu_top
   );
 
   // MICROCODE SEQUENCER AND PATCH UNIT
+  logic [cfe_ucode_pkg::UcBanks-1:0][UaddrW-1:0] ucode_cam_addr;
+  cfe_ucode_pkg::cfe_cam_result_t [cfe_ucode_pkg::UcBanks-1:0] ucode_cam_result;
+  logic [cfe_ucode_pkg::UcBanks-1:0] ucode_pram_en;
+  logic [cfe_ucode_pkg::UcBanks-1:0][cfe_ucode_pkg::PatchRowW-1:0] ucode_pram_row;
+  logic [cfe_ucode_pkg::UcBanks-1:0][cfe_ucode_pkg::UwordW-1:0] ucode_pram_rdata;
+
   cfe_useq #(
       .Cfg(Cfg)
   ) u_useq (
@@ -271,7 +461,12 @@ module cfe_ifu_top
       .idle_o           (seq_idle),
       .gen_i            (gen),
       .commit_pending_i (commit_pending),
-      .events_o         (seq_events)
+      .events_o         (seq_events),
+      .cam_addr_o       (ucode_cam_addr),
+      .cam_result_i     (ucode_cam_result),
+      .pram_en_o        (ucode_pram_en),
+      .pram_row_o       (ucode_pram_row),
+      .pram_rdata_i     (ucode_pram_rdata)
   );
 
   cfe_patch #(
@@ -288,7 +483,12 @@ module cfe_ifu_top
       .gen_o            (gen),
       .commit_pending_o (commit_pending),
       .commit_boundary_i(commit_boundary),
-      .patch_swap_o     (patch_swap)
+      .patch_swap_o     (patch_swap),
+      .cam_addr_i       (ucode_cam_addr),
+      .cam_result_o     (ucode_cam_result),
+      .pram_en_i        (ucode_pram_en),
+      .pram_row_i       (ucode_pram_row),
+      .pram_rdata_o     (ucode_pram_rdata)
   );
 
   // EVENTS
