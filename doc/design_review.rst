@@ -5,8 +5,8 @@ The plan was reviewed before any design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could show.
 A second reading of the plan added the last three rows. Each row gives the
 failing case, its severity, the fix taken into the design, and the test or run
-that covers it. A test marked "planned" is in the test plan and not yet in the
-suite.
+that covers it, by its name in ``make test``. A part marked "planned" is in the
+test plan and not yet in the suite.
 
 .. list-table::
    :header-rows: 1
@@ -22,8 +22,9 @@ suite.
      - An override flushes the fetch side from its block on and rewinds the
        fetch pointer. No micro-op of a block is queued before its P2. A
        redirect that loses the arbitration is held.
-     - planned: top-level override case after a redirect with an empty FTQ;
-       queue assertion on the P2 rule
+     - ``override_after_redirect``, ``random_override_redirect``,
+       ``redirects_override_redirect``; planned: queue assertion on the P2 rule,
+       which belongs in the queue's RTL
    * - A 32-bit instruction at byte 30 ends in the next window. Stream mode
        delivers it, misses on the next window at byte 0, and build mode decodes
        the upper halfword as an instruction.
@@ -31,29 +32,30 @@ suite.
      - The fetch side carries the end of the last delivered instruction into
        the next sequential block in both modes and across mode switches. Build
        mode returns to stream only with an empty aligner.
-     - planned: compressed loop with straddlers, in stream, build and across
-       switches
+     - ``straddle_fast``, ``random_straddle``, ``redirects_straddle``,
+       ``latency_straddler``
    * - Several fills of one window (a one-window loop right after a flash, or
        entries at byte 12 and byte 0) leave two groups that a lookup delivers
        twice.
      - high
      - At most one valid group per window. A fill that meets a group or a
        buffered fill of its window replaces it or is dropped.
-     - planned: one-window loop after a flash, entries at byte 12 then 0;
-       assertion of one group per window
+     - ``uc_one_window_fast``, ``random_uc_one_window``,
+       ``redirects_uc_one_window``; planned: assertion of one group per window,
+       which belongs in the micro-op cache RTL
    * - A 12-micro-op routine arrives 4 per cycle and never forms a whole
        instruction, so a queue that takes only whole instructions hangs.
      - high
      - The sequencer writes routines over several cycles with first and last
        flags. The commit boundary never falls inside a routine.
-     - planned: segment load longer than 8 micro-ops under rename backpressure
+     - ``random_vector_seg``, ``random_patch_midflight``
    * - A linked return stack advances its allocation pointer on every push, so
        32 calls of a leaf inside depth 3 overwrite the callers' returns.
      - medium
      - A plain 32-entry circular stack with a checkpoint of pointer and top
        value. Its wrong-path limit is written in the prediction notes.
-     - planned: leaf calls inside nested calls, overflow past 32 followed by
-       nested mispredicts
+     - ``ras_nested_leaf_fast``, ``random_ras_nested_leaf``,
+       ``ras_overflow_fast``, ``random_ras_overflow``, ``redirects_ras_overflow``
    * - A miss in flight holds the old bytes of a line; fence.i marks it
        no-allocate; fetch misses again, waits on it and caches the old bytes as
        micro-ops. A waiter on a prefetch that gets an error hangs.
@@ -61,47 +63,48 @@ suite.
      - No-allocate MSHRs take no waiters. A prefetch that gains a waiter becomes
        a demand miss and reports its error. A fill needs every source line
        installed.
-     - planned: self-modifying code with the old line's read delayed past
-       fence.i; AXI error on a prefetched line that a demand then needs
+     - ``smc_slow_line``, ``fetch_error_prefetch``, ``random_fetch_error``,
+       ``redirects_fetch_error``
    * - S-mode code on a page with U clear fills the micro-op cache; after sret
        to U mode with the same ASID a user jump hits and streams the kernel
        code without a page fault.
      - high
      - The privilege of the fill is part of the micro-op cache tag.
-     - planned: S-mode and U-mode entries to one cached window
+     - ``user_kernel_window_fast``, ``random_user_kernel_window``,
+       ``redirects_user_kernel_window``
    * - A mispredict in an older entry wins the swap cycle of a pending commit,
        and the held swap rewinds to a discarded entry; or a trap-entry routine
        straddles the swap.
      - high
      - The swap happens in the back-end redirect's own cycle with no rewind, and
        the sequencer starts no routine while a commit is pending.
-     - planned: commit with a mispredict and with an exception in each cycle of
-       the wait
+     - ``patch_redirect_sweep``
    * - The loop predictor's correct exit is a 2-bubble override and retrains
        the micro-BTB, so 47 micro-ops in 7 blocks fall from 6.7 to 4.3 per
        cycle.
      - high
      - The loop predictor marks the exit iteration ahead of time. Its overrides
        do not retrain the micro-BTB. The budget counts overrides.
-     - planned: target 1 measurement with overrides and mispredicts reported
+     - ``rate_loop_alu``, ``rate_loop_hash``, ``rate_loop_matrix``
    * - A CAM hit that jumps to the patch RAM and back leaves dead Q0 cycles, so
        a patched entry costs 3 cycles.
      - high
      - In-place substitution by bank. The patch target keeps the address's low
        2 bits.
-     - planned: target 3 measurement, in-place and jump patch
+     - ``patch_cost``
    * - A microcoded first instruction on the instruction cache path reaches 13
        or 14 cycles after a redirect, and a straddler at byte 30 waits for the
        next block's FTQ write.
      - high
      - The sequencer starts from decode 1 and from the micro-op cache data
        stage. The fetch side follows P0 after a redirect.
-     - planned: target 2 with microcoded, patched and byte-30 straddler targets
+     - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
+       ``latency_patched``
    * - A one-word count loop for an 8-register load runs at half a micro-op per
        cycle because every jump leaves a dead Q0 cycle.
      - medium
      - A repeat count from an instruction field, expanded 4 per cycle in Q2.
-     - planned: whole-register and segment routines at 4 micro-ops per cycle
+     - ``routine_rate_vector``, ``routine_rate_patch``
    * - A window cached for ASID 2 holds an add at 0x1008. ASID 1 trains the BTB,
        which has no ASID, with a taken branch at 0x1008. Back in ASID 2 the
        block hits in stream mode and continues at the branch target, and
@@ -110,18 +113,22 @@ suite.
      - On a micro-op cache hit the predicted-taken end slot must hold a control
        transfer, otherwise the micro-op cache raises a pre-decode redirect. The
        test back end issues mispredicts only for control transfers.
-     - planned: ASID switch with a stale BTB entry over a cached window
+     - ``asid_stale_btb_fast``, ``random_asid_stale_btb``,
+       ``redirects_asid_stale_btb``
    * - f ends at 0x100a and g starts at 0x1010 in the same window. With one
        group per window, f's and g's fills replace each other and both miss on
        every iteration.
      - high
      - Open. Several groups per window with disjoint byte ranges within the
        three-way limit is the proposed change.
-     - planned: two hot functions sharing one window
+     - ``shared_window_share``, ``random_shared_window``,
+       ``redirects_shared_window``
    * - A patch adds one word after w1 of an aligned 8-word routine. The jumps
        out and back cost a dead cycle each and cut the 4-word groups short, so
        the routine takes 6 Q0 cycles instead of 2.
      - high
      - A CAM entry also holds the detour's length and return address, so Q0
        follows both jumps without dead cycles.
-     - planned: target 3 with a one-word detour inside an aligned routine
+     - ``patch_cost`` (one word added after w0), ``patch_detour_w1`` (one word
+       added after w1 of a two-word routine, because the ROM holds no 8-word
+       routine)

@@ -67,9 +67,14 @@ self-modifying code is reached. ``RVALID`` and the beat are held until ``RREADY`
      - 1
      - read the memory at the AR handshake (1) or at each beat (0)
    * - ``add_error_range(base, limit, resp)``, ``clear_error_ranges``
-     -
+     - ``+l2_error_base=``, ``+l2_error_limit=`` (SLVERR)
      - none
      - every beat of a burst that touches the range answers ``resp`` (SLVERR or DECERR)
+   * - ``add_slow_line(addr, cycles)``
+     -
+     - none
+     - a burst that touches the 64-byte line of ``addr`` waits ``cycles`` for its first
+       beat (the last value given applies to every slow line)
    * - ``apply_store(addr, data, size)``
      -
      -
@@ -232,6 +237,31 @@ Directed programs
    * - ``ras_overflow``
      - recursion 40 to 47 deep, a random branch and a call of one of two leaves in each
        frame on the way back up
+   * - ``ras_nested_leaf``
+     - a leaf called 40 times in a loop three frames deep, one function a window so
+       that no window holds more than two branches
+   * - ``override_redirect``
+     - a branch at byte 12 of a window entered right after a random-bit mispredict,
+       always taken for 400 iterations, then taken three times in four, so that P2
+       overrides the micro-BTB with the FTQ empty, self-checking
+   * - ``uc_one_window``
+     - ``fence.i`` in every other round, then a loop that fits in one window and a
+       routine entered at byte 12 and then at byte 0 of its window, self-checking
+   * - ``shared_window``
+     - a hot loop calling ``f`` (bytes 0 to 9 of a window) and ``g`` (from byte 16 of
+       the same window)
+   * - ``fetch_error``
+     - ``fence.i``, then code in the line before ``0x8008_0000`` that runs on into that
+       line; a locked PMP entry makes the line fault in QEMU, and the fetch-error tests
+       make it answer SLVERR in the L2 model
+   * - ``user_kernel_window``
+     - Sv39, S-mode code on a page with U clear calls a window 30 times, then ``sret``
+       to U mode with the same ASID, where a jump into that window must take an
+       instruction page fault, 20 rounds
+   * - ``asid_stale_btb``
+     - Sv39, VA ``0x4000_0000`` holds an ``add`` at ``0x4000_0008`` under ASID 2 and a
+       taken jump there under ASID 1; M mode switches ``satp`` between the two without
+       ``sfence.vma``, 12 rounds each, self-checking
 
 The paging programs share ``lib/page_split.inc``. The page tables map:
 
@@ -382,7 +412,8 @@ Stores and ``satp`` need the register file, which QEMU logs only at a large cost
 - A full trace (programs listed in ``FULL_TRACE`` in ``dv/programs.mk``) records every
   integer store (``sb`` to ``sd`` and their compressed forms) and every ``satp`` value.
   The converter fails if code changes at an address that no recorded store wrote, so
-  floating-point, vector and atomic stores must not write code.
+  floating-point, vector and atomic stores must not write code. Code is kept per
+  ``satp`` value, so one VA can hold different code in two address spaces.
 
 The back-end model hands each recorded store to the L2 model (``apply_store``) when the
 store commits, so the next fetch after ``fence.i`` sees the new bytes of self-modifying
@@ -417,6 +448,29 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - random tests stop with a pass after N retired instructions
    * - ``+max_cycles=N``
      - a run that has not finished by then fails
+   * - ``+min_overrides=N``
+     - the run fails with fewer than N overrides on ``events_o.pred.overrides``
+   * - ``+max_ret_mispredicts=N``
+     - the run fails when more than N returns were predicted to a wrong target (a
+       return that the BTB did not find is counted apart and not checked)
+   * - ``+max_ret_excess=N``
+     - the run fails when more returns were predicted to a wrong target than a
+       32-entry circular stack run on the trace gets wrong, plus N
+   * - ``+expect_bus_error``
+     - the run fails when no read got an error response
+   * - ``+min_pd_redirects=N``
+     - the run fails with fewer than N pre-decode redirects
+       (``events_o.pred.pd_redirect``)
+   * - ``+min_uc_share=N``, ``+rate_warmup=N``
+     - in the ``rate`` test, measure from N cycles after the first micro-op and fail
+       when the micro-op cache share is below N percent
+   * - ``+slow_lat=N``
+     - read latency of the rewritten lines in the ``smc_slow`` test (400)
+   * - ``+sweep=N``
+     - offsets swept by the ``patch_sweep`` test (24)
+   * - ``+detour_word=N``
+     - in the ``patch_cost`` test, place the jump patch on word N of the most frequent
+       routine that has more than N words
 
 Back-end model
 --------------
@@ -449,7 +503,8 @@ The model redirects as the core's back end would:
   ``satp`` of ``csr_i`` change with that redirect.
 - Some tests also inject interrupts (``RedirException`` of class ``TrapInterrupt``,
   then ``RedirResume`` at the interrupted instruction), ``fence.i``, ``sfence.vma`` and
-  resume redirects after random instructions.
+  resume redirects after random instructions. A test can also force an interrupt or
+  a resume at the next instruction end with no delay (``force_next``).
 
 Lanes seen in a redirect's own cycle are dropped, as the interface requires. A block is
 reported on ``commit_i`` one to four cycles after the first instruction of a younger
@@ -545,6 +600,54 @@ state), runs every unit test and every top-level test below with fixed seeds and
    * - ``patch_latency``
      - patch program
      - target 4
+   * - ``override_after_redirect``
+     - ``override_redirect``
+     - as ``smoke``, at least one P2 override
+   * - ``straddle_fast``
+     - straddler program
+     - as ``smoke``, so the hot loop streams from the micro-op cache
+   * - ``uc_one_window_fast``
+     - ``uc_one_window``
+     - as ``smoke``
+   * - ``ras_nested_leaf_fast``
+     - ``ras_nested_leaf``
+     - as ``smoke``, at most 10 returns predicted to a wrong target and none beyond
+       those of a 32-entry stack
+   * - ``ras_overflow_fast``
+     - ``ras_overflow``
+     - as ``smoke``; prints the returns predicted to a wrong target beside those of a
+       32-entry stack, without a bound, because a wrong path that pops twice and
+       pushes may corrupt the stack as the prediction notes allow
+   * - ``smc_slow_line``
+     - ``smc_fencei``
+     - rename ready, and every line that the program both stores to and runs from takes
+       400 cycles to read, so the old line's read is still in flight at ``fence.i``
+   * - ``fetch_error_prefetch``
+     - ``fetch_error``
+     - as ``smoke``, with SLVERR on the line at ``0x8008_0000``; the same error range
+       is set for ``random_fetch_error`` and ``redirects_fetch_error``
+   * - ``user_kernel_window_fast``, ``asid_stale_btb_fast``
+     - ``user_kernel_window``, ``asid_stale_btb``
+     - as ``smoke``
+   * - ``patch_redirect_sweep``
+     - patch program
+     - as ``random``; 48 in-place patch commits of the hot routine, each with a forced
+       interrupt (the first 24) or resume (the last 24) at the first instruction end
+       0 to 23 cycles after the ``COMMIT`` write, with ``STATUS`` and the swap checked
+       each time; fails unless at least one redirect arrives before or in the swap
+       cycle
+   * - ``shared_window_share``
+     - ``shared_window``
+     - the rate measurement after 2,000 cycles of warm-up, failing below an 85%
+       micro-op cache share
+   * - ``patch_detour_w1``
+     - patch program
+     - target 3 with the jump patch on the second word of a two-word routine
+   * - ``routine_rate_vector``, ``routine_rate_patch``
+     - vector and patch programs
+     - the most frequent routine over 50 instances with rename ready, timed as for
+       target 3 and compared with the cycles its micro-ops take at 4 per cycle,
+       rounded up per instance
 
 Measured targets
 ----------------
@@ -573,7 +676,7 @@ Each figure is measured with rename always ready and printed by ``make test`` as
    with ``from_patch`` set, for an in-place patch of a routine that runs in a loop, at
    most 64 cycles.
 
-The last full run of ``make test`` (all 67 tests passed) measured:
+The last full run of ``make test`` (all 95 tests passed) measured:
 
 .. list-table::
    :header-rows: 1
@@ -584,46 +687,60 @@ The last full run of ``make test`` (all 67 tests passed) measured:
      - Requirement
      - Status
    * - 1, rate
-     - ``loop_alu``, ``loop_hash``
-     - 7.35, 7.30 micro-ops per cycle
+     - ``loop_alu``, ``loop_hash``, ``loop_matrix``
+     - 7.36, 7.30, 6.32 micro-ops per cycle
      - at least 5.5
-     - met
-   * - 1, rate
-     - ``loop_matrix``
-     - 3.46 micro-ops per cycle
-     - at least 5.5
-     - missed
+     - met (the ``loop_alu`` trace ends 35 cycles before the window does)
    * - 1, micro-op cache share
      - ``loop_alu``, ``loop_hash``, ``loop_matrix``
-     - 99.9%, 99.6%, 74.0%
+     - 99.9%, 99.5%, 99.4%
      - at least 85%
-     - missed on ``loop_matrix``
+     - met
    * - 1, data-way reads per instruction
      - the three loop programs
-     - 0.002 to 0.044
+     - 0.002 to 0.006
      - below 0.2
      - met
    * - 2, micro-op cache hit
-     - plain, straddler, microcoded, patched targets
-     - worst 7 to 23 cycles (mean 6 to 10)
+     - plain and straddler targets, microcoded targets in ``vector_seg``
+     - worst 5 to 9 cycles (mean 5.0 to 7.4)
      - at most 9
-     - met on ``loop_alu`` and on straddler targets in the vector and patch
-       programs, missed elsewhere
+     - met
+   * - 2, micro-op cache hit
+     - microcoded and patched targets in ``patch_midflight``
+     - worst 13 cycles (mean 8.7 and 7.7)
+     - at most 9
+     - missed
    * - 2, instruction cache
-     - plain, microcoded, patched targets
-     - worst 12 to 31 cycles
+     - plain and patched targets
+     - worst 15 to 21 cycles
      - at most 13
-     - missed except on straddler and one microcoded sample
+     - missed, met on microcoded (12) and straddler (10) targets
    * - 3, patched entry
-     - ``vmv8r.v`` routine, in place and one-word detour
-     - -0.6 and 0.9 cycles more than 2.6
+     - ``vmv8r.v`` routine, in place and one word added after w0
+     - -0.4 and 1.1 cycles more than 2.4
+     - at most 2
+     - met
+   * - 3, patched entry
+     - two-word segment load routine, in place and one word added after w1
+     - -1.0 and 0.0 cycles more than 6.0
      - at most 2
      - met
    * - 4, commit to first patched micro-op
      - in-place patch of ``vmv8r.v``
-     - 22 cycles
+     - 21 cycles
      - at most 64
      - met
+   * - routine rate
+     - segment load routine, whole-register move routine
+     - 5.2 micro-ops in 2.6 cycles, 4.9 in 1.8 cycles
+     - 2.0 and 1.5 cycles at 4 per cycle
+     - missed
+   * - micro-op cache share of two functions in one window
+     - ``shared_window`` after 2,000 cycles
+     - 100.0%
+     - at least 85%
+     - met
 
-Overrides and mispredicts ran at 0.0 to 0.9 and 0.3 to 1.7 per 1,000 instructions on the
+Overrides and mispredicts ran at 0.0 to 0.1 and 0.2 to 0.4 per 1,000 instructions on the
 loop programs. ``make test`` prints the figures of the current design on every run.

@@ -48,6 +48,33 @@ TEST_ARGS_latency_patched += +patched
 $(eval $(call top_test,patch_cost,patch_cost,$(PATCH_PROG),3))
 $(eval $(call top_test,patch_latency,patch_latency,$(PATCH_PROG),3))
 
+# DESIGN REVIEW CASES
+# Each program also runs in the random and redirects tests above.
+REVIEW_PROG    = $(or $(filter $(1),$(CASE_PROGS)),missing_$(1))
+FETCH_ERROR_ARGS := +l2_error_base=80080000 +l2_error_limit=8008003f +expect_bus_error
+
+$(eval $(call top_test,override_after_redirect,smoke,$(call REVIEW_PROG,override_redirect),61))
+TEST_ARGS_override_after_redirect += +min_overrides=1
+$(eval $(call top_test,straddle_fast,smoke,$(STRADDLE_PROG),61))
+$(eval $(call top_test,uc_one_window_fast,smoke,$(call REVIEW_PROG,uc_one_window),61))
+$(eval $(call top_test,ras_nested_leaf_fast,smoke,$(call REVIEW_PROG,ras_nested_leaf),61))
+TEST_ARGS_ras_nested_leaf_fast += +max_ret_mispredicts=10 +max_ret_excess=0
+$(eval $(call top_test,ras_overflow_fast,smoke,$(call REVIEW_PROG,ras_overflow),61))
+$(eval $(call top_test,smc_slow_line,smc_slow,$(call REVIEW_PROG,smc_fencei),61))
+$(eval $(call top_test,fetch_error_prefetch,smoke,$(call REVIEW_PROG,fetch_error),61))
+TEST_ARGS_fetch_error_prefetch += $(FETCH_ERROR_ARGS)
+TEST_ARGS_random_fetch_error += $(FETCH_ERROR_ARGS)
+TEST_ARGS_redirects_fetch_error += $(FETCH_ERROR_ARGS)
+$(eval $(call top_test,user_kernel_window_fast,smoke,$(call REVIEW_PROG,user_kernel_window),61))
+$(eval $(call top_test,patch_redirect_sweep,patch_sweep,$(PATCH_PROG),61))
+$(eval $(call top_test,routine_rate_vector,routine_rate,$(VECTOR_PROG),3))
+$(eval $(call top_test,routine_rate_patch,routine_rate,$(PATCH_PROG),3))
+$(eval $(call top_test,patch_detour_w1,patch_cost,$(PATCH_PROG),3))
+TEST_ARGS_patch_detour_w1 += +detour_word=1
+$(eval $(call top_test,asid_stale_btb_fast,smoke,$(call REVIEW_PROG,asid_stale_btb),61))
+$(eval $(call top_test,shared_window_share,rate,$(call REVIEW_PROG,shared_window),61))
+TEST_ARGS_shared_window_share += +min_uc_share=85 +rate_warmup=2000
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 

@@ -74,6 +74,8 @@ class Converter:
         self.full = full
         self.out = out
         self.code = {}  # pc -> (bits, length) of the latest translation
+        self.code_satp = {}  # pc -> satp of that translation
+        self.code_by_space = {}  # (satp, pc) -> (bits, length)
         self.stored = set()  # byte addresses written by recorded stores
         self.started = False
         self.pending = None  # record waiting for its successor
@@ -89,7 +91,8 @@ class Converter:
         length = 2 if len(text) == 4 else 4
         bits = int(text, 16)
         old = self.code.get(pc)
-        if old is not None and old != (bits, length):
+        # The same VA may hold other code under another satp
+        if old is not None and old != (bits, length) and self.code_satp.get(pc) == self.satp:
             changed = all(pc + i in self.stored for i in range(length))
             if not self.full:
                 raise TraceError(f"code at {pc:x} changed in a plain trace; list the program "
@@ -97,6 +100,8 @@ class Converter:
             if not changed:
                 raise TraceError(f"code at {pc:x} changed without a recorded store")
         self.code[pc] = (bits, length)
+        self.code_satp[pc] = self.satp
+        self.code_by_space[(self.satp, pc)] = (bits, length)
 
     def executed(self, pc, priv):
         if not self.started:
@@ -113,7 +118,7 @@ class Converter:
                 self.waiting = self.pending
             else:
                 self.emit(self.pending)
-        bits, length = self.code.get(pc, (0, 0))
+        bits, length = self.code_by_space.get((self.satp, pc), self.code.get(pc, (0, 0)))
         self.pending = {
             "pc": pc, "bits": bits, "len": length, "priv": priv,
             "cause": NO_CAUSE, "tval": 0, "regs": None,

@@ -72,6 +72,11 @@ module cfe_axi_l2_bfm
   logic [1:0] error_resp[MaxErrorRanges];
   int unsigned error_ranges = 0;
 
+  // SLOW LINES
+  localparam int unsigned LineBytes = 64;
+  int unsigned slow_lat = 0;
+  bit slow_line[logic [63:0]];
+
   // CONTROL TASKS
   task automatic set_latency(input int unsigned min_cycles, input int unsigned max_cycles);
     lat_min = min_cycles;
@@ -115,6 +120,19 @@ module cfe_axi_l2_bfm
     error_ranges++;
   endtask
 
+  // Bursts that touch a slow line wait this long for their first beat
+  task automatic add_slow_line(input logic [63:0] addr, input int unsigned cycles);
+    slow_line[addr&~64'(LineBytes-1)] = 1'b1;
+    slow_lat = cycles;
+  endtask
+
+  function automatic bit touches_slow_line(input burst_c b);
+    for (int unsigned beat = 0; beat < b.beats; beat++) begin
+      if (slow_line.exists(b.beat_addr(beat) & ~64'(LineBytes - 1))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   task automatic clear_error_ranges();
     error_ranges = 0;
   endtask
@@ -131,6 +149,12 @@ module cfe_axi_l2_bfm
 
   initial begin
     int unsigned value;
+    logic [63:0] error_from;
+    logic [63:0] error_to;
+    if ($value$plusargs("l2_error_base=%h", error_from)) begin
+      if (!$value$plusargs("l2_error_limit=%h", error_to)) error_to = error_from + 64'hfff;
+      add_error_range(error_from, error_to, AxiRespSlvErr);
+    end
     if ($value$plusargs("l2_lat_min=%d", value)) lat_min = value;
     if ($value$plusargs("l2_lat_max=%d", value)) lat_max = value;
     if ($value$plusargs("l2_r_stall=%d", value)) r_stall_pct = value;
@@ -237,6 +261,7 @@ module cfe_axi_l2_bfm
             end
           end
         end
+        if (touches_slow_line(b)) b.ready_cycle = cycle + longint'(slow_lat);
         b.resp = range_resp(b);
         if (sample_at_ar) begin
           for (int unsigned beat = 0; beat < b.beats; beat++) begin

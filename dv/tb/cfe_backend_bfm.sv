@@ -47,6 +47,7 @@ module cfe_backend_bfm
   int unsigned inject_sfence_pm = 0;
   int unsigned inject_resume_pm = 0;
   int unsigned watchdog_cycles = 4000;
+  int unsigned force_next = 0;  // 1 interrupt, 2 resume, at the next instruction end
   longint unsigned max_insts = 0;  // stop after this many instructions, 0 for the whole trace
   bit enabled = 0;
   bit verbose = 0;
@@ -94,12 +95,21 @@ module cfe_backend_bfm
   longint unsigned n_insts;
   longint unsigned n_dropped;
   longint unsigned n_mispredicts;
+  longint unsigned n_ret_mispredicts;  // returns predicted to a wrong target
+  longint unsigned n_ret_unpredicted;  // returns the BTB did not find
   longint unsigned n_redirects;
   longint unsigned n_traps;
   longint unsigned n_fused;
   longint unsigned n_ucode;
   longint unsigned n_patched_uops;
   longint unsigned n_ready_cycles;
+  longint unsigned last_redirect_cycle;
+  longint unsigned n_ret_stack_wrong;  // returns a 32-entry stack gets wrong on the correct path
+
+  // Return stack of the specification, run on the correct path only
+  localparam int unsigned RasDepth = 32;
+  logic [VaW-1:0] ras_entry[RasDepth];
+  int unsigned ras_top;
 
   // Redirect-to-first-micro-op samples
   bit lat_open;
@@ -201,6 +211,7 @@ module cfe_backend_bfm
     redirect_o <= pend.redir;
     redirect_now = 1;
     n_redirects++;
+    last_redirect_cycle = cycle;
     if (pend.csr_update) csr_o <= pend.csr;
     ptr = pend.next_ptr;
     exp_q.delete();
@@ -291,6 +302,13 @@ module cfe_backend_bfm
     if (model.is_ctrl(idx)) begin
       bit taken = (next_pc != model.fallthrough(idx));
       cfe_br_e kind = model.br_kind(idx);
+      if (kind == BrRet) begin
+        if (ras_entry[ras_top] != next_pc) n_ret_stack_wrong++;
+        ras_top = (ras_top + RasDepth - 1) % RasDepth;
+      end else if (kind == BrCall) begin
+        ras_top = (ras_top + 1) % RasDepth;
+        ras_entry[ras_top] = model.fallthrough(idx);
+      end
       if (kind == BrCond && model.branch_target(idx) == model.fallthrough(idx))
         taken = cur_pred_taken;
       if (kind != BrCond) taken = 1;
@@ -300,6 +318,8 @@ module cfe_backend_bfm
         pend.redir.taken   = taken;
         pend.redir.br_kind = kind;
         n_mispredicts++;
+        if (kind == BrRet && cur_pred_taken) n_ret_mispredicts++;
+        if (kind == BrRet && !cur_pred_taken) n_ret_unpredicted++;
         return;
       end
     end else if (cur_pred_taken) begin
@@ -308,7 +328,20 @@ module cfe_backend_bfm
     end
 
     // Injected events
-    if (next_ptr < model.trace.size()) begin
+    if (next_ptr < model.trace.size() && force_next == 1) begin
+      schedule(RedirException, last_uop, rvc, next_pc, next_ptr, 0, "forced interrupt");
+      pend.redir.trap = TrapInterrupt;
+      pend.expect_trap = 1;
+      trap_cls = TrapInterrupt;
+      trap_pc = next_pc;
+      trap_rvc = rvc;
+      trap_slot = last_uop.slot;
+      n_traps++;
+      force_next = 0;
+    end else if (next_ptr < model.trace.size() && force_next == 2) begin
+      schedule(RedirResume, last_uop, rvc, next_pc, next_ptr, 0, "forced resume");
+      force_next = 0;
+    end else if (next_ptr < model.trace.size()) begin
       if (rand_range(0, 999) < inject_interrupt_pm) begin
         schedule(RedirException, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
                  "injected interrupt");

@@ -136,6 +136,7 @@ module cfe_tb_top;
   longint unsigned ev_mispredicts;
   longint unsigned ev_uc_hits;
   longint unsigned ev_uc_misses;
+  longint unsigned ev_pd_redirects;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -149,6 +150,7 @@ module cfe_tb_top;
       ev_mispredicts += events.pred.be_mispredict;
       ev_uc_hits += events.uc.hit;
       ev_uc_misses += events.uc.miss;
+      ev_pd_redirects += events.pred.pd_redirect;
     end
   end
 
@@ -259,8 +261,15 @@ module cfe_tb_top;
       fail("no commit event seen on events_o.seq.commit for the swap");
   endtask
 
-  // Most frequent microcode entry among the trace's instructions
-  function automatic int hot_routine();
+  // Words up to the first one that ends the routine, without following jumps
+  function automatic int unsigned routine_words(logic [11:0] entry);
+    for (int unsigned w = 0; w < 64; w++)
+    if (u_backend.model.rom[11'(entry+w)][19:18] != 2'd0) return w + 1;
+    return 64;
+  endfunction
+
+  // Most frequent microcode entry among the trace's instructions, of at least min_words
+  function automatic int hot_routine(int unsigned min_words = 1);
     int count[int];
     int best = -1;
     int best_n = 0;
@@ -268,7 +277,7 @@ module cfe_tb_top;
       dec_result_t r;
       if (u_backend.model.trace[i].len == 0) continue;
       r = u_backend.model.decode_plain(i);
-      if (r.kind == KindUcode) begin
+      if (r.kind == KindUcode && routine_words(r.entry) >= min_words) begin
         int e = int'(r.entry);
         if (!count.exists(e)) count[e] = 0;
         count[e]++;
@@ -386,9 +395,12 @@ module cfe_tb_top;
     real per_k_mis;
     longint unsigned cycles;
     longint unsigned written;
+    int unsigned warmup = RateWarmup;
+    int unsigned min_share;
+    void'($value$plusargs("rate_warmup=%d", warmup));
     while (u_backend.n_uops == 0 && !u_backend.failed && u_backend.cycle < max_cycles)
       @(posedge clk);
-    wait_cycles(RateWarmup);
+    wait_cycles(warmup);
     a = snap();
     while (!u_backend.done && !u_backend.failed && u_backend.cycle < a.cycle + RateWindow)
       @(posedge clk);
@@ -405,6 +417,19 @@ module cfe_tb_top;
     reads = (b.insts == a.insts) ? 99.0 : real'(b.data_reads - a.data_reads) / real'(b.insts - a.insts);
     per_k_over = (b.insts == a.insts) ? 0.0 : 1000.0 * real'(b.overrides - a.overrides) / real'(b.insts - a.insts);
     per_k_mis = (b.insts == a.insts) ? 0.0 : 1000.0 * real'(b.mispredicts - a.mispredicts) / real'(b.insts - a.insts);
+    // Tests that expect every hot window to hit set a floor on the share and report only it
+    if ($value$plusargs("min_uc_share=%d", min_share)) begin
+      $display(
+          "TARGET uc-share %s: %0.1f%% of micro-ops from the micro-op cache after %0d cycles of warm-up (at least %0d%%) %s",
+          label, share, warmup, min_share, verdict(share >= real'(min_share)));
+      if (share < real'(min_share))
+        fail($sformatf(
+             "%0.1f%% of micro-ops from the micro-op cache, expected at least %0d%%",
+             share,
+             min_share
+             ));
+      return;
+    end
     $display("TARGET 1 %s: %0.2f micro-ops per cycle over %0d cycles (at least %0.1f over %0d) %s",
              label, rate, cycles, TargetRate, RateWindow,
              (cycles < RateWindow) ? "MISSED (window short)" : verdict(rate >= TargetRate));
@@ -455,10 +480,16 @@ module cfe_tb_top;
   // TARGET 3
   // Mean cycles from the previous instruction's end to the end of each instance of routine
   // entry, with rename ready
+  real routine_uops_mean;  // micro-ops per measured instance, set by routine_time
+  real routine_ideal_mean;  // cycles per instance at 4 micro-ops per cycle
+
   task automatic routine_time(logic [11:0] entry, int unsigned instances, output real mean,
                               output int unsigned seen);
     longint unsigned prev_end = 0;
+    longint unsigned prev_uops = 0;
     longint unsigned total = 0;
+    longint unsigned total_uops = 0;
+    longint unsigned total_ideal = 0;
     longint unsigned redirects = u_backend.n_redirects;
     longint unsigned insts = u_backend.n_insts;
     seen = 0;
@@ -472,15 +503,43 @@ module cfe_tb_top;
           dec_result_t r = u_backend.model.decode_plain(last_idx);
           if (r.kind == KindUcode && r.entry == entry) begin
             total += u_backend.cycle - prev_end;
+            total_uops += u_backend.n_uops - prev_uops;
+            total_ideal += (u_backend.n_uops - prev_uops + 3) / 4;
             seen++;
           end
         end
         prev_end = u_backend.cycle;
+        prev_uops = u_backend.n_uops;
         redirects = u_backend.n_redirects;
         insts = u_backend.n_insts;
       end
     end
     mean = (seen == 0) ? 0.0 : real'(total) / real'(seen);
+    routine_uops_mean = (seen == 0) ? 0.0 : real'(total_uops) / real'(seen);
+    routine_ideal_mean = (seen == 0) ? 0.0 : real'(total_ideal) / real'(seen);
+  endtask
+
+  // Micro-ops per cycle of the most frequent routine, with rename ready
+  task automatic test_routine_rate();
+    int entry = hot_routine();
+    real cycles;
+    int unsigned seen;
+    configure_fast();
+    start_backend();
+    if (entry < 0) begin
+      fail("program has no microcoded instruction");
+      return;
+    end
+    routine_time(12'(entry), 50, cycles, seen);
+    if (seen == 0) begin
+      fail($sformatf("routine 0x%03h never measured", entry));
+      return;
+    end
+    $display(
+        "TARGET routine %s: routine 0x%03h delivers %0.1f micro-ops in %0.1f cycles, %0.1f cycles at 4 per cycle %s",
+        label, entry, routine_uops_mean, cycles, routine_ideal_mean, verdict(
+        cycles <= routine_ideal_mean));
+    run_to_end();
   endtask
 
   // TESTS
@@ -586,7 +645,7 @@ module cfe_tb_top;
   endtask
 
   task automatic test_patch_cost();
-    int entry = hot_routine();
+    int entry;
     real base;
     real in_place;
     real jump;
@@ -594,6 +653,9 @@ module cfe_tb_top;
     int unsigned n1;
     int unsigned n2;
     int unsigned polls;
+    int unsigned detour = 0;
+    void'($value$plusargs("detour_word=%d", detour));
+    entry = hot_routine(detour + 1);
     configure_fast();
     start_backend();
     if (entry < 0) begin
@@ -604,7 +666,9 @@ module cfe_tb_top;
     stage_inplace_patch(12'(entry));
     patch_commit_and_wait(polls);
     routine_time(12'(entry), 20, in_place, n1);
-    stage_jump_patch(12'(entry));
+
+    // The detour may sit on a later word of the routine
+    stage_jump_patch(12'(entry + detour));
     patch_commit_and_wait(polls);
     routine_time(12'(entry), 20, jump, n2);
     if (n0 == 0 || n1 == 0 || n2 == 0) begin
@@ -614,8 +678,8 @@ module cfe_tb_top;
     $display("TARGET 3 %s: routine 0x%03h takes %0.1f cycles unpatched", label, entry, base);
     $display("TARGET 3 %s: in-place patch costs %0.1f cycles more (at most %0d) %s", label,
              in_place - base, TargetPatchCost, verdict(in_place - base <= real'(TargetPatchCost)));
-    $display("TARGET 3 %s: jump patch costs %0.1f cycles more (at most %0d) %s", label,
-             jump - base, TargetPatchCost, verdict(jump - base <= real'(TargetPatchCost)));
+    $display("TARGET 3 %s: jump patch at word %0d costs %0.1f cycles more (at most %0d) %s", label,
+             detour, jump - base, TargetPatchCost, verdict(jump - base <= real'(TargetPatchCost)));
     run_to_end();
   endtask
 
@@ -645,6 +709,88 @@ module cfe_tb_top;
     $display("TARGET 4 %s: commit to first patched micro-op %0d cycles (at most %0d) %s", label,
              u_backend.cycle - start - 1, TargetPatchLatency, verdict(
              u_backend.cycle - start - 1 <= TargetPatchLatency));
+    run_to_end();
+  endtask
+
+  // Lines that the program stores to and also runs from are read with a long latency,
+  // so the old line's read is still in flight when fence.i arrives
+  task automatic test_smc_slow();
+    bit code_line[logic [63:0]];
+    int unsigned slow = 400;
+    int unsigned marked = 0;
+    void'($value$plusargs("slow_lat=%d", slow));
+    for (int unsigned i = 0; i < u_backend.model.trace.size(); i++)
+      code_line[u_backend.model.trace[i].pc&~64'h3f] = 1;
+    for (int unsigned i = 0; i < u_backend.model.trace.size(); i++) begin
+      logic [63:0] line = u_backend.model.trace[i].st_addr & ~64'h3f;
+      if (u_backend.model.trace[i].st_size != 0 && code_line.exists(line)) begin
+        u_l2.add_slow_line(line, slow);
+        marked++;
+      end
+    end
+    if (marked == 0) begin
+      fail("program stores to no line it runs from");
+      return;
+    end
+    $display("[tb] %0d stores to code lines, those lines take %0d cycles", marked, slow);
+    configure_fast();
+    u_backend.watchdog_cycles = 4000 + 4 * slow;
+    start_backend();
+    run_to_end();
+  endtask
+
+  longint unsigned swap_cycle;
+  always @(posedge clk) if (rst_n && events.seq.commit) swap_cycle = u_backend.cycle;
+
+  // A back-end redirect at each offset from the commit write: an interrupt, then a resume
+  task automatic test_patch_sweep();
+    int entry = hot_routine();
+    int unsigned offsets = 24;
+    int unsigned in_wait = 0;
+    logic [31:0] status;
+    void'($value$plusargs("sweep=%d", offsets));
+    configure_random();
+    start_backend();
+    if (entry < 0) begin
+      fail("program has no microcoded instruction to patch");
+      return;
+    end
+    wait_cycles(500);
+    for (int unsigned k = 0; k < 2 * offsets; k++) begin
+      logic [7:0] gen_before = u_backend.model.gen;
+      longint unsigned traps = u_backend.n_traps;
+      longint unsigned redirects = u_backend.n_redirects;
+      int unsigned polls = 0;
+      if (u_backend.done || u_backend.failed || test_failed) break;
+      stage_inplace_patch(12'(entry));
+      patch_write(RegCommit, 32'h1);
+      wait_cycles(k % offsets);
+      u_backend.force_next = (k < offsets) ? 1 : 2;
+      do begin
+        patch_read(RegStatus, status);
+        polls++;
+      end while (status[0] && polls < 2000 && !u_backend.failed && !u_backend.done);
+      if (u_backend.failed || u_backend.done) break;
+      if (status[0]) begin
+        fail($sformatf("commit still pending after 2000 polls, redirect at offset %0d", k % offsets
+             ));
+        break;
+      end
+      wait_cycles(2);
+      if (u_backend.model.gen != gen_before + 8'd1)
+        fail($sformatf("no swap for the commit with a redirect at offset %0d", k % offsets));
+      while (u_backend.n_redirects == redirects && !u_backend.failed && !u_backend.done)
+      @(posedge clk);
+      u_backend.force_next = 0;
+      if (u_backend.n_redirects != redirects && u_backend.last_redirect_cycle <= swap_cycle)
+        in_wait++;
+      wait_cycles(50 + $urandom % 50);
+    end
+    if (u_backend.done && !u_backend.failed) fail("trace ended before the sweep finished");
+    $display("[tb] %0d of %0d forced redirects arrived before or in the swap cycle", in_wait,
+             2 * offsets);
+    if (in_wait == 0 && !test_failed && !u_backend.failed)
+      fail("no forced redirect arrived while the commit was pending");
     run_to_end();
   endtask
 
@@ -756,9 +902,41 @@ module cfe_tb_top;
         end
         "patch_cost": test_patch_cost();
         "patch_latency": test_patch_latency();
+        "smc_slow": test_smc_slow();
+        "routine_rate": test_routine_rate();
+        "patch_sweep": test_patch_sweep();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
+    end
+
+    // Prediction checks of the directed tests
+    begin
+      int unsigned bound;
+      if ($value$plusargs("min_overrides=%d", bound) && ev_overrides < bound)
+        fail($sformatf("%0d P2 overrides, expected at least %0d", ev_overrides, bound));
+      if ($value$plusargs("max_ret_mispredicts=%d", bound) && u_backend.n_ret_mispredicts > bound)
+        fail($sformatf(
+             "%0d returns predicted to a wrong target, expected at most %0d",
+             u_backend.n_ret_mispredicts,
+             bound
+             ));
+      if ($value$plusargs(
+              "max_ret_excess=%d", bound
+          ) && u_backend.n_ret_mispredicts > u_backend.n_ret_stack_wrong + bound)
+        fail($sformatf(
+             "%0d returns predicted to a wrong target, a 32-entry stack on the correct path gets %0d wrong",
+             u_backend.n_ret_mispredicts,
+             u_backend.n_ret_stack_wrong
+             ));
+      if ($value$plusargs("min_pd_redirects=%d", bound) && ev_pd_redirects < bound)
+        fail($sformatf("%0d pre-decode redirects, expected at least %0d", ev_pd_redirects, bound));
+      if ($test$plusargs("expect_bus_error") && u_l2.error_count == 0)
+        fail("no read got an error response");
+      $display(
+          "[tb] %0d P2 overrides, %0d pre-decode redirects, %0d returns to a wrong target (%0d for a 32-entry stack), %0d returns not predicted, %0d error beats",
+          ev_overrides, ev_pd_redirects, u_backend.n_ret_mispredicts, u_backend.n_ret_stack_wrong,
+          u_backend.n_ret_unpredicted, u_l2.error_count);
     end
 
     // The back-end model's reason names the first wrong micro-op, so it wins

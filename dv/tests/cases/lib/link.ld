@@ -39,5 +39,8 @@ SECTIONS
   .vpage2 0x40002000 : AT(0x80207000) { KEEP(*(.vpage2)) }
   .vmega 0x40200000 : AT(0x80400000) { KEEP(*(.vmega)) }
 
+  /* Line in front of the one that the fetch-error test makes fault */
+  .fetch_edge 0x8007ffc0 : AT(0x8007ffc0) { KEEP(*(.fetch_edge)) }
+
   /DISCARD/ : { *(.comment) *(.riscv.attributes) *(.note*) }
 }

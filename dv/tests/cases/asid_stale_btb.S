@@ -1,0 +1,129 @@
+#include "test.h"
+
+/* One VA, two ASIDs, two pieces of code. In ASID 2 the slot at 0x4000_0008 holds an add
+   and its window stays in the micro-op cache. In ASID 1 the same slot holds a taken
+   branch that trains the BTB, which has no ASID. Back in ASID 2 the cached window must
+   run the add and its successor, never the branch target. M mode switches satp between
+   the runs without sfence.vma.
+
+   ASID 1  VA 0x4000_0000  PA 0x8020_0000   branch at 0x4000_0008
+   ASID 2  VA 0x4000_0000  PA 0x8020_5000   add at 0x4000_0008 */
+
+#define ROUNDS 12
+#define INNER 30
+
+#define PTE_V 0x01
+#define PTE_R 0x02
+#define PTE_X 0x08
+#define PTE_A 0x40
+#define CODE_FLAGS (PTE_V | PTE_R | PTE_X | PTE_A)
+#define ROOT1_PA 0x80100000
+#define ROOT2_PA 0x80103000
+#define SATP1 ((8 << 60) | (1 << 44) | (ROOT1_PA >> 12))
+#define SATP2 ((8 << 60) | (2 << 44) | (ROOT2_PA >> 12))
+
+#define MSTATUS_MPP 0x1800
+#define MSTATUS_MPP_S 0x0800
+#define CAUSE_ECALL_S 9
+
+  .macro PTE table, index, pa, flags
+  .org \table * 0x1000 + \index * 8
+  .dword ((\pa >> 12) << 10) | \flags
+  .endm
+
+/* PAGE TABLES */
+  .section .pagetables, "a"
+  PTE 0, 1, 0x80101000, PTE_V
+  PTE 1, 0, 0x80102000, PTE_V
+  PTE 2, 0, 0x80200000, CODE_FLAGS
+  PTE 3, 1, 0x80104000, PTE_V
+  PTE 4, 0, 0x80105000, PTE_V
+  PTE 5, 0, 0x80205000, CODE_FLAGS
+  .org 6 * 0x1000
+
+/* MACHINE MODE */
+  .text
+  .globl main
+main:
+  la t0, m_handler
+  csrw mtvec, t0
+  li s1, ROUNDS
+  li s2, 0
+  li a1, 0
+  li a2, 0
+  li t0, SATP2
+  csrw satp, t0
+  sfence.vma
+  j m_enter
+
+  .p2align 2
+m_handler:
+  csrr t0, mcause
+  li t1, CAUSE_ECALL_S
+  bne t0, t1, m_bad
+  /* the run that just ended used ASID 2 when s2 is even */
+  andi t0, s2, 1
+  addi s2, s2, 1
+  bnez t0, m_to_asid2
+  li t0, SATP1
+  csrw satp, t0
+  j m_enter
+m_to_asid2:
+  addi s1, s1, -1
+  beqz s1, m_done
+  li t0, SATP2
+  csrw satp, t0
+m_enter:
+  li t0, MSTATUS_MPP
+  csrc mstatus, t0
+  li t0, MSTATUS_MPP_S
+  csrs mstatus, t0
+  li t0, 0x40000000
+  csrw mepc, t0
+  mret
+m_bad:
+  li a0, 2
+  j test_fail
+m_done:
+  csrw satp, zero
+  sfence.vma
+  /* each ASID ran ROUNDS times, and the adds behind the branch never ran */
+  li t0, ROUNDS * INNER * 3
+  bne a1, t0, m_bad
+  li t0, ROUNDS * INNER
+  bne a2, t0, m_bad
+  li a0, 0
+  j test_pass
+
+/* ASID 1 CODE */
+  .section .vpage0, "ax"
+  .option push
+  .option norvc
+asid1_entry:
+  li s3, INNER
+asid1_loop:
+  addi a2, a2, 1
+  j asid1_far
+  addi a1, a1, 100
+  addi a1, a1, 100
+  .org 0x40
+asid1_far:
+  addi s3, s3, -1
+  bnez s3, asid1_loop
+  ecall
+  .option pop
+
+/* ASID 2 CODE */
+  .section .vpage1, "ax"
+  .option push
+  .option norvc
+asid2_entry:
+  li s3, INNER
+asid2_loop:
+  add a1, a1, 1
+  add a1, a1, 1
+  addi a1, a1, 1
+  addi s3, s3, -1
+  bnez s3, asid2_loop
+  ecall
+  .option pop
