@@ -23,8 +23,7 @@ test plan and not yet in the suite.
        fetch pointer. No micro-op of a block is queued before its P2. A
        redirect that loses the arbitration is held.
      - ``override_after_redirect``, ``random_override_redirect``,
-       ``redirects_override_redirect``; planned: queue assertion on the P2 rule,
-       which belongs in the queue's RTL
+       ``redirects_override_redirect``; assertion ``a_p2_done`` in the queue
    * - A 32-bit instruction at byte 30 ends in the next window. Stream mode
        delivers it, misses on the next window at byte 0, and build mode decodes
        the upper halfword as an instruction.
@@ -38,11 +37,12 @@ test plan and not yet in the suite.
        entries at byte 12 and byte 0) leave two groups that a lookup delivers
        twice.
      - high
-     - At most one valid group per window. A fill that meets a group or a
-       buffered fill of its window replaces it or is dropped.
+     - Groups of one window never overlap, and a lookup selects exactly one
+       group. A fill that overlaps a group or a buffered fill of its window
+       replaces it or is dropped.
      - ``uc_one_window_fast``, ``random_uc_one_window``,
-       ``redirects_uc_one_window``; planned: assertion of one group per window,
-       which belongs in the micro-op cache RTL
+       ``redirects_uc_one_window``; assertions ``a_groups_disjoint`` and
+       ``a_fill_no_overlap`` in the micro-op cache
    * - A 12-micro-op routine arrives 4 per cycle and never forms a whole
        instruction, so a queue that takes only whole instructions hangs.
      - high
@@ -119,8 +119,9 @@ test plan and not yet in the suite.
        group per window, f's and g's fills replace each other and both miss on
        every iteration.
      - high
-     - Open. Several groups per window with disjoint byte ranges within the
-       three-way limit is the proposed change.
+     - Several groups per window with disjoint byte ranges, within the
+       three-way limit. A fill evicts only the groups it overlaps, and a lookup
+       selects the one group that holds the start offset.
      - ``shared_window_share``, ``random_shared_window``,
        ``redirects_shared_window``
    * - A patch adds one word after w1 of an aligned 8-word routine. The jumps
