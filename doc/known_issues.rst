@@ -30,9 +30,8 @@ Missed targets
    * - Count loops at 4 micro-ops per cycle (design review)
      - segment load 2.0, whole-register move 2.7 per cycle
        (``make test``, ``routine_rate_*``)
-     - Not yet traced. The sequencer's unit test measures a whole-register
-       load of 8 registers at 9 micro-ops in 3 cycles, so the loss is at the
-       routine's start and end rather than in the repeat itself.
+     - Not yet traced. The sequencer's unit test delivers a whole-register
+       load of 8 registers as 9 micro-ops in 3 cycles.
    * - Timing at 3125 ps, slow corner
      - ``cfe_ftq`` -1,050 ps, ``cfe_decode`` -206 ps, ``cfe_dirp`` -111 ps
        (``make synth TOP=<unit>``, unit alone)
