@@ -41,14 +41,19 @@ PY
   fi
   rm -rf "$copy/build"
 }
-export -f run_one
-export root work
-
-tr -d '\r' < "$table" | tail -n +2 | while IFS=$'\t' read -r id unit rest; do
-  if [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx "$unit"; then
-    printf '%s\t%s\t%s\n' "$id" "$unit" "$rest"
+running=0
+: > "$results"
+while IFS=$'\t' read -r id unit file line class old new test waiver; do
+  [ "$id" = id ] && continue
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$unit"; then continue; fi
+  run_one "$id" "$unit" "$file" "$line" "$class" "$old" "$new" "$test" "$waiver" >> "$results" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
   fi
-done | tr '\t\n' '\0\0' | xargs -0 -n 9 -P "$jobs" bash -c 'run_one "$@"' _ > "$results"
+done < <(tr -d '\r' < "$table")
+wait
 
 sort -n -k2 "$results"
 killed=$(grep -c '^killed' "$results")
