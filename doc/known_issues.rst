@@ -17,13 +17,15 @@ Missed targets
      - Reason
    * - Target 2, micro-op cache hit: at most 9 cycles from redirect to first
        micro-op
-     - worst 10, mean about 6 (``make test``, ``latency_*``)
+     - worst 10 on plain and microcoded targets, 13 on a patched target, mean
+       6.0 to 9.7 (``make test``, ``latency_*``)
      - The FTQ offers the first block after a redirect from P1, and the tags
        are compared a cycle after the block is accepted. A P2 override right
        after the redirect adds its flush. Reading the tags in the redirect cycle
        took one cycle off but broke two redirect tests, so it was taken out.
    * - Target 2, instruction cache hit: at most 13 cycles
-     - worst 16 to 20, mean 10 to 15 (``make test``, ``latency_*``)
+     - worst 16 to 17 on plain targets, 37 on a microcoded and 21 on a patched
+       target, mean 9.8 to 21 (``make test``, ``latency_*``)
      - A clean hit takes 9 cycles. The worst cases are a pre-decode redirect on
        the target block, which runs the whole path a second time, and a P2
        override right after the redirect.

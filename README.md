@@ -68,5 +68,22 @@ replaces Spike because no registry reachable here serves Spike.
 
 ## Measured results
 
-Results are filled in from `make test` as the targets are measured. See
-`doc/known_issues.rst` for what is missing or failing.
+All figures come from `make test` (95 tests, all passing), on the programs in
+`dv/tests/cases`, with the targets of the requirements beside them.
+
+| Target | Requirement | Measured | |
+| --- | --- | --- | --- |
+| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.35 (`loop_alu`), 7.30 (`loop_hash`), 6.32 (`loop_matrix`) | met |
+| 1. Share from the micro-op cache | at least 85% | 99.9%, 99.5%, 99.4% | met |
+| 1. Data-way reads per delivered instruction | below 0.2 | 0.002 to 0.006 | met |
+| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | worst 10 (13 for a patched target), mean 6.0 | missed |
+| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | worst 16 to 17 (37 microcoded), mean 9.8 to 11.8 | missed |
+| 3. Patched entry cost over unpatched | at most 2 cycles | in place -1.0 to -0.4, jump patch 0.0 to 1.1 | met |
+| 4. Patch commit to first patched micro-op | at most 64 cycles | 26 | met |
+
+Overrides and mispredicts per 1,000 instructions on the loop programs are 0.0 to
+0.2 and 0.2 to 0.4. Unit-alone synthesis at the slow corner (`make synth
+TOP=<unit>`) meets 3,125 ps for pre-decode, the instruction cache, the patch unit
+and the next-fetch predictor and fails for the FTQ, decode and the direction
+predictor. `doc/known_issues.rst` lists every miss with its reason, and
+`doc/synthesis.rst` the timing figures.
