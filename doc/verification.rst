@@ -744,3 +744,22 @@ The last full run of ``make test`` (all 95 tests passed) measured:
 
 Overrides and mispredicts ran at 0.0 to 0.1 and 0.2 to 0.4 per 1,000 instructions on the
 loop programs. ``make test`` prints the figures of the current design on every run.
+
+Mutants
+-------
+
+The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line RTL
+faults that are never part of the product. ``dv/mutants/draw.py`` drew their lines
+once with ``shuf`` from each unit's RTL outside its assertions, 6 per unit, and
+picked each fault from a fixed list of operator swaps. It counts a line as control
+logic when the line names a valid, ready, state, pointer, pending, flush, stall,
+hit, enable, mode, busy, idle, full, empty, kill, alive, count, redirect, commit,
+swap, select, grant or request signal, and draws half of each unit's rows from
+such lines. Later draws only add rows. A row leaves the table only when its line
+is gone or it does not build. A row whose line moved with a later edit follows
+it.
+
+``make mutants`` copies the tree once per row, applies the fault, builds the
+row's unit test and runs it. The fault is caught when the test fails, including
+by an assertion or the testbench's cycle watchdog. A build failure or a time-out
+is not a catch. Two rows are waived, each with its reason in the table.
