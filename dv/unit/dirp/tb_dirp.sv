@@ -99,6 +99,8 @@ module tb_dirp;
   int   loop_retired;
   int   loop_blocks;
   int   loop_overrides;
+  int   loop_mispredicts;
+  int   side_mispredicts;
   int   loop_runs;
   int   loop_exit_overrides;
 
@@ -111,6 +113,7 @@ module tb_dirp;
       .retired_o       (side_retired),
       .blocks_o        (side_blocks),
       .overrides_o     (side_overrides),
+      .mispredicts_o   (side_mispredicts),
       .exit_runs_o     (),
       .exit_overrides_o()
   );
@@ -124,6 +127,7 @@ module tb_dirp;
       .retired_o       (small_retired),
       .blocks_o        (small_blocks),
       .overrides_o     (small_overrides),
+      .mispredicts_o   (),
       .exit_runs_o     (),
       .exit_overrides_o()
   );
@@ -140,9 +144,17 @@ module tb_dirp;
       .retired_o       (loop_retired),
       .blocks_o        (loop_blocks),
       .overrides_o     (loop_overrides),
+      .mispredicts_o   (loop_mispredicts),
       .exit_runs_o     (loop_runs),
       .exit_overrides_o(loop_exit_overrides)
   );
+
+  // Rate budget: each override costs 2 bubbles and each mispredict about 10
+  // cycles, so steady loop code must keep both rare to reach 5.5 micro-ops per
+  // cycle. The synthetic program overflows the micro-BTB and gets a loose bound.
+  localparam int LoopOverrideLimit = 20;
+  localparam int LoopMispredictLimit = 20;
+  localparam int SideMispredictLimit = 80;
 
   function automatic int per_thousand(int count, int total);
     return (count * 1000 + total / 2) / ((total > 0) ? total : 1);
@@ -436,9 +448,15 @@ module tb_dirp;
              ), per_thousand(loop_overrides, loop_blocks));
     $display("loop exit: %0d runs, %0d overrides at the exit after warm-up", loop_runs,
              loop_exit_overrides);
+    $display("mispredicts per thousand instructions: synthetic %0d, loop kernel %0d",
+             per_thousand(side_mispredicts, side_retired), per_thousand(loop_mispredicts,
+                                                                       loop_retired));
     if (errors == 0 && n_repair > 1000 && n_fire > 10000 && side_errors == 0 &&
         side_retired > 10000 && small_errors == 0 && small_retired > 10000 &&
-        loop_errors == 0 && loop_runs >= 50 && loop_exit_overrides == 0) begin
+        loop_errors == 0 && loop_runs >= 50 && loop_exit_overrides == 0 &&
+        per_thousand(loop_overrides, loop_blocks) <= LoopOverrideLimit &&
+        per_thousand(loop_mispredicts, loop_retired) <= LoopMispredictLimit &&
+        per_thousand(side_mispredicts, side_retired) <= SideMispredictLimit) begin
       $display("PASS tb_dirp");
       $finish;
     end else begin

@@ -12,6 +12,7 @@ module tb_pred_side
     output int   retired_o,
     output int   blocks_o,
     output int   overrides_o,
+    output int   mispredicts_o,
     output int   exit_runs_o,
     output int   exit_overrides_o
 );
@@ -1033,6 +1034,7 @@ module tb_pred_side
     retired_o        = retired;
     blocks_o         = blocks;
     overrides_o      = overrides;
+    mispredicts_o    = mispredicts;
     exit_runs_o      = exec_count[LoopBranch] / LoopTrip;
     exit_overrides_o = exit_overrides;
     done_o           = 1'b1;
