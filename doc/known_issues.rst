@@ -86,3 +86,15 @@ Weaknesses found
   cycle after reset, and sends sfence.vma only for every address and ASID.
 - Two instruction cache mutants are waived (``dv/mutants/mutants.tsv`` gives
   the reasons): one is equivalent, the other changes only the victim way.
+
+Surviving mutants
+-----------------
+
+Eight of the 30 mutants survive their unit's test (``make mutants``). They are
+listed with their reasons in ``dv/mutants/known_survivors.txt`` and need new
+tests. Five are in the prediction side, whose unit test checks history repair
+and ordering closely but prediction quality only through loose bounds. Three are
+in the micro-op cache: a buffered fill that outlives a back-invalidation of its
+source line (a coherence fault that the unit test's subset model does not see,
+and the first counterexample of the coherence model), a front end that keeps
+streaming after its own redirect, and a back-invalidation flag stuck high.

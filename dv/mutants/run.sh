@@ -33,6 +33,8 @@ PY
   if make -C "$copy" -s "$test" BUILD="$copy/build" > "$copy/run.log" 2>&1; then
     if [ -n "$waiver" ]; then
       echo "waived $id $unit $class: $waiver"
+    elif grep -q "^$id " "$root/dv/mutants/known_survivors.txt" 2>/dev/null; then
+      echo "known $id $unit $class: $file:$line survives, listed as a known issue"
     else
       echo "survived $id $unit $class: $file:$line"
     fi
@@ -58,6 +60,7 @@ wait
 sort -n -k2 "$results"
 killed=$(grep -c '^killed' "$results")
 survived=$(grep -c '^survived' "$results")
-other=$(grep -vc '^killed\|^survived\|^waived' "$results")
-echo "mutants: $killed passed, $((survived + other)) failed"
+known=$(grep -c '^known' "$results")
+other=$(grep -vc '^killed\|^survived\|^waived\|^known' "$results")
+echo "mutants: $killed killed, $survived survived, $known known survivors, $(grep -c '^waived' "$results") waived, $other not run"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]

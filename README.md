@@ -58,7 +58,7 @@ microcode ROM that can be patched in the field over APB.
 The test command, which `.ci/run` calls, is
 
 ```
-make lint elab test mutants
+make lint elab mutants test
 ```
 
 `make model` runs the Murphi models (outside CI). The RISC-V cross compiler and
