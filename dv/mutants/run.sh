@@ -16,9 +16,15 @@ run_one() {
   local copy="$work/$id" current
   rm -rf "$copy"; mkdir -p "$copy"
   (cd "$root" && cp -r Makefile rtl dv syn ucode include "$copy"/)
+  # A drawn line that later edits moved is followed by its text, if it is unique
   current=$(sed -n "${line}p" "$copy/$file" | sed 's|//.*||; s/[[:space:]]*$//; s/^[[:space:]]*//')
   if [ "$current" != "$old" ]; then
-    echo "gone $id $unit $class: $file:$line no longer holds the drawn line"; return
+    local matches
+    matches=$(sed 's|//.*||; s/[[:space:]]*$//; s/^[[:space:]]*//' "$copy/$file" | grep -nxF -- "$old" | cut -d: -f1)
+    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+      echo "gone $id $unit $class: $file no longer holds the drawn line once"; return
+    fi
+    line=$matches
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
