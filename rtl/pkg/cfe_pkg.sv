@@ -199,6 +199,91 @@ package cfe_pkg;
     cfe_uop_t [DeliverW-1:0] uop;
   } cfe_uop_group_t;
 
+  // Micro-op as stored in the micro-op cache and the queue. The PC follows from the
+  // window base and the slot, and the predicted target belongs to the fetch block.
+  typedef struct packed {
+    cfe_unit_e unit;
+    cfe_op_t op;
+    cfe_reg_t rd;
+    cfe_reg_t rs1;
+    cfe_reg_t rs2;
+    cfe_reg_t rs3;
+    logic use_imm;
+    logic [31:0] imm;
+    logic [15:0] aux;
+    logic rvc;
+    logic [FtqIdxW-1:0] ftq_idx;
+    logic [SlotW-1:0] slot;
+    logic first;
+    logic last;
+    logic fused;
+    logic from_rom;
+    logic from_patch;
+    logic serialize;
+    logic pred_taken;
+    cfe_fault_e fault;
+    logic fault_upper;
+    logic [GenW-1:0] gen;
+  } cfe_uop_store_t;
+
+  function automatic cfe_uop_store_t cfe_uop_pack(cfe_uop_t uop);
+    cfe_uop_store_t stored;
+    stored.unit        = uop.unit;
+    stored.op          = uop.op;
+    stored.rd          = uop.rd;
+    stored.rs1         = uop.rs1;
+    stored.rs2         = uop.rs2;
+    stored.rs3         = uop.rs3;
+    stored.use_imm     = uop.use_imm;
+    stored.imm         = uop.imm;
+    stored.aux         = uop.aux;
+    stored.rvc         = uop.rvc;
+    stored.ftq_idx     = uop.ftq_idx;
+    stored.slot        = uop.slot;
+    stored.first       = uop.first;
+    stored.last        = uop.last;
+    stored.fused       = uop.fused;
+    stored.from_rom    = uop.from_rom;
+    stored.from_patch  = uop.from_patch;
+    stored.serialize   = uop.serialize;
+    stored.pred_taken  = uop.pred_taken;
+    stored.fault       = uop.fault;
+    stored.fault_upper = uop.fault_upper;
+    stored.gen         = uop.gen;
+    return stored;
+  endfunction
+
+  // Window base is the address of the instruction's 32-byte window
+  function automatic cfe_uop_t cfe_uop_unpack(cfe_uop_store_t stored, logic [VaW-1:0] win_base,
+                                              logic [VaW-1:0] pred_target);
+    cfe_uop_t uop;
+    uop.unit        = stored.unit;
+    uop.op          = stored.op;
+    uop.rd          = stored.rd;
+    uop.rs1         = stored.rs1;
+    uop.rs2         = stored.rs2;
+    uop.rs3         = stored.rs3;
+    uop.use_imm     = stored.use_imm;
+    uop.imm         = stored.imm;
+    uop.aux         = stored.aux;
+    uop.pc          = {win_base[VaW-1:SlotW+1], stored.slot, 1'b0};
+    uop.rvc         = stored.rvc;
+    uop.ftq_idx     = stored.ftq_idx;
+    uop.slot        = stored.slot;
+    uop.first       = stored.first;
+    uop.last        = stored.last;
+    uop.fused       = stored.fused;
+    uop.from_rom    = stored.from_rom;
+    uop.from_patch  = stored.from_patch;
+    uop.serialize   = stored.serialize;
+    uop.pred_taken  = stored.pred_taken;
+    uop.pred_target = pred_target;
+    uop.fault       = stored.fault;
+    uop.fault_upper = stored.fault_upper;
+    uop.gen         = stored.gen;
+    return uop;
+  endfunction
+
   typedef struct packed {
     logic [SeqLanes-1:0] valid;  // valid prefix
     cfe_uop_t [SeqLanes-1:0] uop;
