@@ -320,7 +320,10 @@ and the ``satp`` mode. At most one request is outstanding. The response is a
 one-cycle ``resp_valid`` with the leaf PPN, page size (4 KiB, 2 MiB, 1 GiB), the
 leaf's permission bits, and page-fault and access-fault flags. A response is
 always accepted. One that was made stale by an ``sfence.vma`` or by a redirect is
-discarded. The ITLB checks execute permission, the U bit against the privilege
+discarded, and so is one that arrives while no request is outstanding (the answer
+to a request made before a reset). The port carries no request ID, so the walker
+must answer or drop a request made before a reset before it accepts the first
+request made after it. The ITLB checks execute permission, the U bit against the privilege
 mode and the A bit, and raises an instruction page fault on a failure.
 
 APB4 register port
@@ -448,6 +451,7 @@ and ``apb_resp_o.pready`` is low. RAM contents are not reset. After reset:
   block fall-through meanwhile, so fetch starts at ``boot_addr_i`` at once
 - ``r_ready`` is high in the first cycle and any R beat is ignored as stale
   unless it matches a request issued after reset
+- a walker response is ignored unless it answers a request issued after reset
 - ``redirect_i``, ``commit_i`` and ``uop_ready_i`` are obeyed from the first cycle
 - an APB access in the first cycle is served normally
 - the patch image is empty (no CAM or encoding match valid), the generation is 0,

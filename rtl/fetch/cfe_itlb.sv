@@ -276,9 +276,10 @@ module cfe_itlb
   ) && $stable(
       ptw_req_o.asid
   ));
-  a_one_walk_in_flight :
+  // A response with no walk waiting answers a request from before a reset
+  a_unasked_response_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ptw_resp_i.resp_valid |-> walk_state_q == WalkWait);
+      ptw_resp_i.resp_valid && walk_state_q != WalkWait |-> !walk_done_o && !install);
   a_no_start_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_start_o |-> walk_state_q == WalkIdle);
