@@ -332,7 +332,8 @@ APB4 register port
 The registers are 32 bits wide at the byte offsets below. A transfer completes
 with ``pready`` high in its access phase, except a read of ``RAM_DATA_LO`` or
 ``RAM_DATA_HI``, which may add one wait state. Every access is accepted from the
-first cycle after reset.
+first cycle after reset. The request is held from its setup phase and the response
+leaves from flops, so no APB input reaches ``apb_resp_o`` in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -433,7 +434,7 @@ new image.
 Events
 ------
 
-``events_o`` gives counts for the current cycle. ``uops_out`` and ``insts_out``
+``events_o`` gives the counts of the previous cycle, from flops. ``uops_out`` and ``insts_out``
 count what rename took. ``pred`` counts P2 overrides, FTQ-full cycles, pre-decode
 redirects and back-end mispredicts; ``ic`` data-way reads, demand misses,
 prefetches, ITLB misses and way mispredicts; ``uc`` micro-op cache hits, misses,

@@ -492,14 +492,19 @@ module cfe_ifu_top
   );
 
   // EVENTS
-  always_comb begin
-    events_o.uops_out  = uops_out;
-    events_o.insts_out = insts_out;
-    events_o.pred      = pred_events;
-    events_o.ic        = ic_events;
-    events_o.uc        = uc_events;
-    events_o.uq        = queue_events;
-    events_o.seq       = seq_events;
+  // Counts leave from flops, one cycle late, so that no input reaches the port in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o.uops_out  <= uops_out;
+      events_o.insts_out <= insts_out;
+      events_o.pred      <= pred_events;
+      events_o.ic        <= ic_events;
+      events_o.uc        <= uc_events;
+      events_o.uq        <= queue_events;
+      events_o.seq       <= seq_events;
+    end
   end
 
 endmodule

@@ -60,6 +60,10 @@ module cfe_patch_apb
   logic           [    DataW-1:0] ram_lo_q;
   cfe_cam_entry_t [     CamN-1:0] cam_q;
   cfe_enc_match_t [EncMatchN-1:0] enc_q;
+  // Request held from its setup phase; its select and enable bits are not used
+  // verilator lint_off UNUSEDSIGNAL
+  apb_req_t                       req_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   // DECODE
   logic           [ ApbAddrW-1:0] addr;
@@ -81,11 +85,12 @@ module cfe_patch_apb
   logic                           mapped;
   logic                           error;
   logic                           do_write;
+  logic                           setup_ram_read;
 
-  assign addr = apb_req_i.paddr;
+  assign addr = req_q.paddr;
   assign setup = apb_req_i.psel && !apb_req_i.penable;
   assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
-  assign write = apb_req_i.pwrite;
+  assign write = req_q.pwrite;
   assign cam_idx = addr[7:3];
   assign cam_word = addr[2];
   assign enc_idx = addr[6:4];
@@ -103,9 +108,9 @@ module cfe_patch_apb
 
   always_comb begin
     error = 1'b0;
-    if (apb_req_i.pprot[ProtSecureBit]) begin
+    if (req_q.pprot[ProtSecureBit]) begin
       error = 1'b1;
-    end else if (write && apb_req_i.pstrb != FullStrobe) begin
+    end else if (write && req_q.pstrb != FullStrobe) begin
       error = 1'b1;
     end else if (!mapped) begin
       error = 1'b1;
@@ -113,7 +118,7 @@ module cfe_patch_apb
       error = 1'b1;
     end else if (write && pending_q && !is_commit) begin
       error = 1'b1;
-    end else if (write && is_commit && apb_req_i.pwdata[0] && pending_q) begin
+    end else if (write && is_commit && req_q.pwdata[0] && pending_q) begin
       error = 1'b1;
     end
   end
@@ -122,10 +127,12 @@ module cfe_patch_apb
 
   // STAGING RAM PORT
   // A read is started in the setup phase so that the access phase has its data.
-  assign stage_en_o    = (do_write && is_ram_hi) || (setup && !write && (is_ram_lo || is_ram_hi));
-  assign stage_we_o    = do_write && is_ram_hi;
-  assign stage_addr_o  = ram_addr_q;
-  assign stage_wdata_o = {apb_req_i.pwdata, ram_lo_q};
+  assign setup_ram_read = setup && !apb_req_i.pwrite &&
+                          (apb_req_i.paddr == OffRamLo || apb_req_i.paddr == OffRamHi);
+  assign stage_en_o = (do_write && is_ram_hi) || setup_ram_read;
+  assign stage_we_o = do_write && is_ram_hi;
+  assign stage_addr_o = ram_addr_q;
+  assign stage_wdata_o = {req_q.pwdata, ram_lo_q};
 
   // READ DATA
   logic [DataW-1:0] rdata;
@@ -167,11 +174,13 @@ module cfe_patch_apb
     end
   end
 
+  // The response depends only on flops: the request held from the setup phase,
+  // the registers and the staging RAM output.
   always_comb begin
     apb_resp_o         = '0;
     apb_resp_o.pready  = ready_q;
-    apb_resp_o.pslverr = access && error;
-    apb_resp_o.prdata  = (access && !write && !error) ? rdata : '0;
+    apb_resp_o.pslverr = error;
+    apb_resp_o.prdata  = (!write && !error) ? rdata : '0;
   end
 
   // REGISTERS
@@ -184,46 +193,50 @@ module cfe_patch_apb
       ram_lo_q   <= '0;
       cam_q      <= '0;
       enc_q      <= '0;
+      req_q      <= '0;
     end else begin
       ready_q <= 1'b1;
+      if (setup) begin
+        req_q <= apb_req_i;
+      end
       if (swap_i) begin
         pending_q <= 1'b0;
         gen_q     <= gen_q + GenW'(1);
         cam_q     <= cam_active_i;
         enc_q     <= enc_active_i;
       end else if (do_write) begin
-        if (is_commit && apb_req_i.pwdata[0]) begin
+        if (is_commit && req_q.pwdata[0]) begin
           pending_q <= 1'b1;
         end
         if (is_ram_addr) begin
-          ram_addr_q <= apb_req_i.pwdata[PatchIdxW-1:0];
+          ram_addr_q <= req_q.pwdata[PatchIdxW-1:0];
         end
         if (is_ram_lo) begin
-          ram_lo_q <= apb_req_i.pwdata;
+          ram_lo_q <= req_q.pwdata;
         end
         if (is_ram_hi) begin
           ram_addr_q <= ram_addr_q + PatchIdxW'(1);
         end
         if (is_cam && !cam_word) begin
-          cam_q[cam_idx].valid  <= apb_req_i.pwdata[CamValidBit];
-          cam_q[cam_idx].detour <= apb_req_i.pwdata[CamDetourBit];
-          cam_q[cam_idx].length <= apb_req_i.pwdata[CamLenLsb+:DetourLenW];
-          cam_q[cam_idx].ret    <= apb_req_i.pwdata[CamRetLsb+:UaddrW];
-          cam_q[cam_idx].addr   <= apb_req_i.pwdata[UaddrW-1:0];
+          cam_q[cam_idx].valid  <= req_q.pwdata[CamValidBit];
+          cam_q[cam_idx].detour <= req_q.pwdata[CamDetourBit];
+          cam_q[cam_idx].length <= req_q.pwdata[CamLenLsb+:DetourLenW];
+          cam_q[cam_idx].ret    <= req_q.pwdata[CamRetLsb+:UaddrW];
+          cam_q[cam_idx].addr   <= req_q.pwdata[UaddrW-1:0];
         end
         if (is_cam && cam_word) begin
           cam_q[cam_idx].target <= {
-            apb_req_i.pwdata[CamTargetLsb+UcBankW+:PatchIdxW-UcBankW], UcBankW'(0)
+            req_q.pwdata[CamTargetLsb+UcBankW+:PatchIdxW-UcBankW], UcBankW'(0)
           };
-          cam_q[cam_idx].mask <= apb_req_i.pwdata[UaddrW-1:0];
+          cam_q[cam_idx].mask <= req_q.pwdata[UaddrW-1:0];
         end
         if (is_enc) begin
           unique case (enc_word)
-            EncWordValue: enc_q[enc_idx].value <= apb_req_i.pwdata;
-            EncWordMask: enc_q[enc_idx].mask <= apb_req_i.pwdata;
+            EncWordValue: enc_q[enc_idx].value <= req_q.pwdata;
+            EncWordMask: enc_q[enc_idx].mask <= req_q.pwdata;
             EncWordEntry: begin
-              enc_q[enc_idx].valid <= apb_req_i.pwdata[EncValidBit];
-              enc_q[enc_idx].entry <= apb_req_i.pwdata[UaddrW-1:0];
+              enc_q[enc_idx].valid <= req_q.pwdata[EncValidBit];
+              enc_q[enc_idx].entry <= req_q.pwdata[UaddrW-1:0];
             end
             default: ;
           endcase
