@@ -87,6 +87,11 @@ self-modifying code is reached. ``RVALID`` and the beat are held until ``RREADY`
      -
      - 1
      - flag ``RREADY`` low out of reset (``+l2_no_rready_check`` clears it)
+   * - ``set_stale_after_reset(on)``
+     -
+     - 0
+     - in the first cycle after a reset, show the next beat of the oldest burst that
+       the reset dropped, with its data inverted (counted in ``stale_beats``)
 
 The model checks that the AR channel stays stable while ``ARREADY`` is low, that the burst
 type is INCR or WRAP, that a WRAP burst has 2, 4, 8 or 16 beats and an address aligned to
@@ -113,6 +118,11 @@ in a range set with ``add_access_fault_range``, or when the leaf's PPN does not 
 physical address. The A, U and X bits are left to the ITLB. A second request while a walk
 is outstanding, and a request that changes or drops before ``req_ready``, are protocol
 errors.
+
+With ``set_stale_after_reset(1)``, a walk that was outstanding when a reset came is
+answered in the first cycle after the reset, with ``req_ready`` high and the PPN moved to
+the next page of the leaf's size, so that a design which installs the answer fetches
+wrong bytes. Such answers are counted in ``stale_responses``.
 
 APB master
 ~~~~~~~~~~
@@ -262,6 +272,11 @@ Directed programs
      - Sv39, VA ``0x4000_0000`` holds an ``add`` at ``0x4000_0008`` under ASID 2 and a
        taken jump there under ASID 1; M mode switches ``satp`` between the two without
        ``sfence.vma``, 12 rounds each, self-checking
+   * - ``sfence_select``
+     - Sv39, S-mode code on three 4 KiB pages (A, B and a global page G) and a 2 MiB
+       page, run ten times a round under ASIDs 1 and 2; between the runs M mode issues
+       ``sfence.vma`` with an address only, an ASID only, or both, on each kind of page
+       (listed in the program), 4 rounds, self-checking
 
 The paging programs share ``lib/page_split.inc``. The page tables map:
 
@@ -413,7 +428,9 @@ Stores and ``satp`` need the register file, which QEMU logs only at a large cost
   integer store (``sb`` to ``sd`` and their compressed forms) and every ``satp`` value.
   The converter fails if code changes at an address that no recorded store wrote, so
   floating-point, vector and atomic stores must not write code. Code is kept per
-  ``satp`` value, so one VA can hold different code in two address spaces.
+  ``satp`` value, so one VA can hold different code in two address spaces. The first
+  line is the comment ``# full``. For ``sfence.vma`` the values of ``rs1`` and ``rs2``
+  are recorded in ``st_addr`` and ``st_data``, with ``st_size`` 0.
 
 The back-end model hands each recorded store to the L2 model (``apply_store``) when the
 store commits, so the next fetch after ``fence.i`` sees the new bytes of self-modifying
@@ -454,8 +471,8 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - the run fails when more than N returns were predicted to a wrong target (a
        return that the BTB did not find is counted apart and not checked)
    * - ``+max_ret_excess=N``
-     - the run fails when more returns were predicted to a wrong target than a
-       32-entry circular stack run on the trace gets wrong, plus N
+     - the run fails when more returns were predicted to a wrong target than the
+       reference model's 32-entry circular stack gets wrong, plus N
    * - ``+expect_bus_error``
      - the run fails when no read got an error response
    * - ``+min_pd_redirects=N``
@@ -468,6 +485,16 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - read latency of the rewritten lines in the ``smc_slow`` test (400)
    * - ``+sweep=N``
      - offsets swept by the ``patch_sweep`` test (24)
+   * - ``+resets=N``
+     - resets in the ``reset`` test (3)
+   * - ``+reset_in_walk``
+     - in the ``reset`` test, wait for a walk in flight rather than a read before each
+       reset
+   * - ``+stale_walk``
+     - in the ``reset`` test, the walker model answers the walk that the reset dropped
+   * - ``+fence_in_walk``, ``+fence_gap=N``
+     - in the ``sfence`` test, force an ``sfence.vma`` on the page of a walk in flight,
+       in the three selective forms in turn, at most once every N cycles (300)
    * - ``+detour_word=N``
      - in the ``patch_cost`` test, place the jump patch on word N of the most frequent
        routine that has more than N words
@@ -498,13 +525,16 @@ The model redirects as the core's back end would:
   checked against the ROM image, and its serializing micro-op gets ``RedirResume`` at the
   handler address from the trace.
 - The serializing micro-op of a routine gets ``RedirFenceI`` (for ``fence.i``),
-  ``RedirSfenceVma`` with every address and ASID (for ``sfence.vma``) or
-  ``RedirResume`` (otherwise), with the next address from the trace. The privilege and
-  ``satp`` of ``csr_i`` change with that redirect.
+  ``RedirSfenceVma`` (for ``sfence.vma``) or ``RedirResume`` (otherwise), with the next
+  address from the trace. The privilege and ``satp`` of ``csr_i`` change with that
+  redirect. The fence takes its address and ASID from the operands in a full trace, with
+  ``sfence_all_va`` or ``sfence_all_asid`` set for an ``x0`` operand. A plain trace
+  has no operands, so its fences cover every address and ASID.
 - Some tests also inject interrupts (``RedirException`` of class ``TrapInterrupt``,
   then ``RedirResume`` at the interrupted instruction), ``fence.i``, ``sfence.vma`` and
-  resume redirects after random instructions. A test can also force an interrupt or
-  a resume at the next instruction end with no delay (``force_next``).
+  resume redirects after random instructions. A test can also force an interrupt, a
+  resume, or an ``sfence.vma`` with the fields of ``force_sfence``, at the next
+  instruction end with no delay (``force_next``).
 
 Lanes seen in a redirect's own cycle are dropped, as the interface requires. A block is
 reported on ``commit_i`` one to four cycles after the first instruction of a younger
@@ -544,6 +574,12 @@ window, decode through the table, match a row of the fusion list and carry no tr
 fused micro-op for any other pair is an error. It carries the common fields of the
 second instruction.
 
+The model also counts the returns of the trace that a plain 32-entry circular return
+stack predicts to a wrong target (``ret_stack_wrong``). A call pushes its fall-through
+address, a return pops, an overflow overwrites the oldest entry, and a return that pops
+an entry never written counts as wrong. ``+max_ret_excess`` compares the design's count
+with this figure over the trace lines that the run reached.
+
 Test list
 ---------
 
@@ -574,8 +610,10 @@ state), runs every unit test and every top-level test below with fixed seeds and
        redirects
    * - ``reset_NAME``
      - a loop and a random program
-     - reset at a random cycle in mid-traffic, then in the first cycle after reset an
-       APB read of ``ID``, a resume redirect to the boot address and rename ready;
+     - as ``random``, with three resets in mid-traffic, each while a read is in
+       flight; in the first cycle after each, an APB read of ``ID``, a resume redirect
+       to the boot address, rename ready, ``ARREADY`` high and an R beat of a burst
+       from before the reset (inverted data, which the interface says is ignored);
        the trace is then checked from its start
    * - ``patch_mid``, ``patch_jump``
      - patch program (a loop of microcoded instructions)
@@ -615,9 +653,8 @@ state), runs every unit test and every top-level test below with fixed seeds and
        those of a 32-entry stack
    * - ``ras_overflow_fast``
      - ``ras_overflow``
-     - as ``smoke``; prints the returns predicted to a wrong target beside those of a
-       32-entry stack, without a bound, because a wrong path that pops twice and
-       pushes may corrupt the stack as the prediction notes allow
+     - as ``smoke``, no more returns predicted to a wrong target than the reference
+       model's plain 32-entry circular stack gets wrong on the trace
    * - ``smc_slow_line``
      - ``smc_fencei``
      - rename ready, and every line that the program both stores to and runs from takes
@@ -648,6 +685,40 @@ state), runs every unit test and every top-level test below with fixed seeds and
      - the most frequent routine over 50 instances with rename ready, timed as for
        target 3 and compared with the cycles its micro-ops take at 4 per cycle,
        rounded up per instance
+   * - ``sfence_select_forms``
+     - ``sfence_select``
+     - as ``random``, with the ITLB and flush checks below
+   * - ``sfence_select_in_walk``
+     - ``sfence_select``
+     - as ``sfence_select_forms`` with walker latency 30 to 60 cycles, and an
+       ``sfence.vma`` forced on the page of a walk in flight; fails unless one fence
+       arrives with a walk in flight
+   * - ``sfence_page_split``
+     - ``page_split_sv39``
+     - as ``sfence_select_forms``, on the address-only fences of the page-split program
+   * - ``reset_walk_page_split``
+     - ``page_split_sv39``
+     - as ``reset_NAME``, each reset while a walk is in flight
+   * - ``reset_stale_walk_page_split``
+     - ``page_split_sv39``
+     - as ``reset_walk_page_split``, and the walker answers the dropped walk in the
+       first cycle after the reset with a wrong PPN, which must not be installed
+
+The ``sfence`` test follows every page that a correct-path instruction was fetched from
+under translation, with the size and G bit of the walk that covered it. A page is matched
+by a fence as the interface says: the address when ``sfence_all_va`` is clear, and the
+ASID when ``sfence_all_asid`` is clear, where a global page never matches an ASID. The
+test fails when:
+
+- a page matched by a fence is used again with no walk request for it after the fence,
+- a page in use before a fence that did not match it is walked again before its next use,
+- the first queue write after an ``sfence.vma`` or ``fence.i`` redirect (from the second
+  cycle after it) holds micro-ops from the micro-op cache,
+- no use followed a matching fence, no use followed a fence that kept the page, or no
+  fence found the micro-op cache in use since the previous one.
+
+There is no commit in the first cycle after reset, because the interface lets the back
+end report a block only after it has received the block's micro-ops.
 
 Measured targets
 ----------------

@@ -60,6 +60,7 @@ $(eval $(call top_test,uc_one_window_fast,smoke,$(call REVIEW_PROG,uc_one_window
 $(eval $(call top_test,ras_nested_leaf_fast,smoke,$(call REVIEW_PROG,ras_nested_leaf),61))
 TEST_ARGS_ras_nested_leaf_fast += +max_ret_mispredicts=10 +max_ret_excess=0
 $(eval $(call top_test,ras_overflow_fast,smoke,$(call REVIEW_PROG,ras_overflow),61))
+TEST_ARGS_ras_overflow_fast += +max_ret_excess=0
 $(eval $(call top_test,smc_slow_line,smc_slow,$(call REVIEW_PROG,smc_fencei),61))
 $(eval $(call top_test,fetch_error_prefetch,smoke,$(call REVIEW_PROG,fetch_error),61))
 TEST_ARGS_fetch_error_prefetch += $(FETCH_ERROR_ARGS)
@@ -74,6 +75,17 @@ TEST_ARGS_patch_detour_w1 += +detour_word=1
 $(eval $(call top_test,asid_stale_btb_fast,smoke,$(call REVIEW_PROG,asid_stale_btb),61))
 $(eval $(call top_test,shared_window_share,rate,$(call REVIEW_PROG,shared_window),61))
 TEST_ARGS_shared_window_share += +min_uc_share=85 +rate_warmup=2000
+
+# SELECTIVE FENCES AND RESETS
+SFENCE_PROG    = $(call REVIEW_PROG,sfence_select)
+$(eval $(call top_test,sfence_select_forms,sfence,$(SFENCE_PROG),71))
+$(eval $(call top_test,sfence_select_in_walk,sfence,$(SFENCE_PROG),73))
+TEST_ARGS_sfence_select_in_walk += +fence_in_walk
+$(eval $(call top_test,sfence_page_split,sfence,$(call REVIEW_PROG,page_split_sv39),71))
+$(eval $(call top_test,reset_walk_page_split,reset,$(call REVIEW_PROG,page_split_sv39),79))
+$(eval $(call top_test,reset_stale_walk_page_split,reset,$(call REVIEW_PROG,page_split_sv39),83))
+TEST_ARGS_reset_walk_page_split += +reset_in_walk
+TEST_ARGS_reset_stale_walk_page_split += +reset_in_walk +stale_walk
 
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)

@@ -68,6 +68,13 @@ def is_xret(bits, length):
     return length == 4 and bits in (0x30200073, 0x10200073)
 
 
+def sfence_operands(bits, length):
+    """Return (rs1, rs2) for sfence.vma, else None."""
+    if length != 4 or bits & 0xFE007FFF != 0x12000073:
+        return None
+    return (bits >> 15) & 0x1F, (bits >> 20) & 0x1F
+
+
 class Converter:
     def __init__(self, entry, full, out):
         self.entry = entry
@@ -167,7 +174,14 @@ class Converter:
             raise TraceError(f"trace breaks after {self.last_emitted['pc']:x}: next "
                              f"{self.last_emitted['next']:x}, then {record['pc']:x}")
         st_addr = st_size = st_data = 0
-        if self.full and record["cause"] == NO_CAUSE:
+        fence = sfence_operands(record["bits"], record["len"])
+        if self.full and record["cause"] == NO_CAUSE and fence is not None:
+            # sfence.vma keeps its rs1 and rs2 values in the store fields, with size 0
+            if record["regs"] is None:
+                raise TraceError(f"no register dump for the sfence.vma at {record['pc']:x}")
+            st_addr = record["regs"][fence[0]]
+            st_data = record["regs"][fence[1]]
+        elif self.full and record["cause"] == NO_CAUSE:
             store = store_of(record["bits"], record["len"])
             if store is not None:
                 if record["regs"] is None:
@@ -212,6 +226,8 @@ class Converter:
             raise TraceError("the last store does not go to the test finisher")
 
     def run(self, log):
+        if self.full:
+            self.out.write("# full\n")
         for line in log:
             if line.startswith("IN:"):
                 self.in_block = True

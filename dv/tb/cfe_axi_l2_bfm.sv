@@ -28,12 +28,14 @@ module cfe_axi_l2_bfm
   bit          sample_at_ar = 1'b1;  // data is read at the AR handshake, not at the beat
   bit          unique_ids = 1'b1;  // a second burst on an ID with one outstanding is an error
   bit          rready_high = 1'b1;  // RREADY low out of reset is an error
+  bit          stale_after_reset = 1'b0;  // show a beat of a dropped burst after reset
 
   // COUNTERS
   int unsigned ar_count = 0;
   int unsigned beat_count = 0;
   int unsigned error_count = 0;
   int unsigned protocol_errors = 0;
+  int unsigned stale_beats = 0;  // beats of bursts from before a reset
 
   // BURST STATE
   class burst_c;
@@ -65,6 +67,11 @@ module cfe_axi_l2_bfm
   // Burst whose beat is on the R channel
   burst_c active;
   longint unsigned cycle = 0;
+
+  // Beat of a burst that the reset dropped
+  bit stale_armed = 1'b0;
+  bit stale_shown = 1'b0;
+  cfe_axi_r_t stale_beat;
 
   // ERROR RANGES
   logic [63:0] error_base[MaxErrorRanges];
@@ -106,6 +113,10 @@ module cfe_axi_l2_bfm
 
   task automatic set_rready_check(input bit check);
     rready_high = check;
+  endtask
+
+  task automatic set_stale_after_reset(input bit on);
+    stale_after_reset = on;
   endtask
 
   // Bursts that touch [base, limit] answer with resp (SLVERR or DECERR) on every beat
@@ -223,14 +234,24 @@ module cfe_axi_l2_bfm
   // CHANNELS
   // Burst state is updated with blocking assignments because it is only read here
   always @(posedge clk_i or negedge rst_ni) begin
+    burst_c b;
+    int     index;
     if (!rst_ni) begin
+      // The next beat of the oldest unfinished burst is kept with its data inverted, so
+      // that a design which takes it delivers wrong instructions
+      if (stale_after_reset && !stale_armed && bursts.size() != 0) begin
+        b = bursts[0];
+        stale_beat.id = b.id;
+        stale_beat.resp = AxiRespOkay;
+        stale_beat.last = (b.sent + 1 == b.beats);
+        stale_beat.data = ~(sample_at_ar ? b.data[b.sent] : mem_read256(b.beat_addr(b.sent)));
+        stale_armed = 1'b1;
+      end
       bursts.delete();
       active = null;
       cycle  = 0;
       resp_o <= '0;
     end else begin
-      burst_c b;
-      int     index;
       cycle++;
 
       if (rready_high && !req_i.r_ready) begin
@@ -272,7 +293,10 @@ module cfe_axi_l2_bfm
         ar_count++;
       end
 
-      if (resp_o.r_valid && req_i.r_ready) begin
+      if (stale_shown) begin
+        stale_shown = 1'b0;
+        stale_beats++;
+      end else if (resp_o.r_valid && req_i.r_ready) begin
         beat_count++;
         if (resp_o.r.resp != AxiRespOkay) error_count++;
         active.sent++;
@@ -304,6 +328,17 @@ module cfe_axi_l2_bfm
           resp_o.r.data <= sample_at_ar ? b.data[b.sent] : mem_read256(b.beat_addr(b.sent));
         end
       end
+    end
+  end
+
+  // First cycle after reset: the stale beat and ARREADY
+  always @(posedge rst_ni) begin
+    resp_o.ar_ready <= 1'b1;
+    if (stale_armed) begin
+      resp_o.r_valid <= 1'b1;
+      resp_o.r <= stale_beat;
+      stale_armed = 1'b0;
+      stale_shown = 1'b1;
     end
   end
 

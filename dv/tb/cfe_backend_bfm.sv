@@ -47,7 +47,9 @@ module cfe_backend_bfm
   int unsigned inject_sfence_pm = 0;
   int unsigned inject_resume_pm = 0;
   int unsigned watchdog_cycles = 4000;
-  int unsigned force_next = 0;  // 1 interrupt, 2 resume, at the next instruction end
+  int unsigned force_next = 0;  // 1 interrupt, 2 resume, 3 sfence.vma, at the next instruction end
+  cfe_redirect_t force_sfence;  // fence fields of a forced sfence.vma
+  bit record_starts = 0;  // keep the trace line of every instruction start in start_q
   longint unsigned max_insts = 0;  // stop after this many instructions, 0 for the whole trace
   bit enabled = 0;
   bit verbose = 0;
@@ -81,6 +83,8 @@ module cfe_backend_bfm
   bit prev_held;
 
   store_t store_q[$];
+  int unsigned start_q[$];
+  time start_time_q[$];
   logic [63:0] satp_q[$];
 
   // RESULT
@@ -104,12 +108,6 @@ module cfe_backend_bfm
   longint unsigned n_patched_uops;
   longint unsigned n_ready_cycles;
   longint unsigned last_redirect_cycle;
-  longint unsigned n_ret_stack_wrong;  // returns a 32-entry stack gets wrong on the correct path
-
-  // Return stack of the specification, run on the correct path only
-  localparam int unsigned RasDepth = 32;
-  logic [VaW-1:0] ras_entry[RasDepth];
-  int unsigned ras_top;
 
   // Redirect-to-first-micro-op samples
   bit lat_open;
@@ -287,10 +285,7 @@ module cfe_backend_bfm
       else if (model.is_sfence(idx)) kind = RedirSfenceVma;
       schedule(kind, last_uop, rvc, next_pc, next_ptr, rand_range(0, serial_delay_max),
                "serializing micro-op");
-      if (kind == RedirSfenceVma) begin
-        pend.redir.sfence_all_va   = 1;
-        pend.redir.sfence_all_asid = 1;
-      end
+      if (kind == RedirSfenceVma) pend.redir = model.sfence_fields(idx, pend.redir);
       if (next_ptr < model.trace.size()) begin
         pend.csr_update = 1;
         pend.csr = csr_of(next_ptr, t.satp);
@@ -302,13 +297,6 @@ module cfe_backend_bfm
     if (model.is_ctrl(idx)) begin
       bit taken = (next_pc != model.fallthrough(idx));
       cfe_br_e kind = model.br_kind(idx);
-      if (kind == BrRet) begin
-        if (ras_entry[ras_top] != next_pc) n_ret_stack_wrong++;
-        ras_top = (ras_top + RasDepth - 1) % RasDepth;
-      end else if (kind == BrCall) begin
-        ras_top = (ras_top + 1) % RasDepth;
-        ras_entry[ras_top] = model.fallthrough(idx);
-      end
       if (kind == BrCond && model.branch_target(idx) == model.fallthrough(idx))
         taken = cur_pred_taken;
       if (kind != BrCond) taken = 1;
@@ -340,6 +328,13 @@ module cfe_backend_bfm
       force_next = 0;
     end else if (next_ptr < model.trace.size() && force_next == 2) begin
       schedule(RedirResume, last_uop, rvc, next_pc, next_ptr, 0, "forced resume");
+      force_next = 0;
+    end else if (next_ptr < model.trace.size() && force_next == 3) begin
+      schedule(RedirSfenceVma, last_uop, rvc, next_pc, next_ptr, 0, "forced sfence.vma");
+      pend.redir.sfence_va = force_sfence.sfence_va;
+      pend.redir.sfence_asid = force_sfence.sfence_asid;
+      pend.redir.sfence_all_va = force_sfence.sfence_all_va;
+      pend.redir.sfence_all_asid = force_sfence.sfence_all_asid;
       force_next = 0;
     end else if (next_ptr < model.trace.size()) begin
       if (rand_range(0, 999) < inject_interrupt_pm) begin
@@ -419,6 +414,10 @@ module cfe_backend_bfm
         end
         cur = CurInst;
         cur_idx = ptr;
+        if (record_starts) begin
+          start_q.push_back(ptr);
+          start_time_q.push_back($time);
+        end
         cur_count = 1;
         if (u.fused) begin
           if (!model.can_fuse(ptr, u.gen, f)) begin
@@ -530,7 +529,10 @@ module cfe_backend_bfm
       uop_ready_o <= 1'b0;
       redirect_o  <= '0;
       commit_o    <= '0;
-      if (enabled) reset_state();
+      if (enabled) begin
+        reset_state();
+        csr_o <= csr_of(0, 64'h0);
+      end
     end else if (enabled) begin
       bit discard;
       bit after_redirect;

@@ -28,12 +28,14 @@ module cfe_ptw_bfm
   int unsigned lat_min = 2;
   int unsigned lat_max = 12;
   int unsigned ready_stall_pct = 10;
+  bit stale_after_reset = 1'b0;  // answer after reset a walk that the reset dropped
 
   // COUNTERS
   int unsigned walk_count = 0;
   int unsigned page_fault_count = 0;
   int unsigned access_fault_count = 0;
   int unsigned protocol_errors = 0;
+  int unsigned stale_responses = 0;  // answers to walks from before a reset
 
   logic [63:0] fault_base[MaxFaultRanges];
   logic [63:0] fault_limit[MaxFaultRanges];
@@ -55,6 +57,10 @@ module cfe_ptw_bfm
 
   task automatic set_ready_stall(input int unsigned pct);
     ready_stall_pct = pct;
+  endtask
+
+  task automatic set_stale_after_reset(input bit on);
+    stale_after_reset = on;
   endtask
 
   // Page-table reads in [base, limit] fail with an access fault
@@ -170,8 +176,22 @@ module cfe_ptw_bfm
 
   longint unsigned cycle = 0;
 
+  // Answer to a walk that the reset dropped, with the PPN moved to the next page of its
+  // size, so that a design which installs it fetches the wrong bytes
+  bit stale_armed = 1'b0;
+  walk_result_t stale_result;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      if (stale_after_reset && !stale_armed && walks.size() != 0) begin
+        stale_result = walk(walks[0].vpn, walks[0].mode);
+        case (stale_result.size)
+          Page2M:  stale_result.ppn = stale_result.ppn ^ PpnW'(1 << LevelBits);
+          Page1G:  stale_result.ppn = stale_result.ppn ^ PpnW'(1 << (2 * LevelBits));
+          default: stale_result.ppn = stale_result.ppn ^ PpnW'(1);
+        endcase
+        stale_armed = 1'b1;
+      end
       walks.delete();
       cycle = 0;
       resp_o <= '0;
@@ -208,6 +228,21 @@ module cfe_ptw_bfm
       end
 
       resp_o.req_ready <= $urandom_range(99, 0) >= ready_stall_pct;
+    end
+  end
+
+  // First cycle after reset: the stale answer and REQ_READY
+  always @(posedge rst_ni) begin
+    resp_o.req_ready <= 1'b1;
+    if (stale_armed) begin
+      resp_o.resp_valid <= 1'b1;
+      resp_o.ppn <= stale_result.ppn;
+      resp_o.size <= stale_result.size;
+      resp_o.perm <= stale_result.perm;
+      resp_o.page_fault <= stale_result.page_fault;
+      resp_o.access_fault <= stale_result.access_fault;
+      stale_armed = 1'b0;
+      stale_responses++;
     end
   end
 

@@ -41,6 +41,7 @@ package cfe_ref_model_pkg;
 
   class cfe_ref_model;
     trace_entry_t trace[$];
+    bit full_trace;  // stores, satp and sfence.vma operands are recorded
     logic [63:0] rom[RomWords];
     bit rom_loaded;
 
@@ -249,12 +250,14 @@ package cfe_ref_model_pkg;
       string line;
       if (fd == 0) return -1;
       trace.delete();
+      full_trace = 0;
       while ($fgets(
           line, fd
       )) begin
         trace_entry_t t;
         logic [63:0] f[11];
         int got;
+        if (line.substr(0, 5) == "# full") full_trace = 1;
         if (line.len() < 2 || line[0] == "#") continue;
         got = $sscanf(
             line,
@@ -430,6 +433,39 @@ package cfe_ref_model_pkg;
       return trace[idx].pc + trace[idx].len;
     endfunction
 
+    // Returns among the first count trace lines that a plain circular stack of depth
+    // entries predicts to a wrong target. A call pushes its fall-through address and a
+    // return pops. An entry never written counts as a wrong target.
+    function int unsigned ret_stack_wrong(int unsigned count, int unsigned depth = 32);
+      logic [63:0] entry[$];
+      bit written[$];
+      int unsigned top = 0;
+      int unsigned wrong = 0;
+      for (int unsigned k = 0; k < depth; k++) begin
+        entry.push_back('0);
+        written.push_back(0);
+      end
+      if (count > trace.size()) count = trace.size();
+      for (int unsigned i = 0; i < count; i++) begin
+        if (trace[i].cause != NoTrap || !is_ctrl(i)) continue;
+        case (br_kind(
+            i
+        ))
+          BrRet: begin
+            if (!written[top] || entry[top] != trace[i].next) wrong++;
+            top = (top + depth - 1) % depth;
+          end
+          BrCall: begin
+            top = (top + 1) % depth;
+            entry[top] = fallthrough(i);
+            written[top] = 1;
+          end
+          default: ;
+        endcase
+      end
+      return wrong;
+    endfunction
+
     function bit is_fence_i(int unsigned idx);
       dec_result_t r;
       if (trace[idx].len == 0) return 0;
@@ -443,6 +479,17 @@ package cfe_ref_model_pkg;
       r = decode_plain(idx);
       return r.has_form32 && r.inst32[6:0] == 7'b1110011 && r.inst32[31:25] == 7'b0001001 &&
           r.inst32[14:7] == 8'h00;
+    endfunction
+
+    // Fence fields of the sfence.vma at idx. A plain trace lacks the operands, so its
+    // fences cover every address and ASID.
+    function cfe_redirect_t sfence_fields(int unsigned idx, cfe_redirect_t r);
+      dec_result_t d = decode_plain(idx);
+      r.sfence_all_va = !full_trace || d.inst32[19:15] == 5'd0;
+      r.sfence_all_asid = !full_trace || d.inst32[24:20] == 5'd0;
+      r.sfence_va = r.sfence_all_va ? '0 : trace[idx].st_addr[VaW-1:0];
+      r.sfence_asid = r.sfence_all_asid ? '0 : trace[idx].st_data[AsidW-1:0];
+      return r;
     endfunction
 
     // COMPARISON

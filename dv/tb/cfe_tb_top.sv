@@ -578,30 +578,55 @@ module cfe_tb_top;
     if ($value$plusargs("max_insts=%d", n)) u_backend.max_insts = n;
   endtask
 
+  // Resets in mid-traffic, each while a read is in flight, or a walk with +reset_in_walk.
+  // Even resets come soon after the previous one, while the cold misses are out. The L2
+  // model shows a beat of a dropped burst in the first cycle after each reset, and with
+  // +stale_walk the walker answers the dropped walk then.
   task automatic test_reset_mid();
-    logic [31:0] id;
-    logic err;
-    int unsigned when = 300 + ($urandom % 2000);
+    int unsigned resets = 3;
+    int unsigned walk_resets = 0;
+    bit in_walk = $test$plusargs("reset_in_walk");
+    void'($value$plusargs("resets=%d", resets));
     configure_random();
     limit_insts();
+    u_l2.set_stale_after_reset(1);
+    u_ptw.set_stale_after_reset($test$plusargs("stale_walk"));
     start_backend();
-    wait_cycles(when);
-    if (u_backend.failed || u_backend.done) return;
-    $display("[tb] reset at cycle %0d, trace line %0d", u_backend.cycle, u_backend.ptr);
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (3 + $urandom % 5) @(negedge clk);
 
-    // Released just after an edge, so the APB setup phase falls in the first cycle
-    @(posedge clk);
-    #1 rst_n = 1'b1;
+    for (int unsigned k = 0; k < resets; k++) begin
+      logic [31:0] id;
+      logic err;
+      longint unsigned deadline;
+      wait_cycles((k % 2 == 0) ? 20 + $urandom % 100 : 300 + $urandom % 2000);
+      deadline = u_backend.cycle + 1000;
+      while ((in_walk ? u_ptw.walks.size() == 0 : u_l2.outstanding() == 0) &&
+             !u_backend.failed && !u_backend.done && u_backend.cycle < deadline)
+      @(posedge clk);
+      if (u_backend.failed || u_backend.done) break;
+      if (u_ptw.walks.size() != 0) walk_resets++;
+      $display("[tb] reset at cycle %0d, trace line %0d, %0d reads and %0d walks in flight",
+               u_backend.cycle, u_backend.ptr, u_l2.outstanding(), u_ptw.walks.size());
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3 + $urandom % 5) @(negedge clk);
 
-    // First cycle after reset: rename ready, a resume to the boot address and an APB read
-    u_backend.redirect_first_cycle(BootAddr);
-    u_apb.apb_read(RegId, id, err);
-    if (err || id != ApbId)
-      fail($sformatf("ID read in the first cycle after reset: %08h err %0d", id, err));
+      // Released just after an edge, so the APB setup phase falls in the first cycle
+      @(posedge clk);
+      #1 rst_n = 1'b1;
+
+      // First cycle after reset: rename ready, a resume to the boot address and an APB
+      // read, beside the stale answers of the bus models
+      u_backend.redirect_first_cycle(BootAddr);
+      u_apb.apb_read(RegId, id, err);
+      if (err || id != ApbId)
+        fail($sformatf("ID read in the first cycle after reset: %08h err %0d", id, err));
+    end
+
     run_to_end();
+    $display("[tb] %0d stale R beats and %0d stale walker answers after %0d resets",
+             u_l2.stale_beats, u_ptw.stale_responses, resets);
+    if (!in_walk && u_l2.stale_beats == 0) fail("no read was in flight at any reset");
+    if (in_walk && walk_resets == 0) fail("no walk was in flight at any reset");
   endtask
 
   task automatic test_patch_mid(bit jump);
@@ -794,6 +819,251 @@ module cfe_tb_top;
     run_to_end();
   endtask
 
+  // ITLB AND FLUSH CHECKS
+  // The pages are those that correct-path instructions came from, with the leaf of the
+  // latest walk that covered them. A fence that matches a page makes its next use wait
+  // for a new walk. A page resident at a fence that does not match it must not walk
+  // again before its next use.
+  typedef struct {
+    logic [VpnW-1:0]  base;
+    logic [VpnW-1:0]  count;        // 4 KiB pages covered
+    logic [AsidW-1:0] asid;
+    bit               global_page;
+    bit               renew;        // matched by a fence since its last use
+    bit               keep;         // resident at a fence that did not match it
+    time              since;        // that fence
+  } tlb_page_t;
+
+  tlb_page_t tlb_pages[$];
+
+  typedef struct {
+    time              at;
+    logic [VpnW-1:0]  vpn;
+    logic [AsidW-1:0] asid;
+    cfe_page_e        size;
+    logic [7:0]       perm;
+    bit               fault;
+  } walk_seen_t;
+
+  walk_seen_t walk_requests[$];  // accepted requests
+  walk_seen_t walk_answers[$];  // answered requests with their leaf
+
+  bit itlb_check = 0;
+  bit flush_check = 0;
+  bit fence_in_walk = 0;  // force a fence on the page of every walk in flight
+  int unsigned fence_gap = 300;  // cycles between forced fences
+  walk_seen_t walk_current;
+  bit walk_open = 0;
+  bit walk_forced = 0;
+  time last_forced = 0;
+  int unsigned forced_form = 0;
+  int unsigned renew_checks = 0;
+  int unsigned keep_checks = 0;
+  int unsigned flush_checks = 0;
+  int unsigned flush_checks_cached = 0;
+  int unsigned fences_seen = 0;
+  int unsigned fences_in_walk = 0;
+  bit flush_open = 0;
+  time flush_at;
+  bit uc_used = 0;  // micro-op cache hits since the last flush
+
+  function automatic logic [VpnW-1:0] page_count(cfe_page_e size);
+    case (size)
+      Page2M:  return VpnW'(1) << 9;
+      Page1G:  return VpnW'(1) << 18;
+      default: return VpnW'(1);
+    endcase
+  endfunction
+
+  function automatic bit page_holds(tlb_page_t p, logic [VpnW-1:0] vpn);
+    return vpn >= p.base && vpn - p.base < p.count;
+  endfunction
+
+  function automatic bit fence_hits(cfe_redirect_t r, tlb_page_t p);
+    bit va_hit = r.sfence_all_va || page_holds(p, r.sfence_va[VaW-1:12]);
+    bit asid_hit = r.sfence_all_asid || !p.global_page && p.asid == r.sfence_asid;
+    return va_hit && asid_hit;
+  endfunction
+
+  // Walk requests for page p under asid between two times, both excluded
+  function automatic int unsigned walks_between(tlb_page_t p, logic [AsidW-1:0] asid, time from,
+                                                time upto);
+    int unsigned n = 0;
+    for (int i = walk_requests.size() - 1; i >= 0 && walk_requests[i].at > from; i--)
+    if (walk_requests[i].at < upto && page_holds(
+            p, walk_requests[i].vpn
+        ) && (p.global_page || walk_requests[i].asid == asid))
+      n++;
+    return n;
+  endfunction
+
+  function automatic void apply_fence(cfe_redirect_t r);
+    foreach (tlb_pages[i]) begin
+      if (fence_hits(r, tlb_pages[i])) begin
+        tlb_pages[i].renew = 1;
+        tlb_pages[i].keep  = 0;
+        tlb_pages[i].since = $time;
+      end else if (!tlb_pages[i].renew && !tlb_pages[i].keep) begin
+        tlb_pages[i].keep  = 1;
+        tlb_pages[i].since = $time;
+      end
+    end
+  endfunction
+
+  function automatic void use_page(logic [VpnW-1:0] vpn, logic [AsidW-1:0] asid, time at,
+                                   logic [63:0] pc);
+    foreach (tlb_pages[i]) begin
+      if (!page_holds(tlb_pages[i], vpn) || !tlb_pages[i].global_page && tlb_pages[i].asid != asid)
+        continue;
+      if (tlb_pages[i].renew) begin
+        renew_checks++;
+        if (walks_between(tlb_pages[i], asid, tlb_pages[i].since, at) == 0)
+          fail($sformatf(
+               "%0h ran under ASID %0d from a page fenced at %0t without a new walk",
+               pc,
+               asid,
+               tlb_pages[i].since
+               ));
+      end else if (tlb_pages[i].keep) begin
+        keep_checks++;
+        if (walks_between(tlb_pages[i], asid, tlb_pages[i].since, at) != 0)
+          fail($sformatf(
+               "%0h under ASID %0d walked again, its page was kept by the fence at %0t",
+               pc,
+               asid,
+               tlb_pages[i].since
+               ));
+      end
+      tlb_pages[i].renew = 0;
+      tlb_pages[i].keep  = 0;
+      return;
+    end
+
+    // First use: the leaf of the latest answer that covers it
+    for (int i = walk_answers.size() - 1; i >= 0; i--) begin
+      walk_seen_t w = walk_answers[i];
+      tlb_page_t  p = '{default: 0};
+      p.count = page_count(w.size);
+      p.base = w.vpn & ~(p.count - 1);
+      p.asid = w.asid;
+      p.global_page = w.perm[5];
+      if (w.fault || w.at >= at || !page_holds(p, vpn) || !p.global_page && p.asid != asid)
+        continue;
+      tlb_pages.push_back(p);
+      return;
+    end
+  endfunction
+
+  // Trace line idx ran translated when it is below M mode with satp set
+  function automatic void use_line(int unsigned idx, time at);
+    trace_entry_t t = u_backend.model.trace[idx];
+    logic [63:0] satp = (idx == 0) ? 64'h0 : u_backend.model.trace[idx-1].satp;
+    logic [63:0] last_byte = t.pc + ((t.len == 0) ? 1 : t.len) - 1;
+    if (t.priv == PrivM || satp[63:60] == 4'd0 || t.len == 0) return;
+    use_page(t.pc[VaW-1:12], satp[59:44], at, t.pc);
+    if (last_byte[VaW-1:12] != t.pc[VaW-1:12]) use_page(last_byte[VaW-1:12], satp[59:44], at, t.pc);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tlb_pages.delete();
+      walk_open  = 0;
+      flush_open = 0;
+    end else if (itlb_check || flush_check) begin
+      // Instruction starts of earlier cycles come first
+      while (u_backend.start_q.size() != 0 && u_backend.start_time_q[0] < $time) begin
+        automatic int unsigned idx = u_backend.start_q.pop_front();
+        automatic time at = u_backend.start_time_q.pop_front();
+        if (itlb_check) use_line(idx, at);
+      end
+
+      // First queue write after a flush
+      if (flush_open && $time > flush_at + 2 * ClockHalf &&
+          (events.uq.from_uc != 0 || events.uq.from_decode != 0 || events.uq.from_seq != 0)) begin
+        flush_open = 0;
+        if (events.uq.from_uc != 0)
+          fail($sformatf(
+               "%0d micro-ops from the micro-op cache in the first queue write after the flush at %0t",
+               events.uq.from_uc,
+               flush_at
+               ));
+      end
+      if (events.uc.hit) uc_used = 1;
+
+      // Fences and flushes
+      if (redirect.valid && redirect.kind inside {RedirSfenceVma, RedirFenceI}) begin
+        if (redirect.kind == RedirSfenceVma) begin
+          fences_seen++;
+          if (walk_open) fences_in_walk++;
+          apply_fence(redirect);
+        end
+        if (flush_check) begin
+          flush_checks++;
+          if (uc_used) flush_checks_cached++;
+          flush_open = 1;
+          flush_at = $time;
+          uc_used = 0;
+        end
+      end
+
+      // Walks
+      if (ptw_resp.resp_valid && walk_open) begin
+        walk_current.size  = ptw_resp.size;
+        walk_current.perm  = ptw_resp.perm;
+        walk_current.fault = ptw_resp.page_fault || ptw_resp.access_fault;
+        walk_current.at    = $time;
+        walk_answers.push_back(walk_current);
+        walk_open = 0;
+      end
+      if (ptw_req.req_valid && ptw_resp.req_ready) begin
+        walk_current.at = $time;
+        walk_current.vpn = ptw_req.vpn;
+        walk_current.asid = ptw_req.asid;
+        walk_current.size = Page4K;
+        walk_current.perm = '0;
+        walk_current.fault = 0;
+        walk_requests.push_back(walk_current);
+        walk_open   = 1;
+        walk_forced = 0;
+      end
+
+      // A fence on the page of the walk in flight, in one of the three selective forms
+      if (fence_in_walk && walk_open && !walk_forced && u_backend.force_next == 0 &&
+          $time >= last_forced + fence_gap * 2 * ClockHalf) begin
+        automatic cfe_redirect_t r = '0;
+        r.sfence_va = {walk_current.vpn, 12'h0};
+        r.sfence_asid = walk_current.asid;
+        r.sfence_all_va = (forced_form % 3 == 1);
+        r.sfence_all_asid = (forced_form % 3 == 0);
+        u_backend.force_sfence = r;
+        u_backend.force_next = 3;
+        forced_form++;
+        walk_forced = 1;
+        last_forced = $time;
+      end
+    end
+  end
+
+  // Selective fences from the trace, with the ITLB and flush checks on
+  task automatic test_sfence();
+    itlb_check = 1;
+    flush_check = 1;
+    fence_in_walk = $test$plusargs("fence_in_walk");
+    void'($value$plusargs("fence_gap=%d", fence_gap));
+    u_backend.record_starts = 1;
+    configure_random();
+    if (fence_in_walk) u_ptw.set_latency(30, 60);
+    start_backend();
+    run_to_end();
+    $display(
+        "[tb] %0d sfence.vma redirects (%0d with a walk in flight), %0d uses after a matching fence, %0d after a fence that kept the page, %0d flushes (%0d with the micro-op cache in use)",
+        fences_seen, fences_in_walk, renew_checks, keep_checks, flush_checks, flush_checks_cached);
+    if (renew_checks == 0) fail("no page was used after a fence that matched it");
+    if (keep_checks == 0) fail("no page was used after a fence that kept it");
+    if (flush_checks_cached == 0) fail("no flush found the micro-op cache in use");
+    if (fence_in_walk && fences_in_walk == 0) fail("no fence arrived with a walk in flight");
+  endtask
+
   // Expected micro-ops of every distinct instruction in the trace, for reading
   // against the disassembly
   task automatic decode_dump();
@@ -905,6 +1175,7 @@ module cfe_tb_top;
         "smc_slow": test_smc_slow();
         "routine_rate": test_routine_rate();
         "patch_sweep": test_patch_sweep();
+        "sfence": test_sfence();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
@@ -913,6 +1184,7 @@ module cfe_tb_top;
     // Prediction checks of the directed tests
     begin
       int unsigned bound;
+      automatic int unsigned stack_wrong = u_backend.model.ret_stack_wrong(u_backend.ptr);
       if ($value$plusargs("min_overrides=%d", bound) && ev_overrides < bound)
         fail($sformatf("%0d P2 overrides, expected at least %0d", ev_overrides, bound));
       if ($value$plusargs("max_ret_mispredicts=%d", bound) && u_backend.n_ret_mispredicts > bound)
@@ -923,11 +1195,11 @@ module cfe_tb_top;
              ));
       if ($value$plusargs(
               "max_ret_excess=%d", bound
-          ) && u_backend.n_ret_mispredicts > u_backend.n_ret_stack_wrong + bound)
+          ) && u_backend.n_ret_mispredicts > stack_wrong + bound)
         fail($sformatf(
              "%0d returns predicted to a wrong target, a 32-entry stack on the correct path gets %0d wrong",
              u_backend.n_ret_mispredicts,
-             u_backend.n_ret_stack_wrong
+             stack_wrong
              ));
       if ($value$plusargs("min_pd_redirects=%d", bound) && ev_pd_redirects < bound)
         fail($sformatf("%0d pre-decode redirects, expected at least %0d", ev_pd_redirects, bound));
@@ -935,7 +1207,7 @@ module cfe_tb_top;
         fail("no read got an error response");
       $display(
           "[tb] %0d P2 overrides, %0d pre-decode redirects, %0d returns to a wrong target (%0d for a 32-entry stack), %0d returns not predicted, %0d error beats",
-          ev_overrides, ev_pd_redirects, u_backend.n_ret_mispredicts, u_backend.n_ret_stack_wrong,
+          ev_overrides, ev_pd_redirects, u_backend.n_ret_mispredicts, stack_wrong,
           u_backend.n_ret_unpredicted, u_l2.error_count);
     end
 
