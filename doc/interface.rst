@@ -236,8 +236,9 @@ redirecting instruction as delivered, and ``rvc`` its length. The kinds are:
        repaired, and fetch restarts at ``target`` if taken, otherwise after the
        instruction.
    * - ``RedirException``
-     - Everything in flight is dropped and the trap-entry routine of class
-       ``trap`` is delivered from the sequencer. Fetch then stays idle until the
+     - Everything in flight is dropped and the trap-entry routine chosen by
+       ``trap_priv``, ``trap_intr`` and ``trap`` is delivered from the
+       sequencer (see `Exception redirect`_). Fetch then stays idle until the
        next redirect of another kind (normally ``RedirResume`` with the handler
        address).
    * - ``RedirFenceI``
@@ -259,6 +260,50 @@ the new fetch address. A redirect whose ``ftq_idx`` names no block the FTQ holds
 trap entry whose block was freed) restarts fetch at ``target`` and changes no FTQ
 entry. A mispredict must name a block the FTQ holds. The back end may send a redirect in any cycle, also while
 an earlier one is still taking effect. The younger one wins.
+
+Exception redirect
+~~~~~~~~~~~~~~~~~~
+
+The back end resolves a trap completely before it sends the exception redirect.
+It picks the trap, applies ``medeleg`` or ``mideleg``, and chooses the value for
+``xtval``. The block reads no trap CSR. It turns the redirect into a trap-entry
+routine whose micro-ops write ``xepc``, ``xcause``, ``xtval`` and ``xstatus``
+and jump to the handler. The microcode note lists those micro-ops exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``ftq_idx``, ``slot``, ``rvc``
+     - The trapping instruction as delivered. For an interrupt, the
+       instruction that has not run because of the interrupt.
+   * - ``target``
+     - The address that goes to ``xepc``: the trapping instruction's address,
+       or for an interrupt the address of the instruction named above.
+   * - ``trap_intr``
+     - 1 for an interrupt, 0 for an exception.
+   * - ``trap``
+     - Exception code, or interrupt code when ``trap_intr`` is set, 0 to 15.
+       The ``cfe_trap_e`` names are the exception codes. ``xcause`` is
+       ``trap_intr`` in bit 63 and ``trap`` in bits 3:0, with every other bit
+       zero.
+   * - ``trap_priv``
+     - ``PrivM`` or ``PrivS``, the privilege the trap enters. The back end
+       delegates an exception to S through ``medeleg`` and an interrupt through
+       ``mideleg``, and only when the trap is taken from U or S. ``PrivU`` is
+       not a valid value and enters M.
+   * - ``trap_value``
+     - The 64-bit value for ``xtval``, as the privileged architecture defines
+       it for the cause. It must be zero for an interrupt. The block passes it
+       through unchanged.
+
+``taken``, ``br_kind`` and the ``sfence_*`` fields are ignored on an exception
+redirect, and the trap fields are ignored on every other kind. The handler's
+privilege reaches ``csr_i`` with the redirect that follows the routine.
+
+Redirect sources
+~~~~~~~~~~~~~~~~
 
 Inside the block, redirects come from four sources with a fixed priority: back
 end, patch restart, pre-decode, P2 override. At most one acts per cycle. A

@@ -7,9 +7,11 @@ of the instruction and an entry address, and the sequencer reads 64-bit words
 from a 2,048-word ROM or from the 512-word patch RAM and turns each word into
 one or more micro-ops. Up to 4 micro-ops leave the sequencer per cycle.
 
-This note defines the word format and the expansion rules exactly, so that a
-reference model can expand any microcoded instruction from the ROM hex image
-and the patch image alone.
+The word format and the expansion rules below are exact, so that a reference
+model can expand any microcoded instruction from the ROM hex image and the
+patch image alone. Trap entry, ``mret`` and ``sret`` are also listed micro-op by
+micro-op in `Trap entry and return`_, so that they can be modelled without the
+image.
 
 Address space
 -------------
@@ -71,7 +73,7 @@ Word format
      - register offset added per copy, 0 to 3
    * - 13:12
      - ``IMM``
-     - 0 none, 1 word value, 2 instruction, 3 copy offset
+     - 0 none, 1 word value, 2 context word, 3 copy offset
    * - 11:0
      - ``VALUE``
      - jump target when ``SEQ`` is jump, otherwise the immediate for ``IMM = 1``
@@ -140,13 +142,35 @@ Immediate
      - ``VALUE`` sign-extended from 12 bits
    * - 2
      - 1
-     - the 32-bit instruction
+     - context word ``VALUE[1:0]`` of the routine
    * - 3
      - 1
      - the copy offset, zero-extended
 
-A jump word has its target in ``VALUE``, so ``IMM = 1`` on a jump word gives
-the target as the immediate. The assembler refuses that combination.
+Every routine has four 32-bit context words. A routine started for an
+instruction has no trap, and a trap-entry routine has no instruction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Instruction routine
+     - Trap-entry routine
+   * - 0
+     - the 32-bit instruction
+     - 0
+   * - 1
+     - 0
+     - cause word ``{trap_intr, 27'b0, trap}`` of the redirect
+   * - 2
+     - 0
+     - ``trap_value[31:0]`` of the redirect
+   * - 3
+     - 0
+     - ``trap_value[63:32]`` of the redirect
+
+A jump word has its target in ``VALUE``, so ``IMM = 1`` or ``IMM = 2`` on a jump
+word reads the target bits. The assembler refuses both combinations.
 
 Other micro-op fields
 ~~~~~~~~~~~~~~~~~~~~~
@@ -159,7 +183,7 @@ Other micro-op fields
    * - ``unit``, ``op``
      - ``UNIT`` and ``OP`` of the word
    * - ``aux[2:0]``
-     - ``inst[14:12]``
+     - ``inst[14:12]`` (``inst`` is context word 0)
    * - ``aux[3]``
      - ``inst[25]`` (``vm``)
    * - ``aux[6:4]``
@@ -220,9 +244,10 @@ next routine's first.
      - ``entry``
      - as above
    * - back-end exception (``RedirException``)
-     - ``UcTrapBase + 16 * trap``
+     - ``UcTrapBase + 16 * {s, trap_intr, trap}``, where ``s`` is 1 when
+       ``trap_priv`` is ``PrivS``
      - ``inst = 0``, ``pc = redirect_i.target``, ``rvc``, ``ftq_idx`` and
-       ``slot`` of the redirect
+       ``slot`` of the redirect, and the trap's context words
 
 The entry addresses of the instruction routines are the ``Uc`` constants of
 ``cfe_pkg``. Decode uses the entry of an encoding-match entry instead when one
@@ -392,7 +417,7 @@ together with the unit.
    * - ``UnitAlu``
      - 0xC1
      - ``uli``
-     - rd = imm
+     - rd = imm sign-extended to 64 bits
    * - ``UnitAlu``
      - 0xC2
      - ``upc``
@@ -400,15 +425,32 @@ together with the unit.
    * - ``UnitAlu``
      - 0xC3
      - ``ustatus_trap``
-     - rd = status rs1 updated for trap entry (``xPIE``, ``xIE``, ``xPP``)
+     - rd = status rs1 updated for a trap into privilege ``imm`` (3 M, 1 S):
+       ``xPIE = xIE``, ``xIE = 0``, ``xPP`` (``MPP`` or ``SPP``) = the
+       privilege the trap is taken from
    * - ``UnitAlu``
      - 0xC4
      - ``ustatus_mret``
-     - rd = ``mstatus`` rs1 updated for ``mret``
+     - rd = ``mstatus`` rs1 updated for ``mret``: ``MIE = MPIE``, ``MPIE = 1``,
+       ``MPP = U``, and ``MPRV = 0`` when the old ``MPP`` is not M
    * - ``UnitAlu``
      - 0xC5
      - ``ustatus_sret``
-     - rd = ``sstatus`` rs1 updated for ``sret``
+     - rd = ``mstatus`` rs1 updated for ``sret``: ``SIE = SPIE``, ``SPIE = 1``,
+       ``SPP = U``, ``MPRV = 0``
+   * - ``UnitAlu``
+     - 0xC6
+     - ``ucause``
+     - rd = ``{imm[31], 32'b0, imm[30:0]}``, the cause word as ``xcause``
+   * - ``UnitAlu``
+     - 0xC7
+     - ``ujoin``
+     - rd = ``{imm, rs1[31:0]}``
+   * - ``UnitAlu``
+     - 0xC8
+     - ``uvector``
+     - rd = ``{rs1[63:2], 2'b00}``, plus ``4 * rs2[62:0]`` when ``rs1[1:0]``
+       is 1 (vectored) and ``rs2[63]`` is set (interrupt)
    * - ``UnitCsr``
      - 0xC0
      - ``ucsrr``
@@ -428,11 +470,13 @@ together with the unit.
    * - ``UnitSystem``
      - 0xC0
      - ``uxret``
-     - return to rs1 and restore the privilege from rs2 (status)
+     - return from privilege ``imm`` (3 M, 1 S) to address rs1, in the
+       privilege held in rs2 (``MPP`` for M, ``SPP`` for S, status before the
+       return)
    * - ``UnitSystem``
      - 0xC1
      - ``utrap``
-     - jump to the trap vector of CSR ``imm``
+     - jump to rs1 and enter privilege ``imm`` (3 M, 1 S)
    * - ``UnitSystem``
      - 0xC2
      - ``ufence``
@@ -510,34 +554,223 @@ entry address and its words are consecutive except where a jump is shown.
      - ``nr + 1`` x ``uvmvr v[rd+k] = v[rs2+k]``, end
    * - ``UcMret``
      - 0x160
-     - ``ucsrr t0 = mepc``; ``ucsrr t1 = mstatus``; ``ustatus_mret t2 = t1``;
-       ``ucsrw mstatus = t2``; ``uxret (t0, t1)``, end and serialize
+     - see `Trap entry and return`_
    * - ``UcSret``
      - 0x180
-     - as ``UcMret`` with ``sepc``, ``sstatus`` and ``ustatus_sret``
+     - see `Trap entry and return`_
    * - ``UcFence``
      - 0x1A0
      - ``udrain``; ``ufence imm inst``, end
    * - ``UcFenceI``
      - 0x1C0
-     - ``udrain``; ``ufencei``; jump to 0x3F0
+     - ``udrain``; ``ufencei``; ``uresume``, end and serialize
    * - ``UcSfenceVma``
      - 0x1E0
-     - ``udrain``; ``usfence (x[rs1], x[rs2])``; jump to 0x3F0
+     - ``udrain``; ``usfence (x[rs1], x[rs2])``; ``uresume``, end and serialize
    * - ``UcCsrSerial``
      - 0x200
-     - ``udrain``; ``ucsrop x[rd] = x[rs1], imm inst``; jump to 0x3F0
-   * - resume tail
-     - 0x3F0
-     - ``uresume``, end and serialize
-   * - trap entry, class ``c``
-     - 0x400 + 16c
-     - ``upc t0``; ``ucsrw mepc = t0``; ``uli t1 = c``; ``ucsrw mcause = t1``;
-       ``ucsrr t2 = mstatus``; ``ustatus_trap t2 = t2``; ``ucsrw mstatus = t2``;
-       ``utrap mtvec``, end and serialize
+     - ``udrain``; ``ucsrop x[rd] = x[rs1], imm inst``; ``uresume``, end and
+       serialize
+   * - trap entry
+     - 0x400 to 0x7F0
+     - see `Trap entry and return`_
 
 The exact words, including the operand classes, are in the hex image, which is
-the reference. The table is a reading aid.
+the reference for the instruction routines. The table is a reading aid.
+
+Trap entry and return
+---------------------
+
+An exception redirect starts the trap-entry routine at
+
+``UcTrapBase + 16 * {s, trap_intr, trap[3:0]}`` (0x400 to 0x7F0)
+
+where ``s`` is 1 when ``trap_priv`` is ``PrivS`` and 0 otherwise. There are 64
+routines, one for each target privilege and cause, so that a patch can change
+the entry of one cause alone. In the ROM the 32 routines of one privilege are
+identical, because the cause and the trap value reach the micro-ops as context
+words. Each routine delivers the 13 micro-ops below, in this order.
+
+.. list-table:: Trap entry (``X`` is ``m`` for M and ``s`` for S)
+   :header-rows: 1
+   :widths: 5 14 14 10 10 10 37
+
+   * - #
+     - ``unit``
+     - ``op``
+     - ``rd``
+     - ``rs1``
+     - ``rs2``
+     - ``imm`` (``use_imm = 1`` unless shown)
+   * - 0
+     - ``UnitAlu``
+     - 0xC2 ``upc``
+     - t0
+     - none
+     - none
+     - 0, ``use_imm = 0``
+   * - 1
+     - ``UnitCsr``
+     - 0xC1 ``ucsrw``
+     - none
+     - t0
+     - none
+     - ``Xepc`` (0x341, 0x141)
+   * - 2
+     - ``UnitAlu``
+     - 0xC6 ``ucause``
+     - t1
+     - none
+     - none
+     - cause word ``{trap_intr, 27'b0, trap}``
+   * - 3
+     - ``UnitCsr``
+     - 0xC1 ``ucsrw``
+     - none
+     - t1
+     - none
+     - ``Xcause`` (0x342, 0x142)
+   * - 4
+     - ``UnitAlu``
+     - 0xC1 ``uli``
+     - t2
+     - none
+     - none
+     - ``trap_value[31:0]``
+   * - 5
+     - ``UnitAlu``
+     - 0xC7 ``ujoin``
+     - t2
+     - t2
+     - none
+     - ``trap_value[63:32]``
+   * - 6
+     - ``UnitCsr``
+     - 0xC1 ``ucsrw``
+     - none
+     - t2
+     - none
+     - ``Xtval`` (0x343, 0x143)
+   * - 7
+     - ``UnitCsr``
+     - 0xC0 ``ucsrr``
+     - t3
+     - none
+     - none
+     - ``Xstatus`` (0x300, 0x100)
+   * - 8
+     - ``UnitAlu``
+     - 0xC3 ``ustatus_trap``
+     - t3
+     - t3
+     - none
+     - privilege (3, 1)
+   * - 9
+     - ``UnitCsr``
+     - 0xC1 ``ucsrw``
+     - none
+     - t3
+     - none
+     - ``Xstatus`` (0x300, 0x100)
+   * - 10
+     - ``UnitCsr``
+     - 0xC0 ``ucsrr``
+     - t4
+     - none
+     - none
+     - ``Xtvec`` (0x305, 0x105)
+   * - 11
+     - ``UnitAlu``
+     - 0xC8 ``uvector``
+     - t4
+     - t4
+     - t1
+     - 0, ``use_imm = 0``
+   * - 12
+     - ``UnitSystem``
+     - 0xC1 ``utrap``
+     - none
+     - t4
+     - none
+     - privilege (3, 1)
+
+``mret`` and ``sret`` start like any other microcoded instruction, from their
+entries ``UcMret`` and ``UcSret``, and deliver these 5 micro-ops.
+
+.. list-table:: Trap return (``mret`` value first, then ``sret``)
+   :header-rows: 1
+   :widths: 5 14 22 8 8 8 35
+
+   * - #
+     - ``unit``
+     - ``op``
+     - ``rd``
+     - ``rs1``
+     - ``rs2``
+     - ``imm`` (``use_imm = 1``)
+   * - 0
+     - ``UnitCsr``
+     - 0xC0 ``ucsrr``
+     - t0
+     - none
+     - none
+     - ``mepc`` 0x341, ``sepc`` 0x141
+   * - 1
+     - ``UnitCsr``
+     - 0xC0 ``ucsrr``
+     - t1
+     - none
+     - none
+     - ``mstatus`` 0x300 for both
+   * - 2
+     - ``UnitAlu``
+     - 0xC4 ``ustatus_mret``, 0xC5 ``ustatus_sret``
+     - t2
+     - t1
+     - none
+     - 0, ``use_imm = 0``
+   * - 3
+     - ``UnitCsr``
+     - 0xC1 ``ucsrw``
+     - none
+     - t2
+     - none
+     - ``mstatus`` 0x300 for both
+   * - 4
+     - ``UnitSystem``
+     - 0xC0 ``uxret``
+     - none
+     - t0
+     - t1
+     - privilege returned from (3, 1)
+
+``sret`` works on ``mstatus`` rather than ``sstatus`` because it must clear
+``MPRV``, which ``sstatus`` does not show.
+
+In both tables ``t0`` to ``t4`` are the integer registers 32 to 36 (``rd.cls =
+RegInt``), "none" is ``{RegNone, 0}``, and ``rs3`` is none. Every other field
+follows `Other micro-op fields`_:
+
+* ``pc``, ``rvc``, ``ftq_idx`` and ``slot`` are those of the redirect for trap
+  entry, and of the instruction for a return
+* ``aux`` is 0 for trap entry (context word 0 is 0). For a return it is formed
+  from the instruction as for every routine, which gives 0x8010 for ``mret``
+  and 0x8000 for ``sret``
+* ``first`` is set on micro-op 0 only, and ``last`` and ``serialize`` on the
+  final micro-op only
+* ``from_rom`` is set on every micro-op of an unpatched routine, and ``gen``
+  is the active generation
+* ``fused``, ``pred_taken``, ``pred_target``, ``fault`` and ``fault_upper`` are 0
+
+A patched routine delivers what its patch words say instead, under the rules
+of `Patch CAM`_.
+
+The micro-ops leave no work to the block. The back end executes them in order.
+``ustatus_trap`` reads the privilege the trap is taken from out of the back
+end's own state, which changes only at ``utrap``. After the routine's
+serializing micro-op the back end sends ``RedirResume`` to the handler address
+with the new privilege on ``csr_i``. After a return it does the same with the
+return address.
 
 Patch images and generations
 ----------------------------

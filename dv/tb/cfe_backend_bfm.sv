@@ -236,6 +236,14 @@ module cfe_backend_bfm
     pend.valid = 0;
   endfunction
 
+  // Machine external interrupt, taken in M
+  function automatic void set_interrupt();
+    pend.redir.trap       = cfe_trap_e'(4'd11);
+    pend.redir.trap_intr  = 1'b1;
+    pend.redir.trap_priv  = PrivM;
+    pend.redir.trap_value = '0;
+  endfunction
+
   // INSTRUCTION END
   function automatic void finish_instruction(cfe_uop_t last_uop);
     int unsigned idx = cur_idx + cur_count - 1;
@@ -267,6 +275,8 @@ module cfe_backend_bfm
     if (t.cause != NoTrap) begin
       schedule(RedirException, last_uop, rvc, t.pc[VaW-1:0], next_ptr, 1, "trap in trace");
       pend.redir.trap = cfe_trap_e'(t.cause[3:0]);
+      pend.redir.trap_priv = (next_ptr < model.trace.size()) ? model.trace[next_ptr].priv : PrivM;
+      pend.redir.trap_value = t.tval;
       pend.expect_trap = 1;
       trap_cls = cfe_trap_e'(t.cause[3:0]);
       trap_pc = t.pc[VaW-1:0];
@@ -330,9 +340,9 @@ module cfe_backend_bfm
     // Injected events
     if (next_ptr < model.trace.size() && force_next == 1) begin
       schedule(RedirException, last_uop, rvc, next_pc, next_ptr, 0, "forced interrupt");
-      pend.redir.trap = TrapInterrupt;
+      set_interrupt();
       pend.expect_trap = 1;
-      trap_cls = TrapInterrupt;
+      trap_cls = pend.redir.trap;
       trap_pc = next_pc;
       trap_rvc = rvc;
       trap_slot = last_uop.slot;
@@ -345,9 +355,9 @@ module cfe_backend_bfm
       if (rand_range(0, 999) < inject_interrupt_pm) begin
         schedule(RedirException, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
                  "injected interrupt");
-        pend.redir.trap = TrapInterrupt;
+        set_interrupt();
         pend.expect_trap = 1;
-        trap_cls = TrapInterrupt;
+        trap_cls = pend.redir.trap;
         trap_pc = next_pc;
         trap_rvc = rvc;
         trap_slot = last_uop.slot;

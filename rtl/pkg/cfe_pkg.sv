@@ -3,6 +3,7 @@ package cfe_pkg;
 
   // ADDRESS AND INDEX WIDTHS
   // Type widths are fixed at the full-size maxima; a reduced configuration uses fewer entries.
+  localparam int unsigned XlenW = 64;
   localparam int unsigned VaW = 48;
   localparam int unsigned PaW = 48;
   localparam int unsigned FtqIdxW = 6;
@@ -348,7 +349,6 @@ package cfe_pkg;
     TrapEcallM          = 4'd11,
     TrapInstPage        = 4'd12,
     TrapLoadPage        = 4'd13,
-    TrapInterrupt       = 4'd14,
     TrapStorePage       = 4'd15
   } cfe_trap_e;
 
@@ -361,7 +361,10 @@ package cfe_pkg;
     cfe_br_e            br_kind;
     logic               taken;
     logic [VaW-1:0]     target;
-    cfe_trap_e          trap;
+    cfe_trap_e          trap;             // exception code, or interrupt code with trap_intr
+    logic               trap_intr;
+    cfe_priv_e          trap_priv;        // privilege the trap enters, after delegation
+    logic [XlenW-1:0]   trap_value;       // written to xtval
     logic [VaW-1:0]     sfence_va;
     logic [AsidW-1:0]   sfence_asid;
     logic               sfence_all_va;
