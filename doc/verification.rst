@@ -521,18 +521,22 @@ The model redirects as the core's back end would:
 - Delivery that leaves the trace after any other instruction, or after a correctly
   predicted branch, is an error.
 - A trap in the trace (including a fetch fault micro-op) gets ``RedirException`` with
-  the trap class and the instruction's address as target. The trap-entry routine is then
-  checked against the ROM image, and its serializing micro-op gets ``RedirResume`` at the
-  handler address from the trace.
+  the instruction's address as target, the exception code in ``trap``, the trace's
+  ``tval`` in ``trap_value``, and in ``trap_priv`` the privilege of the handler's first
+  instruction, which shows whether QEMU delegated the trap through ``medeleg``. The
+  trap-entry routine is then checked, and its serializing micro-op gets ``RedirResume``
+  at the handler address from the trace.
 - The serializing micro-op of a routine gets ``RedirFenceI`` (for ``fence.i``),
   ``RedirSfenceVma`` (for ``sfence.vma``) or ``RedirResume`` (otherwise), with the next
   address from the trace. The privilege and ``satp`` of ``csr_i`` change with that
   redirect. The fence takes its address and ASID from the operands in a full trace, with
   ``sfence_all_va`` or ``sfence_all_asid`` set for an ``x0`` operand. A plain trace
   has no operands, so its fences cover every address and ASID.
-- Some tests also inject interrupts (``RedirException`` of class ``TrapInterrupt``,
-  then ``RedirResume`` at the interrupted instruction), ``fence.i``, ``sfence.vma`` and
-  resume redirects after random instructions. A test can also force an interrupt, a
+- Some tests also inject interrupts (``RedirException`` with ``trap_intr`` set, then
+  ``RedirResume`` at the interrupted instruction), ``fence.i``, ``sfence.vma`` and
+  resume redirects after random instructions. An interrupt is a software, timer or
+  external one. In M mode it is an M-level cause taken in M. Below M mode it is either an
+  M-level cause taken in M or an S-level cause delegated to S, with equal chance. A test can also force an interrupt, a
   resume, or an ``sfence.vma`` with the fields of ``force_sfence``, at the next
   instruction end with no delay (``force_next``).
 
@@ -562,6 +566,13 @@ encoding-match entries of the micro-op's generation first, and expands microcode
 instructions word by word through the CAM, the patch RAM and the ROM image
 (``build/tb/rom.hex``), with the copy counts, register offsets, immediates and
 ``aux`` fields of the word format.
+
+Trap entry, ``mret`` and ``sret`` are expected from the micro-op lists of the microcode
+note (its section on trap entry and return), not from the ROM image. The trap-entry list
+takes its CSR addresses and privilege from ``trap_priv``, its cause word from
+``trap_intr`` and ``trap``, and its trap value from ``trap_value``. When a CAM entry of the
+generation covers a word of one of these routines, the routine is expanded through the
+image instead, with the trap's context words.
 
 It mirrors every APB write that the design accepts into a staging image and swaps
 staging and active images when ``events_o.seq.commit`` reports a swap, so it holds the

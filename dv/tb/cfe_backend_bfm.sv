@@ -64,6 +64,7 @@ module cfe_backend_bfm
   bit cur_pred_taken;
   logic [VaW-1:0] cur_pred_target;
   cfe_trap_e trap_cls;
+  cfe_redirect_t trap_redir;  // exception redirect of the routine in flight
   logic [VaW-1:0] trap_pc;
   bit trap_rvc;
   logic [SlotW-1:0] trap_slot;
@@ -216,6 +217,7 @@ module cfe_backend_bfm
     cur = CurNone;
     if (pend.expect_trap) begin
       cur = CurTrap;
+      trap_redir = pend.redir;
       trap_resume_ptr = pend.next_ptr;
     end
     // The block of a trapping instruction is reported only after the resume that
@@ -234,11 +236,14 @@ module cfe_backend_bfm
     pend.valid = 0;
   endfunction
 
-  // Machine external interrupt, taken in M
+  // Software, timer or external interrupt. Below M mode half of them are S-level causes,
+  // delegated through mideleg, because M mode never takes a delegated interrupt.
   function automatic void set_interrupt();
-    pend.redir.trap       = cfe_trap_e'(4'd11);
+    cfe_priv_e from = (pend.next_ptr < model.trace.size()) ? model.trace[pend.next_ptr].priv : PrivM;
+    bit to_s = (from != PrivM) && rand_range(0, 1) == 1;
+    pend.redir.trap       = cfe_trap_e'(4'(4 * rand_range(0, 2) + (to_s ? 1 : 3)));
     pend.redir.trap_intr  = 1'b1;
-    pend.redir.trap_priv  = PrivM;
+    pend.redir.trap_priv  = to_s ? PrivS : PrivM;
     pend.redir.trap_value = '0;
   endfunction
 
@@ -402,7 +407,7 @@ module cfe_backend_bfm
       cur_first = u;
       cur_pred_taken = 0;
       if (cur == CurTrap) begin
-        if (!model.expand_trap(trap_cls, trap_pc, trap_rvc, trap_slot, u.gen, exp_q, why)) begin
+        if (!model.expand_trap(trap_redir, trap_pc, trap_rvc, trap_slot, u.gen, exp_q, why)) begin
           fail(why);
           return;
         end

@@ -180,10 +180,12 @@ package cfe_ref_model_pkg;
       return sel9({s[4:3], 1'b1, 3'b000, s[2], s[1:0]}, inst, offset);
     endfunction
 
-    // Expands one routine under image g. Returns 0 when the routine does not end
-    // within MaxRoutineWords words or reads a word that was never written.
+    // Expands one routine under image g. Context word 0 is inst, words 1 to 3 are
+    // trap_words. Returns 0 when the routine does not end within MaxRoutineWords words
+    // or reads a word that was never written.
     function bit expand_routine(logic [11:0] entry, logic [31:0] inst, logic [7:0] g,
-                                ref cfe_uop_t q[$], output string why);
+                                ref cfe_uop_t q[$], output string why,
+                                input logic [95:0] trap_words = '0);
       logic [11:0] a = entry;
       bit first = 1;
       for (int w = 0; w < MaxRoutineWords; w++) begin
@@ -217,7 +219,7 @@ package cfe_ref_model_pkg;
             end
             2'd2: begin
               u.use_imm = 1;
-              u.imm = inst;
+              u.imm = (word[1:0] == 2'd0) ? inst : trap_words[32*(word[1:0]-1)+:32];
             end
             2'd3: begin
               u.use_imm = 1;
@@ -365,7 +367,9 @@ package cfe_ref_model_pkg;
         end
         KindUcode: begin
           cfe_uop_t rq[$];
-          if (!expand_routine(r.entry, r.inst32, g, rq, why)) return 0;
+          if ((r.entry == UcMret || r.entry == UcSret) && !routine_patched(r.entry, 5, g))
+            xret_uops(r.entry == UcMret, r.inst32, g, rq);
+          else if (!expand_routine(r.entry, r.inst32, g, rq, why)) return 0;
           foreach (rq[k]) begin
             cfe_uop_t u = rq[k];
             set_common(u, idx);
@@ -385,13 +389,85 @@ package cfe_ref_model_pkg;
       return 1;
     endfunction
 
-    // Trap-entry routine for an exception redirect
-    // The routine carries the redirect's target as pc, and its slot and rvc
-    function bit expand_trap(cfe_trap_e cls, logic [VaW-1:0] pc, bit rvc, logic [SlotW-1:0] slot,
+    // TRAP ENTRY AND RETURN
+    // Unpatched, these routines are expected from the micro-op lists of the microcode
+    // note, not from the ROM image.
+    function bit routine_patched(logic [11:0] entry, int unsigned words, logic [7:0] g);
+      for (int unsigned w = 0; w < words; w++) begin
+        bit patched;
+        void'(fetch_word(entry + 12'(w), by_gen[g], patched));
+        if (patched) return 1;
+      end
+      return 0;
+    endfunction
+
+    function cfe_uop_t routine_uop(cfe_unit_e unit, logic [7:0] op, int rd, int rs1, int rs2,
+                                   bit use_imm, logic [31:0] imm, logic [7:0] g);
+      cfe_uop_t u = '0;
+      u.unit = unit;
+      u.op   = op;
+      if (rd >= 0) u.rd = '{cls: RegInt, idx: 6'(32 + rd)};
+      if (rs1 >= 0) u.rs1 = '{cls: RegInt, idx: 6'(32 + rs1)};
+      if (rs2 >= 0) u.rs2 = '{cls: RegInt, idx: 6'(32 + rs2)};
+      u.use_imm = use_imm;
+      u.imm = imm;
+      u.from_rom = 1;
+      u.gen = g;
+      return u;
+    endfunction
+
+    // Routine indices count t0 to t4 from 0, and -1 is no register
+    function void trap_entry_uops(cfe_redirect_t r, logic [7:0] g, ref cfe_uop_t q[$]);
+      bit to_s = (r.trap_priv == PrivS);
+      logic [31:0] csr_base = to_s ? 32'h100 : 32'h300;
+      logic [31:0] priv = to_s ? 32'd1 : 32'd3;
+      q.push_back(routine_uop(UnitAlu, 8'hc2, 0, -1, -1, 0, 0, g));
+      q.push_back(routine_uop(UnitCsr, 8'hc1, -1, 0, -1, 1, csr_base + 32'h41, g));
+      q.push_back(routine_uop(UnitAlu, 8'hc6, 1, -1, -1, 1, {r.trap_intr, 27'b0, r.trap}, g));
+      q.push_back(routine_uop(UnitCsr, 8'hc1, -1, 1, -1, 1, csr_base + 32'h42, g));
+      q.push_back(routine_uop(UnitAlu, 8'hc1, 2, -1, -1, 1, r.trap_value[31:0], g));
+      q.push_back(routine_uop(UnitAlu, 8'hc7, 2, 2, -1, 1, r.trap_value[63:32], g));
+      q.push_back(routine_uop(UnitCsr, 8'hc1, -1, 2, -1, 1, csr_base + 32'h43, g));
+      q.push_back(routine_uop(UnitCsr, 8'hc0, 3, -1, -1, 1, csr_base, g));
+      q.push_back(routine_uop(UnitAlu, 8'hc3, 3, 3, -1, 1, priv, g));
+      q.push_back(routine_uop(UnitCsr, 8'hc1, -1, 3, -1, 1, csr_base, g));
+      q.push_back(routine_uop(UnitCsr, 8'hc0, 4, -1, -1, 1, csr_base + 32'h05, g));
+      q.push_back(routine_uop(UnitAlu, 8'hc8, 4, 4, 1, 0, 0, g));
+      q.push_back(routine_uop(UnitSystem, 8'hc1, -1, 4, -1, 1, priv, g));
+      q[0].first = 1;
+      q[$].last = 1;
+      q[$].serialize = 1;
+    endfunction
+
+    // mret and sret both work on mstatus
+    function void xret_uops(bit machine, logic [31:0] inst, logic [7:0] g, ref cfe_uop_t q[$]);
+      logic [31:0] epc = machine ? 32'h341 : 32'h141;
+      logic [15:0] aux = {inst[28:26], 5'd0, 1'b0, inst[31:29], inst[25], inst[14:12]};
+      int unsigned first = q.size();
+      q.push_back(routine_uop(UnitCsr, 8'hc0, 0, -1, -1, 1, epc, g));
+      q.push_back(routine_uop(UnitCsr, 8'hc0, 1, -1, -1, 1, 32'h300, g));
+      q.push_back(routine_uop(UnitAlu, machine ? 8'hc4 : 8'hc5, 2, 1, -1, 0, 0, g));
+      q.push_back(routine_uop(UnitCsr, 8'hc1, -1, 2, -1, 1, 32'h300, g));
+      q.push_back(routine_uop(UnitSystem, 8'hc0, -1, 0, 1, 1, machine ? 32'd3 : 32'd1, g));
+      for (int unsigned k = first; k < q.size(); k++) q[k].aux = aux;
+      q[first].first = 1;
+      q[$].last = 1;
+      q[$].serialize = 1;
+    endfunction
+
+    // Trap-entry routine for an exception redirect. The routine carries the redirect's
+    // target as pc, and its slot and rvc.
+    function bit expand_trap(cfe_redirect_t r, logic [VaW-1:0] pc, bit rvc, logic [SlotW-1:0] slot,
                              logic [7:0] g, ref cfe_uop_t q[$], output string why);
       cfe_uop_t rq[$];
-      logic [11:0] entry = UcTrapBase + 12'(16 * int'(cls));
-      if (!expand_routine(entry, 32'h0, g, rq, why)) return 0;
+      logic [5:0] index = {r.trap_priv == PrivS, r.trap_intr, r.trap};
+      logic [11:0] entry = UcTrapBase + {index, 4'h0};
+      why = "";
+      if (!routine_patched(entry, 16, g)) trap_entry_uops(r, g, rq);
+      else if (!expand_routine(
+              entry, 32'h0, g, rq, why, {r.trap_value, r.trap_intr, 27'b0, r.trap}
+          ))
+        return 0;
       foreach (rq[k]) begin
         cfe_uop_t u = rq[k];
         u.pc   = pc;
