@@ -120,9 +120,10 @@ is outstanding, and a request that changes or drops before ``req_ready``, are pr
 errors.
 
 With ``set_stale_after_reset(1)``, a walk that was outstanding when a reset came is
-answered in the first cycle after the reset, with ``req_ready`` high and the PPN moved to
-the next page of the leaf's size, so that a design which installs the answer fetches
-wrong bytes. Such answers are counted in ``stale_responses``.
+answered in the first cycle after the reset, with the PPN moved to the next page of the
+leaf's size, so that a design which installs the answer fetches wrong bytes. The model
+takes no request in that cycle, as the interface requires. Such answers are counted in
+``stale_responses``. Without a stale answer, ``req_ready`` is high in the first cycle.
 
 APB master
 ~~~~~~~~~~
@@ -713,7 +714,8 @@ state), runs every unit test and every top-level test below with fixed seeds and
    * - ``reset_stale_walk_page_split``
      - ``page_split_sv39``
      - as ``reset_walk_page_split``, and the walker answers the dropped walk in the
-       first cycle after the reset with a wrong PPN, which must not be installed
+       first cycle after the reset with a wrong PPN, which the interface says is
+       ignored
 
 The ``sfence`` test follows every page that a correct-path instruction was fetched from
 under translation, with the size and G bit of the walk that covered it. A page is matched

@@ -231,9 +231,10 @@ module cfe_ptw_bfm
     end
   end
 
-  // First cycle after reset: the stale answer and REQ_READY
+  // First cycle after reset: the stale answer, or REQ_READY high. A request is not taken
+  // beside the stale answer, because the port has no request ID to tell the two apart.
   always @(posedge rst_ni) begin
-    resp_o.req_ready <= 1'b1;
+    resp_o.req_ready <= !stale_armed;
     if (stale_armed) begin
       resp_o.resp_valid <= 1'b1;
       resp_o.ppn <= stale_result.ppn;
