@@ -536,10 +536,10 @@ The model redirects as the core's back end would:
 - Some tests also inject interrupts (``RedirException`` with ``trap_intr`` set, then
   ``RedirResume`` at the interrupted instruction), ``fence.i``, ``sfence.vma`` and
   resume redirects after random instructions. An interrupt is a software, timer or
-  external one. In M mode it is an M-level cause taken in M. Below M mode it is either an
-  M-level cause taken in M or an S-level cause delegated to S, with equal chance. A test can also force an interrupt, a
-  resume, or an ``sfence.vma`` with the fields of ``force_sfence``, at the next
-  instruction end with no delay (``force_next``).
+  external one. In M mode it is an M-level cause taken in M. Below M mode it is either
+  an M-level cause taken in M or an S-level cause delegated to S, with equal chance. A
+  test can also force an interrupt, a resume, or an ``sfence.vma`` with the fields of
+  ``force_sfence``, at the next instruction end with no delay (``force_next``).
 
 Lanes seen in a redirect's own cycle are dropped, as the interface requires. A block is
 reported on ``commit_i`` one to four cycles after the first instruction of a younger
