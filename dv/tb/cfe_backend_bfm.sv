@@ -64,11 +64,11 @@ module cfe_backend_bfm
   bit cur_pred_taken;
   logic [VaW-1:0] cur_pred_target;
   cfe_trap_e trap_cls;
-  cfe_redirect_t trap_redir;  // exception redirect of the routine in flight
   logic [VaW-1:0] trap_pc;
   bit trap_rvc;
   logic [SlotW-1:0] trap_slot;
   int unsigned trap_resume_ptr;
+  cfe_redirect_t trap_redir;
   pending_t pend;
   bit redirect_now;
   bit discard_prev;
@@ -217,8 +217,8 @@ module cfe_backend_bfm
     cur = CurNone;
     if (pend.expect_trap) begin
       cur = CurTrap;
-      trap_redir = pend.redir;
       trap_resume_ptr = pend.next_ptr;
+      trap_redir = pend.redir;
     end
     // The block of a trapping instruction is reported only after the resume that
     // ends the trap-entry routine, because that redirect names it too
@@ -407,7 +407,7 @@ module cfe_backend_bfm
       cur_first = u;
       cur_pred_taken = 0;
       if (cur == CurTrap) begin
-        if (!model.expand_trap(trap_redir, trap_pc, trap_rvc, trap_slot, u.gen, exp_q, why)) begin
+        if (!model.expand_trap(trap_redir, u.gen, exp_q, why)) begin
           fail(why);
           return;
         end
