@@ -47,7 +47,9 @@ module cfe_backend_bfm
   int unsigned inject_sfence_pm = 0;
   int unsigned inject_resume_pm = 0;
   int unsigned watchdog_cycles = 4000;
-  int unsigned force_next = 0;  // 1 interrupt, 2 resume, at the next instruction end
+  int unsigned force_next = 0;  // 1 interrupt, 2 resume, 3 sfence.vma, at the next instruction end
+  cfe_redirect_t force_sfence;  // fence fields of a forced sfence.vma
+  bit record_starts = 0;  // keep the trace line of every instruction start in start_q
   longint unsigned max_insts = 0;  // stop after this many instructions, 0 for the whole trace
   bit enabled = 0;
   bit verbose = 0;
@@ -66,6 +68,7 @@ module cfe_backend_bfm
   bit trap_rvc;
   logic [SlotW-1:0] trap_slot;
   int unsigned trap_resume_ptr;
+  cfe_redirect_t trap_redir;
   pending_t pend;
   bit redirect_now;
   bit discard_prev;
@@ -81,6 +84,8 @@ module cfe_backend_bfm
   bit prev_held;
 
   store_t store_q[$];
+  int unsigned start_q[$];
+  time start_time_q[$];
   logic [63:0] satp_q[$];
 
   // RESULT
@@ -104,12 +109,6 @@ module cfe_backend_bfm
   longint unsigned n_patched_uops;
   longint unsigned n_ready_cycles;
   longint unsigned last_redirect_cycle;
-  longint unsigned n_ret_stack_wrong;  // returns a 32-entry stack gets wrong on the correct path
-
-  // Return stack of the specification, run on the correct path only
-  localparam int unsigned RasDepth = 32;
-  logic [VaW-1:0] ras_entry[RasDepth];
-  int unsigned ras_top;
 
   // Redirect-to-first-micro-op samples
   bit lat_open;
@@ -219,6 +218,7 @@ module cfe_backend_bfm
     if (pend.expect_trap) begin
       cur = CurTrap;
       trap_resume_ptr = pend.next_ptr;
+      trap_redir = pend.redir;
     end
     // The block of a trapping instruction is reported only after the resume that
     // ends the trap-entry routine, because that redirect names it too
@@ -234,6 +234,17 @@ module cfe_backend_bfm
     lat_kind   = pend.redir.kind;
     lat_source = 0;
     pend.valid = 0;
+  endfunction
+
+  // Software, timer or external interrupt. Below M mode half of them are S-level causes,
+  // delegated through mideleg, because M mode never takes a delegated interrupt.
+  function automatic void set_interrupt();
+    cfe_priv_e from = (pend.next_ptr < model.trace.size()) ? model.trace[pend.next_ptr].priv : PrivM;
+    bit to_s = (from != PrivM) && rand_range(0, 1) == 1;
+    pend.redir.trap       = cfe_trap_e'(4'(4 * rand_range(0, 2) + (to_s ? 1 : 3)));
+    pend.redir.trap_intr  = 1'b1;
+    pend.redir.trap_priv  = to_s ? PrivS : PrivM;
+    pend.redir.trap_value = '0;
   endfunction
 
   // INSTRUCTION END
@@ -267,6 +278,8 @@ module cfe_backend_bfm
     if (t.cause != NoTrap) begin
       schedule(RedirException, last_uop, rvc, t.pc[VaW-1:0], next_ptr, 1, "trap in trace");
       pend.redir.trap = cfe_trap_e'(t.cause[3:0]);
+      pend.redir.trap_priv = (next_ptr < model.trace.size()) ? model.trace[next_ptr].priv : PrivM;
+      pend.redir.trap_value = t.tval;
       pend.expect_trap = 1;
       trap_cls = cfe_trap_e'(t.cause[3:0]);
       trap_pc = t.pc[VaW-1:0];
@@ -287,10 +300,7 @@ module cfe_backend_bfm
       else if (model.is_sfence(idx)) kind = RedirSfenceVma;
       schedule(kind, last_uop, rvc, next_pc, next_ptr, rand_range(0, serial_delay_max),
                "serializing micro-op");
-      if (kind == RedirSfenceVma) begin
-        pend.redir.sfence_all_va   = 1;
-        pend.redir.sfence_all_asid = 1;
-      end
+      if (kind == RedirSfenceVma) pend.redir = model.sfence_fields(idx, pend.redir);
       if (next_ptr < model.trace.size()) begin
         pend.csr_update = 1;
         pend.csr = csr_of(next_ptr, t.satp);
@@ -302,13 +312,6 @@ module cfe_backend_bfm
     if (model.is_ctrl(idx)) begin
       bit taken = (next_pc != model.fallthrough(idx));
       cfe_br_e kind = model.br_kind(idx);
-      if (kind == BrRet) begin
-        if (ras_entry[ras_top] != next_pc) n_ret_stack_wrong++;
-        ras_top = (ras_top + RasDepth - 1) % RasDepth;
-      end else if (kind == BrCall) begin
-        ras_top = (ras_top + 1) % RasDepth;
-        ras_entry[ras_top] = model.fallthrough(idx);
-      end
       if (kind == BrCond && model.branch_target(idx) == model.fallthrough(idx))
         taken = cur_pred_taken;
       if (kind != BrCond) taken = 1;
@@ -330,9 +333,9 @@ module cfe_backend_bfm
     // Injected events
     if (next_ptr < model.trace.size() && force_next == 1) begin
       schedule(RedirException, last_uop, rvc, next_pc, next_ptr, 0, "forced interrupt");
-      pend.redir.trap = TrapInterrupt;
+      set_interrupt();
       pend.expect_trap = 1;
-      trap_cls = TrapInterrupt;
+      trap_cls = pend.redir.trap;
       trap_pc = next_pc;
       trap_rvc = rvc;
       trap_slot = last_uop.slot;
@@ -341,13 +344,20 @@ module cfe_backend_bfm
     end else if (next_ptr < model.trace.size() && force_next == 2) begin
       schedule(RedirResume, last_uop, rvc, next_pc, next_ptr, 0, "forced resume");
       force_next = 0;
+    end else if (next_ptr < model.trace.size() && force_next == 3) begin
+      schedule(RedirSfenceVma, last_uop, rvc, next_pc, next_ptr, 0, "forced sfence.vma");
+      pend.redir.sfence_va = force_sfence.sfence_va;
+      pend.redir.sfence_asid = force_sfence.sfence_asid;
+      pend.redir.sfence_all_va = force_sfence.sfence_all_va;
+      pend.redir.sfence_all_asid = force_sfence.sfence_all_asid;
+      force_next = 0;
     end else if (next_ptr < model.trace.size()) begin
       if (rand_range(0, 999) < inject_interrupt_pm) begin
         schedule(RedirException, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
                  "injected interrupt");
-        pend.redir.trap = TrapInterrupt;
+        set_interrupt();
         pend.expect_trap = 1;
-        trap_cls = TrapInterrupt;
+        trap_cls = pend.redir.trap;
         trap_pc = next_pc;
         trap_rvc = rvc;
         trap_slot = last_uop.slot;
@@ -397,7 +407,7 @@ module cfe_backend_bfm
       cur_first = u;
       cur_pred_taken = 0;
       if (cur == CurTrap) begin
-        if (!model.expand_trap(trap_cls, trap_pc, trap_rvc, trap_slot, u.gen, exp_q, why)) begin
+        if (!model.expand_trap(trap_redir, u.gen, exp_q, why)) begin
           fail(why);
           return;
         end
@@ -419,6 +429,10 @@ module cfe_backend_bfm
         end
         cur = CurInst;
         cur_idx = ptr;
+        if (record_starts) begin
+          start_q.push_back(ptr);
+          start_time_q.push_back($time);
+        end
         cur_count = 1;
         if (u.fused) begin
           if (!model.can_fuse(ptr, u.gen, f)) begin
@@ -530,7 +544,10 @@ module cfe_backend_bfm
       uop_ready_o <= 1'b0;
       redirect_o  <= '0;
       commit_o    <= '0;
-      if (enabled) reset_state();
+      if (enabled) begin
+        reset_state();
+        csr_o <= csr_of(0, 64'h0);
+      end
     end else if (enabled) begin
       bit discard;
       bit after_redirect;
