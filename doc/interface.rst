@@ -140,13 +140,18 @@ Ports
 Micro-op output
 ---------------
 
+``uop_o`` is driven from flops, and no input reaches it in the same cycle.
 ``uop_o.valid`` is a valid prefix: lane 0 is the oldest micro-op and no valid lane
 follows an invalid one. When ``uop_ready_i`` is high, rename takes every valid lane
 and the next group appears in the next cycle. While ``uop_ready_i`` is low the
-group is held stable. A back-end redirect clears the group in the cycle after
-``redirect_i.valid``, so rename must discard any lane it sees in the redirect's own
-cycle. Micro-ops arrive in program order. An instruction's micro-ops may be split
-across two groups only when they come from the microcode sequencer.
+group is held stable. Micro-ops arrive in program order. An instruction's
+micro-ops may be split across two groups only when they come from the microcode
+sequencer.
+
+A group shown in a cycle with ``redirect_i.valid`` is not taken, whatever
+``uop_ready_i`` is. Rename must discard it, and the block does not count it in
+``events_o.uops_out`` or ``events_o.insts_out``. From the next cycle
+``uop_o.valid`` is zero until micro-ops of the new path arrive.
 
 .. list-table:: Micro-op fields (``cfe_uop_t``)
    :header-rows: 1
@@ -207,7 +212,7 @@ across two groups only when they come from the microcode sequencer.
      - 1, 48
      - Prediction for the control transfer that ends a fetch block. Set only
        on that instruction's control-transfer micro-op, which is the first
-       micro-op of a cracked jump.
+       micro-op of a cracked jump, and zero on every other micro-op.
    * - ``fault``, ``fault_upper``
      - 3, 1
      - Fetch fault (access fault, page fault, illegal instruction). With
@@ -430,9 +435,11 @@ new image.
 Events
 ------
 
-``events_o`` gives counts for the current cycle. ``uops_out`` and ``insts_out``
-count what rename took. ``pred`` counts P2 overrides, FTQ-full cycles, pre-decode
-redirects and back-end mispredicts; ``ic`` data-way reads, demand misses,
+``events_o`` gives counts for the current cycle, except ``uops_out``,
+``insts_out`` and ``uq``, which are registered and give the counts of the cycle
+before. ``uops_out`` and ``insts_out`` count what rename took. ``pred`` counts
+P2 overrides, FTQ-full cycles, pre-decode redirects and back-end mispredicts;
+``ic`` data-way reads, demand misses,
 prefetches, ITLB misses and way mispredicts; ``uc`` micro-op cache hits, misses,
 fills and back-invalidations; ``uq`` the micro-ops written from each source and the
 stream mode; ``seq`` patch hits and commits.

@@ -304,9 +304,82 @@ Micro-op queue
 --------------
 
 The queue has 64 entries in 8 banks by index, written 8 and read 8 per cycle.
-``uop_o`` shows a valid prefix of up to 8 entries with the lanes past it at
-zero, and holds the same group while ``uop_ready_i`` is low. A back-end redirect empties the queue and hides
-the output in its cycle.
+Every bank is an array of its own with 8 rows. On a write, bank b takes lane
+(b - write pointer) mod 8 and writes one row. On a read, every bank reads the row
+that holds its entry of the next group, and one rotation by the group's start
+puts the 8 bank outputs in lane order. No lane selects among all 64 entries.
+
+``uop_o`` comes from an output register of 8 lanes that shows a valid prefix
+with the lanes past it at zero. The next group always starts at the first entry
+not yet on the output, so ``uop_ready_i`` only enables the register. It loads
+when its group is taken or when it is empty, and holds otherwise. When nothing is
+stored past the output, a write that is visible goes to the output register as
+well as to its entries, so a micro-op reaches rename in the cycle after its
+write. Micro-ops that had to wait in the entries take one cycle more.
+
+A back-end redirect empties the queue in the next cycle. The group shown in
+the redirect cycle is not counted as taken, and rename discards it.
+
+Entries and block records
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry holds the compact micro-op (``cfe_uop_store_t``, 123 bits) and the
+index of a block record. The PC and the predicted target are kept once per
+record, in a ring of 16 records, and the full micro-op is rebuilt on its way to
+the output register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Bits
+   * - Entry banks
+     - 8 banks of 8 rows by 127 bits
+     - 1,016 each
+   * - Record banks
+     - 8 banks of 2 rows by 96 bits
+     - 192 each
+   * - Output register
+     - 8 lanes by 219 bits
+     - 1,752
+
+.. list-table:: Block record
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``whole_pc``
+     - 1
+     - the record belongs to sequencer micro-ops and holds their whole PC
+   * - ``pc``
+     - 47
+     - PC bits 47 to 1 of the lane that started the record
+   * - ``target``
+     - 48
+     - predicted target of the lane that started the record
+
+A lane starts a new record when its 32-byte window differs from that of the lane
+before it (for lane 0, from the last micro-op written), and a predicted-taken
+lane always starts one to hold its target. The PC of a micro-op from the cache
+or decode is the record's window with the micro-op's slot, and its target is the
+record's target when ``pred_taken`` is set and zero otherwise. An assertion at
+the write port checks that ``pc[4:1]`` equals ``slot`` and that no other lane
+carries a target, so the rebuilt fields are exact.
+
+Sequencer micro-ops get records of their own that keep the whole PC, because a
+trap-entry routine carries the trap PC together with the slot of the
+instruction that the redirect named.
+
+A record is freed once the last entry that names it has moved to the output.
+The record of that entry is kept, since the next write may continue it. A write
+must find room for its entries and for the records it starts, so a long run of
+blocks with one or two micro-ops can hold the queue below 64 entries. A rolled
+back routine also takes its records back.
+
+Write rules
+~~~~~~~~~~~
 
 One source writes per cycle, and only while its turn has come:
 
@@ -331,7 +404,8 @@ One source writes per cycle, and only while its turn has come:
      - after a micro-op with ``serialize`` or a fault, no write until the next
        back-end redirect
    * - Space
-     - a group is written only if the queue has room for all of it
+     - a group is written only if the queue has room for all of it and for the
+       block records it starts
    * - Commit
      - with ``commit_pending_i``, once ``seq_idle_i`` and no routine partly
        written, ``commit_boundary_o`` is raised for one cycle, and nothing is
@@ -365,7 +439,9 @@ Power enables
 
 ``uops_out_o`` and ``insts_out_o`` count the micro-ops and the instructions
 (micro-ops with ``last``) that rename took. ``events_o`` of the queue counts the
-micro-ops written from each source and flags stream mode. ``events_o`` of the
+micro-ops written from each source and flags stream mode. All of these are
+registered and report the cycle before, so no path runs from ``redirect_i`` or
+``uop_ready_i`` to an output of the block. ``events_o`` of the
 cache flags a hit (a block to S2), a stream-mode miss, a fill write and a
 back-invalidation that removed a way.
 

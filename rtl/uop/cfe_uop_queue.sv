@@ -47,8 +47,29 @@ module cfe_uop_queue
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned LaneW = $clog2(DeliverW + 1);
   localparam int unsigned FtqN = Cfg.ftq_entries;
+  localparam int unsigned Blocks = 16;  // block records, two rows per bank
+  localparam int unsigned BlockW = $clog2(Blocks);
+  localparam int unsigned BlockRows = Blocks / Banks;
+  localparam int unsigned BlockRowW = $clog2(BlockRows);
+  localparam int unsigned KeyW = VaW;
 
   typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [BlockW-1:0] block_idx_t;
+  typedef logic [KeyW-1:0] key_t;
+
+  // An entry holds the compact micro-op and the record of its fetch window.
+  typedef struct packed {
+    cfe_uop_store_t uop;
+    block_idx_t     block;
+  } entry_t;
+
+  // Sequencer records keep the whole PC, because a trap-entry routine carries the
+  // trap PC with the slot of the instruction that the redirect named.
+  typedef struct packed {
+    logic           whole_pc;
+    logic [VaW-2:0] pc;
+    logic [VaW-1:0] target;
+  } block_t;
 
   // DELIVERY MODE
   typedef enum logic {
@@ -59,26 +80,38 @@ module cfe_uop_queue
   mode_e mode_q;
 
   // POINTERS AND STATE
-  ptr_t wr_ptr_q;  // next entry to write
-  ptr_t rd_ptr_q;  // oldest entry
-  ptr_t vis_ptr_q;  // entries below this one are visible to rename
-  ptr_t used;
-  ptr_t free_entries;
-  ptr_t visible;
+  ptr_t  wr_ptr_q;  // next entry to write
+  ptr_t  rd_ptr_q;  // oldest entry, on the output or behind it
+  ptr_t  head_ptr_q;  // first entry not yet on the output
+  ptr_t  vis_ptr_q;  // entries below this one are visible to rename
+  ptr_t  used;
+  ptr_t  free_entries;
 
-  logic seq_mode_q;  // taking sequencer groups for a placeholder or trap entry
-  logic trap_mode_q;  // the routine comes from an exception redirect, no FTQ block
-  logic routine_open_q;  // first micro-op of the routine written, last not yet
-  logic released_q;  // open routine made visible early because the queue filled
-  logic stop_q;  // serializing or fault micro-op written
-  logic boundary_hold_q;  // commit boundary raised, waiting for the swap
-  logic hold_q;  // output group shown and not taken
-  logic [LaneW-1:0] hold_count_q;
+  logic  seq_mode_q;  // taking sequencer groups for a placeholder or trap entry
+  logic  trap_mode_q;  // the routine comes from an exception redirect, no FTQ block
+  logic  routine_open_q;  // first micro-op of the routine written, last not yet
+  logic  released_q;  // open routine made visible early because the queue filled
+  logic  stop_q;  // serializing or fault micro-op written
+  logic  boundary_hold_q;  // commit boundary raised, waiting for the swap
 
   assign used = wr_ptr_q - rd_ptr_q;
   assign free_entries = ptr_t'(Entries) - used;
-  assign visible = vis_ptr_q - rd_ptr_q;
   assign stream_o = (mode_q == ModeStream);
+
+  // BLOCK RECORD STATE
+  block_idx_t block_wr_q;  // next record to write
+  block_idx_t block_vis_q;  // next record to write at the visible point
+  block_idx_t block_done_q;  // record of the last entry moved to the output
+  key_t last_key_q;
+  key_t last_key_vis_q;
+  logic last_valid_q;
+  logic last_valid_vis_q;
+  logic [BlockW:0] block_used;
+  logic [BlockW:0] block_free;
+
+  // A difference of zero means that all 16 records are in use.
+  assign block_used = {1'b0, block_wr_q - block_done_q};
+  assign block_free = (block_used == '0) ? '0 : (BlockW + 1)'(Blocks) - block_used;
 
   // SOURCE GROUPS
   function automatic logic p2_ok(logic [FtqIdxW-1:0] idx, logic [FtqN-1:0] done);
@@ -92,18 +125,47 @@ module cfe_uop_queue
     return ok;
   endfunction
 
-  logic [DeliverW-1:0] uc_write_mask;
-  logic [DeliverW-1:0] dec_write_mask;
-  logic [DeliverW-1:0] seq_write_mask;
-  logic                uc_has_ph;
-  logic                dec_has_ph;
-  logic                uc_p2;
-  logic                dec_p2;
-  logic                seq_p2;
-  logic [   LaneW-1:0] uc_count;
-  logic [   LaneW-1:0] dec_count;
-  logic [   LaneW-1:0] seq_count;
-  logic                seq_has_last;
+  function automatic key_t key_of(logic [VaW-1:1] pc, logic whole_pc);
+    return whole_pc ? {1'b1, pc} : {1'b0, pc[VaW-1:SlotW+1], SlotW'(0)};
+  endfunction
+
+  // A lane starts a record when its window differs from the lane before, and a
+  // predicted-taken lane always starts one to carry its target.
+  function automatic logic [DeliverW-1:0] block_starts(cfe_uop_t [DeliverW-1:0] uops,
+                                                       logic [DeliverW-1:0] mask, logic whole_pc,
+                                                       logic last_valid, key_t last_key);
+    logic [DeliverW-1:0] starts;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      logic same;
+      if (k == 0) begin
+        same = last_valid && (key_of(uops[k].pc[VaW-1:1], whole_pc) == last_key);
+      end else begin
+        same = (key_of(uops[k].pc[VaW-1:1], whole_pc) == key_of(uops[k-1].pc[VaW-1:1], whole_pc));
+      end
+      starts[k] = mask[k] && (uops[k].pred_taken || !same);
+    end
+    return starts;
+  endfunction
+
+  function automatic logic [LaneW-1:0] count_of(logic [DeliverW-1:0] mask);
+    logic [LaneW-1:0] count;
+    count = '0;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      count = count + LaneW'(mask[k]);
+    end
+    return count;
+  endfunction
+
+  logic     [DeliverW-1:0] uc_write_mask;
+  logic     [DeliverW-1:0] dec_write_mask;
+  logic     [DeliverW-1:0] seq_write_mask;
+  cfe_uop_t [DeliverW-1:0] seq_uop;
+  logic                    uc_has_ph;
+  logic                    dec_has_ph;
+  logic                    uc_p2;
+  logic                    dec_p2;
+  logic                    seq_p2;
+  logic                    seq_has_last;
 
   always_comb begin
     uc_has_ph    = 1'b0;
@@ -111,9 +173,6 @@ module cfe_uop_queue
     uc_p2        = 1'b1;
     dec_p2       = 1'b1;
     seq_p2       = 1'b1;
-    uc_count     = '0;
-    dec_count    = '0;
-    seq_count    = '0;
     seq_has_last = 1'b0;
     for (int unsigned k = 0; k < DeliverW; k++) begin
       uc_write_mask[k]  = uc_group_i.valid[k] && (uc_group_i.uop[k].unit != UnitUcode);
@@ -130,11 +189,10 @@ module cfe_uop_queue
       if (dec_group_i.valid[k] && !p2_ok(dec_group_i.uop[k].ftq_idx, p2_done_i)) begin
         dec_p2 = 1'b0;
       end
-      uc_count  = uc_count + LaneW'(uc_write_mask[k]);
-      dec_count = dec_count + LaneW'(dec_write_mask[k]);
     end
     for (int unsigned k = 0; k < DeliverW; k++) begin
       seq_write_mask[k] = (k < SeqLanes) ? seq_group_i.valid[k] : 1'b0;
+      seq_uop[k] = (k < SeqLanes) ? seq_group_i.uop[k] : seq_group_i.uop[0];
     end
     for (int unsigned k = 0; k < SeqLanes; k++) begin
       if (seq_group_i.valid[k]) begin
@@ -145,20 +203,42 @@ module cfe_uop_queue
           seq_has_last = 1'b1;
         end
       end
-      seq_count = seq_count + LaneW'(seq_group_i.valid[k]);
     end
   end
 
+  logic [DeliverW-1:0] uc_starts;
+  logic [DeliverW-1:0] dec_starts;
+  logic [DeliverW-1:0] seq_starts;
+  logic [   LaneW-1:0] uc_count;
+  logic [   LaneW-1:0] dec_count;
+  logic [   LaneW-1:0] seq_count;
+
+  assign uc_starts = block_starts(uc_group_i.uop, uc_write_mask, 1'b0, last_valid_q, last_key_q);
+  assign dec_starts = block_starts(dec_group_i.uop, dec_write_mask, 1'b0, last_valid_q, last_key_q);
+  assign seq_starts = block_starts(seq_uop, seq_write_mask, 1'b1, last_valid_q, last_key_q);
+  assign uc_count = count_of(uc_write_mask);
+  assign dec_count = count_of(dec_write_mask);
+  assign seq_count = count_of(seq_write_mask);
+
+  logic [BlockW:0] uc_new_blocks;
+  logic [BlockW:0] dec_new_blocks;
+  logic [BlockW:0] seq_new_blocks;
+
+  assign uc_new_blocks  = (BlockW + 1)'(count_of(uc_starts));
+  assign dec_new_blocks = (BlockW + 1)'(count_of(dec_starts));
+  assign seq_new_blocks = (BlockW + 1)'(count_of(seq_starts));
+
   // WRITE SELECT
-  logic can_write;
-  logic boundary_now;
-  logic take_uc;
-  logic take_dec;
-  logic take_seq;
-  logic do_write;
-  logic [DeliverW-1:0] wr_mask;
+  logic                    can_write;
+  logic                    boundary_now;
+  logic                    take_uc;
+  logic                    take_dec;
+  logic                    take_seq;
+  logic                    do_write;
+  logic     [DeliverW-1:0] wr_mask;
+  logic     [DeliverW-1:0] wr_starts;
   cfe_uop_t [DeliverW-1:0] wr_uop;
-  logic [LaneW-1:0] wr_count;
+  logic     [   LaneW-1:0] wr_count;
 
   assign boundary_now = commit_pending_i && seq_idle_i && !routine_open_q && !boundary_hold_q
       && !redirect_i.valid;
@@ -167,34 +247,41 @@ module cfe_uop_queue
       && !boundary_now;
 
   assign take_seq = can_write && seq_mode_q && seq_valid_i && (trap_mode_q || seq_p2)
-      && (free_entries >= ptr_t'(seq_count));
+      && (free_entries >= ptr_t'(seq_count)) && (block_free >= seq_new_blocks);
   assign take_uc = can_write && !seq_mode_q && (mode_q == ModeStream) && uc_valid_i && uc_p2
-      && (free_entries >= ptr_t'(uc_count));
+      && (free_entries >= ptr_t'(uc_count)) && (block_free >= uc_new_blocks);
   assign take_dec = can_write && !seq_mode_q && (mode_q == ModeBuild) && dec_valid_i && dec_p2
-      && (free_entries >= ptr_t'(dec_count));
+      && (free_entries >= ptr_t'(dec_count)) && (block_free >= dec_new_blocks);
 
   assign uc_ready_o = take_uc;
   assign dec_ready_o = take_dec;
   assign seq_ready_o = take_seq;
   assign commit_boundary_o = boundary_now;
 
+  // The source that may write follows from the mode registers alone, so the
+  // write data does not wait for the take decision.
+  logic sel_seq;
+  logic sel_dec;
+
+  assign sel_seq = seq_mode_q;
+  assign sel_dec = !seq_mode_q && (mode_q == ModeBuild);
+
   always_comb begin
-    wr_mask  = '0;
-    wr_uop   = uc_group_i.uop;
-    wr_count = '0;
-    if (take_seq) begin
-      wr_mask  = seq_write_mask;
-      wr_count = seq_count;
-      for (int unsigned k = 0; k < DeliverW; k++) begin
-        wr_uop[k] = (k < SeqLanes) ? seq_group_i.uop[k] : seq_group_i.uop[0];
-      end
-    end else if (take_dec) begin
-      wr_mask  = dec_write_mask;
-      wr_count = dec_count;
-      wr_uop   = dec_group_i.uop;
-    end else if (take_uc) begin
-      wr_mask  = uc_write_mask;
-      wr_count = uc_count;
+    if (sel_seq) begin
+      wr_mask   = seq_write_mask;
+      wr_starts = seq_starts;
+      wr_count  = seq_count;
+      wr_uop    = seq_uop;
+    end else if (sel_dec) begin
+      wr_mask   = dec_write_mask;
+      wr_starts = dec_starts;
+      wr_count  = dec_count;
+      wr_uop    = dec_group_i.uop;
+    end else begin
+      wr_mask   = uc_write_mask;
+      wr_starts = uc_starts;
+      wr_count  = uc_count;
+      wr_uop    = uc_group_i.uop;
     end
   end
 
@@ -215,7 +302,7 @@ module cfe_uop_queue
   always_comb begin
     deliver_o = '0;
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      if (wr_mask[k] && wr_uop[k].last && !(take_seq && trap_mode_q)) begin
+      if (do_write && wr_mask[k] && wr_uop[k].last && !(sel_seq && trap_mode_q)) begin
         deliver_o.valid    = 1'b1;
         deliver_o.ftq_idx  = wr_uop[k].ftq_idx;
         deliver_o.end_byte = {1'b0, wr_uop[k].slot, 1'b0} + (wr_uop[k].rvc ? 6'd2 : 6'd4);
@@ -223,83 +310,113 @@ module cfe_uop_queue
     end
   end
 
-  // ENTRY STORAGE
-  // Eight banks by index, so the eight lanes of a write or a read always meet
-  // eight different banks.
-  cfe_uop_t                          mem_q      [Banks][Rows];
-  logic     [   Banks-1:0]           bank_we;
-  logic     [   Banks-1:0][RowW-1:0] bank_row;
-  cfe_uop_t [   Banks-1:0]           bank_wdata;
-  cfe_uop_t [DeliverW-1:0]           rd_uop;
+  // RECORDS OF THE WRITE
+  block_idx_t [DeliverW-1:0] wr_block;
+  logic       [   LaneW-1:0] wr_new_blocks;
+  key_t                      wr_last_key;
 
   always_comb begin
-    for (int unsigned b = 0; b < Banks; b++) begin
-      logic [BankW-1:0] lane;
-      logic [ IdxW-1:0] entry;
-      lane          = BankW'(b) - wr_ptr_q[BankW-1:0];
-      entry         = wr_ptr_q[IdxW-1:0] + IdxW'(lane);
-      bank_we[b]    = do_write && wr_mask[lane];
-      bank_row[b]   = row_of(entry);
-      bank_wdata[b] = wr_uop[lane];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned b = 0; b < Banks; b++) begin
-      if (bank_we[b]) begin
-        mem_q[b][bank_row[b]] <= bank_wdata[b];
+    logic [LaneW-1:0] seen;
+    seen        = '0;
+    wr_last_key = last_key_q;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      seen        = seen + LaneW'(wr_starts[k]);
+      wr_block[k] = block_wr_q + BlockW'(seen) - 1'b1;
+      if (wr_mask[k]) begin
+        wr_last_key = key_of(wr_uop[k].pc[VaW-1:1], sel_seq);
       end
     end
+    wr_new_blocks = seen;
   end
+
+  // ENTRY STORAGE
+  // Eight banks by index, so the lanes of a write or of a read meet eight
+  // different banks. Every bank has its own array.
+  entry_t [Banks-1:0] bank_rdata;
+  logic [Banks-1:0] bank_we;
+  logic [Banks-1:0][RowW-1:0] bank_wr_row;
+  entry_t [Banks-1:0] bank_wdata;
+  logic [Banks-1:0][RowW-1:0] bank_rd_row;
 
   function automatic logic [RowW-1:0] row_of(logic [IdxW-1:0] entry);
     return (Rows > 1) ? RowW'(entry >> BankW) : '0;
   endfunction
 
   always_comb begin
-    for (int unsigned k = 0; k < DeliverW; k++) begin
-      logic [IdxW-1:0] entry;
-      entry     = rd_ptr_q[IdxW-1:0] + IdxW'(k);
-      rd_uop[k] = mem_q[entry[BankW-1:0]][row_of(entry)];
+    for (int unsigned b = 0; b < Banks; b++) begin
+      logic [BankW-1:0] lane;
+      logic [ IdxW-1:0] entry;
+      lane                = BankW'(b) - wr_ptr_q[BankW-1:0];
+      entry               = wr_ptr_q[IdxW-1:0] + IdxW'(lane);
+      bank_we[b]          = do_write && wr_mask[lane];
+      bank_wr_row[b]      = row_of(entry);
+      bank_wdata[b].uop   = cfe_uop_pack(wr_uop[lane]);
+      bank_wdata[b].block = wr_block[lane];
     end
   end
 
-  // OUTPUT GROUP
-  logic [LaneW-1:0] show_count;
-  logic [LaneW-1:0] take_count;
-  logic             out_take;
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    entry_t mem_q[Rows];
 
-  assign show_count = hold_q ? hold_count_q
-      : ((visible >= ptr_t'(DeliverW)) ? LaneW'(DeliverW) : LaneW'(visible));
-
-  // Lanes past the valid prefix are driven to zero so a held group is stable as a whole.
-  always_comb begin
-    for (int unsigned k = 0; k < DeliverW; k++) begin
-      uop_o.valid[k] = (LaneW'(k) < show_count) && !redirect_i.valid;
-      uop_o.uop[k]   = uop_o.valid[k] ? rd_uop[k] : '0;
+    always_ff @(posedge clk_i) begin
+      if (bank_we[b]) begin
+        mem_q[bank_wr_row[b]] <= bank_wdata[b];
+      end
     end
+
+    assign bank_rdata[b] = mem_q[bank_rd_row[b]];
   end
 
-  assign out_take   = uop_ready_i && (uop_o.valid != '0);
-  assign take_count = out_take ? show_count : '0;
+  // BLOCK RECORDS
+  block_t [Banks-1:0] record_rdata;
+  logic [Banks-1:0] record_we;
+  logic [Banks-1:0][BlockRowW-1:0] record_wr_row;
+  block_t [Banks-1:0] record_wdata;
+  logic [Banks-1:0][BlockRowW-1:0] record_rd_row;
 
   always_comb begin
-    uops_out_o  = 4'(take_count);
-    insts_out_o = '0;
-    for (int unsigned k = 0; k < DeliverW; k++) begin
-      if (out_take && uop_o.valid[k] && uop_o.uop[k].last) begin
-        insts_out_o = insts_out_o + 4'd1;
+    for (int unsigned c = 0; c < Banks; c++) begin
+      logic       [BankW-1:0] offset;
+      logic       [LaneW-1:0] seen;
+      block_idx_t             block;
+      offset           = BankW'(c) - block_wr_q[BankW-1:0];
+      block            = block_wr_q + BlockW'(offset);
+      record_we[c]     = do_write && (LaneW'(offset) < wr_new_blocks);
+      record_wr_row[c] = BlockRowW'(block >> BankW);
+      record_wdata[c]  = '0;
+      seen             = '0;
+      for (int unsigned k = 0; k < DeliverW; k++) begin
+        seen = seen + LaneW'(wr_starts[k]);
+        if (wr_starts[k] && (seen == LaneW'(offset) + 1'b1)) begin
+          record_wdata[c].whole_pc = sel_seq;
+          record_wdata[c].pc       = wr_uop[k].pc[VaW-1:1];
+          record_wdata[c].target   = wr_uop[k].pred_target;
+        end
       end
     end
   end
 
+  for (genvar c = 0; c < Banks; c++) begin : g_record
+    block_t mem_q[BlockRows];
+
+    always_ff @(posedge clk_i) begin
+      if (record_we[c]) begin
+        mem_q[record_wr_row[c]] <= record_wdata[c];
+      end
+    end
+
+    assign record_rdata[c] = mem_q[record_rd_row[c]];
+  end
+
   // POINTER UPDATE
-  ptr_t wr_ptr_d;
-  ptr_t vis_ptr_d;
-  logic rollback;
-  logic open_next;
-  logic release_now;
-  logic released_d;
+  ptr_t       wr_ptr_d;
+  ptr_t       vis_ptr_d;
+  block_idx_t block_wr_d;
+  logic       rollback;
+  logic       open_next;
+  logic       release_now;
+  logic       released_d;
+  logic       shown_d;
 
   // A fetch-side flush drops a routine that is partly written and still hidden, so
   // the refetched instruction starts its routine again without duplicates.
@@ -310,36 +427,182 @@ module cfe_uop_queue
   // Such a routine is no longer rolled back by a fetch-side flush.
   assign release_now = open_next && ((wr_ptr_d - vis_ptr_q) > ptr_t'(Entries - SeqLanes));
   assign released_d = open_next && (released_q || release_now);
+  assign shown_d = !rollback && (!open_next || released_d);
 
   always_comb begin
-    wr_ptr_d  = wr_ptr_q + (do_write ? ptr_t'(wr_count) : '0);
-    vis_ptr_d = vis_ptr_q;
+    wr_ptr_d   = wr_ptr_q + (do_write ? ptr_t'(wr_count) : '0);
+    block_wr_d = block_wr_q + (do_write ? BlockW'(wr_new_blocks) : '0);
+    vis_ptr_d  = vis_ptr_q;
     if (rollback) begin
-      wr_ptr_d = vis_ptr_q;
-    end else if (!open_next || released_d) begin
+      wr_ptr_d   = vis_ptr_q;
+      block_wr_d = block_vis_q;
+    end else if (shown_d) begin
       vis_ptr_d = wr_ptr_d;
+    end
+  end
+
+  // OUTPUT WINDOW
+  // The next group starts at head_ptr_q whether or not rename takes the current
+  // one, so uop_ready_i only enables the output register.
+  ptr_t                      stored_avail;
+  logic       [   LaneW-1:0] stored_count;
+  entry_t     [DeliverW-1:0] stored_entry;
+  cfe_uop_t   [DeliverW-1:0] stored_uop;
+  block_idx_t                stored_last_block;
+
+  assign stored_avail = vis_ptr_q - head_ptr_q;
+  assign stored_count = (stored_avail >= ptr_t'(DeliverW)) ? LaneW'(DeliverW)
+      : LaneW'(stored_avail);
+
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      logic [BankW-1:0] lane;
+      logic [ IdxW-1:0] entry;
+      lane           = BankW'(b) - head_ptr_q[BankW-1:0];
+      entry          = head_ptr_q[IdxW-1:0] + IdxW'(lane);
+      bank_rd_row[b] = row_of(entry);
+    end
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      stored_entry[k] = bank_rdata[BankW'(head_ptr_q[BankW-1:0]+BankW'(k))];
+    end
+  end
+
+  // The lanes of a group use at most eight records from that of lane 0 on.
+  always_comb begin
+    block_idx_t first;
+    first = stored_entry[0].block;
+    for (int unsigned c = 0; c < Banks; c++) begin
+      logic       [BankW-1:0] offset;
+      block_idx_t             block;
+      offset           = BankW'(c) - first[BankW-1:0];
+      block            = first + BlockW'(offset);
+      record_rd_row[c] = BlockRowW'(block >> BankW);
+    end
+    stored_last_block = block_done_q;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      block_t record;
+      record = record_rdata[stored_entry[k].block[BankW-1:0]];
+      stored_uop[k] = cfe_uop_unpack(stored_entry[k].uop, {record.pc, 1'b0},
+                                     stored_entry[k].uop.pred_taken ? record.target : '0);
+      if (record.whole_pc) begin
+        stored_uop[k].pc = {record.pc, 1'b0};
+      end
+      if (LaneW'(k) < stored_count) begin
+        stored_last_block = stored_entry[k].block;
+      end
+      if (LaneW'(k) >= stored_count) begin
+        stored_uop[k] = '0;
+      end
+    end
+  end
+
+  // A write into a queue with nothing stored past the output goes straight to the
+  // output register as well, so it reaches rename in the next cycle.
+  logic                      pass_write;
+  cfe_uop_t   [DeliverW-1:0] pass_uop;
+  block_idx_t                pass_last_block;
+
+  assign pass_write = (head_ptr_q == wr_ptr_q) && do_write && shown_d;
+
+  always_comb begin
+    pass_last_block = block_done_q;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      pass_uop[k] = wr_mask[k] ? wr_uop[k] : '0;
+      if (wr_mask[k]) begin
+        pass_last_block = wr_block[k];
+      end
+    end
+  end
+
+  logic       [LaneW-1:0] next_count;
+  block_idx_t             next_last_block;
+
+  assign next_count = pass_write ? wr_count : stored_count;
+  assign next_last_block = pass_write ? pass_last_block : stored_last_block;
+
+  // OUTPUT GROUP
+  logic     [DeliverW-1:0] out_valid_q;
+  cfe_uop_t [DeliverW-1:0] out_uop_q;
+  logic     [   LaneW-1:0] out_count_q;
+  logic                    out_take;
+  logic                    out_load;
+
+  assign uop_o.valid = out_valid_q;
+  assign uop_o.uop = out_uop_q;
+  assign out_take = out_valid_q[0] && uop_ready_i && !redirect_i.valid;
+  assign out_load = out_take || !out_valid_q[0];
+
+  // Lanes past the valid prefix hold zero so the group is stable as a whole.
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_uop_q <= pass_write ? pass_uop : stored_uop;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q     <= '0;
-      rd_ptr_q     <= '0;
-      vis_ptr_q    <= '0;
-      hold_q       <= 1'b0;
-      hold_count_q <= '0;
+      out_valid_q <= '0;
+      out_count_q <= '0;
     end else if (redirect_i.valid) begin
-      wr_ptr_q     <= '0;
-      rd_ptr_q     <= '0;
-      vis_ptr_q    <= '0;
-      hold_q       <= 1'b0;
-      hold_count_q <= '0;
+      out_valid_q <= '0;
+      out_count_q <= '0;
+    end else if (out_load) begin
+      for (int unsigned k = 0; k < DeliverW; k++) begin
+        out_valid_q[k] <= (LaneW'(k) < next_count);
+      end
+      out_count_q <= next_count;
+    end
+  end
+
+  // POINTER AND RECORD STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q         <= '0;
+      rd_ptr_q         <= '0;
+      head_ptr_q       <= '0;
+      vis_ptr_q        <= '0;
+      block_wr_q       <= '0;
+      block_vis_q      <= '0;
+      block_done_q     <= BlockW'(Blocks - 1);
+      last_key_q       <= '0;
+      last_key_vis_q   <= '0;
+      last_valid_q     <= 1'b0;
+      last_valid_vis_q <= 1'b0;
+    end else if (redirect_i.valid) begin
+      wr_ptr_q         <= '0;
+      rd_ptr_q         <= '0;
+      head_ptr_q       <= '0;
+      vis_ptr_q        <= '0;
+      block_wr_q       <= '0;
+      block_vis_q      <= '0;
+      block_done_q     <= BlockW'(Blocks - 1);
+      last_key_q       <= '0;
+      last_key_vis_q   <= '0;
+      last_valid_q     <= 1'b0;
+      last_valid_vis_q <= 1'b0;
     end else begin
-      wr_ptr_q     <= wr_ptr_d;
-      vis_ptr_q    <= vis_ptr_d;
-      rd_ptr_q     <= rd_ptr_q + ptr_t'(take_count);
-      hold_q       <= (uop_o.valid != '0) && !uop_ready_i;
-      hold_count_q <= show_count;
+      wr_ptr_q   <= wr_ptr_d;
+      vis_ptr_q  <= vis_ptr_d;
+      block_wr_q <= block_wr_d;
+      if (rollback) begin
+        last_key_q   <= last_key_vis_q;
+        last_valid_q <= last_valid_vis_q;
+      end else begin
+        if (do_write && (wr_mask != '0)) begin
+          last_key_q   <= wr_last_key;
+          last_valid_q <= 1'b1;
+        end
+        if (shown_d) begin
+          block_vis_q      <= block_wr_d;
+          last_key_vis_q   <= (do_write && (wr_mask != '0)) ? wr_last_key : last_key_q;
+          last_valid_vis_q <= last_valid_q || (do_write && (wr_mask != '0));
+        end
+      end
+      if (out_load) begin
+        rd_ptr_q     <= head_ptr_q;
+        head_ptr_q   <= head_ptr_q + ptr_t'(next_count);
+        block_done_q <= next_last_block;
+      end
     end
   end
 
@@ -410,11 +673,32 @@ module cfe_uop_queue
   assign dec_clk_en_o = !(streaming && dec_idle_i) || flush_i.valid || redirect_i.valid;
 
   // EVENTS
+  // Counts are registered so that no port path runs from redirect_i or
+  // uop_ready_i to an output. They trail their cycle by one.
+  logic [3:0] insts_taken;
+
   always_comb begin
-    events_o.from_uc     = take_uc ? 4'(wr_count) : '0;
-    events_o.from_decode = take_dec ? 4'(wr_count) : '0;
-    events_o.from_seq    = take_seq ? 4'(wr_count) : '0;
-    events_o.stream_mode = streaming;
+    insts_taken = '0;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (out_valid_q[k] && out_uop_q[k].last) begin
+        insts_taken = insts_taken + 4'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uops_out_o  <= '0;
+      insts_out_o <= '0;
+      events_o    <= '0;
+    end else begin
+      uops_out_o           <= out_take ? 4'(out_count_q) : '0;
+      insts_out_o          <= out_take ? insts_taken : '0;
+      events_o.from_uc     <= take_uc ? 4'(wr_count) : '0;
+      events_o.from_decode <= take_dec ? 4'(wr_count) : '0;
+      events_o.from_seq    <= take_seq ? 4'(wr_count) : '0;
+      events_o.stream_mode <= streaming;
+    end
   end
 
   // ASSERTIONS
@@ -425,16 +709,42 @@ module cfe_uop_queue
   end
 
   logic [DeliverW:0] out_valid_ext;
+  logic [DeliverW:0] wr_mask_ext;
+  logic              wr_fields_ok;
+  ptr_t              visible;
+
   assign out_valid_ext = {1'b0, uop_o.valid};
+  assign wr_mask_ext = {1'b0, wr_mask};
+  assign visible = vis_ptr_q - rd_ptr_q;
+
+  // The PC of a fetch micro-op follows from its window and slot, and only the
+  // predicted-taken micro-op carries a target.
+  always_comb begin
+    wr_fields_ok = 1'b1;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (wr_mask[k] && !sel_seq && (wr_uop[k].pc[SlotW:1] != wr_uop[k].slot)) begin
+        wr_fields_ok = 1'b0;
+      end
+      if (wr_mask[k] && !wr_uop[k].pred_taken && (wr_uop[k].pred_target != '0)) begin
+        wr_fields_ok = 1'b0;
+      end
+    end
+  end
 
   a_valid_prefix :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((out_valid_ext + 1'b1) & out_valid_ext) == '0);
 
+  a_write_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      do_write |-> ((wr_mask_ext + 1'b1) & wr_mask_ext) == '0);
+
+  a_write_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) do_write |-> wr_fields_ok);
+
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (uop_o.valid != '0) && !uop_ready_i && !redirect_i.valid ##1 !redirect_i.valid
-      |-> $stable(
+      (uop_o.valid != '0) && !uop_ready_i && !redirect_i.valid |=> $stable(
       uop_o
   ));
 
@@ -443,6 +753,15 @@ module cfe_uop_queue
 
   a_visible_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) visible <= used);
+
+  a_head_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (head_ptr_q - rd_ptr_q) == ptr_t'(out_count_q) && (vis_ptr_q - head_ptr_q) <= visible);
+
+  a_records_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_load && !pass_write && (stored_count != '0)
+      |-> BlockW'(stored_last_block - stored_entry[0].block) < BlockW'(stored_count));
 
   a_p2_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

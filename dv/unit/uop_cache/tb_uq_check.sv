@@ -92,6 +92,9 @@ module tb_uq_check
     logic [FtqIdxW-1:0] ftq_idx;
     logic [SlotW-1:0]   slot;
     logic               rvc;
+    logic [VaW-1:0]     pc;
+    logic               taken;
+    logic [VaW-1:0]     target;
     int                 uops;
     logic               ucode;
     logic               stops;    // serializing routine or fault
@@ -102,6 +105,11 @@ module tb_uq_check
   int next_id;
   logic [FtqIdxW-1:0] cur_ftq;
   int cur_slot;
+  logic [VaW-6:0] cur_window;
+
+  // Expected PC and predicted target of every instruction by number
+  logic [VaW-1:0] pc_of[int];
+  logic [VaW-1:0] target_of[int];
 
   function automatic cfe_uop_t make_uop(inst_t in, int u, logic from_seq);
     cfe_uop_t m;
@@ -111,7 +119,11 @@ module tb_uq_check
     m.ftq_idx = in.ftq_idx;
     m.slot = in.slot;
     m.rvc = in.rvc;
-    m.pc = VaW'(in.id);
+    m.pc = in.pc;
+    if (in.taken && (u == 0) && !from_seq) begin
+      m.pred_taken  = 1'b1;
+      m.pred_target = in.target;
+    end
     m.first = (u == 0);
     m.last = (u == in.uops - 1);
     m.from_rom = from_seq;
@@ -132,17 +144,23 @@ module tb_uq_check
     r = $urandom_range(0, 99);
     in.id = next_id++;
     if ($urandom_range(0, 99) < 30) begin
-      cur_ftq  = (cur_ftq == FtqIdxW'(Cfg.ftq_entries - 1)) ? '0 : cur_ftq + 1'b1;
+      cur_ftq = (cur_ftq == FtqIdxW'(Cfg.ftq_entries - 1)) ? '0 : cur_ftq + 1'b1;
       cur_slot = $urandom_range(0, 3);
+      cur_window = ($urandom_range(0, 3) == 0) ? cur_window : (VaW - 5)'({$urandom(), $urandom()});
     end
     in.ftq_idx = cur_ftq;
     in.rvc = ($urandom_range(0, 1) == 0);
     in.slot = 4'(cur_slot % 16);
+    in.pc = {cur_window, in.slot, 1'b0};
     cur_slot = cur_slot + (in.rvc ? 1 : 2);
     in.ucode = (r < 10);
     in.uops = in.ucode ? $urandom_range(1, 10) : $urandom_range(1, 2);
     in.stops = ($urandom_range(0, 999) < 8);
     in.trap = 1'b0;
+    in.taken = !in.ucode && ($urandom_range(0, 99) < 15);
+    in.target = in.taken ? VaW'({$urandom(), $urandom()}) : '0;
+    pc_of[in.id] = in.pc;
+    target_of[in.id] = in.target;
     prog.push_back(in);
   endtask
 
@@ -227,6 +245,12 @@ module tb_uq_check
     if (m.unit == UnitUcode) begin
       fail("placeholder delivered");
     end
+    if (pc_of.exists(id) && (m.pc != pc_of[id])) begin
+      fail($sformatf("instruction %0d has PC %h, expected %h", id, m.pc, pc_of[id]));
+    end
+    if (target_of.exists(id) && (m.pred_target != ((u == 0) ? target_of[id] : '0))) begin
+      fail($sformatf("instruction %0d micro-op %0d has target %h", id, u, m.pred_target));
+    end
     if (m.last) begin
       out_id  = id + 1;
       out_uop = 0;
@@ -248,8 +272,13 @@ module tb_uq_check
       inst_t in;
       in.id = next_id++;
       in.ftq_idx = '0;
-      in.slot = '0;
+      in.slot = 4'($urandom_range(0, 15));
       in.rvc = 1'b0;
+      in.pc = VaW'({$urandom(), $urandom()}) & ~VaW'(1);
+      in.taken = 1'b0;
+      in.target = '0;
+      pc_of[in.id] = in.pc;
+      target_of[in.id] = '0;
       in.uops = $urandom_range(2, 9);
       in.ucode = 1'b1;
       in.stops = 1'b0;
@@ -293,6 +322,7 @@ module tb_uq_check
     next_id = 0;
     cur_ftq = '0;
     cur_slot = 0;
+    cur_window = '0;
     pending_mode_build = 1'b0;
     boundary_seen = 1'b0;
     resume_at = -1;
