@@ -24,6 +24,8 @@ instruction cache data arrays.
    * - ``cfe_uop_queue``
      - 64-entry queue, source order, microcode hand-over, commit boundary,
        delivery mode and power enables
+   * - ``cfe_uop_queue_store``
+     - entry and block-record banks of the queue, rebuild of full micro-ops
 
 Organisation
 ------------
@@ -312,10 +314,11 @@ puts the 8 bank outputs in lane order. No lane selects among all 64 entries.
 ``uop_o`` comes from an output register of 8 lanes that shows a valid prefix
 with the lanes past it at zero. The next group always starts at the first entry
 not yet on the output, so ``uop_ready_i`` only enables the register. It loads
-when its group is taken or when it is empty, and holds otherwise. When nothing is
-stored past the output, a write that is visible goes to the output register as
-well as to its entries, so a micro-op reaches rename in the cycle after its
-write. Micro-ops that had to wait in the entries take one cycle more.
+when its group is taken or when it is empty, and holds otherwise. When no
+visible entry waits past the output, a write that becomes visible goes to the
+output register as well as to its entries, behind the hidden routine entries
+that it completes, so a micro-op can reach rename in the cycle after its write.
+Micro-ops that wait behind others are loaded from the banks.
 
 A back-end redirect empties the queue in the next cycle. The group shown in
 the redirect cycle is not counted as taken, and rename discards it.
@@ -517,7 +520,10 @@ to the instruction cache and the test failed.
 For the queue, the checks are program order without loss or duplicates across
 flushes mid-routine and back-end redirects, the P2 rule, no write after a
 serializing or fault micro-op or after the commit boundary, the source of each
-mode, and the delivery point.
+mode, the delivery point, and the PC and predicted target of every micro-op
+against the values the testbench gave it. Blocks of the queue's stimulus share a
+window now and then, and trap-entry routines carry a PC whose bits 4 to 1 differ
+from their slot.
 
 .. list-table::
    :header-rows: 1
@@ -534,7 +540,7 @@ mode, and the delivery point.
      - 63, 721, 128
    * - Queue (20,000 cycles): micro-ops delivered, boundaries, redirects,
        fetch-side flushes
-     - 54,209, 82, 325, 402
+     - 55,423, 69, 303, 356
    * - Errors
      - none, PASS
 

@@ -551,7 +551,7 @@ module cfe_backend_bfm
 
       // Redirect-latency path: the first micro-op cache lookup after the redirect
       // decides, and the first queue write where no lookup was reported
-      if (lat_open && lat_source == 0) begin
+      if (lat_open && lat_source == 0 && !discard) begin
         if (events_i.uc.hit) lat_source = 1;
         else if (events_i.uc.miss) lat_source = 2;
         else if (events_i.uq.from_uc != 0) lat_source = 1;

@@ -40,36 +40,17 @@ module cfe_uop_queue
   // SIZES
   localparam int unsigned Entries = Cfg.uop_queue_entries;
   localparam int unsigned Banks = DeliverW;
-  localparam int unsigned Rows = Entries / Banks;
   localparam int unsigned IdxW = $clog2(Entries);
   localparam int unsigned PtrW = IdxW + 1;  // wrap bit on top
-  localparam int unsigned BankW = $clog2(Banks);
-  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned LaneW = $clog2(DeliverW + 1);
   localparam int unsigned FtqN = Cfg.ftq_entries;
   localparam int unsigned Blocks = 16;  // block records, two rows per bank
   localparam int unsigned BlockW = $clog2(Blocks);
-  localparam int unsigned BlockRows = Blocks / Banks;
-  localparam int unsigned BlockRowW = $clog2(BlockRows);
   localparam int unsigned KeyW = VaW;
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [BlockW-1:0] block_idx_t;
   typedef logic [KeyW-1:0] key_t;
-
-  // An entry holds the compact micro-op and the record of its fetch window.
-  typedef struct packed {
-    cfe_uop_store_t uop;
-    block_idx_t     block;
-  } entry_t;
-
-  // Sequencer records keep the whole PC, because a trap-entry routine carries the
-  // trap PC with the slot of the instruction that the redirect named.
-  typedef struct packed {
-    logic           whole_pc;
-    logic [VaW-2:0] pc;
-    logic [VaW-1:0] target;
-  } block_t;
 
   // DELIVERY MODE
   typedef enum logic {
@@ -329,85 +310,6 @@ module cfe_uop_queue
     wr_new_blocks = seen;
   end
 
-  // ENTRY STORAGE
-  // Eight banks by index, so the lanes of a write or of a read meet eight
-  // different banks. Every bank has its own array.
-  entry_t [Banks-1:0] bank_rdata;
-  logic [Banks-1:0] bank_we;
-  logic [Banks-1:0][RowW-1:0] bank_wr_row;
-  entry_t [Banks-1:0] bank_wdata;
-  logic [Banks-1:0][RowW-1:0] bank_rd_row;
-
-  function automatic logic [RowW-1:0] row_of(logic [IdxW-1:0] entry);
-    return (Rows > 1) ? RowW'(entry >> BankW) : '0;
-  endfunction
-
-  always_comb begin
-    for (int unsigned b = 0; b < Banks; b++) begin
-      logic [BankW-1:0] lane;
-      logic [ IdxW-1:0] entry;
-      lane                = BankW'(b) - wr_ptr_q[BankW-1:0];
-      entry               = wr_ptr_q[IdxW-1:0] + IdxW'(lane);
-      bank_we[b]          = do_write && wr_mask[lane];
-      bank_wr_row[b]      = row_of(entry);
-      bank_wdata[b].uop   = cfe_uop_pack(wr_uop[lane]);
-      bank_wdata[b].block = wr_block[lane];
-    end
-  end
-
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    entry_t mem_q[Rows];
-
-    always_ff @(posedge clk_i) begin
-      if (bank_we[b]) begin
-        mem_q[bank_wr_row[b]] <= bank_wdata[b];
-      end
-    end
-
-    assign bank_rdata[b] = mem_q[bank_rd_row[b]];
-  end
-
-  // BLOCK RECORDS
-  block_t [Banks-1:0] record_rdata;
-  logic [Banks-1:0] record_we;
-  logic [Banks-1:0][BlockRowW-1:0] record_wr_row;
-  block_t [Banks-1:0] record_wdata;
-  logic [Banks-1:0][BlockRowW-1:0] record_rd_row;
-
-  always_comb begin
-    for (int unsigned c = 0; c < Banks; c++) begin
-      logic       [BankW-1:0] offset;
-      logic       [LaneW-1:0] seen;
-      block_idx_t             block;
-      offset           = BankW'(c) - block_wr_q[BankW-1:0];
-      block            = block_wr_q + BlockW'(offset);
-      record_we[c]     = do_write && (LaneW'(offset) < wr_new_blocks);
-      record_wr_row[c] = BlockRowW'(block >> BankW);
-      record_wdata[c]  = '0;
-      seen             = '0;
-      for (int unsigned k = 0; k < DeliverW; k++) begin
-        seen = seen + LaneW'(wr_starts[k]);
-        if (wr_starts[k] && (seen == LaneW'(offset) + 1'b1)) begin
-          record_wdata[c].whole_pc = sel_seq;
-          record_wdata[c].pc       = wr_uop[k].pc[VaW-1:1];
-          record_wdata[c].target   = wr_uop[k].pred_target;
-        end
-      end
-    end
-  end
-
-  for (genvar c = 0; c < Banks; c++) begin : g_record
-    block_t mem_q[BlockRows];
-
-    always_ff @(posedge clk_i) begin
-      if (record_we[c]) begin
-        mem_q[record_wr_row[c]] <= record_wdata[c];
-      end
-    end
-
-    assign record_rdata[c] = mem_q[record_rd_row[c]];
-  end
-
   // POINTER UPDATE
   ptr_t       wr_ptr_d;
   ptr_t       vis_ptr_d;
@@ -446,70 +348,83 @@ module cfe_uop_queue
   // one, so uop_ready_i only enables the output register.
   ptr_t                      stored_avail;
   logic       [   LaneW-1:0] stored_count;
-  entry_t     [DeliverW-1:0] stored_entry;
   cfe_uop_t   [DeliverW-1:0] stored_uop;
+  block_idx_t [DeliverW-1:0] stored_block;
+  cfe_uop_t   [DeliverW-1:0] stored_group;
   block_idx_t                stored_last_block;
 
   assign stored_avail = vis_ptr_q - head_ptr_q;
   assign stored_count = (stored_avail >= ptr_t'(DeliverW)) ? LaneW'(DeliverW)
       : LaneW'(stored_avail);
 
-  always_comb begin
-    for (int unsigned b = 0; b < Banks; b++) begin
-      logic [BankW-1:0] lane;
-      logic [ IdxW-1:0] entry;
-      lane           = BankW'(b) - head_ptr_q[BankW-1:0];
-      entry          = head_ptr_q[IdxW-1:0] + IdxW'(lane);
-      bank_rd_row[b] = row_of(entry);
-    end
-    for (int unsigned k = 0; k < DeliverW; k++) begin
-      stored_entry[k] = bank_rdata[BankW'(head_ptr_q[BankW-1:0]+BankW'(k))];
-    end
-  end
+  cfe_uop_queue_store #(
+      .Entries(Entries),
+      .Blocks (Blocks)
+  ) u_store (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (do_write),
+      .wr_idx_i     (wr_ptr_q[IdxW-1:0]),
+      .wr_mask_i    (wr_mask),
+      .wr_starts_i  (wr_starts),
+      .wr_uop_i     (wr_uop),
+      .wr_block_i   (wr_block),
+      .wr_whole_pc_i(sel_seq),
+      .block_wr_i   (block_wr_q),
+      .new_blocks_i (wr_new_blocks),
+      .rd_idx_i     (head_ptr_q[IdxW-1:0]),
+      .rd_uop_o     (stored_uop),
+      .rd_block_o   (stored_block)
+  );
 
-  // The lanes of a group use at most eight records from that of lane 0 on.
   always_comb begin
-    block_idx_t first;
-    first = stored_entry[0].block;
-    for (int unsigned c = 0; c < Banks; c++) begin
-      logic       [BankW-1:0] offset;
-      block_idx_t             block;
-      offset           = BankW'(c) - first[BankW-1:0];
-      block            = first + BlockW'(offset);
-      record_rd_row[c] = BlockRowW'(block >> BankW);
-    end
     stored_last_block = block_done_q;
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      block_t record;
-      record = record_rdata[stored_entry[k].block[BankW-1:0]];
-      stored_uop[k] = cfe_uop_unpack(stored_entry[k].uop, {record.pc, 1'b0},
-                                     stored_entry[k].uop.pred_taken ? record.target : '0);
-      if (record.whole_pc) begin
-        stored_uop[k].pc = {record.pc, 1'b0};
-      end
       if (LaneW'(k) < stored_count) begin
-        stored_last_block = stored_entry[k].block;
+        stored_last_block = stored_block[k];
       end
-      if (LaneW'(k) >= stored_count) begin
-        stored_uop[k] = '0;
-      end
+      stored_group[k] = (LaneW'(k) < stored_count) ? stored_uop[k] : '0;
     end
   end
 
-  // A write into a queue with nothing stored past the output goes straight to the
-  // output register as well, so it reaches rename in the next cycle.
+  // A write that becomes visible while nothing visible waits past the output goes
+  // straight to the output register as well, so it reaches rename in the next
+  // cycle. Entries of a hidden routine come first and are read from the banks, and
+  // only a sequencer write can follow them.
   logic                      pass_write;
+  ptr_t                      hidden;
+  logic       [   LaneW-1:0] pass_skip;
+  logic       [     LaneW:0] pass_total;
+  logic       [   LaneW-1:0] pass_count;
   cfe_uop_t   [DeliverW-1:0] pass_uop;
   block_idx_t                pass_last_block;
 
-  assign pass_write = (head_ptr_q == wr_ptr_q) && do_write && shown_d;
+  assign pass_write = (head_ptr_q == vis_ptr_q) && do_write && shown_d;
+  assign hidden = wr_ptr_q - head_ptr_q;
+  assign pass_skip = (hidden >= ptr_t'(DeliverW)) ? LaneW'(DeliverW) : LaneW'(hidden);
+  assign pass_total = {1'b0, pass_skip} + {1'b0, wr_count};
+  assign pass_count = (pass_total >= (LaneW + 1)'(DeliverW)) ? LaneW'(DeliverW)
+      : LaneW'(pass_total);
 
   always_comb begin
     pass_last_block = block_done_q;
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      pass_uop[k] = wr_mask[k] ? wr_uop[k] : '0;
-      if (wr_mask[k]) begin
-        pass_last_block = wr_block[k];
+      pass_uop[k] = '0;
+      if (LaneW'(k) < pass_skip) begin
+        pass_uop[k] = stored_uop[k];
+        pass_last_block = stored_block[k];
+      end else if (pass_skip == '0) begin
+        if (wr_mask[k]) begin
+          pass_uop[k] = wr_uop[k];
+          pass_last_block = wr_block[k];
+        end
+      end else begin
+        for (int unsigned j = 0; j < SeqLanes; j++) begin
+          if ((LaneW'(j) + pass_skip == LaneW'(k)) && seq_write_mask[j]) begin
+            pass_uop[k] = seq_uop[j];
+            pass_last_block = wr_block[j];
+          end
+        end
       end
     end
   end
@@ -517,7 +432,7 @@ module cfe_uop_queue
   logic       [LaneW-1:0] next_count;
   block_idx_t             next_last_block;
 
-  assign next_count = pass_write ? wr_count : stored_count;
+  assign next_count = pass_write ? pass_count : stored_count;
   assign next_last_block = pass_write ? pass_last_block : stored_last_block;
 
   // OUTPUT GROUP
@@ -535,7 +450,7 @@ module cfe_uop_queue
   // Lanes past the valid prefix hold zero so the group is stable as a whole.
   always_ff @(posedge clk_i) begin
     if (out_load) begin
-      out_uop_q <= pass_write ? pass_uop : stored_uop;
+      out_uop_q <= pass_write ? pass_uop : stored_group;
     end
   end
 
@@ -761,7 +676,10 @@ module cfe_uop_queue
   a_records_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_load && !pass_write && (stored_count != '0)
-      |-> BlockW'(stored_last_block - stored_entry[0].block) < BlockW'(stored_count));
+      |-> BlockW'(stored_last_block - stored_block[0]) < BlockW'(stored_count));
+
+  a_pass_after_routine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_write && (hidden != '0) |-> sel_seq);
 
   a_p2_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
