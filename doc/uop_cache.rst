@@ -368,18 +368,21 @@ before it (for lane 0, from the last micro-op written), and a predicted-taken
 lane always starts one to hold its target. The PC of a micro-op from the cache
 or decode is the record's window with the micro-op's slot, and its target is the
 record's target when ``pred_taken`` is set and zero otherwise. An assertion at
-the write port checks that ``pc[4:1]`` equals ``slot`` and that no other lane
-carries a target, so the rebuilt fields are exact.
+the write port checks that ``pc[4:1]`` equals ``slot`` and that a lane without
+``pred_taken`` carries no target, so the rebuilt fields are exact.
 
 Sequencer micro-ops get records of their own that keep the whole PC, because a
 trap-entry routine carries the trap PC together with the slot of the
 instruction that the redirect named.
 
-A record is freed once the last entry that names it has moved to the output.
-The record of that entry is kept, since the next write may continue it. A write
+A record is freed once every entry that names it has moved to the output. The
+record of the last entry moved out is kept, since the next write may continue
+it. A write
 must find room for its entries and for the records it starts, so a long run of
 blocks with one or two micro-ops can hold the queue below 64 entries. A rolled
-back routine also takes its records back.
+back routine also takes its records back. With no visible entry waiting past the
+output, at most two records are in use (the last one moved out and that of a
+hidden routine), so a write always finds the 8 records it may need.
 
 Write rules
 ~~~~~~~~~~~

@@ -678,6 +678,12 @@ module cfe_uop_queue
       out_load && !pass_write && (stored_count != '0)
       |-> BlockW'(stored_last_block - stored_block[0]) < BlockW'(stored_count));
 
+  // With nothing visible waiting, only the last record moved out and that of a
+  // hidden routine are in use, so a write never waits for records forever.
+  a_records_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (head_ptr_q == vis_ptr_q) |-> block_free >= (BlockW + 1)'(Blocks - 2));
+
   a_pass_after_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_write && (hidden != '0) |-> sel_seq);
 
