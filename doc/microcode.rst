@@ -320,22 +320,38 @@ The pipeline has three stages:
   micro-op queue
 
 A start is registered, so the first micro-ops leave Q2 three cycles after the
-start is accepted (rename ready). Q0 issues one group of up to 4 words per
-cycle and cuts a group after a word that hits a detour entry. A jump, an end
-or a disagreement with a detour hint is seen in Q1 and costs one dead Q0
-cycle. A word with ``n`` copies is expanded in Q2 at 4 micro-ops per cycle, so
-count loops run at 4 per cycle. Q2 hands over the micro-ops of one Q0 group at
-a time.
+start is accepted (rename ready), unless Q2 holds them to fill a group.
 
-Two routines in a row leave one dead Q0 cycle between them, because the end
-of the first is seen in Q1.
+Q0 issues one group of up to 4 words per cycle. The ROM answers within Q0, so
+Q0 reads the sequencing of ROM words itself. It cuts a group after a ROM end or
+jump, follows a ROM jump in the next cycle, and begins the next routine in the
+cycle after the group with the end. A group is also cut after a word that hits
+a detour entry. Patch RAM words arrive in Q1, so these cases are checked there
+and cost one dead Q0 cycle:
+
+* a jump or an end in a patch word
+* a ROM end that follows a patch word in its group
+* a patch word that disagrees with a detour hint
+
+Q2 expands a word with ``n`` copies at 4 micro-ops per cycle, so count loops run
+at 4 per cycle. It packs across group boundaries. Lanes are filled first from a
+carry of up to 3 micro-ops left by the previous beat, then from the current
+beat, and what does not fit 4 lanes stays in the carry. A part-filled group is
+sent only for the routine's last micro-ops, or when a 4-word group waits in Q1
+behind it. Two routines never share a group.
+
+With rename ready and the next start waiting, routines therefore follow each
+other with no dead cycle, and an unpatched routine of ``n`` micro-ops leaves
+the sequencer in ``ceil(n/4)`` consecutive cycles.
 
 Example: an aligned 8-word routine ``w0`` to ``w7`` takes two Q0 cycles. A patch
 adds one word ``q`` after ``w1``: entry ``ADDR = w1``, ``TARGET = p``, detour of
 length 1 returning to ``w2``. The patched ``w1`` (patch word ``p``) jumps to
 ``0x800 + p + 1``, where ``q`` jumps back to ``w2``. Q0 then fetches ``w0``
-and ``w1``, then ``q``, then ``w2`` to ``w5``, then ``w6`` and ``w7``: four
-cycles, 2 more than the unpatched routine.
+and ``w1``, then ``q``, then ``w2`` to ``w5``, then ``w6`` and ``w7``. Q2 holds
+``w0`` and ``w1``, sends them with ``q`` once ``w2`` to ``w5`` wait in Q1, and
+the routine leaves in 3 consecutive cycles (``ceil(9/4)``), ending 2 cycles
+after the unpatched one.
 
 Interface to the patch unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -365,8 +381,9 @@ through these ports (types from ``cfe_ucode_pkg``):
 Measured cost
 ~~~~~~~~~~~~~
 
-The unit testbench measures trap routine 2 (8 aligned words) from its first
-to its last micro-op with rename always ready:
+The unit testbench measures the trap routine of an illegal instruction taken
+in M (13 aligned words at 0x420) from the cycle its start is accepted to its
+last micro-op, with rename always ready:
 
 .. list-table::
    :header-rows: 1
@@ -375,24 +392,25 @@ to its last micro-op with rename always ready:
      - Cycles
      - Extra
    * - unpatched
-     - 2
+     - 5
      - 0
    * - one word substituted in place
-     - 2
+     - 5
      - 0
    * - aligned block of 4 words substituted in place (mask 3)
-     - 2
+     - 5
      - 0
    * - one word added after ``w1`` with a detour entry
-     - 4
-     - 2
-   * - the same patch without the detour fields
      - 6
-     - 4
-   * - the same patch with a wrong detour return address
-     - 5
+     - 1
+   * - the same patch without the detour fields
+     - 8
      - 3
+   * - the same patch with a wrong detour return address
+     - 7
+     - 2
 
+With the detour the 14 micro-ops leave in 4 consecutive cycles.
 A whole-register load of 8 registers (9 micro-ops) takes 3 cycles.
 
 Routines

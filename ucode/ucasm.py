@@ -21,7 +21,10 @@ CLASSES = {"x": 1, "f": 2, "v": 3}
 FIELDS = {"rd": 0, "rs1": 1, "rs2": 2, "rs3": 3}
 SEQ = {"next": 0, "jump": 1, "end": 2, "serial": 3}
 COUNT = {"once": 0, "nf": 1, "nr": 2}
-IMM_NONE, IMM_WORD, IMM_INST, IMM_OFFSET = 0, 1, 2, 3
+IMM_NONE, IMM_WORD, IMM_CONTEXT, IMM_OFFSET = 0, 1, 2, 3
+CONTEXT_WORDS = {"inst": 0, "cause": 1, "tval_lo": 2, "tval_hi": 3}
+TRAP_PRIVS = {"m": 0, "s": 1}
+TRAP_KINDS = {"exc": 0, "int": 1}
 
 
 class AsmError(Exception):
@@ -93,6 +96,24 @@ def encode(fields):
     return word
 
 
+def expand_call(macros, number_, tokens, depth=0):
+    if depth > 8:
+        raise AsmError(f"line {number_}: macros nest too deep")
+    params, body = macros[tokens[0]]
+    if len(tokens) - 1 != len(params):
+        raise AsmError(f"line {number_}: {tokens[0]} takes {len(params)} arguments")
+    out = []
+    for body_number, body_line in body:
+        for name, arg in zip(params, tokens[1:]):
+            body_line = re.sub(r"\\" + name + r"\b", arg, body_line)
+        body_tokens = body_line.split()
+        if body_tokens[0] in macros:
+            out.extend(expand_call(macros, body_number, body_tokens, depth + 1))
+        else:
+            out.append((body_number, body_line))
+    return out
+
+
 def expand_macros(lines):
     macros = {}
     out = []
@@ -113,16 +134,20 @@ def expand_macros(lines):
             current[2].append((number_, line))
             continue
         if tokens[0] in macros:
-            params, body = macros[tokens[0]]
-            if len(tokens) - 1 != len(params):
-                raise AsmError(f"line {number_}: {tokens[0]} takes {len(params)} arguments")
-            for body_number, body_line in body:
-                for name, arg in zip(params, tokens[1:]):
-                    body_line = body_line.replace("\\" + name, arg)
-                out.append((body_number, body_line))
+            out.extend(expand_call(macros, number_, tokens))
             continue
         out.append((number_, line))
     return out
+
+
+def trap_index(tokens, number_):
+    try:
+        priv, kind, code = TRAP_PRIVS[tokens[1]], TRAP_KINDS[tokens[2]], int(tokens[3], 0)
+    except (KeyError, IndexError, ValueError) as exc:
+        raise AsmError(f"line {number_}: expected .trap m|s exc|int CODE") from exc
+    if not 0 <= code <= 15:
+        raise AsmError(f"line {number_}: trap code {code} is not 0 to 15")
+    return (priv << 5) | (kind << 4) | code
 
 
 def assemble(source, entries):
@@ -146,7 +171,7 @@ def assemble(source, entries):
             pc = entries[tokens[1]]
             labels[tokens[1]] = pc
         elif head == ".trap":
-            pc = entries["UcTrapBase"] + TRAP_STRIDE * number(tokens[1], equs)
+            pc = entries["UcTrapBase"] + TRAP_STRIDE * trap_index(tokens, number_)
         elif head.endswith(":"):
             labels[head[:-1]] = pc
         else:
@@ -203,8 +228,9 @@ def parse_word(tokens, ops, equs, number_):
                 elif key == "imm":
                     if value == "none":
                         fields["imm"] = IMM_NONE
-                    elif value == "inst":
-                        fields["imm"] = IMM_INST
+                    elif value in CONTEXT_WORDS:
+                        fields["imm"] = IMM_CONTEXT
+                        fields["value"] = CONTEXT_WORDS[value]
                     elif value == "offset":
                         fields["imm"] = IMM_OFFSET
                     else:
@@ -220,8 +246,9 @@ def parse_word(tokens, ops, equs, number_):
             i += 1
     except (AsmError, KeyError, IndexError) as exc:
         raise AsmError(f"line {number_}: {exc}") from exc
-    if target is not None and fields["imm"] == IMM_WORD:
-        raise AsmError(f"line {number_}: a jump word holds its target in VALUE, so imm=<number> is not allowed")
+    if target is not None and fields["imm"] in (IMM_WORD, IMM_CONTEXT):
+        raise AsmError(f"line {number_}: a jump word holds its target in VALUE, so its imm can be "
+                       "none or offset only")
     return fields, target
 
 

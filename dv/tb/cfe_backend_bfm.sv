@@ -66,6 +66,7 @@ module cfe_backend_bfm
   bit trap_rvc;
   logic [SlotW-1:0] trap_slot;
   int unsigned trap_resume_ptr;
+  cfe_redirect_t trap_redir;
   pending_t pend;
   bit redirect_now;
   bit discard_prev;
@@ -219,6 +220,7 @@ module cfe_backend_bfm
     if (pend.expect_trap) begin
       cur = CurTrap;
       trap_resume_ptr = pend.next_ptr;
+      trap_redir = pend.redir;
     end
     // The block of a trapping instruction is reported only after the resume that
     // ends the trap-entry routine, because that redirect names it too
@@ -407,7 +409,7 @@ module cfe_backend_bfm
       cur_first = u;
       cur_pred_taken = 0;
       if (cur == CurTrap) begin
-        if (!model.expand_trap(trap_cls, trap_pc, trap_rvc, trap_slot, u.gen, exp_q, why)) begin
+        if (!model.expand_trap(trap_redir, u.gen, exp_q, why)) begin
           fail(why);
           return;
         end

@@ -181,8 +181,10 @@ package cfe_ref_model_pkg;
 
     // Expands one routine under image g. Returns 0 when the routine does not end
     // within MaxRoutineWords words or reads a word that was never written.
+    // trap_words holds context words 3 to 1 of a trap-entry routine.
     function bit expand_routine(logic [11:0] entry, logic [31:0] inst, logic [7:0] g,
-                                ref cfe_uop_t q[$], output string why);
+                                ref cfe_uop_t q[$], output string why,
+                                input logic [95:0] trap_words = '0);
       logic [11:0] a = entry;
       bit first = 1;
       for (int w = 0; w < MaxRoutineWords; w++) begin
@@ -216,7 +218,7 @@ package cfe_ref_model_pkg;
             end
             2'd2: begin
               u.use_imm = 1;
-              u.imm = inst;
+              u.imm = (word[1:0] == 2'd0) ? inst : trap_words[32*(int'(word[1:0])-1)+:32];
             end
             2'd3: begin
               u.use_imm = 1;
@@ -384,16 +386,18 @@ package cfe_ref_model_pkg;
 
     // Trap-entry routine for an exception redirect
     // The routine carries the redirect's target as pc, and its slot and rvc
-    function bit expand_trap(cfe_trap_e cls, logic [VaW-1:0] pc, bit rvc, logic [SlotW-1:0] slot,
-                             logic [7:0] g, ref cfe_uop_t q[$], output string why);
+    function bit expand_trap(cfe_redirect_t r, logic [7:0] g, ref cfe_uop_t q[$],
+                             output string why);
       cfe_uop_t rq[$];
-      logic [11:0] entry = UcTrapBase + 12'(16 * int'(cls));
-      if (!expand_routine(entry, 32'h0, g, rq, why)) return 0;
+      logic [5:0] index = {r.trap_priv == PrivS, r.trap_intr, r.trap};
+      logic [11:0] entry = UcTrapBase + 12'(16 * int'(index));
+      logic [95:0] words = {r.trap_value, r.trap_intr, 27'b0, r.trap};
+      if (!expand_routine(entry, 32'h0, g, rq, why, words)) return 0;
       foreach (rq[k]) begin
         cfe_uop_t u = rq[k];
-        u.pc   = pc;
-        u.rvc  = rvc;
-        u.slot = slot;
+        u.pc   = r.target;
+        u.rvc  = r.rvc;
+        u.slot = r.slot;
         q.push_back(u);
       end
       return 1;

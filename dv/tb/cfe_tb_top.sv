@@ -482,6 +482,8 @@ module cfe_tb_top;
   // entry, with rename ready
   real routine_uops_mean;  // micro-ops per measured instance, set by routine_time
   real routine_ideal_mean;  // cycles per instance at 4 micro-ops per cycle
+  int unsigned routine_slow;  // instances that took more than ceil(n/4) cycles
+  int unsigned routine_worst;  // cycles over ceil(n/4) of the slowest instance
 
   task automatic routine_time(logic [11:0] entry, int unsigned instances, output real mean,
                               output int unsigned seen);
@@ -493,6 +495,8 @@ module cfe_tb_top;
     longint unsigned redirects = u_backend.n_redirects;
     longint unsigned insts = u_backend.n_insts;
     seen = 0;
+    routine_slow = 0;
+    routine_worst = 0;
     while (seen < instances && !u_backend.done && !u_backend.failed && !test_failed) begin
       @(posedge clk);
       if (u_backend.n_insts != insts) begin
@@ -502,9 +506,18 @@ module cfe_tb_top;
             u_backend.model.trace[last_idx].len != 0) begin
           dec_result_t r = u_backend.model.decode_plain(last_idx);
           if (r.kind == KindUcode && r.entry == entry) begin
-            total += u_backend.cycle - prev_end;
+            longint unsigned took = u_backend.cycle - prev_end;
+            longint unsigned ideal = (u_backend.n_uops - prev_uops + 3) / 4;
+            total += took;
             total_uops += u_backend.n_uops - prev_uops;
-            total_ideal += (u_backend.n_uops - prev_uops + 3) / 4;
+            total_ideal += ideal;
+            if (took > ideal) begin
+              if (routine_slow < 5)
+                $display("[tb] routine 0x%03h ending at cycle %0d took %0d cycles, %0d at 4 per cycle",
+                         entry, u_backend.cycle, took, ideal);
+              routine_slow++;
+              if (int'(took - ideal) > routine_worst) routine_worst = int'(took - ideal);
+            end
             seen++;
           end
         end
@@ -536,9 +549,12 @@ module cfe_tb_top;
       return;
     end
     $display(
-        "TARGET routine %s: routine 0x%03h delivers %0.1f micro-ops in %0.1f cycles, %0.1f cycles at 4 per cycle %s",
-        label, entry, routine_uops_mean, cycles, routine_ideal_mean, verdict(
-        cycles <= routine_ideal_mean));
+        "TARGET routine %s: routine 0x%03h delivers %0.1f micro-ops in %0.1f cycles, %0.1f cycles at 4 per cycle, %0d of %0d instances slower (worst by %0d) %s",
+        label, entry, routine_uops_mean, cycles, routine_ideal_mean, routine_slow, seen,
+        routine_worst, verdict(routine_slow == 0));
+    if (routine_slow != 0)
+      fail($sformatf("routine 0x%03h: %0d of %0d instances took more than ceil(n/4) cycles",
+                     entry, routine_slow, seen));
     run_to_end();
   endtask
 

@@ -30,11 +30,18 @@ package cfe_ucode_pkg;
   } cfe_ucount_e;
 
   typedef enum logic [1:0] {
-    ImmNone   = 2'd0,
-    ImmWord   = 2'd1,
-    ImmInst   = 2'd2,
-    ImmOffset = 2'd3
+    ImmNone    = 2'd0,
+    ImmWord    = 2'd1,
+    ImmContext = 2'd2,  // context word value[1:0]
+    ImmOffset  = 2'd3
   } cfe_uimm_e;
+
+  typedef enum logic [1:0] {
+    CtxInst   = 2'd0,
+    CtxCause  = 2'd1,
+    CtxTvalLo = 2'd2,
+    CtxTvalHi = 2'd3
+  } cfe_uctx_e;
 
   typedef enum logic [1:0] {
     FieldRd  = 2'd0,

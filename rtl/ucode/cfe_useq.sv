@@ -33,6 +33,8 @@ module cfe_useq
   localparam int unsigned TotalW = 6;  // micro-ops of a group, up to 32
   localparam int unsigned CopyIdxW = 3;
   localparam int unsigned TrapShift = 4;  // trap routines are 16 words apart
+  localparam int unsigned TrapIndexW = 6;  // target privilege, interrupt, code
+  localparam int unsigned CtxWords = 4;
   localparam logic [LaneNumW-1:0] FullGroup = LaneNumW'(UcBanks);
 
   // REGISTER AND FIELD HELPERS
@@ -103,13 +105,18 @@ module cfe_useq
   assign next_start        = start_buf_valid_q ? start_buf_q : port_start;
 
   // TRAP START
-  cfe_seq_start_t trap_start_q;
-  logic           trap_pend_q;
-  cfe_seq_start_t trap_start;
+  cfe_seq_start_t                  trap_start_q;
+  logic                            trap_pend_q;
+  cfe_seq_start_t                  trap_start;
+  logic           [          31:0] trap_cause_q;  // cause word, context word 1
+  logic           [     XlenW-1:0] trap_value_q;
+  logic           [TrapIndexW-1:0] trap_index;
+
+  assign trap_index = {redirect_i.trap_priv == PrivS, redirect_i.trap_intr, redirect_i.trap};
 
   always_comb begin
     trap_start         = '0;
-    trap_start.entry   = UcTrapBase + (UaddrW'(redirect_i.trap) << TrapShift);
+    trap_start.entry   = UcTrapBase + (UaddrW'(trap_index) << TrapShift);
     trap_start.pc      = redirect_i.target;
     trap_start.rvc     = redirect_i.rvc;
     trap_start.ftq_idx = redirect_i.ftq_idx;
@@ -152,7 +159,8 @@ module cfe_useq
   // Q1 CHECK
   // The group is cut after its first word that does not fall through. Its
   // successor is compared with the address Q0 is fetching, and on a mismatch Q0
-  // refetches from the successor, which is the one dead cycle of a jump.
+  // refetches from the successor, which is the one dead cycle of a patch jump.
+  // A group whose end Q0 already saw is not checked, since Q0 has moved on.
   cfe_uword_t [UcBanks-1:0] q1_word;
   logic [UcBanks-1:0][UaddrW-1:0] q1_succ;
   logic [UcBanks-1:0] q1_keep;
@@ -192,15 +200,33 @@ module cfe_useq
   assign check_redirect = q1_valid_q && q1_tail_q && !q1_ends && (q1_group_succ != fetch_pc_q);
 
   // Q2 EXPANSION STATE
-  logic q2_last_beat;
-  logic q2_fire;
-  logic q2_accept;
-  logic q1_advance;
-  logic q1_free;
+  localparam int unsigned CarryW = 2;  // up to 3 parked micro-ops
+  localparam int unsigned LaneMax = 2 * SeqLanes - 1;  // carry and beat together
+
+  cfe_uop_t [SeqLanes-2:0] carry_q;
+  cfe_uop_t [SeqLanes-1:0] beat_uop;
+  logic     [  CarryW-1:0] carry_count_q;
+  logic                    carry_trap_q;
+  logic     [LaneNumW-1:0] q2_beat;  // group micro-ops offered this cycle
+  logic     [LaneNumW-1:0] lane_count;  // carry plus beat, up to 7
+  logic                    q2_end_view;  // this beat holds the routine's last micro-op
+  logic                    q2_join;  // the beat may share the group with the carry
+  logic                    q2_park;
+  logic                    q2_full_next;  // a group of four words waits in Q1
+  logic                    q2_used;  // the beat leaves Q2 this cycle
+  logic                    q2_group_done;
+  logic     [LaneNumW-1:0] carry_next;
+  logic                    carry_end_q;  // the carry holds a routine's last micro-op
+  cfe_uop_t [ LaneMax-1:0] cat_uop;
+  logic                    q2_last_beat;
+  logic                    q2_fire;
+  logic                    q2_accept;
+  logic                    q1_advance;
+  logic                    q1_free;
 
   assign q2_last_beat = (q2_ptr_q + TotalW'(SeqLanes)) >= q2_total_q;
-  assign q2_fire      = q2_valid_q && seq_ready_i && !flush_i.valid && !redirect_i.valid;
-  assign q2_accept    = !q2_valid_q || (q2_fire && q2_last_beat);
+  assign q2_fire      = seq_valid_o && seq_ready_i && !flush_i.valid && !redirect_i.valid;
+  assign q2_accept    = !q2_valid_q || q2_group_done;
   assign q1_advance   = q1_valid_q && q2_accept;
   assign q1_free      = !q1_valid_q || q1_advance;
 
@@ -209,12 +235,15 @@ module cfe_useq
   logic begin_trap;
   logic begin_start;
   logic q0_issue;
+  logic q0_end_issue;
+  logic q0_end;  // group ends on a ROM word, so the next routine can begin
 
-  assign fetch_free = !run_q || check_stop;
+  assign fetch_free = !run_q || check_stop || q0_end_issue;
   assign begin_trap = trap_pend_q && !commit_pending_i && fetch_free;
   assign begin_start = (start_buf_valid_q || take_any) && !trap_pend_q && !commit_pending_i &&
                        fetch_free && !flush_i.valid;
   assign q0_issue = run_q && q1_free && !check_stop && !check_redirect;
+  assign q0_end_issue = q0_issue && q0_end;
 
   // Q0 ADDRESSES AND CAM
   logic [   UcBanks-1:0][   UaddrW-1:0] bank_addr;
@@ -258,9 +287,27 @@ module cfe_useq
       .word_o(rom_word)
   );
 
+  cfe_uword_t     [UcBanks-1:0]             rom_entry;
+  cfe_useq_kind_e [UcBanks-1:0]             rom_seq;
+  logic           [UcBanks-1:0][UaddrW-1:0] rom_value;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < UcBanks; bank++) begin
+      rom_entry[bank] = cfe_uword_t'(rom_word[bank]);
+      rom_seq[bank]   = rom_entry[bank].seq;
+      rom_value[bank] = rom_entry[bank].value;
+    end
+  end
+
+  // Sequencing of ROM words is read in Q0, so that an end or a jump costs no
+  // cycle. A patch word is read a cycle later and checked in Q1, and an end
+  // behind it is left to that check.
   always_comb begin
     logic found;
+    logic patch_before;
     found         = 1'b0;
+    patch_before  = 1'b0;
+    q0_end        = 1'b0;
     q0_limit      = detour_q ? LaneNumW'(detour_len_q) + LaneNumW'(1) : FullGroup;
     q0_num        = q0_limit;
     q0_detour     = 1'b0;
@@ -286,7 +333,13 @@ module cfe_useq
           q0_next_pc = {
             1'b1, (UaddrW - 1 - PatchIdxW)'(0), cam_result_i[bank].index + PatchIdxW'(1)
           };
+        end else if (!bank_patch[bank] && rom_seq[bank] != SeqNext) begin
+          found = 1'b1;
+          q0_num = LaneNumW'(lane + 1);
+          q0_end = !patch_before && rom_seq[bank] inside {SeqEnd, SeqEndSerial};
+          q0_next_pc = (rom_seq[bank] == SeqJump) ? rom_value[bank] : q0_next_pc;
         end
+        patch_before = patch_before || bank_patch[bank];
       end
     end
     for (int unsigned bank = 0; bank < UcBanks; bank++) begin
@@ -317,7 +370,7 @@ module cfe_useq
   // CONTROL FLOPS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_buf_valid_q <= 1'b0;
+      start_buf_valid_q <= '0;
       trap_pend_q       <= 1'b0;
       run_q             <= 1'b0;
       ctx_trap_q        <= 1'b0;
@@ -340,18 +393,21 @@ module cfe_useq
       q2_serial_q       <= 1'b0;
       q2_ptr_q          <= '0;
       q2_total_q        <= '0;
+      carry_count_q     <= '0;
+      carry_trap_q      <= 1'b0;
+      carry_end_q       <= 1'b0;
     end else if (redirect_i.valid) begin
       start_buf_valid_q <= 1'b0;
       trap_pend_q       <= redirect_i.kind == RedirException;
       run_q             <= 1'b0;
       q1_valid_q        <= 1'b0;
       q2_valid_q        <= 1'b0;
+      carry_count_q     <= '0;
+      carry_end_q       <= 1'b0;
     end else begin
       // start buffer
-      if (flush_i.valid || begin_start) begin
-        start_buf_valid_q <= 1'b0;
-      end else if (take_any) begin
-        start_buf_valid_q <= 1'b1;
+      if (flush_i.valid || begin_start || take_any) begin
+        start_buf_valid_q <= !flush_i.valid && !begin_start;
       end
       if (begin_trap) begin
         trap_pend_q <= 1'b0;
@@ -366,14 +422,13 @@ module cfe_useq
         fetch_pc_q    <= begin_trap ? trap_start_q.entry : next_start.entry;
         fetch_first_q <= 1'b1;
         detour_q      <= 1'b0;
-      end else if (flush_i.valid && !ctx_trap_q) begin
-        run_q <= 1'b0;
-      end else if (check_stop) begin
+      end else if ((flush_i.valid && !ctx_trap_q) || check_stop) begin
         run_q <= 1'b0;
       end else if (check_redirect) begin
         fetch_pc_q <= q1_group_succ;
         detour_q   <= 1'b0;
       end else if (q0_issue) begin
+        run_q         <= !q0_end;
         fetch_pc_q    <= q0_next_pc;
         fetch_first_q <= 1'b0;
         detour_q      <= q0_detour;
@@ -386,7 +441,7 @@ module cfe_useq
         q1_valid_q <= 1'b0;
       end else if (q0_issue && !(flush_i.valid && !ctx_trap_q)) begin
         q1_valid_q <= 1'b1;
-        q1_tail_q  <= 1'b1;
+        q1_tail_q  <= !q0_end;
         q1_trap_q  <= ctx_trap_q;
         q1_first_q <= fetch_first_q;
         q1_base_q  <= fetch_pc_q;
@@ -414,11 +469,24 @@ module cfe_useq
         q2_serial_q <= q1_serial;
         q2_ptr_q    <= '0;
         q2_total_q  <= q1_total;
+      end else if (q2_group_done) begin
+        q2_valid_q <= 1'b0;
+      end else if (q2_used) begin
+        q2_ptr_q <= q2_ptr_q + TotalW'(SeqLanes);
+      end
+
+      // Q2 carry
+      if (flush_i.valid && !(q2_join ? q2_trap_q : carry_trap_q)) begin
+        carry_count_q <= '0;
+        carry_end_q   <= 1'b0;
+      end else if (q2_park) begin
+        carry_count_q <= CarryW'(lane_count);
+        carry_trap_q  <= q2_trap_q;
       end else if (q2_fire) begin
-        if (q2_last_beat) begin
-          q2_valid_q <= 1'b0;
-        end else begin
-          q2_ptr_q <= q2_ptr_q + TotalW'(SeqLanes);
+        carry_count_q <= CarryW'(carry_next);
+        carry_end_q   <= q2_join && q2_end_view && carry_next != '0;
+        if (q2_join) begin
+          carry_trap_q <= q2_trap_q;
         end
       end
     end
@@ -431,6 +499,8 @@ module cfe_useq
     end
     if (redirect_i.valid) begin
       trap_start_q <= trap_start;
+      trap_cause_q <= {redirect_i.trap_intr, 27'b0, redirect_i.trap};
+      trap_value_q <= redirect_i.trap_value;
     end
     if (begin_trap || begin_start) begin
       ctx_q <= begin_trap ? trap_start_q : next_start;
@@ -438,6 +508,11 @@ module cfe_useq
     if (q0_issue) begin
       q1_rom_q <= rom_word;
       q1_ctx_q <= ctx_q;
+    end
+    if (q2_park) begin
+      carry_q <= cat_uop[SeqLanes-2:0];
+    end else if (q2_fire) begin
+      carry_q <= cat_uop[LaneMax-1:SeqLanes];
     end
     if (q1_advance) begin
       q2_word_q   <= q1_word;
@@ -447,9 +522,41 @@ module cfe_useq
     end
   end
 
+  // CONTEXT WORDS
+  // The trap words are read from the one trap register, because any redirect that
+  // could replace it also empties every stage.
+  logic [CtxWords-1:0][31:0] context_word;
+
+  always_comb begin
+    context_word          = '0;
+    context_word[CtxInst] = q2_ctx_q.inst;
+    if (q2_trap_q) begin
+      context_word[CtxCause]  = trap_cause_q;
+      context_word[CtxTvalLo] = trap_value_q[31:0];
+      context_word[CtxTvalHi] = trap_value_q[63:32];
+    end
+  end
+
+  // Q2 PACKING
+  // Lanes are taken from the carry, then from the beat. Every beat is used up in
+  // its cycle, and what does not fit four lanes waits in the carry. A part-filled
+  // group goes out only at the routine's end, or when a full group waits in Q1
+  // behind it, because holding it then would only delay the routine's end. A
+  // carry that ends a routine goes out alone, so two routines never share a group.
+  assign q2_join = q2_valid_q && !carry_end_q;
+  assign q2_beat = !q2_join ? '0 : q2_last_beat ? LaneNumW'(q2_total_q - q2_ptr_q) : FullGroup;
+  assign lane_count = LaneNumW'(carry_count_q) + q2_beat;
+  assign q2_end_view = (q2_join && q2_end_q && q2_last_beat) || carry_end_q;
+  assign q2_full_next = q1_valid_q && q1_num_q == FullGroup;
+  assign seq_valid_o = lane_count >= FullGroup ||
+                       ((q2_end_view || q2_full_next) && lane_count != '0);
+  assign q2_park = q2_join && !seq_valid_o;
+  assign q2_used = q2_park || (q2_fire && q2_join);
+  assign q2_group_done = q2_used && q2_last_beat;
+  assign carry_next = (lane_count > FullGroup) ? lane_count - FullGroup : '0;
+
   // Q2 FILL
   always_comb begin
-    seq_group_o = '0;
     for (int unsigned out = 0; out < SeqLanes; out++) begin
       logic       [  TotalW-1:0] index;
       logic       [  TotalW-1:0] start;
@@ -487,10 +594,10 @@ module cfe_useq
       uop.rs3 = field_reg(word.rs3, q2_ctx_q.inst, offset);
       uop.use_imm = word.imm != ImmNone;
       unique case (word.imm)
-        ImmWord:   uop.imm = {{(32 - UaddrW) {word.value[UaddrW-1]}}, word.value};
-        ImmInst:   uop.imm = q2_ctx_q.inst;
-        ImmOffset: uop.imm = 32'(offset);
-        default:   uop.imm = '0;
+        ImmWord:    uop.imm = {{(32 - UaddrW) {word.value[UaddrW-1]}}, word.value};
+        ImmContext: uop.imm = context_word[word.value[1:0]];
+        ImmOffset:  uop.imm = 32'(offset);
+        default:    uop.imm = '0;
       endcase
       uop.aux = {
         q2_ctx_q.inst[28:26],
@@ -510,14 +617,33 @@ module cfe_useq
       uop.from_patch = q2_patch_q[lane];
       uop.serialize = q2_serial_q && uop.last;
       uop.gen = gen_i;
-
-      seq_group_o.valid[out] = q2_valid_q && index < q2_total_q;
-      seq_group_o.uop[out] = uop;
+      beat_uop[out] = uop;
     end
   end
 
-  assign seq_valid_o = q2_valid_q;
-  assign idle_o      = !run_q && !q1_valid_q && !q2_valid_q;
+  // Carry first, then the beat
+  always_comb begin
+    for (int unsigned out = 0; out < LaneMax; out++) begin
+      logic [CarryW-1:0] from_beat;
+      from_beat = CarryW'(out) - carry_count_q;
+      if (out < SeqLanes - 1 && LaneNumW'(out) < LaneNumW'(carry_count_q)) begin
+        cat_uop[out] = carry_q[CarryW'(out)];
+      end else begin
+        cat_uop[out] = beat_uop[from_beat];
+      end
+    end
+  end
+
+  always_comb begin
+    seq_group_o = '0;
+    for (int unsigned out = 0; out < SeqLanes; out++) begin
+      seq_group_o.valid[out] = seq_valid_o && LaneNumW'(out) < lane_count;
+      seq_group_o.uop[out] = cat_uop[out];
+      seq_group_o.uop[out].gen = gen_i;
+    end
+  end
+
+  assign idle_o = !run_q && !q1_valid_q && !q2_valid_q && carry_count_q == '0;
 
   // EVENTS
   logic [GenW-1:0] gen_q;
@@ -563,6 +689,18 @@ module cfe_useq
 
   a_start_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_buf_valid_q |-> !take_any);
+
+  a_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_valid_o |-> (&seq_group_o.valid) || q2_end_view || q2_full_next);
+
+  a_carry_no_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    q2_park |-> !q2_end_view && lane_count < FullGroup);
+
+  a_carry_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    carry_end_q |-> seq_valid_o && lane_count == LaneNumW'(carry_count_q));
 
   a_group_nonempty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) q2_valid_q |-> q2_total_q != '0);

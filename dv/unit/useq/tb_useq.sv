@@ -229,8 +229,8 @@ module tb_useq;
     return decode_sel9({sel[4:3], 1'b1, 3'b000, sel[2:0]}, inst, offset);
   endfunction
 
-  // Expected micro-ops of one routine
-  task automatic expand(input cfe_seq_start_t s, ref cfe_uop_t q[$]);
+  // Expected micro-ops of one routine. trap_words holds context words 3 to 1.
+  task automatic expand(input cfe_seq_start_t s, input logic [95:0] trap_words, ref cfe_uop_t q[$]);
     logic [11:0] a;
     bit          first;
     int          guard;
@@ -269,7 +269,7 @@ module tb_useq;
           end
           2'd2: begin
             u.use_imm = 1;
-            u.imm     = s.inst;
+            u.imm     = (w[1:0] == 2'd0) ? s.inst : trap_words[32*(int'(w[1:0])-1)+:32];
           end
           2'd3: begin
             u.use_imm = 1;
@@ -301,18 +301,30 @@ module tb_useq;
     end
   endtask
 
+  // Entry of the trap routine for a target privilege, interrupt flag and code
+  function automatic logic [11:0] trap_entry(input bit to_s, input bit intr,
+                                             input logic [3:0] code);
+    return UcTrapBase + 12'(16 * int'({to_s, intr, code}));
+  endfunction
+
   // EXPECTED STARTS AND THE QUEUE MODEL
   typedef struct {
     cfe_seq_start_t start;
     bit             trap;
+    logic [95:0]    trap_words;
   } start_rec_t;
 
-  start_rec_t           starts_q                                         [$];
-  cfe_uop_t             exp_q                                            [$];
+  start_rec_t           starts_q                                                         [$];
+  cfe_uop_t             exp_q                                                            [$];
   bit                   in_routine = 0;
   bit                   cur_trap = 0;
   int                   routine_first_cycle = 0;
   int                   last_routine_cycles = 0;
+  int                   last_routine_end = 0;
+  int                   routine_uops = 0;
+  logic          [11:0] rec_entry;
+  bit                   rate_check = 0;  // every routine in ceil(n/4) cycles, none apart
+  int                   rate_prev_end = 0;
   int                   routines_done = 0;
   int                   uops_seen = 0;
   int                   patch_uops_seen = 0;
@@ -409,6 +421,124 @@ module tb_useq;
     end
   endtask
 
+  // BACK-END MODEL OF TRAP ENTRY AND RETURN
+  // Runs the delivered micro-ops on a few CSRs, so that the routines are also
+  // checked against the privileged architecture and not only against the ROM image.
+  localparam logic [11:0] CsrSstatus = 12'h100;
+  localparam logic [11:0] CsrStvec = 12'h105;
+  localparam logic [11:0] CsrSepc = 12'h141;
+  localparam logic [11:0] CsrScause = 12'h142;
+  localparam logic [11:0] CsrStval = 12'h143;
+  localparam logic [11:0] CsrMstatus = 12'h300;
+  localparam logic [11:0] CsrMtvec = 12'h305;
+  localparam logic [11:0] CsrMepc = 12'h341;
+  localparam logic [11:0] CsrMcause = 12'h342;
+  localparam logic [11:0] CsrMtval = 12'h343;
+  localparam logic [63:0] SstatusMask = 64'h0000_0000_0000_0122;  // SIE, SPIE, SPP
+  localparam logic [63:0] StatusFields = 64'h0000_0000_0002_19AA;  // the xIE, xPIE, xPP and MPRV bits
+
+  bit               exec_on = 0;
+  logic      [63:0] x_reg       [64];
+  logic      [63:0] x_csr       [logic [11:0]];
+  cfe_priv_e        x_priv;
+  logic      [63:0] x_pc;
+  int               x_jumps = 0;
+
+  function automatic logic [63:0] csr_read(input logic [11:0] a);
+    if (a == CsrSstatus) return csr_read(CsrMstatus) & SstatusMask;
+    return x_csr.exists(a) ? x_csr[a] : 64'h0;
+  endfunction
+
+  function automatic void csr_write(input logic [11:0] a, input logic [63:0] v);
+    if (a == CsrSstatus)
+      x_csr[CsrMstatus] = (csr_read(CsrMstatus) & ~SstatusMask) | (v & SstatusMask);
+    else x_csr[a] = v;
+  endfunction
+
+  function automatic logic [63:0] reg_read(input cfe_reg_t r);
+    return (r.cls == RegInt) ? x_reg[r.idx] : 64'h0;
+  endfunction
+
+  task automatic execute(input cfe_uop_t u);
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] result;
+    bit          write;
+    a      = reg_read(u.rs1);
+    b      = reg_read(u.rs2);
+    result = a;
+    write  = 1;
+    case ({
+      u.unit, u.op
+    })
+      {UnitAlu, 8'hC1} : result = {{32{u.imm[31]}}, u.imm};
+      {UnitAlu, 8'hC2} : result = 64'(u.pc);
+      {
+        UnitAlu, 8'hC3
+      } : begin
+        if (u.imm[1:0] == 2'd3) begin
+          result[7]     = a[3];
+          result[3]     = 1'b0;
+          result[12:11] = x_priv;
+        end else begin
+          result[5] = a[1];
+          result[1] = 1'b0;
+          result[8] = x_priv[0];
+        end
+      end
+      {
+        UnitAlu, 8'hC4
+      } : begin
+        result[3]     = a[7];
+        result[7]     = 1'b1;
+        result[12:11] = PrivU;
+        if (a[12:11] != PrivM) result[17] = 1'b0;
+      end
+      {
+        UnitAlu, 8'hC5
+      } : begin
+        result[1]  = a[5];
+        result[5]  = 1'b1;
+        result[8]  = 1'b0;
+        result[17] = 1'b0;
+      end
+      {UnitAlu, 8'hC6} : result = {u.imm[31], 32'b0, u.imm[30:0]};
+      {UnitAlu, 8'hC7} : result = {u.imm, a[31:0]};
+      {
+        UnitAlu, 8'hC8
+      } :
+      result = {a[63:2], 2'b00} + ((a[1:0] == 2'd1 && b[63]) ? {b[61:0], 2'b00} : 64'h0);
+      {UnitCsr, 8'hC0} : result = csr_read(u.imm[11:0]);
+      {
+        UnitCsr, 8'hC1
+      } : begin
+        csr_write(u.imm[11:0], a);
+        write = 0;
+      end
+      {
+        UnitSystem, 8'hC1
+      } : begin
+        x_pc   = a;
+        x_priv = cfe_priv_e'(u.imm[1:0]);
+        x_jumps++;
+        write = 0;
+      end
+      {
+        UnitSystem, 8'hC0
+      } : begin
+        x_pc   = a;
+        x_priv = (u.imm[1:0] == 2'd3) ? cfe_priv_e'(b[12:11]) : cfe_priv_e'({1'b0, b[8]});
+        x_jumps++;
+        write = 0;
+      end
+      default: begin
+        fail($sformatf("back-end model has no operation unit %0d op %02h", u.unit, u.op));
+        write = 0;
+      end
+    endcase
+    if (write && u.rd.cls == RegInt) x_reg[u.rd.idx] = result;
+  endtask
+
   // Micro-op check against the expansion
   task automatic check_uop(input cfe_uop_t u);
     cfe_uop_t e;
@@ -426,12 +556,15 @@ module tb_useq;
       end
       rec = starts_q.pop_front();
       exp_q.delete();
-      expand(rec.start, exp_q);
+      expand(rec.start, rec.trap_words, exp_q);
       in_routine          = 1;
       cur_trap            = rec.trap;
       routine_first_cycle = cycle;
+      routine_uops        = 0;
+      rec_entry           = rec.start.entry;
     end
     checks++;
+    routine_uops++;
     if (exp_q.size() == 0) begin
       fail("more micro-ops than the expansion");
       return;
@@ -440,11 +573,30 @@ module tb_useq;
     if (u !== e) begin
       fail($sformatf("micro-op mismatch\n  seen     %p\n  expected %p", u, e));
     end
+    if (exec_on) execute(u);
     if (u.last) begin
       if (exp_q.size() != 0)
         fail($sformatf("routine ended with %0d micro-ops missing", exp_q.size()));
       in_routine          = 0;
       last_routine_cycles = cycle - routine_first_cycle + 1;
+      last_routine_end    = cycle;
+      if (rate_check) begin
+        checks++;
+        if (last_routine_cycles != (routine_uops + 3) / 4)
+          fail($sformatf(
+               "routine 0x%03h: %0d micro-ops in %0d cycles",
+               rec_entry,
+               routine_uops,
+               last_routine_cycles
+               ));
+        if (rate_prev_end != 0 && routine_first_cycle != rate_prev_end + 1)
+          fail($sformatf(
+               "routine 0x%03h began %0d cycles after the previous one ended",
+               rec_entry,
+               routine_first_cycle - rate_prev_end
+               ));
+        rate_prev_end = cycle;
+      end
       routines_done++;
     end
   endtask
@@ -527,14 +679,16 @@ module tb_useq;
       // starts, in handshake order, before a flush or redirect of the same cycle drops them
       if (uc_valid && uc_ready) begin
         start_rec_t rec;
-        rec.start = uc_start;
-        rec.trap  = 0;
+        rec.start      = uc_start;
+        rec.trap       = 0;
+        rec.trap_words = '0;
         starts_q.push_back(rec);
       end
       if (dec_valid && dec_ready) begin
         start_rec_t rec;
-        rec.start = dec_start;
-        rec.trap  = 0;
+        rec.start      = dec_start;
+        rec.trap       = 0;
+        rec.trap_words = '0;
         starts_q.push_back(rec);
       end
 
@@ -542,13 +696,15 @@ module tb_useq;
         drop_on_flush(1);
         if (redirect.kind == RedirException) begin
           start_rec_t rec;
-          rec.start         = '0;
-          rec.start.entry   = UcTrapBase + 12'(16 * int'(redirect.trap));
-          rec.start.pc      = redirect.target;
-          rec.start.rvc     = redirect.rvc;
+          rec.start = '0;
+          rec.start.entry =
+              trap_entry(redirect.trap_priv == PrivS, redirect.trap_intr, redirect.trap);
+          rec.trap_words = {redirect.trap_value, redirect.trap_intr, 27'b0, redirect.trap};
+          rec.start.pc = redirect.target;
+          rec.start.rvc = redirect.rvc;
           rec.start.ftq_idx = redirect.ftq_idx;
-          rec.start.slot    = redirect.slot;
-          rec.trap          = 1;
+          rec.start.slot = redirect.slot;
+          rec.trap = 1;
           starts_q.push_back(rec);
         end
       end else if (flush.valid) begin
@@ -732,28 +888,72 @@ module tb_useq;
     req_flush = 1;
   endtask
 
-  task automatic send_redirect(input cfe_redir_kind_e kind, input cfe_trap_e trap);
+  task automatic send_redirect_value(input cfe_redirect_t r);
     after_edge();
-    req_redirect_value         = '0;
-    req_redirect_value.valid   = 1'b1;
-    req_redirect_value.kind    = kind;
-    req_redirect_value.trap    = trap;
-    req_redirect_value.target  = {$urandom(), $urandom()} & {{(VaW - 2) {1'b1}}, 2'b00};
-    req_redirect_value.ftq_idx = 6'($urandom());
-    req_redirect_value.slot    = 4'($urandom());
-    req_redirect_value.rvc     = 1'($urandom());
-    req_redirect               = 1;
+    req_redirect_value = r;
+    req_redirect       = 1;
     after_edge();
   endtask
 
-  // Cycles of one routine from its first to its last micro-op, rename always ready
+  function automatic cfe_redirect_t trap_redirect(input cfe_priv_e priv, input bit intr,
+                                                  input logic [3:0] code, input logic [63:0] value);
+    cfe_redirect_t r;
+    r            = '0;
+    r.valid      = 1'b1;
+    r.kind       = RedirException;
+    r.trap       = cfe_trap_e'(code);
+    r.trap_intr  = intr;
+    r.trap_priv  = priv;
+    r.trap_value = value;
+    r.target     = {$urandom(), $urandom()} & {{(VaW - 1) {1'b1}}, 1'b0};
+    r.ftq_idx    = 6'($urandom());
+    r.slot       = 4'($urandom());
+    r.rvc        = 1'($urandom());
+    return r;
+  endfunction
+
+  // Random target privilege, interrupt flag and trap value
+  task automatic send_redirect(input cfe_redir_kind_e kind, input cfe_trap_e trap);
+    cfe_redirect_t r;
+    r            = '0;
+    r.valid      = 1'b1;
+    r.kind       = kind;
+    r.trap       = trap;
+    r.trap_intr  = 1'($urandom());
+    r.trap_priv  = ($urandom_range(1) == 0) ? PrivS : PrivM;
+    r.trap_value = {$urandom(), $urandom()};
+    r.target     = {$urandom(), $urandom()} & {{(VaW - 2) {1'b1}}, 2'b00};
+    r.ftq_idx    = 6'($urandom());
+    r.slot       = 4'($urandom());
+    r.rvc        = 1'($urandom());
+    send_redirect_value(r);
+  endtask
+
+  // Cycles of one routine from its start to its last micro-op, rename always ready
   task automatic measure(input logic [11:0] entry, output int cycles);
     int done;
+    int started;
     ready_pct = 100;
     done = routines_done;
     send_start(0, make_start(entry, $urandom()));
+    started = cycle;
     wait_done(done + 1, "measured routine");
-    cycles = last_routine_cycles;
+    cycles = last_routine_end - started;
+  endtask
+
+  // One start per cycle on the micro-op cache port
+  task automatic stream_starts(input logic [11:0] entries[$]);
+    foreach (entries[i]) begin
+      @(negedge clk_i);
+      uc_valid = 1'b1;
+      uc_start = make_start(entries[i], $urandom());
+      forever begin
+        @(posedge clk_i);
+        if (uc_ready) break;
+      end
+    end
+    @(negedge clk_i);
+    uc_valid = 1'b0;
   endtask
 
   localparam logic [UaddrW-1:0] Entries[15] = '{
@@ -858,11 +1058,124 @@ module tb_useq;
     @(negedge clk_i);
   endtask
 
+  // TRAP ENTRY AND RETURN CASES
+  // The expected state follows the privileged architecture: xepc, xcause, xtval,
+  // xPIE, xIE and xPP, and the handler address, vectored for interrupts only.
+  task automatic trap_case(input string what, input cfe_priv_e from, input cfe_priv_e to,
+                           input bit intr, input logic [3:0] code, input logic [1:0] mode);
+    cfe_redirect_t        r;
+    logic          [63:0] status;
+    logic          [63:0] expect_status;
+    logic          [63:0] tvec;
+    logic          [63:0] expect_pc;
+    bit                   to_s;
+    int                   done;
+    to_s   = to == PrivS;
+    r      = trap_redirect(to, intr, code, intr ? 64'h0 : {$urandom(), $urandom()});
+    status = {$urandom(), $urandom()} & StatusFields;
+    tvec   = ({$urandom(), $urandom()} & ~64'h3) | 64'(mode);
+    x_csr.delete();
+    x_csr[CsrMstatus] = status;
+    x_csr[to_s?CsrStvec : CsrMtvec] = tvec;
+    x_priv = from;
+    x_jumps = 0;
+    exec_on = 1;
+    ready_pct = 70;
+    done = routines_done;
+    send_redirect_value(r);
+    wait_done(done + 1, what);
+    exec_on = 0;
+
+    expect_status = status;
+    if (to_s) begin
+      expect_status[5] = status[1];
+      expect_status[1] = 1'b0;
+      expect_status[8] = from[0];
+    end else begin
+      expect_status[7]     = status[3];
+      expect_status[3]     = 1'b0;
+      expect_status[12:11] = from;
+    end
+    expect_pc = {tvec[63:2], 2'b00} + ((intr && mode == 2'd1) ? 64'(code) << 2 : 64'h0);
+    checks++;
+    if (x_jumps != 1 || x_priv != to || x_pc !== expect_pc)
+      fail($sformatf(
+           "%s: handler %h in privilege %0d after %0d jumps, expected %h in %0d",
+           what,
+           x_pc,
+           x_priv,
+           x_jumps,
+           expect_pc,
+           to
+           ));
+    if (csr_read(to_s ? CsrSepc : CsrMepc) !== 64'(r.target))
+      fail($sformatf("%s: xepc %h, expected %h", what, csr_read(to_s ? CsrSepc : CsrMepc), r.target
+           ));
+    if (csr_read(to_s ? CsrScause : CsrMcause) !== {intr, 59'h0, code})
+      fail($sformatf("%s: xcause %h", what, csr_read(to_s ? CsrScause : CsrMcause)));
+    if (csr_read(to_s ? CsrStval : CsrMtval) !== r.trap_value)
+      fail($sformatf(
+           "%s: xtval %h, expected %h", what, csr_read(to_s ? CsrStval : CsrMtval), r.trap_value));
+    if (csr_read(CsrMstatus) !== expect_status)
+      fail($sformatf("%s: mstatus %h, expected %h", what, csr_read(CsrMstatus), expect_status));
+    if (x_csr.exists(
+            to_s ? CsrMepc : CsrSepc
+        ) || x_csr.exists(
+            to_s ? CsrMcause : CsrScause
+        ) || x_csr.exists(
+            to_s ? CsrMtval : CsrStval
+        ))
+      fail($sformatf("%s: the other privilege's trap CSRs were written", what));
+  endtask
+
+  task automatic return_case(input string what, input bit is_mret, input cfe_priv_e back);
+    logic [63:0] status;
+    logic [63:0] expect_status;
+    logic [63:0] epc;
+    int          done;
+    status = {$urandom(), $urandom()} & StatusFields;
+    if (is_mret) status[12:11] = back;
+    else status[8] = back[0];
+    epc = {$urandom(), $urandom()} & ~64'h1;
+    x_csr.delete();
+    x_csr[CsrMstatus] = status;
+    x_csr[is_mret?CsrMepc : CsrSepc] = epc;
+    x_priv = is_mret ? PrivM : PrivS;
+    x_jumps = 0;
+    exec_on = 1;
+    ready_pct = 70;
+    done = routines_done;
+    send_start($urandom_range(1), make_start(
+               is_mret ? UcMret : UcSret, is_mret ? 32'h3020_0073 : 32'h1020_0073));
+    wait_done(done + 1, what);
+    exec_on = 0;
+
+    expect_status = status;
+    if (is_mret) begin
+      expect_status[3]     = status[7];
+      expect_status[7]     = 1'b1;
+      expect_status[12:11] = PrivU;
+      if (back != PrivM) expect_status[17] = 1'b0;
+    end else begin
+      expect_status[1]  = status[5];
+      expect_status[5]  = 1'b1;
+      expect_status[8]  = 1'b0;
+      expect_status[17] = 1'b0;
+    end
+    checks++;
+    if (x_jumps != 1 || x_priv != back || x_pc !== epc)
+      fail($sformatf(
+           "%s: return to %h in privilege %0d, expected %h in %0d", what, x_pc, x_priv, epc, back));
+    if (csr_read(CsrMstatus) !== expect_status)
+      fail($sformatf("%s: mstatus %h, expected %h", what, csr_read(CsrMstatus), expect_status));
+  endtask
+
   // TESTS
   int base_cycles;
   int inplace_cycles;
   int block_cycles;
   int detour_cycles;
+  int detour_span;  // first to last micro-op of the 14 micro-ops
   int nodetour_cycles;
   int count_cycles;
   int wrong_hint_cycles;
@@ -894,13 +1207,32 @@ module tb_useq;
         send_start(pass[0] ^ e[0], make_start(Entries[e], $urandom()));
         wait_done(done + 1, "ROM routine");
       end
-      for (int c = 0; c < 16; c++) begin
+      for (int c = 0; c < 64; c++) begin
         done = routines_done;
         send_start(c[0], make_start(UcTrapBase + 12'(16 * c), $urandom()));
         wait_done(done + 1, "trap routine");
       end
     end
     $display("ROM routines: %0d routines, %0d micro-ops checked", routines_done, uops_seen);
+
+    // RATE
+    // One start per cycle with rename ready: each routine leaves in ceil(n/4)
+    // consecutive cycles, right after the one before it.
+    begin
+      logic [11:0] burst[$];
+      for (int i = 0; i < 200; i++) begin
+        burst.push_back(($urandom_range(3) == 0) ? UcTrapBase + 12'(16 * $urandom_range(63
+                        )) : Entries[$urandom_range(14)]);
+      end
+      ready_pct     = 100;
+      done          = routines_done;
+      rate_check    = 1;
+      rate_prev_end = 0;
+      stream_starts(burst);
+      wait_done(done + 200, "routines at full rate");
+      rate_check = 0;
+      $display("rate: %0d routines, each in ceil(n/4) cycles with none between", 200);
+    end
 
     // back-to-back starts from both ports
     ready_pct = 70;
@@ -948,6 +1280,30 @@ module tb_useq;
       request_flush();
       wait_done(done + 1, "trap routine across a late flush");
     end
+
+    // TRAP ENTRY AND RETURN
+    trap_case("ecall from U, not delegated", PrivU, PrivM, 0, TrapEcallU, 2'd0);
+    trap_case("page fault from U, delegated", PrivU, PrivS, 0, TrapLoadPage, 2'd0);
+    trap_case("illegal instruction from S, delegated", PrivS, PrivS, 0, TrapIllegal, 2'd1);
+    trap_case("breakpoint in M, vectored mtvec", PrivM, PrivM, 0, TrapBreakpoint, 2'd1);
+    trap_case("page fault from S, not delegated", PrivS, PrivM, 0, TrapInstPage, 2'd0);
+    trap_case("timer interrupt to M, direct", PrivS, PrivM, 1, 4'd7, 2'd0);
+    trap_case("external interrupt to M, vectored", PrivU, PrivM, 1, 4'd11, 2'd1);
+    trap_case("timer interrupt to S, vectored", PrivU, PrivS, 1, 4'd5, 2'd1);
+    trap_case("external interrupt to S, direct", PrivS, PrivS, 1, 4'd9, 2'd0);
+    trap_case("software interrupt in M, vectored", PrivM, PrivM, 1, 4'd3, 2'd1);
+    for (int i = 0; i < 24; i++) begin
+      cfe_priv_e from;
+      cfe_priv_e to;
+      from = ($urandom_range(2) == 0) ? PrivU : ($urandom_range(1) == 0) ? PrivS : PrivM;
+      to   = (from != PrivM && $urandom_range(1) == 0) ? PrivS : PrivM;
+      trap_case("random trap", from, to, 1'($urandom()), 4'($urandom()), 2'($urandom_range(1)));
+    end
+    return_case("mret to U", 1, PrivU);
+    return_case("mret to S", 1, PrivS);
+    return_case("mret to M", 1, PrivM);
+    return_case("sret to U", 0, PrivU);
+    return_case("sret to S", 0, PrivS);
 
     // PSLVERR CASES, EACH WITH NO EFFECT
     ready_pct = 100;
@@ -998,7 +1354,7 @@ module tb_useq;
     if (rdata[0] || rdata[15:8] !== 8'd1) fail($sformatf("STATUS %08h after commit", rdata));
 
     // PATCH COST MEASUREMENTS
-    // Trap class 2 routine: 8 aligned words at 0x420 to 0x427.
+    // Trap routine of an illegal instruction taken in M: 13 aligned words at 0x420 to 0x42C.
     clear_staging();
     commit_and_wait();
     measure(12'h420, base_cycles);
@@ -1018,7 +1374,7 @@ module tb_useq;
     clear_staging();
     for (int i = 0; i < 3; i++)
     stage_word(9'h010 + i, uword(0, 8'hC1, SelTemp4, 9'h0, 0, 1, 12'(i)));
-    stage_word(9'h013, uword(13, 8'hC1, 9'h0, 9'h0, 3, 1, 12'h305));
+    stage_word(9'h013, uword(13, 8'hC1, 9'h0, 9'h0, 0, 1, 12'h305));
     stage_word(9'h015, uword(0, 8'hC0, SelTemp4, SelTemp3, 0, 0, 12'h000));
     stage_cam(0, 12'h425, 9'h015, 12'h000, 0, 1, 12'h000);  // wins over entry 1
     stage_cam(1, 12'h424, 9'h010, 12'h003, 0, 1, 12'h000);
@@ -1032,6 +1388,7 @@ module tb_useq;
     stage_cam(0, 12'h421, 9'h005, 12'h000, 1, 1, 12'h422);
     commit_and_wait();
     measure(12'h420, detour_cycles);
+    detour_span = last_routine_cycles;
 
     // a detour hint that disagrees with the words changes only the timing
     clear_staging();
@@ -1066,6 +1423,7 @@ module tb_useq;
     if (inplace_cycles != base_cycles) fail("in-place word patch costs cycles");
     if (block_cycles != base_cycles) fail("in-place block patch costs cycles");
     if (detour_cycles > base_cycles + 2) fail("jump patch costs more than 2 cycles");
+    if (detour_span != 4) fail($sformatf("jump patch leaves in %0d cycles, not 4", detour_span));
     if (count_cycles > 3) fail("count loop slower than 4 micro-ops per cycle");
 
     // register offset steps 0 to 3 on a count word
@@ -1113,7 +1471,7 @@ module tb_useq;
     apb_write(RegCommit, 32'h1);
     done = routines_done;
     patch_before = patch_uops_seen;
-    send_redirect(RedirException, TrapIllegal);
+    send_redirect_value(trap_redirect(PrivM, 0, TrapIllegal, 64'h0));
     hold_ready = 0;
     wait_done(done + 1, "trap routine after a swap in the redirect cycle");
     checks++;
