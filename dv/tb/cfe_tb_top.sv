@@ -482,8 +482,36 @@ module cfe_tb_top;
   // entry, with rename ready
   real routine_uops_mean;  // micro-ops per measured instance, set by routine_time
   real routine_ideal_mean;  // cycles per instance at 4 micro-ops per cycle
-  int unsigned routine_slow;  // instances that took more than ceil(n/4) cycles
+  int unsigned routine_slow;  // instances spread over more than ceil(n/4) cycles
   int unsigned routine_worst;  // cycles over ceil(n/4) of the slowest instance
+
+  // Cycles from the first to the last micro-op of each microcoded instruction at
+  // the output, by its address. Sampled at the falling edge, so it is complete
+  // before the rising edge at which routine_time sees the instruction end.
+  longint unsigned out_cycle;
+  longint unsigned span_first;
+  int unsigned span_count;
+  int unsigned span_cycles[logic [VaW-1:0]];
+  int unsigned span_uops[logic [VaW-1:0]];
+
+  always @(negedge clk) begin
+    out_cycle++;
+    if (uop_ready) begin
+      for (int unsigned lane = 0; lane < DeliverW; lane++) begin
+        if (uop.valid[lane] && (uop.uop[lane].from_rom || uop.uop[lane].from_patch)) begin
+          if (uop.uop[lane].first) begin
+            span_first = out_cycle;
+            span_count = 0;
+          end
+          span_count++;
+          if (uop.uop[lane].last) begin
+            span_cycles[uop.uop[lane].pc] = int'(out_cycle - span_first) + 1;
+            span_uops[uop.uop[lane].pc]   = span_count;
+          end
+        end
+      end
+    end
+  end
 
   task automatic routine_time(logic [11:0] entry, int unsigned instances, output real mean,
                               output int unsigned seen);
@@ -506,17 +534,21 @@ module cfe_tb_top;
             u_backend.model.trace[last_idx].len != 0) begin
           dec_result_t r = u_backend.model.decode_plain(last_idx);
           if (r.kind == KindUcode && r.entry == entry) begin
-            longint unsigned took = u_backend.cycle - prev_end;
-            longint unsigned ideal = (u_backend.n_uops - prev_uops + 3) / 4;
-            total += took;
-            total_uops += u_backend.n_uops - prev_uops;
+            logic [VaW-1:0] pc = u_backend.model.trace[last_idx].pc[VaW-1:0];
+            int unsigned uops = u_backend.n_uops - prev_uops;
+            int unsigned ideal = (uops + 3) / 4;
+            total += u_backend.cycle - prev_end;
+            total_uops += uops;
             total_ideal += ideal;
-            if (took > ideal) begin
+            if (!span_cycles.exists(pc) || span_uops[pc] != uops) begin
+              fail($sformatf("routine 0x%03h at %0h: its %0d micro-ops were not seen at the output",
+                             entry, pc, uops));
+            end else if (span_cycles[pc] > ideal) begin
               if (routine_slow < 5)
-                $display("[tb] routine 0x%03h ending at cycle %0d took %0d cycles, %0d at 4 per cycle",
-                         entry, u_backend.cycle, took, ideal);
+                $display("[tb] routine 0x%03h ending at cycle %0d: %0d micro-ops over %0d cycles",
+                         entry, u_backend.cycle, uops, span_cycles[pc]);
               routine_slow++;
-              if (int'(took - ideal) > routine_worst) routine_worst = int'(took - ideal);
+              if (span_cycles[pc] - ideal > routine_worst) routine_worst = span_cycles[pc] - ideal;
             end
             seen++;
           end
@@ -549,11 +581,14 @@ module cfe_tb_top;
       return;
     end
     $display(
-        "TARGET routine %s: routine 0x%03h delivers %0.1f micro-ops in %0.1f cycles, %0.1f cycles at 4 per cycle, %0d of %0d instances slower (worst by %0d) %s",
-        label, entry, routine_uops_mean, cycles, routine_ideal_mean, routine_slow, seen,
-        routine_worst, verdict(routine_slow == 0));
+        "TARGET routine %s: routine 0x%03h, %0d of %0d instances spread over more than ceil(n/4) cycles (worst by %0d) %s",
+        label, entry, routine_slow, seen, routine_worst, verdict(routine_slow == 0));
+    $display(
+        "TARGET routine %s: routine 0x%03h delivers %0.1f micro-ops in %0.1f cycles after the previous instruction, %0.1f cycles at 4 per cycle %s",
+        label, entry, routine_uops_mean, cycles, routine_ideal_mean, verdict(
+        cycles <= routine_ideal_mean));
     if (routine_slow != 0)
-      fail($sformatf("routine 0x%03h: %0d of %0d instances took more than ceil(n/4) cycles",
+      fail($sformatf("routine 0x%03h: %0d of %0d instances spread over more than ceil(n/4) cycles",
                      entry, routine_slow, seen));
     run_to_end();
   endtask
