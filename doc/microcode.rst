@@ -783,8 +783,8 @@ follows `Other micro-op fields`_:
 A patched routine delivers what its patch words say instead, under the rules
 of `Patch CAM`_.
 
-The micro-ops leave no work to the block. The back end executes them in order.
-``ustatus_trap`` reads the privilege the trap is taken from out of the back
+The block only delivers these micro-ops, and the back end executes them in
+order. ``ustatus_trap`` reads the privilege the trap is taken from out of the back
 end's own state, which changes only at ``utrap``. After the routine's
 serializing micro-op the back end sends ``RedirResume`` to the handler address
 with the new privilege on ``csr_i``. After a return it does the same with the
