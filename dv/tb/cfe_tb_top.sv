@@ -482,6 +482,36 @@ module cfe_tb_top;
   // entry, with rename ready
   real routine_uops_mean;  // micro-ops per measured instance, set by routine_time
   real routine_ideal_mean;  // cycles per instance at 4 micro-ops per cycle
+  int unsigned routine_slow;  // instances spread over more than ceil(n/4) cycles
+  int unsigned routine_worst;  // cycles over ceil(n/4) of the slowest instance
+
+  // Cycles from the first to the last micro-op of each microcoded instruction at
+  // the output, by its address. Sampled at the falling edge, so it is complete
+  // before the rising edge at which routine_time sees the instruction end.
+  longint unsigned out_cycle;
+  longint unsigned span_first;
+  int unsigned span_count;
+  int unsigned span_cycles[logic [VaW-1:0]];
+  int unsigned span_uops[logic [VaW-1:0]];
+
+  always @(negedge clk) begin
+    out_cycle++;
+    if (uop_ready) begin
+      for (int unsigned lane = 0; lane < DeliverW; lane++) begin
+        if (uop.valid[lane] && (uop.uop[lane].from_rom || uop.uop[lane].from_patch)) begin
+          if (uop.uop[lane].first) begin
+            span_first = out_cycle;
+            span_count = 0;
+          end
+          span_count++;
+          if (uop.uop[lane].last) begin
+            span_cycles[uop.uop[lane].pc] = int'(out_cycle - span_first) + 1;
+            span_uops[uop.uop[lane].pc]   = span_count;
+          end
+        end
+      end
+    end
+  end
 
   task automatic routine_time(logic [11:0] entry, int unsigned instances, output real mean,
                               output int unsigned seen);
@@ -493,6 +523,8 @@ module cfe_tb_top;
     longint unsigned redirects = u_backend.n_redirects;
     longint unsigned insts = u_backend.n_insts;
     seen = 0;
+    routine_slow = 0;
+    routine_worst = 0;
     while (seen < instances && !u_backend.done && !u_backend.failed && !test_failed) begin
       @(posedge clk);
       if (u_backend.n_insts != insts) begin
@@ -502,9 +534,22 @@ module cfe_tb_top;
             u_backend.model.trace[last_idx].len != 0) begin
           dec_result_t r = u_backend.model.decode_plain(last_idx);
           if (r.kind == KindUcode && r.entry == entry) begin
+            logic [VaW-1:0] pc = u_backend.model.trace[last_idx].pc[VaW-1:0];
+            int unsigned uops = u_backend.n_uops - prev_uops;
+            int unsigned ideal = (uops + 3) / 4;
             total += u_backend.cycle - prev_end;
-            total_uops += u_backend.n_uops - prev_uops;
-            total_ideal += (u_backend.n_uops - prev_uops + 3) / 4;
+            total_uops += uops;
+            total_ideal += ideal;
+            if (!span_cycles.exists(pc) || span_uops[pc] != uops) begin
+              fail($sformatf("routine 0x%03h at %0h: its %0d micro-ops were not seen at the output",
+                             entry, pc, uops));
+            end else if (span_cycles[pc] > ideal) begin
+              if (routine_slow < 5)
+                $display("[tb] routine 0x%03h ending at cycle %0d: %0d micro-ops over %0d cycles",
+                         entry, u_backend.cycle, uops, span_cycles[pc]);
+              routine_slow++;
+              if (span_cycles[pc] - ideal > routine_worst) routine_worst = span_cycles[pc] - ideal;
+            end
             seen++;
           end
         end
@@ -536,9 +581,15 @@ module cfe_tb_top;
       return;
     end
     $display(
-        "TARGET routine %s: routine 0x%03h delivers %0.1f micro-ops in %0.1f cycles, %0.1f cycles at 4 per cycle %s",
+        "TARGET routine %s: routine 0x%03h, %0d of %0d instances spread over more than ceil(n/4) cycles (worst by %0d) %s",
+        label, entry, routine_slow, seen, routine_worst, verdict(routine_slow == 0));
+    $display(
+        "TARGET routine %s: routine 0x%03h delivers %0.1f micro-ops in %0.1f cycles after the previous instruction, %0.1f cycles at 4 per cycle %s",
         label, entry, routine_uops_mean, cycles, routine_ideal_mean, verdict(
         cycles <= routine_ideal_mean));
+    if (routine_slow != 0)
+      fail($sformatf("routine 0x%03h: %0d of %0d instances spread over more than ceil(n/4) cycles",
+                     entry, routine_slow, seen));
     run_to_end();
   endtask
 
