@@ -22,10 +22,10 @@ window                 accept ``cfe_fetch_window_t``, start slot from the   ``s1
 align and decode 1     end checks and pre-decode redirect, pick up to 6     ``d2_*``
                        instruction starts, build ``cfe_inst_group_t``, then
                        compressed expansion, encoding match, table decode,
-                       microcode detection, sequencer start, on the skid
-                       register or the group of the align stage
-decode 2               fusion, cracking, packing into at most 8 micro-ops,  ``out_*``
-                       sequencer starts still owed by the group
+                       microcode detection, on the skid register or the
+                       group of the align stage
+decode 2               sequencer starts, fusion, cracking, packing into at  ``out_*``
+                       most 8 micro-ops
 ====================== ==================================================== =========
 
 A window taken in cycle *t* gives its first decode group on ``dec_valid_o``
@@ -36,8 +36,8 @@ ranking and the 16-to-6 lane select) runs in front of decode 1 in the same
 cycle, which saves one cycle on every redirect to the build path.
 A window that holds more than 6 instructions takes one extra align cycle per
 6, and a decode group of more than 8 micro-ops or with a placeholder in the
-middle takes one extra decode 2 cycle per part. A placeholder whose start
-goes out from decode 2 leaves one cycle after that start.
+middle takes one extra decode 2 cycle per part. A placeholder leaves decode 2
+one cycle after its start.
 
 Decode 1 takes a group from the pre-decode whenever its skid register
 (``skid_*``) is empty, so ``inst_ready_o`` comes from registers only and
@@ -49,7 +49,11 @@ keeps one group per cycle.
 The pre-decode runs on ``clk_i``. The decoder runs on the gated decoder clock,
 so every one of its state changes comes with work or a flush, both of which
 keep the clock enabled. ``idle_o`` is high when the decoder has no group in
-either stage and no group is offered by the pre-decode.
+either stage and no group is offered by the pre-decode. It is low while
+``rst_ni`` is low, so a gate built on it keeps the decoder clock running in
+reset. The decoder state has an asynchronous reset and needs no clock for it,
+but the history flops of the assertions would otherwise keep their initial
+value when the clock is gated through the whole reset.
 
 Alignment
 ---------
@@ -145,21 +149,22 @@ instruction, matches the 32-bit form against the 8 encoding-match entries and
 decodes it with the table.
 
 Starts go out one per cycle on ``start_valid_o``/``start_o`` in program order,
-and ``start_valid_o`` is low in a cycle with a flush. A placeholder normally
-starts the sequencer from decode 1, in the cycle its group arrives there. A
-group does not wait in decode 1 for its starts, though. It moves on to decode
-2 with the starts it still owes (``d2_sent_q`` marks those already sent), and
-decode 2 sends them before decode 1 may send any of the next group. Decode 2
-hands over a group that ends with a placeholder only after the start of that
-placeholder was accepted in an earlier cycle, so every start reaches the
-sequencer before its placeholder reaches the queue.
+and ``start_valid_o`` is low in a cycle with a flush. They are sent from the
+decode 2 registers only (``d2_uop0_q`` carries the entry and the 32-bit
+instruction of a placeholder), so compressed expansion and the entry lookup
+stay off the path to the sequencer. A placeholder starts the sequencer in the
+cycle its group arrives in decode 2 at the earliest (``d2_sent_q`` marks the
+starts already sent). Decode 2 hands over a group that ends with a placeholder
+only after the start of that placeholder was accepted in an earlier cycle, so
+every start reaches the sequencer before its placeholder reaches the queue.
 
 The sequencer holds only one start beyond the routine it is fetching, and
 that routine waits in the sequencer until the queue has taken its
 placeholder. A decoder that held a group until all of its starts were out
 would therefore deadlock on a group of three or more placeholders (a run of
-vector segment loads, for example). With the rule above the placeholder of
-the oldest started routine can always move on.
+vector segment loads, for example). Because decode 2 hands over each
+placeholder as soon as its own start is out, the placeholder of the oldest
+started routine can always move on.
 
 Decode 2 forms fused pairs from the oldest lane up and then packs the lanes
 into groups of whole instructions. A group ends when the next instruction
@@ -272,10 +277,10 @@ reset in mid-traffic) was never reached.
 ============================== ========================================
 Run                            Result
 ============================== ========================================
-``make unit-decode``           PASS, 6 programs, 8,440 cycles,
-                               189 flushes, 71 groups of 6 placeholders
-seeds 2 to 16                  PASS, 7,600 to 8,700 cycles each, except
-                               seeds 9 and 11 (see known limits)
+``make unit-decode``           PASS, 6 programs, 10,331 cycles,
+                               163 flushes, 86 groups of 6 placeholders
+seeds 9, 11 and 22             PASS, 8,847, 8,604 and 8,906 cycles
+                               (``unit_decode_seed*`` in ``make test``)
 the same testbench with        FAIL, watchdog: no instruction delivered
 decode 1 holding a group       for 2,000 cycles, at the first window of
 until all of its starts are    placeholders
@@ -303,7 +308,7 @@ stage without output register  still from ``end_slot`` through the
 
 The decoder runs on a clock gate enabled by ``!idle_o`` or a flush, as in
 the top level while the micro-op cache streams, and the testbench counts the
-cycles in which it was gated. Timing in the ASAP7 flow has not been run yet.
+cycles in which it was gated. The timing of the start path is given in the synthesis notes.
 
 Known limits
 ------------
@@ -315,11 +320,6 @@ Known limits
 * The pre-decode does not report a held straddler half. The queue must not
   return to stream mode before the block that holds the straddler has been
   delivered (its ``block_last``).
-* With random initial state, seeds 9 and 11 of the unit testbench stop at
-  35 ns on ``a_hold_group``, before the first window. The hold check's
-  flops run on the gated decoder clock and keep a random value when that
-  clock does not tick during reset. Seed 22 stops the same way with the
-  align output register in place, so only the seeds that hit it have moved.
 * A fused micro-op stands at its second instruction. The micro-op cache
   keeps, per slot, how far back the pair starts, so a lookup at the first
   instruction of a pair hits. A fill that begins with a fused pair other than

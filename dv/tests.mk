@@ -75,6 +75,19 @@ $(eval $(call top_test,asid_stale_btb_fast,smoke,$(call REVIEW_PROG,asid_stale_b
 $(eval $(call top_test,shared_window_share,rate,$(call REVIEW_PROG,shared_window),61))
 TEST_ARGS_shared_window_share += +min_uc_share=85 +rate_warmup=2000
 
+# DECODE SEEDS
+# The decode unit testbench again on seeds of its own, from the binary that
+# unit_decode builds.
+DECODE_SEEDS  := 9 11 22
+TOP_TESTS     += $(addprefix unit_decode_seed,$(DECODE_SEEDS))
+
+$(patsubst %,$(TB_DIR)/results/unit_decode_seed%.result,$(DECODE_SEEDS)): \
+  $(TB_DIR)/results/unit_decode_seed%.result: $(TB_DIR)/results/unit_decode.result
+	@mkdir -p $(@D) $(TB_DIR)/logs
+	@log=$(abspath $(TB_DIR))/logs/unit_decode_seed$*.log; \
+	  (cd $(BUILD)/unit/decode && ./Vtb_decode +verilator+rand+reset+2 +verilator+seed+$*) > $$log 2>&1; \
+	  rc=$$?; if [ $$rc -eq 0 ] && grep -q '^PASS' $$log; then echo pass > $@; else echo fail > $@; fi
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 

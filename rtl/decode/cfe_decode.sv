@@ -64,7 +64,6 @@ module cfe_decode
   logic [DecodeW-1:0] d1_two;
   logic [DecodeW-1:0] d1_holder;  // placeholder lane
   logic [DecodeW-1:0][UaddrW-1:0] d1_entry;
-  logic [DecodeW-1:0][31:0] d1_inst32;
   logic [DecodeW-1:0][FuseRoles-1:0] d1_fuse;
   logic [DecodeW-1:0][4:0] d1_fuse_rd;
   logic [DecodeW-1:0][4:0] d1_fuse_rs1;
@@ -158,7 +157,6 @@ module cfe_decode
       d1_two[lane] = 1'b0;
       d1_holder[lane] = 1'b0;
       d1_entry[lane] = '0;
-      d1_inst32[lane] = inst32;
       d1_fuse[lane] = '0;
       d1_fuse_rd[lane] = fuse_rd;
       d1_fuse_rs1[lane] = fuse_rs1;
@@ -218,37 +216,21 @@ module cfe_decode
   assign d1_take = head_valid && (!d2_valid_q || d2_done) && !flush_i.valid;
 
   // SEQUENCER START
-  // A group moves on to decode 2 with starts still owed, because the sequencer holds
-  // only one start beyond its routine and that routine drains only after the queue
-  // has taken its placeholder. Decode 2 sends what it owes before decode 1 may send.
-  logic [DecodeW-1:0] d1_sent_q;  // starts of the decode 1 group already out
-  logic [DecodeW-1:0] d1_owed;
-  logic [DecodeW-1:0] d1_pick;
+  // Starts leave from the decode 2 registers only, to keep compressed expansion and
+  // the entry lookup off the path to the sequencer. A group can move on with starts
+  // still owed, because the sequencer holds only one start beyond its routine and
+  // that routine drains only after the queue has taken its placeholder.
   logic [DecodeW-1:0] d2_owed;
   logic [DecodeW-1:0] d2_pick;
-  logic               from_d2;
   logic               start_fire;
 
   assign d2_owed = d2_valid_q ? (d2_lane_q & d2_holder_q & ~d2_sent_q) : '0;
-  assign d1_owed = head_valid ? (head_group.valid & d1_holder & ~d1_sent_q) : '0;
-  assign from_d2 = |d2_owed;
   assign d2_pick = d2_owed & (~d2_owed + 1'b1);
-  assign d1_pick = from_d2 ? '0 : (d1_owed & (~d1_owed + 1'b1));
-  assign start_valid_o = (from_d2 || (|d1_owed)) && !flush_i.valid;
+  assign start_valid_o = (|d2_owed) && !flush_i.valid;
   assign start_fire = start_valid_o && start_ready_i;
 
   always_comb begin
     start_o = '0;
-    for (int lane = DecodeW - 1; lane >= 0; lane--) begin
-      if (d1_pick[lane]) begin
-        start_o.entry = d1_entry[lane];
-        start_o.inst = d1_inst32[lane];
-        start_o.pc = head_group.inst[lane].pc;
-        start_o.rvc = head_group.inst[lane].rvc;
-        start_o.ftq_idx = head_group.inst[lane].ftq_idx;
-        start_o.slot = head_group.inst[lane].slot;
-      end
-    end
     for (int lane = DecodeW - 1; lane >= 0; lane--) begin
       if (d2_pick[lane]) begin
         start_o.entry = d2_uop0_q[lane].aux[UaddrW-1:0];
@@ -417,14 +399,12 @@ module cfe_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skid_valid_q <= 1'b0;
-      d1_sent_q <= '0;
       d2_sent_q <= '0;
       d2_valid_q <= 1'b0;
       d2_ptr_q <= '0;
       out_valid_q <= 1'b0;
     end else if (flush_i.valid) begin
       skid_valid_q <= 1'b0;
-      d1_sent_q <= '0;
       d2_sent_q <= '0;
       d2_valid_q <= 1'b0;
       d2_ptr_q <= '0;
@@ -437,10 +417,8 @@ module cfe_decode
       end
 
       if (d1_take) begin
-        d1_sent_q <= '0;
-        d2_sent_q <= d1_sent_q | (start_fire ? d1_pick : '0);
+        d2_sent_q <= '0;
       end else if (start_fire) begin
-        d1_sent_q <= d1_sent_q | d1_pick;
         d2_sent_q <= d2_sent_q | d2_pick;
       end
 
@@ -489,12 +467,13 @@ module cfe_decode
   assign dec_group_o = out_group_q;
   assign fill_valid_o = out_valid_q && dec_ready_i && !flush_i.valid;
   assign fill_o = out_fill_q;
-  assign idle_o = !inst_valid_i && !skid_valid_q && !d2_valid_q && !out_valid_q;
+  // Decode is never idle in reset, so a clock gate built on idle_o runs the decoder
+  // clock and every flop on it, the assertion history included, sees the reset.
+  assign idle_o = rst_ni && !inst_valid_i && !skid_valid_q && !d2_valid_q && !out_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The hold checks keep their own reset history, because the gated clock may
-  // not tick while the reset is low
+  // HOLD HISTORY
   logic           hold_group_q;
   logic           hold_start_q;
   cfe_uop_group_t held_group_q;
@@ -556,8 +535,6 @@ module cfe_decode
   assert property (d2_valid_q |-> (d2_sent_q & ~(d2_lane_q & d2_holder_q)) == '0);
   a_placeholder_after_start :
   assert property (d2_advance |-> (take & d2_holder_q & ~d2_sent_q) == '0);
-  a_start_order :
-  assert property (start_valid_o && (d1_pick != '0) |-> d2_owed == '0);
 `endif
 
 endmodule
