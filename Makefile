@@ -66,32 +66,44 @@ $(BUILD)/ucode/rom.hex: ucode/cfe_microcode.uasm ucode/ucasm.py
 	python3 ucode/ucasm.py --no-sv --hex $@
 
 # SYNTHESIS
-# synth: full size, Yosys and OpenSTA at the slow corner, on a copy of rtl/.
+# synth: full size, one Yosys run per unit instance of the top and one for the
+# logic between them, then OpenSTA on the linked netlists at the slow corner.
 # pnr: the OpenROAD flow on syn/config.mk at reduced size (outside CI).
 SYNTH_DIR      := $(BUILD)/synth
+SYNTH_JOBS     ?= 5
+SYNTH_FIRST    := u_uop_cache u_uop_queue u_icache u_ftq u_rasind u_nfp u_decode
 ASAP7_LIB      := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_STDCELLS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
                   SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123
 SYNTH_MACROS   := fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeregfile_64x64
+RAM_MAP_SRCS   := rtl/common/cfe_ram_pkg.sv rtl/common/cfe_ram_1p.sv rtl/common/cfe_ram_1r1w.sv
 SYNTH_ENV      := TMPDIR=/tmp SYNTH_TOP=$(TOP) SYNTH_OUT=$(abspath $(SYNTH_DIR)) SYNTH_PERIOD=3125 \
                   SYNTH_STDCELL_LIBS="$(patsubst %,$(abspath $(SYNTH_DIR))/lib/asap7sc7p5t_%.lib,$(SYNTH_STDCELLS))" \
                   SYNTH_MACRO_LIBS="$(patsubst %,$(ASAP7_LIB)/%.lib,$(SYNTH_MACROS))"
 
-.PHONY: synth pnr
+.PHONY: synth synth-sta pnr
 
 synth:
-	rm -rf $(SYNTH_DIR)/src
-	mkdir -p $(SYNTH_DIR)/src $(SYNTH_DIR)/lib
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)/src $(SYNTH_DIR)/lib $(addprefix $(SYNTH_DIR)/,log netlist stat counts memories abc)
 	cp -r rtl syn $(SYNTH_DIR)/src/
 	for cell in $(SYNTH_STDCELLS); do \
 	  zcat -f $(ASAP7_LIB)/asap7sc7p5t_$$cell.lib* > $(SYNTH_DIR)/lib/asap7sc7p5t_$$cell.lib; \
 	done
-	cd $(SYNTH_DIR)/src && iverilog -g2012 -DSYNTHESIS -o ../tb_ram_map.vvp rtl/common/cfe_ram_1p.sv \
-	  rtl/common/cfe_ram_1r1w.sv $(patsubst %,rtl/common/%.sv,$(SYNTH_MACROS)) syn/tb_ram_*.sv
+	cd $(SYNTH_DIR)/src && iverilog -g2012 -DSYNTHESIS -o ../tb_ram_map.vvp $(RAM_MAP_SRCS) \
+	  $(patsubst %,rtl/common/%.sv,$(SYNTH_MACROS)) syn/tb_ram_*.sv
 	vvp -n $(SYNTH_DIR)/tb_ram_map.vvp | tee $(SYNTH_DIR)/tb_ram_map.log | grep -q '^PASS'
-	cd $(SYNTH_DIR)/src && $(SYNTH_ENV) $(YOSYS) -q -l ../yosys.log -c syn/synth.tcl
+	cd $(SYNTH_DIR)/src && $(SYNTH_ENV) SYNTH_UNIT=$(TOP) $(YOSYS) -q -l ../log/$(TOP).log -c syn/synth.tcl
+	cd $(SYNTH_DIR)/src && cut -d' ' -f1 ../units.txt > ../unit_names.txt && \
+	  (printf '%s\n' $(SYNTH_FIRST) | grep -xF -f ../unit_names.txt; cat ../unit_names.txt) | awk '!seen[$$0]++' | \
+	  $(SYNTH_ENV) xargs -P $(SYNTH_JOBS) -I {} env SYNTH_UNIT={} $(YOSYS) -q -l ../log/{}.log -c syn/synth.tcl
+	$(MAKE) synth-sta
+
+synth-sta:
+	rm -f $(SYNTH_DIR)/summary.txt
 	cd $(SYNTH_DIR)/src && $(SYNTH_ENV) sta -no_init -no_splash -exit syn/sta.tcl > ../sta.log
-	cat $(SYNTH_DIR)/wns.txt $(SYNTH_DIR)/tns.txt $(SYNTH_DIR)/unit_paths.txt
+	cat $(SYNTH_DIR)/summary.txt
+	grep -qx 'result pass' $(SYNTH_DIR)/summary.txt
 
 pnr:
 	mkdir -p $(BUILD)/pnr

@@ -1,4 +1,5 @@
 rtl/pkg/cfe_pkg.sv
+rtl/common/cfe_ram_pkg.sv
 rtl/common/cfe_ram_1p.sv
 rtl/common/cfe_ram_1r1w.sv
 rtl/common/cfe_clock_gate.sv

@@ -1,6 +1,7 @@
 yosys -import
 
 set top $::env(SYNTH_TOP)
+set unit $::env(SYNTH_UNIT)
 set out $::env(SYNTH_OUT)
 set stdcell_libs $::env(SYNTH_STDCELL_LIBS)
 set macro_libs $::env(SYNTH_MACRO_LIBS)
@@ -25,14 +26,32 @@ read_slang {*}$slang_args --top $top -f rtl/cfe_ifu.f
 setattr -unset init
 hierarchy -check -top $top
 
-# UNITS
-# Each instance of the top stays a module of its own, so its cells, area and
-# paths can be reported apart.
+# UNIT SELECTION
+# Every instance of the top is mapped by a run of its own. Its module gets the
+# plain name of its source module in every run, so that the netlists link.
+set unit_modules [dict create]
 foreach module [split [string trim [tee -q -s result.string select -list-mod *]] "\n"] {
-  if {[regexp "^\[^\$\]+\\\$$top\\.\[^.\]+\$" $module]} {
-    setattr -mod -set keep_hierarchy 1 $module
+  if {[regexp "^(\[^\$\]+)\\\$$top\\.(\[^.\]+)\$" $module -> base instance]} {
+    yosys rename $module $base
+    chtype -set $base $top/$instance
+    dict set unit_modules $instance $base
   }
 }
+
+if {$unit eq $top} {
+  set report [open $out/units.txt w]
+  dict for {instance base} $unit_modules {
+    puts $report "$instance $base"
+  }
+  close $report
+  blackbox {*}[dict values $unit_modules]
+  set module $top
+} elseif {[dict exists $unit_modules $unit]} {
+  set module [dict get $unit_modules $unit]
+} else {
+  error "$unit is not an instance of $top"
+}
+hierarchy -top $module
 
 # GENERIC
 # The steps of synth without its check pass, whose loop search is slow on the
@@ -58,11 +77,11 @@ opt_clean
 set memories {}
 foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
   if {$path eq ""} continue
-  lassign [split $path /] module cell
-  set bits [expr {[rtlil::get_param -uint $module $cell WIDTH] * [rtlil::get_param -uint $module $cell SIZE]}]
-  lappend memories [list $bits $path]
+  lassign [split $path /] mem_module cell
+  set bits [expr {[rtlil::get_param -uint $mem_module $cell WIDTH] * [rtlil::get_param -uint $mem_module $cell SIZE]}]
+  lappend memories [list $bits $unit/$cell]
 }
-set report [open $out/memories.txt w]
+set report [open $out/memories/$unit.txt w]
 foreach entry [lsort -integer -decreasing -index 0 $memories] {
   puts $report [format "%8d %s" {*}$entry]
 }
@@ -81,22 +100,37 @@ yosys rename -wire
 dfflibmap {*}$lib_args {*}$dont_use_args
 opt
 setundef -zero
-set constr [open $out/abc.constr w]
+set constr [open $out/abc/$unit.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
 
 # One round of the flow's ABC speed script without its choice step, because
-# the full script is too slow on the largest units.
-set script [open $out/abc.script w]
+# the full script takes over 10 minutes on each of the largest units.
+set script [open $out/abc/$unit.script w]
 puts $script "&get -n\n&st\n&syn2\n&if -g -K 6\n&synch2\n&nf\n&put"
 puts $script "buffer -c\ntopo\nstime -c\nupsize -c\ndnsize -c"
 close $script
-abc -script $out/abc.script {*}$lib_args {*}$dont_use_args -constr $out/abc.constr -D $period
+abc -script $out/abc/$unit.script {*}$lib_args {*}$dont_use_args \
+  -constr $out/abc/$unit.constr -D $period
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 # REPORTS
-tee -q -o $out/stat.txt stat {*}$lib_args
-write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
+proc count_cells {args} {
+  set line [tee -q -s result.string select -count {*}$args]
+  if {![regexp {^(\d+) objects} [string trim $line] -> count]} {
+    error "unexpected select output: $line"
+  }
+  return $count
+}
+set macros [count_cells $module/t:fakeram* $module/t:fakeregfile*]
+set flops [count_cells $module/t:DFF* $module/t:ASYNC_DFF*]
+set cells [count_cells $module/t:*_ASAP7_75t_R]
+set report [open $out/counts/$unit.txt w]
+puts $report "$unit cells $cells flops $flops macros $macros"
+close $report
+
+tee -q -o $out/stat/$unit.txt stat {*}$lib_args
+write_verilog -noattr -noexpr -nohex -nodec $out/netlist/$unit.v

@@ -13,82 +13,8 @@ module cfe_ram_1p #(
 
 `ifdef SYNTHESIS
   localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned MaxFlopBits = 4096;
-
-  // MACRO SHAPES
-  // Cost is the footprint with its 2 um halo plus a fixed 400 um2 per macro
-  // for power straps and pin access, which keeps wide arrays off the 64-deep
-  // slivers.
-  localparam int unsigned Ram256x256 = 0;
-  localparam int unsigned Ram64x256 = 1;
-  localparam int unsigned Ram128x64 = 2;
-  localparam int unsigned Ram2048x39 = 3;
-  localparam int unsigned Ram256x32 = 4;
-  localparam int unsigned Ram256x34 = 5;
-  localparam int unsigned Ram64x21 = 6;
-  localparam int unsigned Ram64x25 = 7;
-  localparam int unsigned Ram64x28 = 8;
-  localparam int unsigned NumShapes = Ram64x28 + 1;
-
-  function automatic int unsigned shape_depth(int unsigned shape);
-    case (shape)
-      Ram256x256: return 256;
-      Ram64x256: return 64;
-      Ram128x64: return 128;
-      Ram2048x39: return 2048;
-      Ram256x32: return 256;
-      Ram256x34: return 256;
-      Ram64x21: return 64;
-      Ram64x25: return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(int unsigned shape);
-    case (shape)
-      Ram256x256: return 256;
-      Ram64x256: return 256;
-      Ram128x64: return 64;
-      Ram2048x39: return 39;
-      Ram256x32: return 32;
-      Ram256x34: return 34;
-      Ram64x21: return 21;
-      Ram64x25: return 25;
-      default: return 28;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_cost(int unsigned shape);
-    case (shape)
-      Ram256x256: return 3678;
-      Ram64x256: return 2292;
-      Ram128x64: return 930;
-      Ram2048x39: return 4551;
-      Ram256x32: return 969;
-      Ram256x34: return 995;
-      Ram64x21: return 545;
-      Ram64x25: return 571;
-      default: return 586;
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_count(int unsigned shape);
-    return ((Depth + shape_depth(shape) - 1) / shape_depth(shape)) *
-        ((Width + shape_width(shape) - 1) / shape_width(shape));
-  endfunction
-
-  function automatic int unsigned best_shape();
-    int unsigned best = 0;
-    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      if (tile_count(shape) * shape_cost(shape) < tile_count(best) * shape_cost(best)) begin
-        best = shape;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Shape = best_shape();
-  localparam bit UseMacro = Depth * Width > MaxFlopBits;
+  localparam int unsigned Shape = cfe_ram_pkg::best_ram_shape(Depth, Width);
+  localparam bit UseMacro = cfe_ram_pkg::use_macro(Depth, Width);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -96,11 +22,11 @@ module cfe_ram_1p #(
   if (UseMacro) begin : g_macro
 `ifdef SYNTHESIS
     // TILING
-    localparam int unsigned MacroDepth = shape_depth(Shape);
-    localparam int unsigned MacroWidth = shape_width(Shape);
+    localparam int unsigned MacroDepth = cfe_ram_pkg::ram_depth(Shape);
+    localparam int unsigned MacroWidth = cfe_ram_pkg::ram_width(Shape);
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned Rows = cfe_ram_pkg::tile_rows(Depth, MacroDepth);
+    localparam int unsigned Cols = cfe_ram_pkg::tile_cols(Width, MacroWidth);
     localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
 
     logic [Cols*MacroWidth-1:0]                      wdata_pad;
@@ -150,7 +76,7 @@ module cfe_ram_1p #(
         assign tile_wdata = wdata_pad[c*MacroWidth+:MacroWidth];
         assign row_rdata[r][c*MacroWidth+:MacroWidth] = tile_rdata;
 
-        if (Shape == Ram256x256) begin : g_256x256
+        if (Shape == cfe_ram_pkg::Ram256x256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (clk_i),
               .ce_in  (row_en),
@@ -159,7 +85,7 @@ module cfe_ram_1p #(
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
           );
-        end else if (Shape == Ram64x256) begin : g_64x256
+        end else if (Shape == cfe_ram_pkg::Ram64x256) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk    (clk_i),
               .ce_in  (row_en),
@@ -168,7 +94,7 @@ module cfe_ram_1p #(
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
           );
-        end else if (Shape == Ram128x64) begin : g_128x64
+        end else if (Shape == cfe_ram_pkg::Ram128x64) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk    (clk_i),
               .ce_in  (row_en),
@@ -177,7 +103,7 @@ module cfe_ram_1p #(
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
           );
-        end else if (Shape == Ram2048x39) begin : g_2048x39
+        end else if (Shape == cfe_ram_pkg::Ram2048x39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
               .clk    (clk_i),
               .ce_in  (row_en),
@@ -186,7 +112,7 @@ module cfe_ram_1p #(
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
           );
-        end else if (Shape == Ram256x32) begin : g_256x32
+        end else if (Shape == cfe_ram_pkg::Ram256x32) begin : g_256x32
           fakeram7_256x32 u_macro (
               .clk    (clk_i),
               .ce_in  (row_en),
@@ -195,7 +121,7 @@ module cfe_ram_1p #(
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
           );
-        end else if (Shape == Ram256x34) begin : g_256x34
+        end else if (Shape == cfe_ram_pkg::Ram256x34) begin : g_256x34
           fakeram7_256x34 u_macro (
               .clk    (clk_i),
               .ce_in  (row_en),
@@ -204,7 +130,7 @@ module cfe_ram_1p #(
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
           );
-        end else if (Shape == Ram64x21) begin : g_64x21
+        end else if (Shape == cfe_ram_pkg::Ram64x21) begin : g_64x21
           fakeram7_64x21 u_macro (
               .clk    (clk_i),
               .ce_in  (row_en),
@@ -213,7 +139,7 @@ module cfe_ram_1p #(
               .wd_in  (tile_wdata),
               .rd_out (tile_rdata)
           );
-        end else if (Shape == Ram64x25) begin : g_64x25
+        end else if (Shape == cfe_ram_pkg::Ram64x25) begin : g_64x25
           fakeram7_64x25 u_macro (
               .clk    (clk_i),
               .ce_in  (row_en),

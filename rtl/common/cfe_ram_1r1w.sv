@@ -14,57 +14,8 @@ module cfe_ram_1r1w #(
 
 `ifdef SYNTHESIS
   localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned MaxFlopBits = 4096;
-
-  // MACRO SHAPES
-  // Cost is the footprint with its 2 um halo plus a fixed 400 um2 per macro,
-  // as for the one-port wrapper.
-  localparam int unsigned Rf128x64 = 0;
-  localparam int unsigned Rf64x64 = 1;
-  localparam int unsigned Rf32x46 = 2;
-  localparam int unsigned NumShapes = Rf32x46 + 1;
-
-  function automatic int unsigned shape_depth(int unsigned shape);
-    case (shape)
-      Rf128x64: return 128;
-      Rf64x64:  return 64;
-      default:  return 32;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(int unsigned shape);
-    case (shape)
-      Rf128x64: return 64;
-      Rf64x64:  return 64;
-      default:  return 46;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_cost(int unsigned shape);
-    case (shape)
-      Rf128x64: return 865;
-      Rf64x64:  return 796;
-      default:  return 610;
-    endcase
-  endfunction
-
-  function automatic int unsigned tile_count(int unsigned shape);
-    return ((Depth + shape_depth(shape) - 1) / shape_depth(shape)) *
-        ((Width + shape_width(shape) - 1) / shape_width(shape));
-  endfunction
-
-  function automatic int unsigned best_shape();
-    int unsigned best = 0;
-    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      if (tile_count(shape) * shape_cost(shape) < tile_count(best) * shape_cost(best)) begin
-        best = shape;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Shape = best_shape();
-  localparam bit UseMacro = Depth * Width > MaxFlopBits;
+  localparam int unsigned Shape = cfe_ram_pkg::best_rf_shape(Depth, Width);
+  localparam bit UseMacro = cfe_ram_pkg::use_macro(Depth, Width);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -72,11 +23,11 @@ module cfe_ram_1r1w #(
   if (UseMacro) begin : g_macro
 `ifdef SYNTHESIS
     // TILING
-    localparam int unsigned MacroDepth = shape_depth(Shape);
-    localparam int unsigned MacroWidth = shape_width(Shape);
+    localparam int unsigned MacroDepth = cfe_ram_pkg::rf_depth(Shape);
+    localparam int unsigned MacroWidth = cfe_ram_pkg::rf_width(Shape);
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
-    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned Rows = cfe_ram_pkg::tile_rows(Depth, MacroDepth);
+    localparam int unsigned Cols = cfe_ram_pkg::tile_cols(Width, MacroWidth);
     localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
 
     logic [Cols*MacroWidth-1:0]                      wdata_pad;
@@ -132,7 +83,7 @@ module cfe_ram_1r1w #(
         assign tile_wdata = wdata_pad[c*MacroWidth+:MacroWidth];
         assign row_rdata[r][c*MacroWidth+:MacroWidth] = tile_rdata;
 
-        if (Shape == Rf128x64) begin : g_128x64
+        if (Shape == cfe_ram_pkg::Rf128x64) begin : g_128x64
           fakeregfile_128x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (row_re),
@@ -144,7 +95,7 @@ module cfe_ram_1r1w #(
               .wdata_in (tile_wdata),
               .wmask_in ('1)
           );
-        end else if (Shape == Rf64x64) begin : g_64x64
+        end else if (Shape == cfe_ram_pkg::Rf64x64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .ren_in   (row_re),
