@@ -281,6 +281,7 @@ Run                            Result
                                163 flushes, 86 groups of 6 placeholders
 seeds 9, 11 and 22             PASS, 8,847, 8,604 and 8,906 cycles
                                (``unit_decode_seed*`` in ``make test``)
+seeds 2 to 8 and 10            PASS, 8,355 to 9,356 cycles each
 the same testbench with        FAIL, watchdog: no instruction delivered
 decode 1 holding a group       for 2,000 cycles, at the first window of
 until all of its starts are    placeholders
@@ -290,6 +291,11 @@ three hand-made RTL faults     each caught (link length of a compressed
 table decode against the       0 differences in 400,000 random 16-bit,
 top-level reference decode     32-bit, vector and system encodings
 (one-off run)
+``make synth``, full design,   decode 41,644 cells, worst end point
+slow corner                    +608.2 ps into ``d2_uop0_q``, start
+                               path from the decode 2 registers no
+                               longer the worst path of the sequencer
+                               (+593.8 ps there, from the queue)
 generic-gate synthesis of      14,100 cells, longest path 101 two-input
 ``cfe_predecode`` (Yosys, ABC) levels, from ``end_slot`` through the
                                redirect target adder (ripple-mapped)

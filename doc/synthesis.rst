@@ -3,65 +3,101 @@ Synthesis and timing
 
 The full-size fetch unit (``cfe_ifu_top`` with ``CfeDefaultCfg``) is synthesized with
 Yosys for ASAP7 and timed with OpenSTA at the slow corner (SS, RVT cells) against
-``syn/constraints.sdc``, a 3125 ps clock (320 MHz). Every unit instantiated by the top
-stays a module of its own and is flattened inside, so cells, area and paths are
-reported per unit. Logic across a unit boundary is not optimized.
+``syn/constraints.sdc``, a 3125 ps clock (320 MHz). Every unit instance of the top is
+mapped by a Yosys run of its own, and one more run maps the few cells of the top
+itself with the units as black boxes. OpenSTA then reads the top and all unit
+netlists, links them and times the whole design. A path that leaves one unit and
+ends in another is therefore timed through the real logic on both sides, and only
+the top-level ports get budgets. Logic across a unit boundary is not optimized.
 
 Running it
 ----------
 
 ``make synth`` copies ``rtl/`` and ``syn/`` to ``build/synth/src`` and works on that
-copy, so edits made during the run do not change it. It first checks the
-macro-mapped RAM wrappers (``syn/tb_ram_map.sv`` in Icarus), then runs
-``syn/synth.tcl`` in Yosys and ``syn/sta.tcl`` in OpenSTA. Yosys runs on one core and
-stays under 2.1 GB. On a loaded machine the generic steps took 22 minutes and ABC took
-between 2 and 12 minutes per unit, so a full run takes over an hour.
+copy, so edits made during the run do not change it. The steps are:
+
+* check the macro-mapped RAM wrappers against a plain array (``syn/tb_ram_map.sv``
+  in Icarus),
+* run ``syn/synth.tcl`` for the top (``SYNTH_UNIT`` set to the top's name), which
+  also writes the list of unit instances to ``units.txt``,
+* run ``syn/synth.tcl`` once per unit instance, ``SYNTH_JOBS`` (default 5) at a time
+  through ``xargs -P``, the largest units first,
+* run ``syn/sta.tcl`` in OpenSTA on the linked netlists (``make synth-sta`` repeats
+  this step alone).
+
+Each Yosys run reads the whole design with slang (8 s), renames the unit modules
+to the names of their source modules (``cfe_ftq`` for ``u_ftq``, and so on), keeps
+the one it maps and flattens it. The target fails when a Yosys run fails, when a
+unit netlist is missing or links empty, when a count file or ``units.txt`` holds a
+line the script cannot parse, and when the timing has negative slack or a
+combinational path from a data input to an output.
 
 .. list-table::
    :header-rows: 1
 
    * - File in ``build/synth``
      - Contents
-   * - ``stat.txt``
-     - cells and area per unit and for the whole design
-   * - ``memories.txt``
-     - arrays that stayed flops, with their size in bits
-   * - ``netlist.v``
-     - mapped netlist, one module per unit
+   * - ``summary.txt``
+     - worst and total negative slack and the number of failing end points for the
+       whole design, per unit and for cross-unit paths, with cells, flops and
+       macros per unit, the count of port-to-port paths and the result line
    * - ``unit_paths.txt``
-     - the 10 worst paths per unit (slack in ps, logic depth, start and end point)
+     - the 5 worst end points of each unit (slack in ps, logic depth, start and
+       end point, units passed)
+   * - ``cross_paths.txt``
+     - the 20 worst cross-unit paths
+   * - ``port_paths.txt``, ``port_paths_detail.txt``
+     - every combinational path from a data input to an output, and the 5 worst
+       in full
    * - ``worst_paths.txt``, ``wns.txt``, ``tns.txt``
-     - full reports of the worst paths, worst and total negative slack
+     - full reports of the worst paths, worst and total negative slack from OpenSTA
+   * - ``netlist/``, ``stat/``, ``counts/``, ``memories/``, ``log/``
+     - mapped netlist, Yosys statistics, cell counts, arrays left to flops and the
+       log of each run
+
+An end point belongs to the unit whose cell it is on, and the top-level outputs
+form the group ``ports``. A cross-unit path is launched by a flop or macro, passes
+the boundary of a unit instance and ends on a flop or macro. For each end point
+only its worst such path counts. The reset net has no buffer tree before
+placement, so its recovery paths are not timed (``set_false_path -from rst_ni``
+in ``syn/sta.tcl`` only). Clocks are ideal and no wire load is applied.
+
+One unit can still be synthesized alone by naming it as the top, for example
+``make synth TOP=cfe_nfp BUILD=build/synth/unit_nfp``. Its submodule instances then
+become the units, and its ports get the port budgets of ``syn/constraints.sdc``.
 
 ``make pnr`` runs the stock OpenROAD flow on ``syn/config.mk`` with the reduced-size
 wrapper ``cfe_ifu_small`` (``CfeSmallCfg``), with its results under ``build/pnr``. It is
 not part of CI.
 
-Synthesis follows the OpenROAD flow for ASAP7: the slang front end with
-``SYNTHESIS`` defined, the Kogge-Stone adder map, ``dfflibmap`` and ABC with the flow's
-dont-use list and the 3125 ps target. The steps of Yosys' ``synth`` are run one by one
-without its ``check`` pass, which spends minutes in its loop search on the flattened
-units and finds nothing that ``make elab`` does not already check. ABC runs one round
-of the flow's speed script without its choice step (``&dch``), because the full
-script took 10 minutes on the decode unit and 12 on the I-cache. Before placement the
-reset net has no buffer tree, so its recovery paths are not timed
-(``set_false_path -from rst_ni`` in ``syn/sta.tcl`` only). Clocks are ideal and no wire
-load is applied.
+Mapping
+-------
 
-One unit can be synthesized and timed alone by naming it as the top, for example
-``make synth TOP=cfe_nfp BUILD=build/synth/unit_nfp``. Its ports then get the port
-budgets of ``syn/constraints.sdc``.
+Synthesis follows the OpenROAD flow for ASAP7: the slang front end with
+``SYNTHESIS`` defined, the Kogge-Stone adder map, ``dfflibmap`` and ABC with the
+flow's dont-use list and the 3125 ps target. The steps of Yosys' ``synth`` are run
+one by one without its ``check`` pass, which spends minutes in its loop search on
+the flattened units and finds nothing that ``make elab`` does not already check.
+
+ABC runs one round of the flow's speed script without its choice step:
+``&st; &syn2; &if -g -K 6; &synch2; &nf``, then buffering and sizing (``buffer -c``,
+``upsize -c``, ``dnsize -c``). We leave out ``&dch`` and the repeated rounds
+because the full script took 10 minutes on the decode unit and 12 on the I-cache,
+and the micro-op cache (359,024 cells) is over four times the size of the I-cache.
+Its run ends last, so its ABC time sets the length of the whole target.
 
 RAM macros
 ----------
 
 ``cfe_ram_1p`` and ``cfe_ram_1r1w`` keep their behavioural model in simulation. With
 ``SYNTHESIS`` defined, an array over 4,096 bits is tiled from one macro shape and a
-smaller array stays in flops. The wrapper picks the shape with the lowest total cost,
-where a macro costs its footprint with the 2 um placement halo plus a fixed 400 um²
-for power straps and pin access. The last column is padded with zeros. Deep arrays
-are split into rows selected by the upper address bits, and the row of the last read
-is registered to pick the read data.
+smaller array stays in flops. The shape table, the cost and the tiling arithmetic
+are constant functions in ``cfe_ram_pkg``, which both wrappers call. The wrapper
+picks the shape with the lowest total cost, where a macro costs its footprint with
+the 2 um placement halo plus a fixed 400 um² for power straps and pin access. The
+last column is padded with zeros. Deep arrays are split into rows selected by the
+upper address bits, and the row of the last read is registered to pick the read
+data.
 
 .. list-table::
    :header-rows: 1
@@ -175,10 +211,23 @@ in flops. The reduced size uses 16 ``fakeram7_128x64`` and 32 ``fakeram7_64x256`
 Results
 -------
 
-The first full-size run (``make synth``, then still with the flow's complete ABC
-script) finished generic synthesis and flop mapping for every unit, and ABC for the
-first six units below, before the figures were taken. Cells and area are for
-standard cells only. The macros add 171,889 um² in all.
+Figures are from ``make synth`` at full size. We ran it twice on a machine shared
+with other jobs (load average 25 to 35 on 8 cores), so every Yosys run had about
+a quarter of a core and the wall times below are far longer than on an idle
+machine.
+
+* Run 1 maps the RTL before the decode start change. Its Yosys runs took
+  43 minutes, the micro-op cache ending last, and OpenSTA 4 minutes.
+* Run 2 maps the current RTL. Its Yosys runs took 28 minutes, the micro-op cache
+  again ending last (1,669 s, 1.4 GB peak), and OpenSTA 7 minutes, so the whole
+  target took 35 minutes.
+
+The earlier flow, one Yosys process for the whole design, took 27 minutes of Yosys
+on the same machine for the RTL of run 1, started at a lower load, and reported a
+worst slack of -776.2 ps and a total of -1,388,064 ps. Those figures come from its
+own reports and were not repeated. The table gives run 2. Run 1 differs only in
+the decode unit (44,710 cells, +515.6 ps) and the sequencer (+353.1 ps), and by
+up to 59 ps in the predictors, whose RTL did not change.
 
 .. list-table::
    :header-rows: 1
@@ -186,177 +235,199 @@ standard cells only. The macros add 171,889 um² in all.
    * - Unit
      - Cells
      - Flops
-     - Std-cell area (um²)
-     - Macro area (um²)
-   * - ``u_icache``
-     - 82,857
-     - 12,972
-     - 11,398
-     - 24,767
+     - Macros
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Failing end points
+   * - ``u_uop_cache``
+     - 359,024
+     - 26,845
+     - 72
+     - -257.8
+     - -210,584.3
+     - 5,858
    * - ``u_uop_queue``
-     - 180,514
+     - 181,678
      - 14,049
-     - 20,137
+     - 0
+     - +625.9
+     - 0
+     - 0
+   * - ``u_icache``
+     - 85,083
+     - 12,972
+     - 16
+     - -261.7
+     - -10,856.8
+     - 87
+   * - ``u_ftq``
+     - 72,242
+     - 7,827
+     - 0
+     - -712.4
+     - -47,329.0
+     - 75
+   * - ``u_rasind``
+     - 52,529
+     - 8,272
+     - 4
+     - +39.9
+     - 0
+     - 0
+   * - ``u_nfp``
+     - 49,701
+     - 5,182
+     - 19
+     - +460.4
+     - 0
      - 0
    * - ``u_decode``
-     - 36,698
-     - 3,581
-     - 4,749
+     - 41,644
+     - 4,618
+     - 0
+     - +608.2
+     - 0
      - 0
    * - ``u_patch``
-     - 30,566
+     - 31,042
      - 4,294
-     - 4,237
-     - 2,752
+     - 8
+     - +556.1
+     - 0
+     - 0
+   * - ``u_dirp``
+     - 22,039
+     - 2,045
+     - 26
+     - +182.0
+     - 0
+     - 0
    * - ``u_predecode``
-     - 12,634
-     - 1,803
-     - 1,755
+     - 11,548
+     - 849
+     - 0
+     - +1,151.2
+     - 0
      - 0
    * - ``u_useq``
-     - 10,131
+     - 10,438
      - 851
-     - 1,205
      - 0
-   * - ``u_uop_cache``
-     - not mapped
-     - 26,845
-     -
-     - 90,479
-   * - ``u_ftq``
-     - not mapped
-     - 7,579
-     -
+     - +593.8
      - 0
-   * - ``u_rasind``
-     - not mapped
-     - 8,272
+     - 0
+   * - ``u_dec_clk_gate``
+     - 3
+     - 0
+     - 0
+     - +257.3
+     - 0
+     - 0
+   * - top-level logic
+     - 2
+     - 0
+     - 0
+     - none
+     - 0
+     - 0
+   * - outputs (``ports``)
      -
-     - 1,376
-   * - ``u_nfp``
-     - not mapped
-     - 4,550
      -
-     - 44,718
-   * - ``u_dirp``
-     - not mapped
-     - 2,043
      -
-     - 7,797
+     - -755.1
+     - -3,074.7
+     - 13
+   * - cross-unit paths
+     -
+     -
+     -
+     - -557.0
+     - -211,335.2
+     - 5,538
+   * - whole design
+     - 916,973
+     - 87,804
+     - 145
+     - -755.1
+     - -271,844.9
+     - 6,033
 
-There are 86,840 flops in all. The six mapped units alone have 353,400 cells, so the
-whole design is well over 400,000 cells. The micro-op queue is the largest unit. Its
-entry array (64 entries of 219 bits in eight banks) is built from 14,016 flops, and
-every read lane selects one of the 64 entries.
+Cells are standard cells only, macros are counted apart. The cross-unit row counts
+each failing end point once, with its worst path that crosses a unit boundary, so
+it overlaps the unit rows. The target fails today on negative slack and on 1,825
+combinational paths from an input to an output.
 
-Because the full-size timing was not finished, the units below were also
-synthesized and timed one at a time (``make synth TOP=cfe_<unit>``), with a third of
-the cycle budgeted on each side of every port. A path that enters and leaves a unit
-combinationally therefore keeps only a third of the cycle.
+Paths that pass in the full design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Patch CAM. Alone the unit passed by 73.8 ps on its lookup from ``cam_addr_i``
+  to ``cam_result_o``, with a third of the cycle budgeted at each port. In the
+  full design the path runs from the sequencer's ``cam_addr_o`` flops through the
+  CAM and back into the sequencer, and its worst register-to-register slack is
+  +980.6 ps (48 levels). Through the same pins the worst path of all ends at
+  ``events_o[1]`` with +232.6 ps (38 levels), against the output budget.
+* Decode, sequencer start. Alone the start failed by 205.7 ps. In the full
+  design of run 1 the path from the pre-decode's ``s1_starts_q`` through decode 1
+  into the sequencer's ``ctx_q`` had +353.1 ps (57 levels). The start is now sent
+  from the decode 2 registers, and in run 2 the worst path into the sequencer
+  comes from the micro-op queue instead (+593.8 ps into ``q1_patch_q``). The
+  worst path of decode itself ends in ``d2_uop0_q`` with +608.2 ps (50 levels).
+* Direction predictor. The loop exit mark failed alone by 110.9 ps. In the full
+  design the worst path of ``u_dirp`` ends in its checkpoint write data with
+  +182.0 ps (62 levels, from the next-fetch predictor's ``p2_btb_q``).
+* Return and indirect predictor, +39.9 ps into ``stack_q`` (65 levels, from
+  ``p2_btb_q`` through the next-fetch and direction predictors and the FTQ).
+  This is the smallest positive margin in the design.
+
+Failing paths
+~~~~~~~~~~~~~
+
+These are the worst end points of run 2, which match run 1 within 1 ps. Every
+one of them passes through the micro-op cache.
+
+* FTQ, ``pd_held_q``. From ``csr_i[21]`` through the micro-op cache, -712.4 ps
+  (63 levels), and from the FTQ's own ``wptr_o`` through the micro-op queue and
+  the micro-op cache back into the FTQ, -557.0 ps (78 levels). The second one is
+  the worst cross-unit path.
+* Micro-op cache fill buffer, ``asm_q``. From the FTQ's ``wptr_o`` through the
+  micro-op queue and decode, -257.8 ps (77 levels).
+* Micro-op cache data RAM address. From ``redirect_i.valid``, -104.5 ps
+  (27 levels).
+* I-cache, ITLB ``used_q``. From ``csr_i[21]`` through the micro-op cache,
+  -261.7 ps (56 levels).
+* Outputs, ``events_o``. From ``csr_i[21]`` through the micro-op cache and the
+  I-cache, -755.1 ps (44 levels), the worst path of the design.
+
+Ports
+~~~~~
+
+Combinational paths from a data input to an output, which the interface must not
+have:
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Cells
-     - Std-cell area (um²)
-     - Worst slack (ps)
-     - Total negative slack (ps)
-   * - ``cfe_predecode``
-     - 14,058
-     - 1,878
-     - +729.7
-     - 0
-   * - ``cfe_icache``
-     - 81,543
-     - 11,450
-     - +549.5
-     - 0
-   * - ``cfe_decode``
-     - 44,901
-     - 5,749
-     - -205.7
-     - -15,562
-   * - ``cfe_patch``
-     - 35,119
-     - 4,516
-     - +73.8
-     - 0
-   * - ``cfe_ftq``
-     - 71,946
-     - 8,807
-     - -1,050.1
-     - -147,552
-   * - ``cfe_nfp``
-     - 50,470
-     - 6,322
-     - +172.4
-     - 0
-   * - ``cfe_dirp``
-     - 22,854
-     - 2,765
-     - -110.9
-     - -110.9
-
-Failing paths
--------------
-
-The patch unit passes, but only by 73.8 ps on its combinational CAM lookup
-(``cam_addr_i`` to ``cam_result_o``, 19 levels), which will get tighter once the
-sequencer's side of that path is added.
-
-The next-fetch predictor now passes (``make synth TOP=cfe_nfp
-BUILD=build/synth/unit_nfp``, worst +172.4 ps from ``train_i`` to the registered
-merged BTB entry, 44 levels). It had three failing paths:
-
-- BTB training into the write buffer, 50 levels, -380.0 ps. The merged entry is
-  now registered, and the change compare and the buffer write follow one
-  cycle later.
-- Loop exit reach, from ``p0_loop_slot_i`` through the micro-BTB's end-slot
-  selection to ``p0_loop_reach_o``, 40 levels, -851.5 ps. The compare is now
-  made per micro-BTB entry beside the tag match (+437.8 ps, 12 levels).
-- Loop exit mark to the next PC, from ``p0_loop_slot_i`` through the micro-BTB
-  select to ``p0_pc_q``, 53 levels, -356.7 ps (hidden behind the reach path
-  before). The micro-BTB now finds the lowest and the next lowest entry without
-  the mark, and the mark selects between their blocks and next PCs at the end.
-
-FTQ, micro-op cache redirect to the restart PC
-  From ``uc_redirect_i`` (the stream-mode pre-decode redirect) through the redirect
-  arbitration and the entry rewrite to ``restart_pc_o``, 45 levels, -1,050.1 ps, and on
-  to ``entry_q`` and ``wptr_q``, 45 levels, -54.5 ps. The redirect enters, is
-  arbitrated and leaves for the predictors in one cycle. ``uc_redirect_i`` should be
-  registered at the FTQ (or sent from a flop by the micro-op cache) and
-  ``restart_pc_o`` driven from the arbitrated, registered redirect, which adds one
-  cycle to this redirect only. A registered version of both pre-decode redirects
-  reached -228.1 ps (back-end ``redirect_i`` to ``restart_pc_o``, 27 levels) but
-  failed the prediction unit test, so it is not in, and the figures above stand.
-
-Direction predictor, loop exit mark
-  From ``p0_pc_i`` through the loop predictor's tag match and trip compare to
-  ``p0_loop_exit_o``, 23 levels, -110.9 ps (``make synth TOP=cfe_dirp
-  BUILD=build/synth/unit_dirp``), the only failing path of the unit. It enters and
-  leaves the unit in P0, so it keeps only a third of the cycle here. In the full
-  design it starts at the P0 PC register and ends in the micro-BTB's late exit
-  select, which leaves it more than the port budget, but that has not been timed.
-
-Decode, sequencer start from D1
-  From ``inst_group_i`` through RVC expansion and the microcode entry lookup of D1 to
-  ``start_o``, 25 levels, -205.7 ps. The inside of the unit meets timing (worst
-  +827.5 ps into ``d2_uop0_q``). In the full design the path runs from the
-  pre-decode output flops to the sequencer, so it has more than the port budget and
-  may pass. To be safe, the start should be sent only from D2 (``d2_uop0_q``, which
-  already carries the entry and the instruction), at the cost of one cycle of
-  sequencer start latency.
+   * - Input
+     - Output
+     - Paths
+   * - ``redirect_i``
+     - ``uop_o`` (every bit)
+     - 1,760
+   * - ``apb_req_i``
+     - ``apb_resp_o``
+     - 33
+   * - ``redirect_i``
+     - ``events_o``
+     - 29
+   * - ``csr_i``
+     - ``events_o``
+     - 3
 
 What was not run
 ----------------
 
-- Full-size timing. The full-size run had not finished ABC for the micro-op cache,
-  the FTQ, both predictors and the indirect predictor, so no full-size path is
-  reported and cross-unit paths are only seen through the port budgets above.
-- Unit-alone timing of the micro-op cache, the micro-op queue, the indirect
-  predictor and the sequencer.
-- Place and route (``make pnr``). The flow's synthesis step accepted the reduced-size
-  design with its macros (no memory over 4,096 bits left), and the run was stopped
-  there.
-- The fast corner, hold timing and reset recovery.
+* Place and route (``make pnr``). The flow's synthesis step accepted the
+  reduced-size design with its macros (no memory over 4,096 bits left), and the
+  run was stopped there.
+* The fast corner, hold timing and reset recovery.
+* The flow's complete ABC script at full size.
