@@ -293,9 +293,9 @@ top-level reference decode     32-bit, vector and system encodings
 (one-off run)
 ``make synth``, full design,   decode 41,644 cells, worst end point
 slow corner                    +608.2 ps into ``d2_uop0_q``, start
-                               path from the decode 2 registers no
-                               longer the worst path of the sequencer
-                               (+593.8 ps there, from the queue)
+                               path +2,321.2 ps (15 levels, from
+                               ``d2_valid_q``), against +353.1 ps
+                               (57 levels) with the start from decode 1
 generic-gate synthesis of      14,100 cells, longest path 101 two-input
 ``cfe_predecode`` (Yosys, ABC) levels, from ``end_slot`` through the
                                redirect target adder (ripple-mapped)

@@ -364,14 +364,16 @@ Paths that pass in the full design
   to ``cam_result_o``, with a third of the cycle budgeted at each port. In the
   full design the path runs from the sequencer's ``cam_addr_o`` flops through the
   CAM and back into the sequencer, and its worst register-to-register slack is
-  +980.6 ps (48 levels). Through the same pins the worst path of all ends at
+  +980.6 ps (48 levels) in both runs. Through the same pins the worst path of all ends at
   ``events_o[1]`` with +232.6 ps (38 levels), against the output budget.
 * Decode, sequencer start. Alone the start failed by 205.7 ps. In the full
   design of run 1 the path from the pre-decode's ``s1_starts_q`` through decode 1
   into the sequencer's ``ctx_q`` had +353.1 ps (57 levels). The start is now sent
-  from the decode 2 registers, and in run 2 the worst path into the sequencer
-  comes from the micro-op queue instead (+593.8 ps into ``q1_patch_q``). The
-  worst path of decode itself ends in ``d2_uop0_q`` with +608.2 ps (50 levels).
+  from the decode 2 registers, and in run 2 the worst path through
+  ``start_valid_o`` and ``start_o`` has +2,321.2 ps (15 levels, from
+  ``d2_valid_q``). The worst path into the sequencer now comes from the micro-op
+  queue (+593.8 ps into ``q1_patch_q``), and the worst path of decode ends in
+  ``d2_uop0_q`` with +608.2 ps (50 levels).
 * Direction predictor. The loop exit mark failed alone by 110.9 ps. In the full
   design the worst path of ``u_dirp`` ends in its checkpoint write data with
   +182.0 ps (62 levels, from the next-fetch predictor's ``p2_btb_q``).
