@@ -288,9 +288,16 @@ until all of its starts are    placeholders
 out
 three hand-made RTL faults     each caught (link length of a compressed
                                jump, carried end, fusion into ``x0``)
+mutant row 41 (``slli`` never  caught by ``make unit-decode``, first
+marked for fusion)             micro-op mismatch at 495 ns
 table decode against the       0 differences in 400,000 random 16-bit,
 top-level reference decode     32-bit, vector and system encodings
 (one-off run)
+``latency_vector`` top-level   worst 22, mean 16.5 cycles over 2
+test, micro-op cache miss      redirects (worst 37, mean 17.5 over 4
+path, microcoded target        with the start from decode 1). Both
+                               miss the limit of 13 cycles. The class
+                               mixes I-cache hits and misses.
 ``make synth``, full design,   decode 41,644 cells, worst end point
 slow corner                    +608.2 ps into ``d2_uop0_q``, start
                                path +2,321.2 ps (15 levels, from
