@@ -289,7 +289,7 @@ out
 three hand-made RTL faults     each caught (link length of a compressed
                                jump, carried end, fusion into ``x0``)
 mutant row 41 (``slli`` never  caught by ``make unit-decode``, first
-marked for fusion)             micro-op mismatch at 495 ns
+marked for fusion)             38 errors, the first a micro-op mismatch
 table decode against the       0 differences in 400,000 random 16-bit,
 top-level reference decode     32-bit, vector and system encodings
 (one-off run)
