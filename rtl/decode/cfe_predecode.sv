@@ -2,10 +2,7 @@
 module cfe_predecode
   import cfe_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // Alignment has no configurable size; the parameter keeps the unit interface uniform.
     parameter cfe_cfg_t Cfg = CfeDefaultCfg
-    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -94,6 +91,7 @@ module cfe_predecode
   logic carry_valid_q;
   win_addr_t carry_base_q;
   logic [EndW-1:0] carry_end_q;
+  logic [FtqIdxW-1:0] carry_idx_q;  // FTQ entry of the carrying block
 
   logic drop_q;
   cfe_pd_redirect_t redirect_q;
@@ -138,11 +136,19 @@ module cfe_predecode
   assign strad_bad = ph_valid_q && !strad_seq;
 
   // Start at the later of the block start and the carried end
+  // The carry holds only for the next FTQ entry. Blocks streamed from the
+  // micro-op cache in between never pass here, and the micro-op cache already
+  // moves the start of the first block it sends after them.
+  logic carry_here;
+
+  assign carry_here = carry_valid_q && ((win_i.blk.ftq_idx == carry_idx_q + 1'b1) ||
+                      (carry_idx_q == FtqIdxW'(Cfg.ftq_entries - 1) && win_i.blk.ftq_idx == '0));
+
   always_comb begin
     start_min = '0;
-    if (carry_valid_q && (in_base == carry_base_q)) begin
+    if (carry_here && (in_base == carry_base_q)) begin
       start_min = carry_end_q;
-    end else if (carry_valid_q && (in_base == carry_base_q + 1'b1) && (carry_end_q > WinEnd)) begin
+    end else if (carry_here && (in_base == carry_base_q + 1'b1) && (carry_end_q > WinEnd)) begin
       start_min = carry_end_q - WinEnd;
     end
     start = ({1'b0, in_slot} > start_min) ? {1'b0, in_slot} : start_min;
@@ -522,6 +528,7 @@ module cfe_predecode
       if (|in_starts) begin
         carry_base_q <= in_base;
         carry_end_q  <= in_end;
+        carry_idx_q  <= win_i.blk.ftq_idx;
       end
     end
   end

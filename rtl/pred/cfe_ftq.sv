@@ -264,13 +264,57 @@ module cfe_ftq
     end
   end
 
-  assign pd_act = pd_cand.valid && !be_act && !patch_act && p2_done_q[IdxW'(pd_cand.ftq_idx)] &&
-                  (pd_cand.br_kind != BrRet || ret_ready);
+  // Registered internal redirect
+  // The winner is picked and its restart PC formed in one cycle, and it acts
+  // from flops in the next. An override or a back-end redirect in between can
+  // drop it, so it acts only if its entry is still held.
+  logic               pd_pick;
+  rewrite_t           pd_rw_d;
+  rewrite_t           pd_rw_q;
+  logic     [VaW-1:0] pd_restart_d;
+  logic     [VaW-1:0] pd_restart_q;
+  logic     [VaW-1:5] pd_base_pc;
+
+  assign pd_pick = pd_cand.valid && !be_act && !patch_act && !pd_rw_q.valid &&
+                   p2_done_q[IdxW'(pd_cand.ftq_idx)] && (pd_cand.br_kind != BrRet || ret_ready);
+  assign pd_base_pc = entry_q[IdxW'(pd_cand.ftq_idx)].pc[VaW-1:5];
+
+  always_comb begin
+    pd_rw_d           = '0;
+    pd_rw_d.valid     = pd_pick;
+    pd_rw_d.idx       = IdxW'(pd_cand.ftq_idx);
+    pd_rw_d.slot      = pd_cand.slot;
+    pd_rw_d.rvc       = pd_cand.rvc;
+    pd_rw_d.kind      = pd_cand.br_kind;
+    pd_rw_d.taken     = pd_cand.taken;
+    pd_rw_d.target    = (pd_cand.br_kind == BrRet) ? ckpt_top_i : pd_cand.target;
+    pd_rw_d.no_branch = (pd_cand.kind == PdNoBranch);
+    pd_restart_d      = {pd_base_pc, pd_cand.slot, 1'b0} + (pd_cand.rvc ? VaW'(2) : VaW'(4));
+    if (pd_cand.taken) begin
+      pd_restart_d = pd_rw_d.target;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_rw_q      <= '0;
+      pd_restart_q <= '0;
+    end else begin
+      pd_rw_q <= pd_rw_d;
+      if (pd_pick) begin
+        pd_restart_q <= pd_restart_d;
+      end
+    end
+  end
+
+  assign pd_act = pd_rw_q.valid && !be_act && !patch_act && in_queue(
+      FtqIdxW'(pd_rw_q.idx), count, cptr_q
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pd_held_q <= '0;
-    end else if (be_act || patch_act || pd_act || ov_flush) begin
+    end else if (be_act || patch_act || pd_pick || pd_rw_q.valid || ov_flush) begin
       pd_held_q <= '0;
     end else begin
       pd_held_q <= pd_cand;
@@ -318,14 +362,7 @@ module cfe_ftq
         rewrite.resume = (redirect_i.kind != RedirException);
       end
     end else if (pd_act) begin
-      rewrite.valid     = 1'b1;
-      rewrite.idx       = IdxW'(pd_cand.ftq_idx);
-      rewrite.slot      = pd_cand.slot;
-      rewrite.rvc       = pd_cand.rvc;
-      rewrite.kind      = pd_cand.br_kind;
-      rewrite.taken     = pd_cand.taken;
-      rewrite.target    = (pd_cand.br_kind == BrRet) ? ckpt_top_i : pd_cand.target;
-      rewrite.no_branch = (pd_cand.kind == PdNoBranch);
+      rewrite = pd_rw_q;
     end
   end
 
@@ -379,15 +416,26 @@ module cfe_ftq
     repair_o.ras_addr = rw_fall_pc;
   end
 
+  // A mispredict always names a held block, so the held check stays off the
+  // restart PC path.
+  logic [VaW-1:5] be_base_pc;
+  logic [VaW-1:0] be_fall_pc;
+
+  assign be_base_pc = entry_q[IdxW'(redirect_i.ftq_idx)].pc[VaW-1:5];
+  assign be_fall_pc = {be_base_pc, redirect_i.slot, 1'b0} + (redirect_i.rvc ? VaW'(2) : VaW'(4));
+
   always_comb begin
     restart_valid_o = 1'b0;
     restart_pc_o    = boot_addr_i;
-    if (be_act && !be_held) begin
+    if (be_act) begin
       restart_valid_o = (redirect_i.kind != RedirException);
       restart_pc_o    = redirect_i.target;
-    end else if (rewrite.valid && !(be_act && redirect_i.kind == RedirException)) begin
+      if (redirect_i.kind == RedirMispredict && !redirect_i.taken) begin
+        restart_pc_o = be_fall_pc;
+      end
+    end else if (pd_act) begin
       restart_valid_o = 1'b1;
-      restart_pc_o    = (rewrite.taken || rewrite.resume) ? rewrite.target : rw_fall_pc;
+      restart_pc_o    = pd_restart_q;
     end else if (boot_q) begin
       restart_valid_o = 1'b1;
     end
@@ -746,7 +794,7 @@ module cfe_ftq
   // A pre-decode return acts on the checkpoint read of its own entry
   a_ret_target_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pd_act && pd_cand.br_kind == BrRet |-> ret_rd_q && ret_idx_q == pd_cand.ftq_idx);
+      pd_pick && pd_cand.br_kind == BrRet |-> ret_rd_q && ret_idx_q == pd_cand.ftq_idx);
   a_p2_in_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p2_write |-> in_queue(
       p2_idx_i, count, cptr_q

@@ -753,7 +753,7 @@ module tb_pred_side
         return;
       end
       ckpt = ras_ckpts[idx];
-      if (u_ftq.pd_act && u_ftq.pd_cand.br_kind == BrRet) begin
+      if (events.pd_redirect && pred_repair.ras_pop) begin
         ret_checks++;
         if (!pred_restart_valid || pred_restart_pc !== ckpt.top) begin
           errors++;
@@ -833,10 +833,14 @@ module tb_pred_side
     reset_resume = 1'b1;
   endtask
 
-  // Override of the loop kernel's exit block, counted from run 11 to run 50
+  // Override of the loop kernel's exit block, counted from run 11 to run 50 after
+  // the reset sweep. Nothing is trained during the sweep, so runs in it are not
+  // warm-up.
+  int sweep_runs;
+
   function automatic bit exit_override();
     int runs;
-    runs = exec_count[LoopBranch] / LoopTrip;
+    runs = exec_count[LoopBranch] / LoopTrip - sweep_runs;
     if (!LoopProg || runs < WarmRuns || runs >= CheckRuns) begin
       return 1'b0;
     end
@@ -871,6 +875,7 @@ module tb_pred_side
     overrides      = 0;
     blocks         = 0;
     exit_overrides = 0;
+    sweep_runs     = 0;
     expect_idx     = 0;
     last_ftq       = -1;
     idle_wait      = 1'b0;
@@ -1008,6 +1013,9 @@ module tb_pred_side
       if (p2_fire && !pred_sweep) begin
         blocks++;
       end
+      if (pred_sweep) begin
+        sweep_runs = exec_count[LoopBranch] / LoopTrip;
+      end
       observe_ras();
       observe_history();
     end
@@ -1017,8 +1025,9 @@ module tb_pred_side
     $display("pred side: blocks %0d overrides per thousand blocks %0d", blocks,
              (overrides * 1000 + blocks / 2) / ((blocks > 0) ? blocks : 1));
     if (LoopProg) begin
-      $display("pred side: loop exits %0d, overrides at the exit in runs %0d to %0d: %0d",
-               exec_count[LoopBranch] / LoopTrip, WarmRuns + 1, CheckRuns, exit_overrides);
+      $display(
+          "pred side: loop exits %0d (%0d in the sweep), overrides at the exit in runs %0d to %0d: %0d",
+          exec_count[LoopBranch] / LoopTrip, sweep_runs, WarmRuns + 1, CheckRuns, exit_overrides);
     end
     $display("pred side: resumes on held blocks %0d, on freed blocks %0d, after reset %0d",
              held_resumes, freed_resumes, reset_resumes);
@@ -1035,7 +1044,7 @@ module tb_pred_side
     blocks_o         = blocks;
     overrides_o      = overrides;
     mispredicts_o    = mispredicts;
-    exit_runs_o      = exec_count[LoopBranch] / LoopTrip;
+    exit_runs_o      = exec_count[LoopBranch] / LoopTrip - sweep_runs;
     exit_overrides_o = exit_overrides;
     done_o           = 1'b1;
     @(negedge clk_i);
