@@ -11,6 +11,8 @@ rtl/pred/cfe_loop_pred.sv
 rtl/pred/cfe_nfp.sv
 rtl/pred/cfe_dirp.sv
 rtl/pred/cfe_rasind.sv
+rtl/pred/cfe_ftq_pkg.sv
+rtl/pred/cfe_ftq_redirect.sv
 rtl/pred/cfe_ftq.sv
 rtl/fetch/cfe_itlb.sv
 rtl/fetch/cfe_icache_mshr.sv

@@ -1,7 +1,8 @@
-// Fetch target queue with the redirect arbiter, fetch rewind and commit training.
+// Fetch target queue storage, pointers, fetch rewind and commit training.
 module cfe_ftq
   import cfe_pkg::*;
   import cfe_pred_pkg::*;
+  import cfe_ftq_pkg::*;
 #(
     parameter cfe_cfg_t    Cfg    = CfeDefaultCfg,
     parameter int unsigned SweepW = $clog2(Cfg.sweep_cycles)
@@ -60,36 +61,6 @@ module cfe_ftq
     logic [IdxW-1:0] idx;
   } ptr_t;
 
-  typedef struct packed {
-    logic [VaW-1:0]                pc;
-    logic [SlotW-1:0]              end_slot;
-    logic                          taken;
-    logic                          taken_rvc;
-    cfe_br_e                       taken_kind;
-    logic [PushMax-1:0]            cond_valid;
-    logic [PushMax-1:0][SlotW-1:0] cond_slot;
-    logic                          corrected;
-    logic                          mispredict;
-    logic                          no_branch;
-    logic [SlotW-1:0]              no_branch_slot;
-    logic                          exit_override;
-    logic [SlotW-1:0]              exit_slot;
-  } entry_t;
-
-  // A winning redirect that rewrites one entry
-  typedef struct packed {
-    logic             valid;
-    logic [IdxW-1:0]  idx;
-    logic [SlotW-1:0] slot;
-    logic             rvc;
-    cfe_br_e          kind;
-    logic             taken;
-    logic [VaW-1:0]   target;
-    logic             resume;      // fence.i, sfence.vma or resume: continue at target
-    logic             mispredict;
-    logic             no_branch;
-  } rewrite_t;
-
   function automatic ptr_t ptr_inc(ptr_t ptr);
     ptr_t result;
     result = ptr;
@@ -103,20 +74,20 @@ module cfe_ftq
   endfunction
 
   // STORAGE
-  entry_t                entry_q                                          [N];
-  logic   [     VaW-1:1] target_q                                         [N];
-  logic   [WinSlots-1:0] pd_cond_q                                        [N];
-  logic   [WinSlots-1:0] pd_other_q                                       [N];
-  logic   [       N-1:0] p2_done_q;
-  ptr_t                  wptr_q;
-  ptr_t                  fptr_q;
-  ptr_t                  cptr_q;
-  ptr_t                  tptr_q;  // next entry to train
-  ptr_t                  goal_q;  // one past the youngest committed entry
+  cfe_ftq_entry_t                entry_q                                          [N];
+  logic           [     VaW-1:1] target_q                                         [N];
+  logic           [WinSlots-1:0] pd_cond_q                                        [N];
+  logic           [WinSlots-1:0] pd_other_q                                       [N];
+  logic           [       N-1:0] p2_done_q;
+  ptr_t                          wptr_q;
+  ptr_t                          fptr_q;
+  ptr_t                          cptr_q;
+  ptr_t                          tptr_q;  // next entry to train
+  ptr_t                          goal_q;  // one past the youngest committed entry
 
   // POINTER ARITHMETIC
-  logic   [    CntW-1:0] count;
-  logic                  full;
+  logic           [    CntW-1:0] count;
+  logic                          full;
 
   // Helpers read only the fields they need
   // verilator lint_off UNUSEDSIGNAL
@@ -178,159 +149,68 @@ module cfe_ftq
   assign flush_o = flush_q;
 
   // REDIRECT ARBITER
-  // Back end, then patch restart, then pre-decode, then P2 override.
-  logic             be_act;
-  logic             patch_act;
-  logic             pd_act;
-  logic             ov_act;
-  logic             ov_flush;
-  cfe_pd_redirect_t pd_held_q;
-  cfe_pd_redirect_t pd_new;
-  cfe_pd_redirect_t pd_cand;
-  rewrite_t         rewrite;
-
-  assign be_act    = redirect_i.valid;
-  assign patch_act = patch_restart_i && !be_act;
-
-  // Back-end redirect on a block the FTQ holds
-  // Before the first delivery after reset, or once its block has been freed,
-  // a redirect only restarts fetch at its target.
-  logic be_held;
-  logic delivered_q;
-  ptr_t be_next;  // write and fetch pointer after a back-end redirect
-  ptr_t goal_d;
-
-  assign be_held = be_act && delivered_q && in_queue(
-      redirect_i.ftq_idx, count, cptr_q
-  ) && p2_done_q[IdxW'(redirect_i.ftq_idx)];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delivered_q <= 1'b0;
-    end else if (deliver_i.valid && !flush_q.valid) begin
-      delivered_q <= 1'b1;
-    end
-  end
-
+  logic                       be_act;
+  logic                       be_held;
+  logic                       patch_act;
+  logic                       pd_act;
+  logic                       ov_act;
+  logic                       ov_flush;
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic pd_usable(cfe_pd_redirect_t pd, logic [CntW-1:0] cnt, ptr_t base);
-    return pd.valid && in_queue(pd.ftq_idx, cnt, base);
-  endfunction
+  cfe_ftq_rewrite_t           rewrite;
   // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  cfe_ftq_entry_t             rw_new;
+  // verilator lint_on UNUSEDSIGNAL
+  logic             [VaW-1:0] fall_pc;
+  ptr_t                       be_next;  // write and fetch pointer after a back-end redirect
+  ptr_t                       goal_d;
 
-  function automatic cfe_pd_redirect_t pd_older(cfe_pd_redirect_t a, cfe_pd_redirect_t b,
-                                                ptr_t base);
-    if (!a.valid) begin
-      return b;
-    end else if (!b.valid) begin
-      return a;
-    end
-    return (age_of(IdxW'(b.ftq_idx), base) < age_of(IdxW'(a.ftq_idx), base)) ? b : a;
-  endfunction
-
-  // Pre-decode redirects seen in the flush cycle describe discarded work
-  always_comb begin
-    cfe_pd_redirect_t pd_in;
-    cfe_pd_redirect_t uc_in;
-    pd_in = pd_redirect_i;
-    uc_in = uc_redirect_i;
-    pd_in.valid = pd_usable(pd_redirect_i, count, cptr_q) && !flush_q.valid && !idle_q;
-    uc_in.valid = pd_usable(uc_redirect_i, count, cptr_q) && !flush_q.valid && !idle_q;
-    pd_new = pd_older(pd_in, uc_in, cptr_q);
-    pd_cand = pd_older(pd_held_q, pd_new, cptr_q);
-  end
-
-  // Return stack checkpoint read
-  // Pre-decode reports a missed return with no target. The target is the top
-  // of the return stack at the block start, read from the entry's checkpoint
-  // in the cycle before the redirect acts.
-  logic               ret_cand;
-  logic               ret_ready;
-  logic               ret_rd_q;
-  logic [FtqIdxW-1:0] ret_idx_q;
-
-  assign ret_cand = pd_cand.valid && pd_cand.br_kind == BrRet && p2_done_q[IdxW'(pd_cand.ftq_idx)];
-  assign ret_ready = ret_rd_q && ret_idx_q == pd_cand.ftq_idx;
-  assign ckpt_rd_o = ret_cand;
-  assign ckpt_rd_idx_o = pd_cand.ftq_idx;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ret_rd_q  <= 1'b0;
-      ret_idx_q <= '0;
-    end else begin
-      ret_rd_q  <= ret_cand && !repair_o.valid;
-      ret_idx_q <= pd_cand.ftq_idx;
-    end
-  end
-
-  // Registered internal redirect
-  // The winner is picked and its restart PC formed in one cycle, and it acts
-  // from flops in the next. An override or a back-end redirect in between can
-  // drop it, so it acts only if its entry is still held.
-  logic               pd_pick;
-  rewrite_t           pd_rw_d;
-  rewrite_t           pd_rw_q;
-  logic     [VaW-1:0] pd_restart_d;
-  logic     [VaW-1:0] pd_restart_q;
-  logic     [VaW-1:5] pd_base_pc;
-
-  assign pd_pick = pd_cand.valid && !be_act && !patch_act && !pd_rw_q.valid &&
-                   p2_done_q[IdxW'(pd_cand.ftq_idx)] && (pd_cand.br_kind != BrRet || ret_ready);
-  assign pd_base_pc = entry_q[IdxW'(pd_cand.ftq_idx)].pc[VaW-1:5];
-
-  always_comb begin
-    pd_rw_d           = '0;
-    pd_rw_d.valid     = pd_pick;
-    pd_rw_d.idx       = IdxW'(pd_cand.ftq_idx);
-    pd_rw_d.slot      = pd_cand.slot;
-    pd_rw_d.rvc       = pd_cand.rvc;
-    pd_rw_d.kind      = pd_cand.br_kind;
-    pd_rw_d.taken     = pd_cand.taken;
-    pd_rw_d.target    = (pd_cand.br_kind == BrRet) ? ckpt_top_i : pd_cand.target;
-    pd_rw_d.no_branch = (pd_cand.kind == PdNoBranch);
-    pd_restart_d      = {pd_base_pc, pd_cand.slot, 1'b0} + (pd_cand.rvc ? VaW'(2) : VaW'(4));
-    if (pd_cand.taken) begin
-      pd_restart_d = pd_rw_d.target;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pd_rw_q      <= '0;
-      pd_restart_q <= '0;
-    end else begin
-      pd_rw_q <= pd_rw_d;
-      if (pd_pick) begin
-        pd_restart_q <= pd_restart_d;
-      end
-    end
-  end
-
-  assign pd_act = pd_rw_q.valid && !be_act && !patch_act && in_queue(
-      FtqIdxW'(pd_rw_q.idx), count, cptr_q
+  cfe_ftq_redirect #(
+      .Cfg(Cfg)
+  ) u_redirect (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .redirect_i     (redirect_i),
+      .pd_redirect_i  (pd_redirect_i),
+      .uc_redirect_i  (uc_redirect_i),
+      .patch_restart_i(patch_restart_i),
+      .deliver_i      (deliver_i),
+      .rw_old_i       (entry_q[IdxW'(rewrite.idx)]),
+      .p2_done_i      (p2_done_q),
+      .count_i        ((FtqIdxW + 1)'(count)),
+      .base_i         (FtqIdxW'(cptr_q.idx)),
+      .full_i         (full),
+      .flush_i        (flush_q.valid),
+      .idle_i         (idle_q),
+      .boot_i         (boot_q),
+      .ov_flush_i     (ov_flush),
+      .stall_i        (stall_i),
+      .p1_valid_i     (p1_valid_i),
+      .p2_valid_i     (p2_valid_i),
+      .p2_override_i  (p2_override_i),
+      .adv_o          (adv_o),
+      .kill_o         (kill_o),
+      .override_o     (override_o),
+      .be_act_o       (be_act),
+      .be_held_o      (be_held),
+      .patch_act_o    (patch_act),
+      .pd_act_o       (pd_act),
+      .ov_act_o       (ov_act),
+      .rewrite_o      (rewrite),
+      .rewrite_entry_o(rw_new),
+      .fall_pc_o      (fall_pc),
+      .repair_o       (repair_o),
+      .ckpt_rd_o      (ckpt_rd_o),
+      .ckpt_rd_idx_o  (ckpt_rd_idx_o),
+      .ckpt_top_i     (ckpt_top_i)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pd_held_q <= '0;
-    end else if (be_act || patch_act || pd_pick || pd_rw_q.valid || ov_flush) begin
-      pd_held_q <= '0;
-    end else begin
-      pd_held_q <= pd_cand;
-    end
-  end
-
-  // Pipeline advance and the override
+  // Pipeline writes
   logic p1_write;
   logic p2_write;
   logic fetch_take;
   ptr_t fptr_taken;
 
-  assign adv_o = !stall_i && !(p1_valid_i && full) && !patch_act;
-  assign ov_act = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
-  assign kill_o = be_act || pd_act || boot_q;
-  assign override_o = ov_act && !kill_o;
   assign p1_write = p1_valid_i && adv_o && !kill_o && !ov_act;
   assign p2_write = p2_valid_i && adv_o && !kill_o;
   assign wptr_o = FtqIdxW'(wptr_q.idx);
@@ -343,87 +223,7 @@ module cfe_ftq
       IdxW'(p2_idx_i), cptr_q
   )) || (fptr_taken.wrap != cptr_q.wrap && fptr_taken.idx == cptr_q.idx));
 
-  // REWRITE OF THE REDIRECTED ENTRY
-  always_comb begin
-    rewrite = '0;
-    if (be_held) begin
-      rewrite.valid      = 1'b1;
-      rewrite.idx        = IdxW'(redirect_i.ftq_idx);
-      rewrite.slot       = redirect_i.slot;
-      rewrite.rvc        = redirect_i.rvc;
-      rewrite.target     = redirect_i.target;
-      rewrite.mispredict = (redirect_i.kind == RedirMispredict);
-      if (redirect_i.kind == RedirMispredict) begin
-        rewrite.kind  = redirect_i.br_kind;
-        rewrite.taken = redirect_i.taken;
-      end else begin
-        rewrite.kind   = BrNone;
-        rewrite.taken  = 1'b0;
-        rewrite.resume = (redirect_i.kind != RedirException);
-      end
-    end else if (pd_act) begin
-      rewrite = pd_rw_q;
-    end
-  end
-
-  entry_t           rw_old;
-  entry_t           rw_new;
-  logic   [VaW-1:0] rw_slot_pc;
-  logic   [VaW-1:0] rw_fall_pc;
-
-  assign rw_old     = entry_q[rewrite.idx];
-  assign rw_slot_pc = {rw_old.pc[VaW-1:5], rewrite.slot, 1'b0};
-  assign rw_fall_pc = rw_slot_pc + (rewrite.rvc ? VaW'(2) : VaW'(4));
-
-  always_comb begin
-    int unsigned n;
-    rw_new            = rw_old;
-    rw_new.end_slot   = rewrite.slot;
-    rw_new.taken      = rewrite.taken || rewrite.resume;
-    rw_new.taken_rvc  = rewrite.rvc;
-    rw_new.taken_kind = rewrite.kind;
-    rw_new.corrected  = !rewrite.resume;
-    rw_new.mispredict = rewrite.mispredict;
-    if (rewrite.no_branch) begin
-      rw_new.no_branch      = 1'b1;
-      rw_new.no_branch_slot = rewrite.slot;
-    end
-    rw_new.cond_valid = '0;
-    rw_new.cond_slot  = '0;
-    repair_o          = '0;
-    n                 = 0;
-    for (int k = 0; k < PushMax; k++) begin
-      if (rw_old.cond_valid[k] && rw_old.cond_slot[k] < rewrite.slot && n < PushMax) begin
-        rw_new.cond_valid[n] = 1'b1;
-        rw_new.cond_slot[n]  = rw_old.cond_slot[k];
-        n++;
-      end
-    end
-    if (rewrite.kind == BrCond && n < PushMax) begin
-      rw_new.cond_valid[n]  = 1'b1;
-      rw_new.cond_slot[n]   = rewrite.slot;
-      repair_o.hist_bits[n] = rewrite.taken;
-      n++;
-    end
-    repair_o.valid    = rewrite.valid;
-    repair_o.ftq_idx  = FtqIdxW'(rewrite.idx);
-    repair_o.hist_cnt = 2'(n);
-    repair_o.slot     = rewrite.slot;
-    repair_o.is_cond  = (rewrite.kind == BrCond);
-    repair_o.taken    = rewrite.taken;
-    repair_o.ras_push = (rewrite.kind == BrCall);
-    repair_o.ras_pop  = (rewrite.kind == BrRet);
-    repair_o.ras_addr = rw_fall_pc;
-  end
-
-  // A mispredict always names a held block, so the held check stays off the
-  // restart PC path.
-  logic [VaW-1:5] be_base_pc;
-  logic [VaW-1:0] be_fall_pc;
-
-  assign be_base_pc = entry_q[IdxW'(redirect_i.ftq_idx)].pc[VaW-1:5];
-  assign be_fall_pc = {be_base_pc, redirect_i.slot, 1'b0} + (redirect_i.rvc ? VaW'(2) : VaW'(4));
-
+  // RESTART
   always_comb begin
     restart_valid_o = 1'b0;
     restart_pc_o    = boot_addr_i;
@@ -431,11 +231,11 @@ module cfe_ftq
       restart_valid_o = (redirect_i.kind != RedirException);
       restart_pc_o    = redirect_i.target;
       if (redirect_i.kind == RedirMispredict && !redirect_i.taken) begin
-        restart_pc_o = be_fall_pc;
+        restart_pc_o = fall_pc;
       end
     end else if (pd_act) begin
       restart_valid_o = 1'b1;
-      restart_pc_o    = pd_restart_q;
+      restart_pc_o    = rewrite.taken ? rewrite.target : fall_pc;
     end else if (boot_q) begin
       restart_valid_o = 1'b1;
     end
@@ -443,9 +243,9 @@ module cfe_ftq
 
   // Override that found the micro-BTB's taken conditional branch not taken
   // verilator lint_off UNUSEDSIGNAL
-  entry_t p2_old;
+  cfe_ftq_entry_t p2_old;
   // verilator lint_on UNUSEDSIGNAL
-  logic   p2_exit_override;
+  logic p2_exit_override;
 
   assign p2_old = entry_q[IdxW'(p2_idx_i)];
   assign p2_exit_override = p2_override_i && p2_old.taken && p2_old.taken_kind == BrCond &&
@@ -484,8 +284,17 @@ module cfe_ftq
       end
     end
     if (rewrite.valid) begin
-      entry_q[rewrite.idx]  <= rw_new;
-      target_q[rewrite.idx] <= rewrite.target[VaW-1:1];
+      entry_q[IdxW'(rewrite.idx)].end_slot       <= rw_new.end_slot;
+      entry_q[IdxW'(rewrite.idx)].taken          <= rw_new.taken;
+      entry_q[IdxW'(rewrite.idx)].taken_rvc      <= rw_new.taken_rvc;
+      entry_q[IdxW'(rewrite.idx)].taken_kind     <= rw_new.taken_kind;
+      entry_q[IdxW'(rewrite.idx)].cond_valid     <= rw_new.cond_valid;
+      entry_q[IdxW'(rewrite.idx)].cond_slot      <= rw_new.cond_slot;
+      entry_q[IdxW'(rewrite.idx)].corrected      <= rw_new.corrected;
+      entry_q[IdxW'(rewrite.idx)].mispredict     <= rw_new.mispredict;
+      entry_q[IdxW'(rewrite.idx)].no_branch      <= rw_new.no_branch;
+      entry_q[IdxW'(rewrite.idx)].no_branch_slot <= rw_new.no_branch_slot;
+      target_q[IdxW'(rewrite.idx)]               <= rewrite.target[VaW-1:1];
     end
     if (slot_wb_i.valid && slot_wb_i.ftq_idx < FtqIdxW'(N)) begin
       pd_cond_q[IdxW'(slot_wb_i.ftq_idx)]  <= pd_cond_q[IdxW'(slot_wb_i.ftq_idx)] |
@@ -506,7 +315,7 @@ module cfe_ftq
         p2_done_q[IdxW'(p2_idx_i)] <= 1'b1;
       end
       if (rewrite.valid) begin
-        p2_done_q[rewrite.idx] <= 1'b1;
+        p2_done_q[IdxW'(rewrite.idx)] <= 1'b1;
       end
     end
   end
@@ -539,14 +348,14 @@ module cfe_ftq
   // end of the last delivered instruction, else from the next entry, less the
   // carried halfword of a straddler when that entry is sequential.
   // verilator lint_off UNUSEDSIGNAL
-  entry_t           dp_entry;
+  cfe_ftq_entry_t           dp_entry;
   // verilator lint_on UNUSEDSIGNAL
-  logic             dp_inside;
-  logic             dp_valid;
-  ptr_t             rewind_ptr;
-  logic             rewind_start_valid;
-  logic             rewind_start_cond;
-  logic   [VaW-1:0] rewind_start_pc;
+  logic                     dp_inside;
+  logic                     dp_valid;
+  ptr_t                     rewind_ptr;
+  logic                     rewind_start_valid;
+  logic                     rewind_start_cond;
+  logic           [VaW-1:0] rewind_start_pc;
 
   assign dp_entry  = entry_q[dp_idx_q];
   assign dp_valid  = valid_mask[dp_idx_q];
@@ -574,16 +383,16 @@ module cfe_ftq
   end
 
   // FETCH PRESENTATION
-  logic             fstart_valid_q;
-  logic             fstart_cond_q;
-  logic   [VaW-1:0] fstart_pc_q;
-  logic             fetch_bypass;
-  logic             fetch_idle;
+  logic                     fstart_valid_q;
+  logic                     fstart_cond_q;
+  logic           [VaW-1:0] fstart_pc_q;
+  logic                     fetch_bypass;
+  logic                     fetch_idle;
   // verilator lint_off UNUSEDSIGNAL
-  entry_t           fetch_entry;
+  cfe_ftq_entry_t           fetch_entry;
   // verilator lint_on UNUSEDSIGNAL
-  logic   [VaW-1:0] fetch_target;
-  logic   [VaW-1:0] fetch_pc;
+  logic           [VaW-1:0] fetch_target;
+  logic           [VaW-1:0] fetch_pc;
 
   assign fetch_bypass = (fptr_q == wptr_q);
   assign fetch_idle   = idle_q || boot_q || flush_q.valid;
@@ -622,7 +431,7 @@ module cfe_ftq
   // POINTERS
   ptr_t rewrite_next;
 
-  assign rewrite_next = ptr_inc(ptr_of(rewrite.idx, cptr_q));
+  assign rewrite_next = ptr_inc(ptr_of(IdxW'(rewrite.idx), cptr_q));
 
   // A redirect on no held block drops every entry not yet committed
   assign be_next = be_held ? rewrite_next : goal_d;
@@ -735,7 +544,7 @@ module cfe_ftq
   end
 
   always_comb begin
-    entry_t ent;
+    cfe_ftq_entry_t ent;
     ent                    = entry_q[train_idx_q];
     train_o                = '0;
     train_o.valid          = train_q && !sweep_q;
@@ -782,19 +591,8 @@ module cfe_ftq
   )) <= count);
   a_no_write_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p1_write |-> !full);
-  a_one_redirect :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {be_act, patch_act, pd_act, override_o}
-  ));
   a_p2_done_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (p2_done_o & ~valid_mask) == '0);
-  a_mispredict_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      be_act && redirect_i.kind == RedirMispredict |-> be_held);
-  // A pre-decode return acts on the checkpoint read of its own entry
-  a_ret_target_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pd_pick && pd_cand.br_kind == BrRet |-> ret_rd_q && ret_idx_q == pd_cand.ftq_idx);
   a_p2_in_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p2_write |-> in_queue(
       p2_idx_i, count, cptr_q

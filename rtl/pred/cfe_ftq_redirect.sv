@@ -1,0 +1,310 @@
+// Redirect arbiter of the fetch target queue and the rewrite of the redirected entry.
+module cfe_ftq_redirect
+  import cfe_pkg::*;
+  import cfe_pred_pkg::*;
+  import cfe_ftq_pkg::*;
+#(
+    parameter cfe_cfg_t Cfg = CfeDefaultCfg
+) (
+    // Shared structs are read in part
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  cfe_redirect_t                          redirect_i,
+    input  cfe_pd_redirect_t                       pd_redirect_i,
+    input  cfe_pd_redirect_t                       uc_redirect_i,
+    input  logic                                   patch_restart_i,
+    input  cfe_deliver_t                           deliver_i,
+    // Queue state
+    input  cfe_ftq_entry_t                         rw_old_i,         // entry named by rewrite_o
+    input  logic             [Cfg.ftq_entries-1:0] p2_done_i,
+    input  logic             [          FtqIdxW:0] count_i,
+    input  logic             [        FtqIdxW-1:0] base_i,           // oldest entry
+    input  logic                                   full_i,
+    input  logic                                   flush_i,
+    input  logic                                   idle_i,
+    input  logic                                   boot_i,
+    input  logic                                   ov_flush_i,
+    // Prediction pipeline
+    input  logic                                   stall_i,
+    input  logic                                   p1_valid_i,
+    input  logic                                   p2_valid_i,
+    input  logic                                   p2_override_i,
+    output logic                                   adv_o,
+    output logic                                   kill_o,
+    output logic                                   override_o,
+    // Winners
+    output logic                                   be_act_o,
+    output logic                                   be_held_o,
+    output logic                                   patch_act_o,
+    output logic                                   pd_act_o,
+    output logic                                   ov_act_o,
+    output cfe_ftq_rewrite_t                       rewrite_o,
+    output cfe_ftq_entry_t                         rewrite_entry_o,
+    output logic             [            VaW-1:0] fall_pc_o,
+    // Repair
+    output cfe_repair_t                            repair_o,
+    output logic                                   ckpt_rd_o,
+    output logic             [        FtqIdxW-1:0] ckpt_rd_idx_o,
+    input  logic             [            VaW-1:0] ckpt_top_i
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int unsigned N = Cfg.ftq_entries;
+  localparam int unsigned IdxW = $clog2(N);
+
+  function automatic logic in_queue(logic [FtqIdxW-1:0] idx);
+    return ftq_held(idx, count_i, base_i, N);
+  endfunction
+
+  // ARBITER
+  // Back end, then patch restart, then pre-decode, then P2 override.
+  logic             be_act;
+  logic             patch_act;
+  logic             pd_act;
+  logic             pd_pick;
+  logic             ov_act;
+  cfe_pd_redirect_t pd_held_q;
+  cfe_pd_redirect_t pd_new;
+  cfe_pd_redirect_t pd_cand;
+
+  assign be_act    = redirect_i.valid;
+  assign patch_act = patch_restart_i && !be_act;
+
+  // Back-end redirect on a block the FTQ holds
+  // Before the first delivery after reset, or once its block has been freed,
+  // a redirect only restarts fetch at its target.
+  logic be_held;
+  logic delivered_q;
+
+  assign be_held = be_act && delivered_q && in_queue(
+      redirect_i.ftq_idx
+  ) && p2_done_i[IdxW'(redirect_i.ftq_idx)];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delivered_q <= 1'b0;
+    end else if (deliver_i.valid && !flush_i) begin
+      delivered_q <= 1'b1;
+    end
+  end
+
+  function automatic cfe_pd_redirect_t pd_older(cfe_pd_redirect_t a, cfe_pd_redirect_t b);
+    if (!a.valid) begin
+      return b;
+    end else if (!b.valid) begin
+      return a;
+    end
+    return (ftq_age(b.ftq_idx, base_i, N) < ftq_age(a.ftq_idx, base_i, N)) ? b : a;
+  endfunction
+
+  // Pre-decode redirects seen in the flush cycle describe discarded work
+  always_comb begin
+    cfe_pd_redirect_t pd_in;
+    cfe_pd_redirect_t uc_in;
+    pd_in       = pd_redirect_i;
+    uc_in       = uc_redirect_i;
+    pd_in.valid = pd_redirect_i.valid && in_queue(pd_redirect_i.ftq_idx) && !flush_i && !idle_i;
+    uc_in.valid = uc_redirect_i.valid && in_queue(uc_redirect_i.ftq_idx) && !flush_i && !idle_i;
+    pd_new      = pd_older(pd_in, uc_in);
+    pd_cand     = pd_older(pd_held_q, pd_new);
+  end
+
+  // Return stack checkpoint read
+  // Pre-decode reports a missed return with no target. The target is the top
+  // of the return stack at the block start, read from the entry's checkpoint
+  // in the cycle before the redirect is picked. The read is issued from the
+  // held candidate or the raw inputs, ahead of the age compare, and counts only
+  // if the entry had passed P2 by then.
+  logic               held_ret;
+  logic               pd_ret;
+  logic               ret_rd;
+  logic [FtqIdxW-1:0] ret_rd_idx;
+  logic               ret_ready;
+  logic               ret_rd_q;
+  logic [FtqIdxW-1:0] ret_idx_q;
+
+  assign held_ret = pd_held_q.valid && pd_held_q.br_kind == BrRet;
+  assign pd_ret = pd_redirect_i.valid && pd_redirect_i.br_kind == BrRet;
+  assign ret_rd = held_ret || pd_ret || (uc_redirect_i.valid && uc_redirect_i.br_kind == BrRet);
+  assign ret_rd_idx = held_ret ? pd_held_q.ftq_idx :
+                      pd_ret ? pd_redirect_i.ftq_idx : uc_redirect_i.ftq_idx;
+  assign ret_ready = ret_rd_q && ret_idx_q == pd_cand.ftq_idx;
+  assign ckpt_rd_o = ret_rd;
+  assign ckpt_rd_idx_o = ret_rd_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_rd_q  <= 1'b0;
+      ret_idx_q <= '0;
+    end else begin
+      ret_rd_q  <= ret_rd && p2_done_i[IdxW'(ret_rd_idx)] && !repair_o.valid;
+      ret_idx_q <= ret_rd_idx;
+    end
+  end
+
+  // REGISTERED INTERNAL REDIRECT
+  // The winner is picked in one cycle and acts from flops in the next. An override of an older block or a back-end
+  // redirect in between drops it, so it acts only if its entry is still held.
+  cfe_ftq_rewrite_t pd_rw_d;
+  cfe_ftq_rewrite_t pd_rw_q;
+
+  assign pd_pick = pd_cand.valid && !be_act && !patch_act && !pd_rw_q.valid &&
+                   p2_done_i[IdxW'(pd_cand.ftq_idx)] && (pd_cand.br_kind != BrRet || ret_ready);
+
+  always_comb begin
+    pd_rw_d           = '0;
+    pd_rw_d.valid     = pd_pick;
+    pd_rw_d.idx       = pd_cand.ftq_idx;
+    pd_rw_d.slot      = pd_cand.slot;
+    pd_rw_d.rvc       = pd_cand.rvc;
+    pd_rw_d.kind      = pd_cand.br_kind;
+    pd_rw_d.taken     = pd_cand.taken;
+    pd_rw_d.target    = (pd_cand.br_kind == BrRet) ? ckpt_top_i : pd_cand.target;
+    pd_rw_d.no_branch = (pd_cand.kind == PdNoBranch);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_rw_q <= '0;
+    end else begin
+      pd_rw_q <= pd_rw_d;
+    end
+  end
+
+  assign pd_act = pd_rw_q.valid && !be_act && !patch_act && in_queue(pd_rw_q.idx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_held_q <= '0;
+    end else if (be_act || patch_act || pd_pick || pd_rw_q.valid || ov_flush_i) begin
+      pd_held_q <= '0;
+    end else begin
+      pd_held_q <= pd_cand;
+    end
+  end
+
+  // PIPELINE ADVANCE AND THE OVERRIDE
+  // An override still acts in the cycle a redirect is picked. The redirect can
+  // lose to a patch restart in the next cycle, and the override is then needed.
+  assign adv_o      = !stall_i && !(p1_valid_i && full_i) && !patch_act;
+  assign ov_act     = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
+  assign kill_o     = be_act || pd_act || boot_i;
+  assign override_o = ov_act && !kill_o;
+
+  // REWRITE OF THE REDIRECTED ENTRY
+  // The fields follow any back-end redirect, else the registered one, and only
+  // the valid bit waits for the held check and the arbitration. This keeps both
+  // off the entry read and the fall-through adder. A mispredict always names a
+  // held block.
+  cfe_ftq_rewrite_t rewrite;
+
+  always_comb begin
+    rewrite       = pd_rw_q;
+    rewrite.valid = pd_act;
+    if (be_act) begin
+      rewrite            = '0;
+      rewrite.valid      = be_held;
+      rewrite.idx        = redirect_i.ftq_idx;
+      rewrite.slot       = redirect_i.slot;
+      rewrite.rvc        = redirect_i.rvc;
+      rewrite.target     = redirect_i.target;
+      rewrite.mispredict = (redirect_i.kind == RedirMispredict);
+      if (redirect_i.kind == RedirMispredict) begin
+        rewrite.kind  = redirect_i.br_kind;
+        rewrite.taken = redirect_i.taken;
+      end else begin
+        rewrite.kind   = BrNone;
+        rewrite.taken  = 1'b0;
+        rewrite.resume = (redirect_i.kind != RedirException);
+      end
+    end
+  end
+
+  cfe_ftq_entry_t           rw_old;
+  cfe_ftq_entry_t           rw_new;
+  logic           [VaW-1:5] rw_window;
+  logic           [VaW-1:5] rw_window_next;
+  logic           [    5:0] rw_fall_low;
+  logic           [VaW-1:0] rw_fall_pc;
+
+  assign rw_old         = rw_old_i;
+
+  // Fall-through address, carry-select on the window
+  assign rw_window      = rw_old.pc[VaW-1:5];
+  assign rw_window_next = rw_window + 1'b1;
+  assign rw_fall_low    = {1'b0, rewrite.slot, 1'b0} + (rewrite.rvc ? 6'd2 : 6'd4);
+  assign rw_fall_pc     = {rw_fall_low[5] ? rw_window_next : rw_window, rw_fall_low[4:0]};
+
+  always_comb begin
+    int unsigned n;
+    rw_new            = rw_old;
+    rw_new.end_slot   = rewrite.slot;
+    rw_new.taken      = rewrite.taken || rewrite.resume;
+    rw_new.taken_rvc  = rewrite.rvc;
+    rw_new.taken_kind = rewrite.kind;
+    rw_new.corrected  = !rewrite.resume;
+    rw_new.mispredict = rewrite.mispredict;
+    if (rewrite.no_branch) begin
+      rw_new.no_branch      = 1'b1;
+      rw_new.no_branch_slot = rewrite.slot;
+    end
+    rw_new.cond_valid = '0;
+    rw_new.cond_slot  = '0;
+    repair_o          = '0;
+    n                 = 0;
+    for (int k = 0; k < PushMax; k++) begin
+      if (rw_old.cond_valid[k] && rw_old.cond_slot[k] < rewrite.slot && n < PushMax) begin
+        rw_new.cond_valid[n] = 1'b1;
+        rw_new.cond_slot[n]  = rw_old.cond_slot[k];
+        n++;
+      end
+    end
+    if (rewrite.kind == BrCond && n < PushMax) begin
+      rw_new.cond_valid[n]  = 1'b1;
+      rw_new.cond_slot[n]   = rewrite.slot;
+      repair_o.hist_bits[n] = rewrite.taken;
+      n++;
+    end
+    repair_o.valid    = rewrite.valid;
+    repair_o.ftq_idx  = rewrite.idx;
+    repair_o.hist_cnt = 2'(n);
+    repair_o.slot     = rewrite.slot;
+    repair_o.is_cond  = (rewrite.kind == BrCond);
+    repair_o.taken    = rewrite.taken;
+    repair_o.ras_push = (rewrite.kind == BrCall);
+    repair_o.ras_pop  = (rewrite.kind == BrRet);
+    repair_o.ras_addr = rw_fall_pc;
+  end
+
+  assign be_act_o        = be_act;
+  assign be_held_o       = be_held;
+  assign patch_act_o     = patch_act;
+  assign pd_act_o        = pd_act;
+  assign ov_act_o        = ov_act;
+  assign rewrite_o       = rewrite;
+  assign rewrite_entry_o = rw_new;
+  assign fall_pc_o       = rw_fall_pc;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_redirect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {be_act, patch_act, pd_act, override_o}
+  ));
+  a_mispredict_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      be_act && redirect_i.kind == RedirMispredict |-> be_held);
+  // A pre-decode return is picked on the checkpoint read of its own entry
+  a_ret_target_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pd_pick && pd_cand.br_kind == BrRet |-> ret_rd_q && ret_idx_q == pd_cand.ftq_idx);
+  // A picked redirect acts in the next cycle unless something older wins
+  a_pick_acts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pd_pick |=> pd_act || be_act || patch_act || !in_queue(
+      pd_rw_q.idx
+  ));
+`endif
+
+endmodule
