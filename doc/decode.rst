@@ -67,7 +67,10 @@ never starts inside an instruction that the previous block delivered. This
 covers the 32-bit instruction at halfword 15, which makes the next window's
 block start at halfword 1, and a block that ends at a conditional branch in
 the middle of a window. The carried end is dropped after a taken block, a
-faulting window and a flush.
+faulting window and a flush. It applies only to the block of the next FTQ
+entry. Blocks streamed from the micro-op cache never reach pre-decode, and the
+micro-op cache moves the start of the first block it sends after them, so a
+carried end from an earlier pass through the same window must not apply.
 
 A 32-bit instruction at halfword 15 (a straddler) is held as its lower half
 until the next window arrives:

@@ -19,7 +19,12 @@ helpers, all in ``rtl/pred``.
    * - ``cfe_rasind``
      - return stack with checkpoints, indirect target table
    * - ``cfe_ftq``
-     - 48 blocks, pointers, redirect arbiter, fetch rewind, commit and training
+     - 48 blocks, pointers, fetch rewind, commit and training
+   * - ``cfe_ftq_redirect``
+     - redirect arbiter, registered pre-decode redirect, rewrite of the
+       redirected entry and the repair request
+   * - ``cfe_ftq_pkg``
+     - FTQ entry and rewrite types, queue age helpers
    * - ``cfe_pred_table``
      - banked single-port table with a training write buffer and the reset sweep
    * - ``cfe_pred_pkg``
@@ -385,12 +390,12 @@ pre-decode, P2 override.
      - fetch pointer rewinds to the delivery point; entries and prediction stay;
        ignored in a cycle with a back-end redirect
    * - pre-decode (``pd_redirect_i`` or ``uc_redirect_i``)
-     - as a mispredict, with ``FlushPredecode``; held until its entry has passed
-       P2, and for a return one cycle longer (below); dropped when a back-end
-       redirect, patch restart or override flushes the fetch side (pre-decode
-       raises it again on the refetch); ignored in a flush cycle, while idle,
-       or for an entry outside the queue; of two in one cycle the older entry
-       wins
+     - as a mispredict, with ``FlushPredecode``, in the cycle after it is
+       picked (below); picked once its entry has passed P2, and for a return
+       one cycle later; dropped when a back-end redirect, patch restart or
+       override flushes the fetch side (pre-decode raises it again on the
+       refetch); ignored in a flush cycle, while idle, or for an entry outside
+       the queue; of two in one cycle the older entry wins
    * - P2 override
      - held (pipeline stalled) in a cycle with a patch restart, dropped by a
        back-end or pre-decode redirect
@@ -398,6 +403,25 @@ pre-decode, P2 override.
 Every rewritten entry has ``p2_done`` set at once. ``flush_o`` is registered,
 with the source of the redirect, and the fetch side is offered nothing in the
 flush cycle.
+
+Pre-decode and micro-op cache redirects are picked in one cycle and act from a
+register in the next, so the age compare of the candidates never reaches the
+restart address, the entry write or the write pointer. In the pick cycle only
+the candidate and its entry index are stored. In the act cycle the restart
+address is formed from the stored target, or for a fall-through from the start
+PC of the stored entry plus the slot and length. A picked redirect is dropped
+in the act cycle by a back-end redirect or a patch restart, and it is also
+dropped if its entry has left the queue, which happens when an override of an
+older block acted in the pick cycle. Every such case flushes the fetch side,
+so pre-decode raises the redirect again on the refetch. Candidates that arrive
+in the pick or act cycle are dropped for the same reason. An override still
+acts in the pick cycle, because a patch restart in the next cycle can drop the
+picked redirect and the override is then needed.
+
+Against the direct version this costs one cycle on every pre-decode redirect,
+and the flush follows two cycles after the redirect arrives. This is safe
+because pre-decode and the micro-op cache hand over nothing after raising a
+redirect until the flush.
 
 A back-end redirect counts as held when its entry lies between the commit and
 write pointers, has passed P2, and some instruction has been delivered since
@@ -411,13 +435,14 @@ because neither has a return stack. The FTQ takes the target from the return
 stack checkpoint of the entry instead. A block holds at most one call or
 return and a return ends it, so the top value of the checkpoint (the top at the
 block start) is the return address. The checkpoint sits in a registered RAM in
-``cfe_rasind``, so the FTQ reads it through ``ckpt_rd_o`` in the first cycle
-the return redirect is a candidate with ``p2_done`` set, and acts in the next
-cycle if the candidate is unchanged. The read shares the port of the repair
-read, and a repair in that cycle also drops the candidate. The target is used
-for the restart and written into the rewritten entry, and the repair pops the
-return stack as for a predicted return. The extra cycle is safe because
-pre-decode hands over nothing after raising a redirect until the flush.
+``cfe_rasind``, so the FTQ reads it through ``ckpt_rd_o`` and picks the
+redirect in the next cycle if it is still the oldest candidate. The read is
+issued from the held candidate or straight from the input, ahead of the age
+compare, and counts only if the entry had passed P2 when it was issued. The
+read shares the port of the repair read, and a repair in that cycle also drops
+the candidate. The target is stored with the
+picked redirect, used for the restart and written into the rewritten entry,
+and the repair pops the return stack as for a predicted return.
 
 Rewind
 ~~~~~~
@@ -509,10 +534,10 @@ with a third of the cycle budgeted on each side of every port.
      - +172.4
      - ``train_i`` to the registered merged BTB entry, 44 levels
    * - ``cfe_ftq``
-     - 71,946
+     - 78,318
      - -1,050.1
-     - -1,050.1 (unchanged)
-     - ``uc_redirect_i`` to ``restart_pc_o``, 45 levels
+     - -614.1
+     - ``redirect_i`` to ``restart_pc_o``, 36 levels
    * - ``cfe_dirp``
      - 22,854
      - not run
@@ -526,16 +551,26 @@ exit mark selects late between the two lowest micro-BTB entries (the next-PC
 path from ``p0_loop_slot_i`` to ``p0_pc_q`` was -356.7 ps once the reach path
 was fixed). The micro-BTB now holds 34,600 cells.
 
-The FTQ is unchanged. We tried acting on pre-decode and micro-op cache
-redirects from a register one cycle after they arrive. That reached -228.1 ps,
-the worst path then being the back-end redirect to ``restart_pc_o`` (27 levels).
-The unit testbench failed with it on seed 1 (back-end mispredicts rose from 108
-to 132 on the loop kernel, with four overrides at the loop exit), so it was
-taken out. The likely cause, not yet confirmed, is the testbench's queue model:
-it holds back the redirected block's later instructions only in the redirect's
-own cycle, so with the flush one cycle later it writes them. Either the
-flush is raised on arrival (with the entry rewritten before the rewind reads
-it), or the model drops those instructions until the flush as pre-decode does.
+The FTQ now acts on pre-decode and micro-op cache redirects from a register
+(see Redirects), and no path from those inputs reaches ``restart_pc_o``, an
+entry or a pointer in the same cycle. Paths inside the unit pass with
+at least +582.6 ps. The worst path left is the back-end redirect to ``restart_pc_o``
+(-614.1 ps, 36 levels), because a not-taken mispredict restarts after the
+redirecting instruction and its address needs the entry read and the
+fall-through adder in the redirect's own cycle. It is a port-to-port path with
+a third of the cycle budgeted on each side. In the full design it ends at the
+P0 address register of ``cfe_nfp`` instead.
+
+An earlier version of this change failed the unit testbench on the loop kernel
+(back-end mispredicts rose from 108 to 132, with four overrides at the loop
+exit). The design was not the cause. The testbench counted loop exits from
+reset, and six of its ten warm-up exits fell in the reset sweep, during which
+nothing is trained, so the count began while the loop predictor was still
+gaining confidence. Overrides from the tagged tables at the exit block then fell
+inside the count or outside it depending on the timing of earlier redirects.
+The testbench now counts exits after the sweep. Its missed-return check also
+read the arbiter's candidate in the cycle the rewrite acts, and it now uses the
+``pd_redirect`` event and the repair request instead.
 
 Verification
 ------------
@@ -577,18 +612,26 @@ checked against models written from this document:
   with the same models (no exceptions, patch restarts or reset): a counted loop
   of trip count 10 holding a branch that alternates, a loop of trip count 3 and
   a jump back to the start. It checks the delivered instructions as above, and
-  it fails if the counted loop has not exited 50 times or if any override hits
-  its exit block between the 11th and the 50th exit.
+  it fails if the counted loop has not exited 50 times after the reset sweep
+  or if any override hits its exit block between the 11th and the 50th exit
+  after the sweep. Nothing is trained during the sweep, so exits in it do not
+  count as warm-up.
 - The assertions of the modules: pointer order, no write into a full FTQ, one
   redirect per cycle, ``p2_done`` only on written entries, an offered block held
-  until taken, the new block offered two cycles after a back-end redirect, write
+  until taken, a picked pre-decode redirect acting in the next cycle unless an
+  older redirect wins, the new block offered two cycles after a back-end
+  redirect, write
   buffer bounds, one micro-BTB entry per slot, BTB branch order, the exit mark
   passing over the loop branch, the exit mark only on a loop predictor hit.
 
 The testbench counts the blocks that leave P2 after the sweep and prints the
-overrides per thousand blocks of each program. With seeds 1 to 6 all four
-parts pass. Seed 8 fails the loop kernel with one or two overrides at the exit
-block, and its cause has not been found yet.
+overrides per thousand blocks of each program. With seeds 1 to 12 all four
+parts pass. When the exits were counted from reset, six of the ten warm-up
+exits fell in the 1,024-cycle sweep, so the count began while the loop
+predictor was still gaining confidence. Overrides from the tagged tables at the
+exit block then fell inside the count, depending on the timing of earlier
+redirects (seed 8 before the registered pre-decode redirect, and 11 of seeds 1
+to 12 with it).
 
 .. list-table::
    :header-rows: 1
