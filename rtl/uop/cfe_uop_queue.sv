@@ -234,8 +234,6 @@ module cfe_uop_queue
   assign take_dec = can_write && !seq_mode_q && (mode_q == ModeBuild) && dec_valid_i && dec_p2
       && (free_entries >= ptr_t'(dec_count)) && (block_free >= dec_new_blocks);
 
-  assign uc_ready_o = take_uc;
-  assign dec_ready_o = take_dec;
   assign seq_ready_o = take_seq;
   assign commit_boundary_o = boundary_now;
 
@@ -278,6 +276,25 @@ module cfe_uop_queue
       end
     end
   end
+
+  // PLACEHOLDER BESIDE A ROUTINE END
+  // A group that holds only a placeholder writes no entry, so it is taken together
+  // with the last sequencer group of the routine before it. Otherwise the queue
+  // would refuse the sequencer for one cycle at every routine boundary.
+  logic uc_ph_only;
+  logic dec_ph_only;
+  logic seq_ends;
+  logic take_uc_ph;
+  logic take_dec_ph;
+
+  assign uc_ph_only = uc_has_ph && (uc_write_mask == '0);
+  assign dec_ph_only = dec_has_ph && (dec_write_mask == '0);
+  assign seq_ends = take_seq && seq_has_last && !wr_stops;
+  assign take_uc_ph = seq_ends && (mode_q == ModeStream) && uc_valid_i && uc_ph_only && uc_p2;
+  assign take_dec_ph = seq_ends && (mode_q == ModeBuild) && dec_valid_i && dec_ph_only && dec_p2;
+
+  assign uc_ready_o = take_uc || take_uc_ph;
+  assign dec_ready_o = take_dec || take_dec_ph;
 
   // DELIVERY POINT
   always_comb begin
@@ -558,7 +575,7 @@ module cfe_uop_queue
         seq_mode_q <= 1'b1;
       end
       if (take_seq && seq_has_last) begin
-        seq_mode_q  <= 1'b0;
+        seq_mode_q  <= take_uc_ph || take_dec_ph;
         trap_mode_q <= 1'b0;
       end
       routine_open_q <= open_next;
@@ -686,6 +703,51 @@ module cfe_uop_queue
 
   a_pass_after_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_write && (hidden != '0) |-> sel_seq);
+
+  // Placeholder taken last, for the check of the routine that follows it
+  logic [VaW-1:1] ph_pc_q;
+  logic           ph_pending_q;
+  logic [VaW-1:1] ph_pc;
+
+  always_comb begin
+    ph_pc = ph_pc_q;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (uc_ready_o && uc_group_i.valid[k] && (uc_group_i.uop[k].unit == UnitUcode)) begin
+        ph_pc = uc_group_i.uop[k].pc[VaW-1:1];
+      end
+      if (dec_ready_o && dec_group_i.valid[k] && (dec_group_i.uop[k].unit == UnitUcode)) begin
+        ph_pc = dec_group_i.uop[k].pc[VaW-1:1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ph_pending_q <= 1'b0;
+      ph_pc_q      <= '0;
+    end else if (redirect_i.valid || (flush_i.valid && (flush_i.src != FlushBackend))) begin
+      ph_pending_q <= 1'b0;
+    end else begin
+      if (take_seq && !routine_open_q) begin
+        ph_pending_q <= 1'b0;
+      end
+      if ((uc_ready_o && uc_has_ph) || (dec_ready_o && dec_has_ph)) begin
+        ph_pending_q <= 1'b1;
+        ph_pc_q      <= ph_pc;
+      end
+    end
+  end
+
+  // A placeholder is never taken while the routine before it is still open, and
+  // every routine that opens belongs to the placeholder taken last.
+  a_placeholder_after_routine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((uc_ready_o && uc_has_ph) || (dec_ready_o && dec_has_ph)) |-> !open_next);
+
+  a_routine_of_placeholder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take_seq && !routine_open_q && !trap_mode_q |-> seq_uop[0].first && ph_pending_q
+      && (seq_uop[0].pc[VaW-1:1] == ph_pc_q));
 
   a_p2_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
