@@ -387,11 +387,16 @@ hidden routine), so a write always finds the 8 records it may need.
 Write rules
 ~~~~~~~~~~~
 
-One source writes per cycle, and only while its turn has come:
+One source writes entries per cycle, and only while its turn has come:
 
 * The cache source in stream mode and the decoders in build mode, a whole group
   at a time. A group with a placeholder writes the lanes before it, and the
   queue then takes sequencer groups until one with ``last``.
+* A group that holds nothing but a placeholder writes no entry. It is taken in
+  the same cycle as the sequencer group that ends the routine before it, as
+  long as that group has no ``serialize`` or fault micro-op. Back-to-back
+  microcoded instructions then leave the queue without a gap between their
+  routines.
 * After ``RedirException`` the queue takes the trap-entry routine from the
   sequencer. Its micro-ops have no fetch block, so the P2 rule does not apply to
   them and they do not move the delivery point.
@@ -427,6 +432,11 @@ micro-op is written, and a fetch-side flush that meets a partly written routine
 removes those micro-ops again. The refetched instruction then starts its routine
 anew. A routine longer than 60 micro-ops is shown early to avoid a deadlock, and
 is not removed by a flush.
+
+Because a routine is hidden until its last write, a routine of more than 8
+micro-ops needs two output groups after that write. It reaches rename one cycle
+later than ceil(n/4) cycles after the instruction before it, even when the
+sequencer and the queue write it without a gap.
 
 Power enables
 -------------
@@ -589,6 +599,45 @@ that depend most on this unit were:
      - mean 6.0 to 6.2 cycles, worst 10 (target 9 missed in the worst case)
    * - Redirect to first micro-op on a cache miss
      - mean 12.3 to 15.0 cycles, worst 20 (target 13 missed)
+
+The routine-rate tests measure, for 50 instances of the hottest routine, the
+cycles from the previous instruction to the routine's last micro-op at the
+output. With one source writing per cycle, the queue refused the sequencer in
+the cycle of every placeholder-only group. Taking that group beside the last
+sequencer group of the routine before it removes the gap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - One source per cycle
+     - Placeholder beside the routine end
+     - Target
+   * - ``routine_rate_vector``, routine 0x040 (7.1 micro-ops), mean cycles
+     - 3.5
+     - 3.1
+     - 2.5
+   * - ``routine_rate_patch``, routine 0x140 (4.9 micro-ops), mean cycles
+     - 1.8
+     - 2.0
+     - 1.5
+   * - ``vector_seg`` loop, cycles per iteration
+     - 33
+     - 21
+     -
+   * - ``patch_midflight`` loop, cycles per iteration
+     - 16
+     - 13
+     -
+
+The loop figures are the spacing of consecutive instances of one routine, and
+the first column was measured with the placeholder rule turned off in a copy of
+the RTL. Both means still miss the target. Once the loops settle, every instance of
+routine 0x140 (``vmv8r.v`` with 8 micro-ops in 2 cycles, ``vmv2r.v`` with 2 in
+1) and of ``vlseg4e32.v`` (5 in 2) meets ceil(n/4). The mean of routine 0x140 is
+raised by the first instances after the loop is entered (12, 1, 8, 1 and 6
+cycles), which wait on fetch. ``vlseg8e32.v`` has 9 micro-ops and takes 4 cycles
+instead of 3, because of the two output groups after its last write.
 
 A miss costs one cycle more than the plan assumes, because the tags are read in
 the cycle the block is accepted and compared in the next, before the request
