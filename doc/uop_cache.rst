@@ -15,8 +15,13 @@ instruction cache data arrays.
    * - Module
      - Contents
    * - ``cfe_uop_cache``
-     - front end, tag and data arrays, valid bits and source lines, lookup (S1),
-       data stage (S2), fill write, back-invalidation, flash invalidation
+     - front end, lookup and decision (S1), instruction cache requests, epoch and
+       flash invalidation
+   * - ``cfe_uc_store``
+     - tag and data arrays, valid bits and source lines, replacement, fill write
+       and back-invalidation
+   * - ``cfe_uc_stream``
+     - data stage (S2), microcode starts and the check of a predicted-taken end
    * - ``cfe_uc_fill_buffer``
      - assembly of decode's fill groups into one line group per window
    * - ``cfe_uc_compact``

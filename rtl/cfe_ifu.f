@@ -24,6 +24,7 @@ rtl/decode/cfe_decode.sv
 rtl/uop/cfe_uc_fill_buffer.sv
 rtl/uop/cfe_uc_compact.sv
 rtl/uop/cfe_uc_stream.sv
+rtl/uop/cfe_uc_store.sv
 rtl/uop/cfe_uop_cache.sv
 rtl/uop/cfe_uop_queue.sv
 rtl/ucode/cfe_ucode_pkg.sv

@@ -1008,7 +1008,7 @@ module tb_uop_cache;
     prev_kill <= flush.valid || redirect.valid;
     prev_flash <= patch_swap || (redirect.valid && (redirect.kind inside {RedirFenceI, RedirSfenceVma}));
     prev_uc_redirect <= uc_redirect;
-    if (rst_n && u_dut.w1_write && u_dut.s1_valid_q && (u_dut.fill_set == u_dut.s1_set)) begin
+    if (rst_n && u_dut.u_store.w1_write && u_dut.s1_valid_q && (u_dut.u_store.fill_set == u_dut.s1_set)) begin
       stat_same_set <= stat_same_set + 1;
     end
   end
