@@ -67,8 +67,10 @@ writes the victim way and raises back-invalidation for it. An error faults a
 demand waiter and is dropped for a prefetch.
 
 Delivered windows go through decode into the fill buffer and the fill is
-written when it is alive, its epoch is current and every source line was
-installed. fence.i flash-invalidates the I-cache and the micro-op cache and
+written when it is alive, its epoch is current, every source line was
+installed and its age is below the epoch modulus. A back-invalidation steps the
+epoch, as the RTL does, and every window and fill counts the epoch steps since
+it left the I-cache (its age, saturating at the modulus). fence.i flash-invalidates the I-cache and the micro-op cache and
 turns MSHRs in flight into no-allocate MSHRs. sfence.vma clears the ITLB, marks
 the walk stale and flashes the micro-op cache. A patch swap flashes the
 micro-op cache and is followed later by its fetch-side flush. A mispredict
@@ -190,7 +192,8 @@ Results
 off --deadlock-detection stuck``, compiles it with ``gcc -O2 -mcx16`` and
 fails if a model reports an error or does not finish within 300 s. Times are
 wall-clock times for two threads, as the verifier reports them. The whole
-target takes about 2 minutes, including generation and compilation.
+target took about 3 minutes on a loaded machine, including generation and
+compilation.
 
 .. list-table::
    :header-rows: 1
@@ -201,14 +204,14 @@ target takes about 2 minutes, including generation and compilation.
      - time
      - result
    * - ``uc_messages``
-     - 731,256
-     - 6,258,732
-     - 25 s
+     - 898,396
+     - 7,608,518
+     - 50 s
      - no error
    * - ``uc_pipeline``
      - 497,560
      - 11,188,224
-     - 66 s
+     - 117 s
      - no error
 
 The first message model (3 physical lines, stores and remaps on every line,
@@ -261,14 +264,17 @@ rules, and the specification takes them as written.
    not discard it and it runs under one image.
 #. A no-allocate MSHR takes no waiters, and a prefetch MSHR that gains a
    waiter becomes a demand MSHR (already in the plan, and checked here).
+#. The RTL meets rule 1 by stepping the epoch at every back-invalidation. The
+   epoch wraps, so a fill whose oldest window may have seen as many epoch steps
+   as the epoch has values is dropped, whatever its epoch.
 
 Counterexamples
 ---------------
 
 Each trace below comes from the model with its rule switched off. The plan as
-written fails rules 1 and 10. Rules 2 and 3 close gaps that the plan covers
-only through timing or ordering, and we keep them so that correctness does
-not rest on either.
+written fails rules 1 and 10, and the RTL's form of rule 1 needs rule 13.
+Rules 2 and 3 close gaps that the plan covers only through timing or ordering,
+and we keep them so that correctness does not rest on either.
 
 Window in decode when its line is replaced (rule 1)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -289,8 +295,11 @@ allocating because only fence.i clears that). The page is remapped to P1, a new
 miss on MSHR 1 fills way 0 and its window goes to decode. MSHR 0 then returns
 and replaces way 0, and the window reaches the fill buffer after the binv.
 
-Fix: rule 1. Each stage from the I-cache output to decode 2 carries the
-window's source lines and a kill bit, compared against binv.
+Fix: rule 1. The plan's form is a kill bit with the window's source lines in
+each stage from the I-cache output to decode 2, compared against binv
+(``BinvKillsInFlight``). The RTL steps the epoch at every binv instead
+(``BinvStepsEpoch``), which the message model now checks together with rule 13.
+The trace above replays with both constants false.
 
 Tests:
 
@@ -348,10 +357,40 @@ pipeline model, in which a complete fill is written in the next cycle or the
 one after, passes without the rule. Rule 3 makes the fill buffer safe
 whatever the epoch width and the write delay.
 
-Test: micro-op cache unit testbench. Stimulus: a complete fill held by a
-data read of its set (rule 5), with a fence.i redirect, an sfence.vma redirect
-or patch_swap in the holding cycle. Expected: no group is written, and epoch_o
-has stepped once per flash.
+Test: micro-op cache unit testbench. Stimulus: a complete fill, with a
+fence.i redirect, an sfence.vma redirect or patch_swap 0 to 5 cycles after it
+arrives. Expected: no group is written when the flash comes up to its W1 cycle
+(3 cycles after the fill), the next lookup of the window misses in every case,
+and epoch_o has stepped once.
+
+Window across a whole epoch cycle (rule 13)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Message trace (``EpochAgeBound`` false, epoch modulo 2):
+
+#. A block of window 0 straddles into window 1. Both miss, on MSHRs 0 and 1.
+#. MSHR 0 returns. Its binv steps the epoch to 1, and window 0 leaves the
+   I-cache with epoch 1.
+#. A patch swap flashes the micro-op cache (epoch 0).
+#. MSHR 1 returns. Its binv steps the epoch back to 1, and window 1 leaves
+   with epoch 1.
+#. Both windows are decoded into one fill with epoch 1, which is current
+   again, and the fill is written although window 0 left before the swap.
+
+With the 4-bit epoch of the RTL the same trace needs 16 steps while a window
+waits between the I-cache and the fill write, for example when rename holds
+decode while prefetches and misses keep installing lines.
+
+Fix: rule 13. The front end bounds the epoch steps since the oldest window in
+the build path left the I-cache, and each fill buffer entry carries its own
+count. An entry whose count reaches 16 is dropped.
+
+Test: micro-op cache unit testbench. Stimulus: a block is sent to the
+instruction cache and decode is held. The window's line is back-invalidated,
+then 15 or more other lines, and the fill then arrives with the epoch of its
+read. Runs with 16 and 32 back-invalidations expect no write and a miss on the
+next lookup. Runs with none (a hit) and with 17 (the epoch check alone) are
+the controls. Without the bound the runs with 16 and 32 wrote the stale fill.
 
 Queue waits for a routine that was discarded (rule 10)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -487,7 +487,8 @@ Requests that meet on one resource
    * - Flash invalidation (fence.i, sfence.vma, patch swap) against a buffered
        fill, or a straddler whose two windows carry different epochs
      - The fill is dropped. Every window of a fill must carry the current
-       epoch when the fill is written.
+       epoch when the fill is written, and fewer than 16 epoch steps may have
+       passed since its oldest window left the instruction cache.
    * - Back-invalidation of a group in the cycle a lookup hits it
      - The lookup still streams the group. Its micro-ops were translated from
        bytes that were current when they were read.

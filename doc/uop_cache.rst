@@ -203,7 +203,8 @@ buffer has an assembling entry and a write entry.
   moves to the write entry if that is free, and is dropped otherwise.
 * The entry dies when a group has ``installed`` = 0, ``cacheable`` = 0 or
   another epoch, when it needs more than 24 slots or a third source line, when a
-  back-invalidation matches one of its source lines, and at a flash.
+  back-invalidation matches one of its source lines, at a flash, and when its
+  epoch age reaches 16 (see `Epoch age`_).
 * A flush or back-end redirect drops an assembling entry that is inside a
   block. A whole block survives, because its translation is correct on any
   path.
@@ -241,9 +242,32 @@ Invalidation
   pre-decode or decode, where no buffered fill can see the invalidation. Its
   fill carries the older epoch and is not written.
 
-The epoch is 4 bits, so a fill that stays in flight across 16 such steps could
-be taken as current. Decode would have to hold a window for that long while the
-instruction cache installs 16 lines.
+Epoch age
+~~~~~~~~~
+
+The epoch is 4 bits and comes round again after 16 steps. A window held in
+decode across 16 steps (rename stalls decode while prefetches and misses keep
+installing lines) would carry a current epoch again, and its stale micro-ops
+would be written. We therefore bound the number of steps a fill can have seen
+and drop the fill when the bound reaches 16.
+
+* The front end keeps ``age_q``, an upper bound on the epoch steps since the
+  oldest window in the build path left the instruction cache. It saturates at
+  16.
+* ``age_q`` returns to 0 when the build path is flushed (``flush_i``) or has
+  drained (the same drain check as the delivery mode, below).
+* Otherwise it is refreshed by a marked block. The first block sent to the
+  instruction cache while no mark is pending becomes the mark, and counts the
+  steps from the cycle it is sent. When ``deliver_i`` reaches the mark's end,
+  every window still in flight belongs to a younger block, so ``age_q`` takes
+  the mark's count and the next block sent becomes the new mark.
+* Each fill buffer entry keeps its own count. It takes ``age_q`` when a group
+  arrives (the larger of the two when appending) and steps with the epoch. An
+  entry whose count reaches 16 dies, and the write entry is only requested
+  while its count is below 16 (assertion ``a_no_worn_fill``).
+
+In steady build mode the bound is refreshed at every mark, so fills are lost
+only when 16 lines are installed while one block crosses the build path.
 
 Order of colliding requests
 ---------------------------
@@ -442,6 +466,45 @@ starts one instruction after it and jumps back. After the first 500 cycles,
 every block of this phase must stream from the cache. With one group per
 window, as the cache was first built, 131 of the 214 blocks of this phase went
 to the instruction cache and the test failed.
+
+After the random run the testbench resets the cache and runs directed tests
+that drive the ports and check the fill and lookup events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - Epoch wrap
+     - A block goes to the instruction cache and decode is held. The window's
+       line and then other lines are back-invalidated (0, 16, 17 and 32 in
+       all), and the fill arrives with the epoch of its read.
+     - No write and a miss with 16 and 32, a write and a hit with none, no
+       write with 17.
+   * - Back-invalidation of a buffered fill
+     - The first group of a fill arrives, and its line is back-invalidated 2 or
+       1 cycles before, in the same cycle or 1 or 2 cycles after.
+     - No write, and the next lookup misses.
+   * - Straddler with two epochs
+     - The two groups of one fill carry epochs one step apart, in either order.
+     - No write, and the next lookup misses.
+   * - Flash against a complete fill
+     - fence.i, sfence.vma or a patch swap 0 to 5 cycles after the fill.
+     - No write up to 3 cycles, a miss afterwards, and one epoch step.
+   * - Halt after a stream redirect
+     - A hit whose predicted-taken end holds an ALU instruction, with the next
+       block offered.
+     - A redirect, then no block accepted or looked up until the flush.
+   * - Branch at the block end
+     - A hit that ends on its branch.
+     - The block streams and raises no redirect.
+   * - Flush with an empty front end
+     - A flush after a streamed block has left.
+     - No micro-op after the flush.
+
+Throughout the directed tests, ``events_o.back_inval`` must never be set in a
+cycle without ``binv_i``.
 
 For the queue, the checks are program order without loss or duplicates across
 flushes mid-routine and back-end redirects, the P2 rule, no write after a

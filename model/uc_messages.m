@@ -9,7 +9,9 @@ const
   EpochMod: 2;
 
   -- Rules adopted after counterexamples. Set one to false to replay its trace.
-  BinvKillsInFlight: true;  -- binv also kills windows between the data stage and the fill buffer
+  BinvKillsInFlight: false;  -- binv also kills windows between the data stage and the fill buffer
+  BinvStepsEpoch: true;  -- binv steps the epoch, which kills those windows instead
+  EpochAgeBound: true;  -- a fill whose oldest window may have seen EpochMod epoch steps is dropped
   FlashClearsFill: true;  -- every flash invalidation drops the buffered fill
   EpochEveryWindow: true;  -- a fill is alive only if all its windows carry one epoch
 
@@ -22,6 +24,7 @@ type
   Ver: 0..MaxVer;
   Xver: 0..MaxXver;
   Epoch: 0..EpochMod-1;
+  Age: 0..EpochMod;  -- epoch steps since a window left the I-cache, saturating
 
   PartState: enum {PartIdle, PartXlate, PartLookup, PartWait, PartDone, PartFault};
 
@@ -70,6 +73,7 @@ type
     line: LineId;
     installed: boolean;
     epoch: Epoch;
+    age: Age;
     alive: boolean;
     flashed: boolean;  -- ghost: a flash invalidation happened since the bytes left
   end;
@@ -89,6 +93,7 @@ type
     source: array [PartId] of Source;
     installed: boolean;
     epoch: Epoch;
+    age: Age;
     alive: boolean;
     flashed: boolean;  -- ghost
   end;
@@ -162,10 +167,23 @@ begin
   for p: PartId do ClearPart(p); endfor;
 end;
 
+procedure StepEpoch();
+begin
+  epoch := (epoch + 1) % EpochMod;
+  for p: PartId do
+    if part[p].state = PartDone & part[p].age < EpochMod then
+      part[p].age := part[p].age + 1;
+    endif;
+  endfor;
+  if fill.valid & fill.age < EpochMod then
+    fill.age := fill.age + 1;
+  endif;
+end;
+
 procedure FlashUc();
 begin
   for w: VaId do ClearGroup(w); endfor;
-  epoch := (epoch + 1) % EpochMod;
+  StepEpoch();
   for p: PartId do
     if part[p].state = PartDone then part[p].flashed := true; endif;
   endfor;
@@ -196,6 +214,9 @@ begin
         fill.alive := false;
       endif;
     endfor;
+  endif;
+  if BinvStepsEpoch then
+    StepEpoch();
   endif;
   if BinvKillsInFlight then
     for p: PartId do
@@ -313,6 +334,7 @@ ruleset p: PartId do
         part[p].line.way := y;
         part[p].installed := true;
         part[p].epoch := epoch;
+        part[p].age := 0;
       endif;
     endfor;
 
@@ -404,6 +426,7 @@ ruleset m: MshrId; failed: boolean; victim: WayId do
           part[p].line.way := victim;
           part[p].installed := mshr[m].alloc;
           part[p].epoch := epoch;
+          part[p].age := 0;
         endif;
       endfor;
     endif;
@@ -431,6 +454,7 @@ begin
     fill.alive := true;
     fill.flashed := false;
     fill.epoch := part[0].epoch;
+    fill.age := 0;
     for p: PartId do
       if p < count then
         fill.source[p].line := part[p].line;
@@ -442,6 +466,7 @@ begin
         fill.alive := fill.alive & part[p].alive &
                       (!EpochEveryWindow | part[p].epoch = part[0].epoch);
         fill.flashed := fill.flashed | part[p].flashed;
+        if part[p].age > fill.age then fill.age := part[p].age; endif;
       endif;
     endfor;
   endif;
@@ -452,7 +477,7 @@ rule "fill write"
   fill.valid
 ==>
 begin
-  if fill.alive & fill.installed & fill.epoch = epoch then
+  if fill.alive & fill.installed & fill.epoch = epoch & (!EpochAgeBound | fill.age < EpochMod) then
     uc[fill.window].valid := true;
     uc[fill.window].count := fill.count;
     uc[fill.window].flashed := fill.flashed;

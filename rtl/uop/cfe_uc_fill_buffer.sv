@@ -10,6 +10,8 @@ module cfe_uc_fill_buffer
     input  logic                               flush_i,
     input  logic                               flash_i,
     input  logic         [         EpochW-1:0] epoch_i,
+    input  logic                               step_i,
+    input  logic         [           EpochW:0] age_i,
     input  cfe_binv_t                          binv_i,
     input  logic                               dec_idle_i,
     input  logic                               fill_valid_i,
@@ -43,6 +45,7 @@ module cfe_uc_fill_buffer
     logic [1:0]         line_valid;
     cfe_line_id_t [1:0] line;
     logic [EpochW-1:0]  epoch;
+    logic [EpochW:0]    age;          // epoch steps since its oldest window was read, at most
     logic [5:0]         end_byte;
     logic               ended_taken;
   } fill_meta_t;
@@ -66,6 +69,10 @@ module cfe_uc_fill_buffer
     return hit;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [EpochW:0] aged(logic [EpochW:0] age, logic step);
+    return (step && !age[EpochW]) ? age + 1'b1 : age;
+  endfunction
 
   // INCOMING GROUP
   logic [LaneW-1:0] in_count;
@@ -134,6 +141,9 @@ module cfe_uc_fill_buffer
         asm_d.priv       = csr_i.priv;
         asm_d.epoch      = fill_i.epoch;
       end
+      if (age_i > asm_d.age) begin
+        asm_d.age = age_i;
+      end
       asm_d.open        = !fill_i.block_last;
       asm_d.end_byte    = in_end_byte;
       asm_d.ended_taken = fill_i.block_last && in_taken;
@@ -180,6 +190,12 @@ module cfe_uc_fill_buffer
       asm_d.alive = 1'b0;
     end
 
+    // The epoch may have come round since the oldest window was read
+    asm_d.age = aged(asm_d.age, step_i);
+    if (asm_d.age[EpochW]) begin
+      asm_d.alive = 1'b0;
+    end
+
     // A partial block dies on a flush, a whole block survives it.
     if (flush_i && asm_d.open) begin
       asm_d.valid = 1'b0;
@@ -206,7 +222,7 @@ module cfe_uc_fill_buffer
 
   assign wr_alive_now = wr_q.valid && wr_q.alive && !line_hit(
       wr_q, binv_i
-  ) && !flash_i && (wr_q.epoch == epoch_i) && (wr_q.count != '0);
+  ) && !flash_i && (wr_q.epoch == epoch_i) && !wr_q.age[EpochW] && (wr_q.count != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,6 +259,13 @@ module cfe_uc_fill_buffer
   // verilator lint_off SYNCASYNCNET
   a_done_needs_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_done_i |-> req_valid_o);
+  a_no_worn_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> !wr_q.age[EpochW]);
+  // A back-invalidation of an assembling fill's line kills it, whatever its epoch
+  a_binv_kills_assembly :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) asm_q.valid && line_hit(
+      asm_q, binv_i
+  ) && !(fill_valid_i && !append) |=> !asm_q.alive);
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       asm_q.valid |-> asm_q.count <= CntW'(Slots));

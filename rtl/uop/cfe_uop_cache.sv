@@ -441,6 +441,60 @@ module cfe_uop_cache
     end
   end
 
+  // EPOCH AGE
+  // The epoch comes round again after 16 steps, so a window that waits that long
+  // between the instruction cache and the fill write would match it. age_q bounds the
+  // steps since the oldest window in the build path was read, and the fill buffer drops
+  // a fill that may be 16 steps old. The bound restarts when the build path drains or
+  // is flushed, and when a marked block has been delivered, since every window still
+  // in flight then belongs to a block sent after it.
+  logic [EpochW:0] age_q;
+  logic [EpochW:0] mark_age_q;
+  logic mark_valid_q;
+  logic [FtqIdxW-1:0] mark_idx_q;
+  logic [SlotW-1:0] mark_end_q;
+  logic epoch_step;
+  logic mark_done;
+  logic path_empty;
+
+  function automatic logic [EpochW:0] aged(logic [EpochW:0] age, logic step);
+    return (step && !age[EpochW]) ? age + 1'b1 : age;
+  endfunction
+
+  assign epoch_step = flash || binv_i.valid;
+  assign path_empty = flush_i.valid || drained;
+  assign mark_done = mark_valid_q && deliver_i.valid && (deliver_i.ftq_idx == mark_idx_q)
+      && (deliver_i.end_byte >= ({1'b0, mark_end_q, 1'b0} + 6'd2));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q        <= '0;
+      mark_age_q   <= '0;
+      mark_valid_q <= 1'b0;
+      mark_idx_q   <= '0;
+      mark_end_q   <= '0;
+    end else begin
+      if (path_empty) begin
+        age_q <= '0;
+      end else if (mark_done) begin
+        age_q <= aged(mark_age_q, epoch_step);
+      end else begin
+        age_q <= aged(age_q, epoch_step);
+      end
+
+      mark_age_q <= aged(mark_age_q, epoch_step);
+      if (path_empty || mark_done) begin
+        mark_valid_q <= 1'b0;
+      end
+      if (s1_to_ic && (!mark_valid_q || mark_done || path_empty)) begin
+        mark_valid_q <= 1'b1;
+        mark_idx_q   <= s1_blk_q.ftq_idx;
+        mark_end_q   <= s1_blk_q.end_slot;
+        mark_age_q   <= '0;
+      end
+    end
+  end
+
   // DATA STAGE S2
 
   cfe_uc_stream #(
@@ -487,6 +541,7 @@ module cfe_uop_cache
       .kill_i          (kill),
       .flash_i         (flash),
       .epoch_i         (epoch_q),
+      .age_i           (age_q),
       .binv_i          (binv_i),
       .dec_idle_i      (dec_idle_i),
       .fill_valid_i    (fill_valid_i),

@@ -790,6 +790,13 @@ module tb_uop_cache;
     mem_version = 0;
     version_death[0] = Alive;
     block_seq = 0;
+    dir_active = 1'b0;
+    dir_fills = 0;
+    dir_hits = 0;
+    dir_misses = 0;
+    dir_redirects = 0;
+    dir_uc_groups = 0;
+    dir_stray_binv = 0;
     bump_pending = 1'b0;
     pending_valid = 1'b0;
     flush_at = -1;
@@ -860,6 +867,7 @@ module tb_uop_cache;
              stat_wait_cycles);
     $display("pair phase: window %0d, warm blocks %0d, sent to the instruction cache %0d",
              pair_window, stat_pair_blocks, stat_pair_misses);
+    run_directed();
     wait (uq_done);
     errors += uq_errors;
     if (stat_hit_uops < 10000) begin
@@ -878,6 +886,446 @@ module tb_uop_cache;
       $fatal(1, "FAIL tb_uop_cache: %0d errors", errors);
     end
   end
+
+  // DIRECTED TESTS
+  // Run after the random phase from a fresh reset. Each drives the ports directly and
+  // checks the fill writes and lookups that the events report.
+  logic dir_active;
+  int   dir_fills;
+  int   dir_hits;
+  int   dir_misses;
+  int   dir_redirects;
+  int   dir_uc_groups;
+  int   dir_stray_binv;
+
+  always @(posedge clk) begin
+    if (rst_n && dir_active) begin
+      dir_fills      <= dir_fills + int'(events.fill);
+      dir_hits       <= dir_hits + int'(events.hit);
+      dir_misses     <= dir_misses + int'(events.miss && ic_req_ready);
+      dir_redirects  <= dir_redirects + int'(uc_redirect.valid);
+      dir_uc_groups  <= dir_uc_groups + int'(uc_valid && uc_ready);
+      dir_stray_binv <= dir_stray_binv + int'(events.back_inval && !binv.valid);
+    end
+  end
+
+  task automatic dir_step(int n);
+    repeat (n) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic dir_quiet();
+    redirect     = '0;
+    flush        = '0;
+    patch_swap   = 1'b0;
+    fetch_valid  = 1'b0;
+    fetch_blk    = '0;
+    binv         = '0;
+    fill_valid   = 1'b0;
+    fill         = '0;
+    deliver      = '0;
+    dec_idle     = 1'b1;
+    uc_ready     = 1'b1;
+    start_ready  = 1'b1;
+    ic_req_ready = 1'b1;
+  endtask
+
+  task automatic dir_reset();
+    dir_active = 1'b0;
+    rst_n = 1'b0;
+    dir_quiet();
+    dir_step(3);
+    rst_n = 1'b1;
+    dir_step(2);
+    dir_active = 1'b1;
+  endtask
+
+  task automatic dir_flush();
+    flush.valid = 1'b1;
+    dir_step(1);
+    flush.valid = 1'b0;
+    dir_step(2);
+  endtask
+
+  task automatic dir_binv(int set, int way);
+    binv.valid    = 1'b1;
+    binv.line.set = IcSetW'(set);
+    binv.line.way = IcWayW'(way);
+    dir_step(1);
+    binv = '0;
+  endtask
+
+  function automatic cfe_line_id_t dir_line(int set, int way);
+    cfe_line_id_t line;
+    line.set = IcSetW'(set);
+    line.way = IcWayW'(way);
+    return line;
+  endfunction
+
+  // One fill group of 16-bit ALU instructions at consecutive slots
+  function automatic cfe_uc_fill_t dir_group(int w, int first_slot, int count, logic block_first,
+                                             logic block_last, int group_epoch, cfe_line_id_t line);
+    cfe_uc_fill_t g;
+    g = '0;
+    for (int k = 0; k < count; k++) begin
+      g.group.valid[k]     = 1'b1;
+      g.group.uop[k].unit  = UnitAlu;
+      g.group.uop[k].imm   = 32'(first_slot + k);
+      g.group.uop[k].pc    = win_base(w) + VaW'((first_slot + k) * 2);
+      g.group.uop[k].rvc   = 1'b1;
+      g.group.uop[k].slot  = SlotW'(first_slot + k);
+      g.group.uop[k].first = 1'b1;
+      g.group.uop[k].last  = 1'b1;
+    end
+    g.window      = win_base(w) [VaW-1:5];
+    g.block_first = block_first;
+    g.block_last  = block_last;
+    g.line_valid  = 2'b01;
+    g.line[0]     = line;
+    g.installed   = 1'b1;
+    g.epoch       = EpochW'(group_epoch);
+    g.cacheable   = 1'b1;
+    return g;
+  endfunction
+
+  task automatic dir_fill(cfe_uc_fill_t g);
+    fill       = g;
+    fill_valid = 1'b1;
+    dir_step(1);
+    fill_valid = 1'b0;
+  endtask
+
+  function automatic cfe_fetch_block_t dir_block(int w, int first_slot, int end_slot);
+    cfe_fetch_block_t blk;
+    blk          = '0;
+    blk.ftq_idx  = next_ftq;
+    blk.pc       = win_base(w) + VaW'(first_slot * 2);
+    blk.end_slot = SlotW'(end_slot);
+    next_ftq     = next_ftq + 1'b1;
+    return blk;
+  endfunction
+
+  // Hands a block to the front end and returns once it is accepted
+  task automatic dir_fetch(cfe_fetch_block_t blk);
+    fetch_blk   = blk;
+    fetch_valid = 1'b1;
+    for (int c = 0; c < 50; c++) begin
+      @(posedge clk);
+      if (fetch_ready) begin
+        break;
+      end
+      #1;
+    end
+    #1;
+    fetch_valid = 1'b0;
+  endtask
+
+  // Looks a block up from a flushed front end and reports a hit, a miss or neither
+  task automatic dir_lookup(cfe_fetch_block_t blk, output int outcome);
+    int hits;
+    int misses;
+    dir_flush();
+    hits   = dir_hits;
+    misses = dir_misses;
+    dir_fetch(blk);
+    dir_step(12);
+    outcome = (dir_hits > hits) ? 1 : ((dir_misses > misses) ? 0 : -1);
+    dir_flush();
+  endtask
+
+  task automatic dir_expect_lookup(string name, int w, int first_slot, int end_slot, int expected);
+    int outcome;
+    string seen;
+    dir_lookup(dir_block(w, first_slot, end_slot), outcome);
+    seen = (outcome == 1) ? "hit" : ((outcome == 0) ? "missed" : "neither hit nor missed");
+    if (outcome != expected) begin
+      fail($sformatf("%s: lookup of window %0d at slot %0d %s", name, w, first_slot, seen));
+    end
+  endtask
+
+  // A window that waits in decode while its line is replaced, and then 15 more
+  // back-invalidations bring the epoch round to its stamp again.
+  task automatic dir_epoch_wrap(int binvs);
+    int w;
+    int set;
+    int e0;
+    int fills;
+    cfe_fetch_block_t blk;
+    string name;
+    name = $sformatf("epoch wrap with %0d back-invalidations", binvs);
+    dir_reset();
+    w   = 40;
+    set = line_of(w) % IcSets;
+    blk = dir_block(w, 0, 3);
+    dir_fetch(blk);
+    dec_idle = 1'b0;
+    dir_step(4);
+    e0 = int'(epoch);
+    for (int k = 0; k < binvs; k++) begin
+      dir_binv((k == 0) ? set : ((set + 1 + k) % IcSets), (k == 0) ? 1 : 2);
+    end
+    if (int'(epoch) != ((e0 + binvs) % (1 << EpochW))) begin
+      fail($sformatf("%s: epoch %0d, expected %0d", name, epoch, (e0 + binvs) % (1 << EpochW)));
+    end
+    fills = dir_fills;
+    dir_fill(dir_group(w, 0, 4, 1'b1, 1'b1, e0, dir_line(set, 1)));
+    deliver.valid    = 1'b1;
+    deliver.ftq_idx  = blk.ftq_idx;
+    deliver.end_byte = 6'd8;
+    dec_idle         = 1'b1;
+    dir_step(1);
+    deliver = '0;
+    dir_step(8);
+    if ((binvs == 0) && (dir_fills == fills)) begin
+      fail($sformatf("%s: the fill was not written", name));
+    end
+    if ((binvs != 0) && (dir_fills != fills)) begin
+      fail($sformatf("%s: a fill read before its line was replaced was written", name));
+    end
+    dir_expect_lookup(name, w, 0, 3, (binvs == 0) ? 1 : 0);
+  endtask
+
+  // Complete fill of slots 0 to 3 of a window, with a branch at branch_slot
+  task automatic dir_fill_window(int w, int branch_slot, cfe_line_id_t line);
+    cfe_uc_fill_t g;
+    g = dir_group(w, 0, 4, 1'b1, 1'b1, int'(epoch), line);
+    if (branch_slot >= 0) begin
+      g.group.uop[branch_slot].unit = UnitBranch;
+    end
+    dir_fill(g);
+    dir_step(6);
+  endtask
+
+  // A buffered fill whose source line is back-invalidated before it completes, and a
+  // window read just before the back-invalidation (offset below zero).
+  task automatic dir_binv_buffered(int offset);
+    int w;
+    int set;
+    int e0;
+    int fills;
+    string name;
+    name = $sformatf("back-invalidation at offset %0d of a buffered fill", offset);
+    dir_reset();
+    w = 41;
+    set = line_of(w) % IcSets;
+    e0 = int'(epoch);
+    fills = dir_fills;
+    dec_idle = 1'b0;
+    for (int c = -2; c <= 2; c++) begin
+      if (c == offset) begin
+        binv.valid = 1'b1;
+        binv.line  = dir_line(set, 3);
+      end
+      if (c == 0) begin
+        fill       = dir_group(w, 0, 2, 1'b1, 1'b0, e0, dir_line(set, 3));
+        fill_valid = 1'b1;
+      end
+      dir_step(1);
+      binv       = '0;
+      fill_valid = 1'b0;
+    end
+    dir_fill(dir_group(w, 2, 2, 1'b0, 1'b1, e0, dir_line(set, 3)));
+    dec_idle = 1'b1;
+    dir_step(8);
+    if (dir_fills != fills) begin
+      fail($sformatf("%s: the fill was written", name));
+    end
+    dir_expect_lookup(name, w, 0, 3, 0);
+  endtask
+
+  // The two windows of a straddler's fill carry epochs one step apart
+  task automatic dir_split_epoch(logic older_first);
+    int w;
+    int set;
+    int e1;
+    int fills;
+    string name;
+    name = older_first ? "straddler fill, older epoch first" : "straddler fill, older epoch second";
+    dir_reset();
+    w   = 42;
+    set = line_of(w) % IcSets;
+    dir_binv((set + 9) % IcSets, 0);
+    e1 = int'(epoch);
+    fills = dir_fills;
+    dec_idle = 1'b0;
+    dir_fill(dir_group(w, 0, 2, 1'b1, 1'b0, older_first ? e1 - 1 : e1, dir_line(set, 0)));
+    dir_fill(dir_group(w, 2, 2, 1'b0, 1'b1, older_first ? e1 : e1 - 1, dir_line(set, 0)));
+    dec_idle = 1'b1;
+    dir_step(8);
+    if (dir_fills != fills) begin
+      fail($sformatf("%s: the fill was written", name));
+    end
+    dir_expect_lookup(name, w, 0, 3, 0);
+  endtask
+
+  // A flash some cycles after a complete fill arrives
+  task automatic dir_flash_buffered(int kind, int delay);
+    int w;
+    int e0;
+    int fills;
+    string name;
+    name = $sformatf("flash of kind %0d, %0d cycles after a complete fill", kind, delay);
+    dir_reset();
+    w = 43;
+    e0 = int'(epoch);
+    fills = dir_fills;
+    fill = dir_group(w, 0, 4, 1'b1, 1'b1, e0, dir_line(line_of(w) % IcSets, 0));
+    fill_valid = 1'b1;
+    for (int c = 0; c <= delay; c++) begin
+      if (c == delay) begin
+        case (kind)
+          0: begin
+            redirect.valid = 1'b1;
+            redirect.kind  = RedirFenceI;
+          end
+          1: begin
+            redirect.valid = 1'b1;
+            redirect.kind  = RedirSfenceVma;
+          end
+          default: patch_swap = 1'b1;
+        endcase
+      end
+      dir_step(1);
+      fill_valid = 1'b0;
+      redirect   = '0;
+      patch_swap = 1'b0;
+    end
+    dir_step(8);
+    if ((delay <= 3) && (dir_fills != fills)) begin
+      fail($sformatf("%s: the fill was written", name));
+    end
+    if (int'(epoch) != ((e0 + 1) % (1 << EpochW))) begin
+      fail($sformatf("%s: epoch %0d, expected %0d", name, epoch, (e0 + 1) % (1 << EpochW)));
+    end
+    dir_expect_lookup(name, w, 0, 3, 0);
+  endtask
+
+  // A streamed block whose predicted-taken end holds no branch raises a redirect, and
+  // the front end takes nothing more until the flush.
+  task automatic dir_halt_after_redirect();
+    int w;
+    int set;
+    int redirects;
+    int hits;
+    int misses;
+    int accepted;
+    cfe_fetch_block_t blk;
+    string name;
+    name = "halt after a stream redirect";
+    dir_reset();
+    w   = 44;
+    set = line_of(w) % IcSets;
+    dir_fill_window(w, 3, dir_line(set, 0));
+    dir_flush();
+    redirects = dir_redirects;
+    blk = dir_block(w, 0, 2);
+    blk.taken = 1'b1;
+    blk.taken_rvc = 1'b1;
+    blk.taken_kind = BrJump;
+    blk.target = win_base(w + 5);
+    dir_fetch(blk);
+    fetch_blk   = dir_block(w + 5, 0, 3);
+    fetch_valid = 1'b1;
+    for (int c = 0; (c < 20) && (dir_redirects == redirects); c++) begin
+      dir_step(1);
+    end
+    if (dir_redirects == redirects) begin
+      fail($sformatf("%s: no redirect for a block that ends on an ALU instruction", name));
+    end
+    hits = dir_hits;
+    misses = dir_misses;
+    accepted = 0;
+    for (int c = 0; c < 12; c++) begin
+      @(posedge clk);
+      accepted += int'(fetch_valid && fetch_ready);
+      #1;
+    end
+    fetch_valid = 1'b0;
+    if ((accepted != 0) || (dir_hits != hits) || (dir_misses != misses)) begin
+      fail($sformatf(
+           "%s: %0d blocks taken and %0d looked up before the flush",
+           name,
+           accepted,
+           dir_hits + dir_misses - hits - misses
+           ));
+    end
+    dir_flush();
+  endtask
+
+  // A streamed block that ends on its branch raises no redirect
+  task automatic dir_branch_at_end();
+    int w;
+    int redirects;
+    int hits;
+    cfe_fetch_block_t blk;
+    dir_reset();
+    w = 45;
+    dir_fill_window(w, 2, dir_line(line_of(w) % IcSets, 1));
+    dir_flush();
+    redirects = dir_redirects;
+    hits = dir_hits;
+    blk = dir_block(w, 0, 2);
+    blk.taken = 1'b1;
+    blk.taken_rvc = 1'b1;
+    blk.taken_kind = BrJump;
+    blk.target = win_base(w);
+    dir_fetch(blk);
+    dir_step(12);
+    if (dir_hits == hits) begin
+      fail("branch at the block end: the block did not hit");
+    end
+    if (dir_redirects != redirects) begin
+      fail("branch at the block end: stream redirect for a block that ends on its branch");
+    end
+    dir_flush();
+  endtask
+
+  // Nothing leaves the data stage after a flush when nothing was fetched
+  task automatic dir_quiet_after_flush();
+    int w;
+    int groups;
+    int outcome;
+    dir_reset();
+    w = 46;
+    dir_fill_window(w, -1, dir_line(line_of(w) % IcSets, 2));
+    dir_lookup(dir_block(w, 0, 3), outcome);
+    if (outcome != 1) begin
+      fail("flush with an empty front end: the filled window did not hit");
+    end
+    groups = dir_uc_groups;
+    dir_flush();
+    dir_step(10);
+    if (dir_uc_groups != groups) begin
+      fail("flush with an empty front end: micro-ops delivered after the flush");
+    end
+  endtask
+
+  task automatic run_directed();
+    dir_epoch_wrap(0);
+    dir_epoch_wrap(16);
+    dir_epoch_wrap(17);
+    dir_epoch_wrap(32);
+    for (int offset = -2; offset <= 2; offset++) begin
+      dir_binv_buffered(offset);
+    end
+    dir_split_epoch(1'b1);
+    dir_split_epoch(1'b0);
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        dir_flash_buffered(kind, delay);
+      end
+    end
+    dir_halt_after_redirect();
+    dir_branch_at_end();
+    dir_quiet_after_flush();
+    if (dir_stray_binv != 0) begin
+      fail($sformatf(
+           "back-invalidation event in %0d cycles without a back-invalidation", dir_stray_binv));
+    end
+    dir_active = 1'b0;
+  endtask
 
   // Signals are driven after each edge and sampled just before the next one.
   logic [31:0] sampled_cycle;
