@@ -52,7 +52,7 @@ returns at 0x0a and another one that starts at 0x10 of the same window.
      - 64 x 122 bits
      - ``cfe_ram_1p``
    * - Data, one RAM per way
-     - 64 x 8 micro-ops (1,752 bits)
+     - 64 x 8 stored micro-ops (984 bits)
      - ``cfe_ram_1p``, only the ways of the hit group are enabled
    * - Valid bits
      - 64 x 8
@@ -64,10 +64,14 @@ returns at 0x0a and another one that starts at 0x10 of the same window.
      - 64 x 8
      - flops, reset
 
-A cached micro-op is stored whole. The fields that belong to the fetch block
-(``pc``, ``ftq_idx``, ``pred_taken``, ``pred_target``) are rewritten from the
-current block when the micro-op is streamed, so a cached window serves any block
-that enters it. A microcoded instruction takes one slot that holds its
+A cached micro-op is stored as ``cfe_uop_store_t`` (123 bits), which leaves out
+the ``pc`` and ``pred_target`` of ``cfe_uop_t`` (219 bits). The fill buffer
+packs each micro-op as it arrives, and S2 unpacks it. The ``pc`` follows from
+the window and the slot, and ``ftq_idx``, ``pred_taken`` and ``pred_target``
+are taken from the current block, so a cached window serves any block that
+enters it. Under ``SYNTHESIS`` the data RAM of a way maps to 4 macros of
+64x256 instead of 7, so the data takes 32 macros instead of 56, and the fill
+buffer's two entries hold 4,608 fewer flops. A microcoded instruction takes one slot that holds its
 ``UnitUcode`` placeholder (``imm`` is the instruction, ``aux[11:0]`` the entry
 address).
 

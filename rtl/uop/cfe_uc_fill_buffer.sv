@@ -4,29 +4,29 @@ module cfe_uc_fill_buffer
 #(
     parameter int unsigned Slots = 24  // micro-ops in one line group
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  cfe_csr_t                           csr_i,
-    input  logic                               flush_i,
-    input  logic                               flash_i,
-    input  logic         [         EpochW-1:0] epoch_i,
-    input  logic                               step_i,
-    input  logic         [           EpochW:0] age_i,
-    input  cfe_binv_t                          binv_i,
-    input  logic                               dec_idle_i,
-    input  logic                               fill_valid_i,
-    input  cfe_uc_fill_t                       fill_i,
-    output logic                               req_valid_o,
-    output logic         [            VaW-1:5] req_window_o,
-    output logic         [          AsidW-1:0] req_asid_o,
-    output logic                               req_translated_o,
-    output cfe_priv_e                          req_priv_o,
-    output cfe_uop_t     [          Slots-1:0] req_uop_o,
-    output logic         [$clog2(Slots+1)-1:0] req_count_o,
-    output logic         [                1:0] req_line_valid_o,
-    output cfe_line_id_t [                1:0] req_line_o,
-    output logic         [                5:0] req_end_byte_o,
-    input  logic                               req_done_i
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  cfe_csr_t                             csr_i,
+    input  logic                                 flush_i,
+    input  logic                                 flash_i,
+    input  logic           [         EpochW-1:0] epoch_i,
+    input  logic                                 step_i,
+    input  logic           [           EpochW:0] age_i,
+    input  cfe_binv_t                            binv_i,
+    input  logic                                 dec_idle_i,
+    input  logic                                 fill_valid_i,
+    input  cfe_uc_fill_t                         fill_i,
+    output logic                                 req_valid_o,
+    output logic           [            VaW-1:5] req_window_o,
+    output logic           [          AsidW-1:0] req_asid_o,
+    output logic                                 req_translated_o,
+    output cfe_priv_e                            req_priv_o,
+    output cfe_uop_store_t [          Slots-1:0] req_uop_o,
+    output logic           [$clog2(Slots+1)-1:0] req_count_o,
+    output logic           [                1:0] req_line_valid_o,
+    output cfe_line_id_t   [                1:0] req_line_o,
+    output logic           [                5:0] req_end_byte_o,
+    input  logic                                 req_done_i
 );
 
   localparam int unsigned CntW = $clog2(Slots + 1);
@@ -52,10 +52,10 @@ module cfe_uc_fill_buffer
 
   // ENTRIES
   // The assembling entry takes decode groups. The write entry waits for the array.
-  fill_meta_t             asm_q;
-  cfe_uop_t   [Slots-1:0] asm_uop_q;
-  fill_meta_t             wr_q;
-  cfe_uop_t   [Slots-1:0] wr_uop_q;
+  fill_meta_t                 asm_q;
+  cfe_uop_store_t [Slots-1:0] asm_uop_q;
+  fill_meta_t                 wr_q;
+  cfe_uop_store_t [Slots-1:0] wr_uop_q;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic line_hit(fill_meta_t meta, cfe_binv_t binv);
@@ -119,8 +119,8 @@ module cfe_uc_fill_buffer
   assign asm_to_wr = asm_close && wr_free && !flash_i;
 
   // ASSEMBLY
-  fill_meta_t             asm_d;
-  cfe_uop_t   [Slots-1:0] asm_uop_d;
+  fill_meta_t                 asm_d;
+  cfe_uop_store_t [Slots-1:0] asm_uop_d;
 
   always_comb begin
     asm_d     = asm_q;
@@ -156,7 +156,7 @@ module cfe_uc_fill_buffer
       for (int unsigned i = 0; i < Slots; i++) begin
         for (int unsigned k = 0; k < DeliverW; k++) begin
           if ((k < in_count) && (CntW'(i) == asm_d.count + CntW'(k))) begin
-            asm_uop_d[i] = fill_i.group.uop[k];
+            asm_uop_d[i] = cfe_uop_pack(fill_i.group.uop[k]);
           end
         end
       end

@@ -5,30 +5,30 @@ module cfe_uc_store
     parameter cfe_cfg_t Cfg = CfeDefaultCfg,
     parameter type tag_t = logic
 ) (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    input  cfe_csr_t                                                 csr_i,
-    input  logic                                                     kill_i,
-    input  logic                                                     flash_i,
-    input  logic         [             EpochW-1:0]                   epoch_i,
-    input  logic         [               EpochW:0]                   age_i,
-    input  cfe_binv_t                                                binv_i,
-    input  logic                                                     dec_idle_i,
-    input  logic                                                     fill_valid_i,
-    input  cfe_uc_fill_t                                             fill_i,
-    input  logic                                                     tag_read_i,
-    input  logic         [$clog2(Cfg.uc_sets)-1:0]                   tag_read_set_i,
-    output tag_t         [        Cfg.uc_ways-1:0]                   tag_rdata_o,
-    input  logic         [$clog2(Cfg.uc_sets)-1:0]                   lookup_set_i,
-    output logic         [        Cfg.uc_ways-1:0]                   lookup_valid_o,
-    input  logic                                                     data_read_i,
-    input  logic         [        Cfg.uc_ways-1:0]                   data_read_ways_i,
-    output cfe_uop_t     [        Cfg.uc_ways-1:0][Cfg.uc_slots-1:0] data_rdata_o,
-    output logic                                                     port_busy_o,
-    output logic                                                     data_busy_o,
-    output logic                                                     tags_lost_o,
-    output logic                                                     fill_write_o,
-    output logic                                                     binv_hit_o
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  cfe_csr_t                                                   csr_i,
+    input  logic                                                       kill_i,
+    input  logic                                                       flash_i,
+    input  logic           [             EpochW-1:0]                   epoch_i,
+    input  logic           [               EpochW:0]                   age_i,
+    input  cfe_binv_t                                                  binv_i,
+    input  logic                                                       dec_idle_i,
+    input  logic                                                       fill_valid_i,
+    input  cfe_uc_fill_t                                               fill_i,
+    input  logic                                                       tag_read_i,
+    input  logic           [$clog2(Cfg.uc_sets)-1:0]                   tag_read_set_i,
+    output tag_t           [        Cfg.uc_ways-1:0]                   tag_rdata_o,
+    input  logic           [$clog2(Cfg.uc_sets)-1:0]                   lookup_set_i,
+    output logic           [        Cfg.uc_ways-1:0]                   lookup_valid_o,
+    input  logic                                                       data_read_i,
+    input  logic           [        Cfg.uc_ways-1:0]                   data_read_ways_i,
+    output cfe_uop_store_t [        Cfg.uc_ways-1:0][Cfg.uc_slots-1:0] data_rdata_o,
+    output logic                                                       port_busy_o,
+    output logic                                                       data_busy_o,
+    output logic                                                       tags_lost_o,
+    output logic                                                       fill_write_o,
+    output logic                                                       binv_hit_o
 );
 
   // SIZES
@@ -43,23 +43,23 @@ module cfe_uc_store
   localparam int unsigned PosW = $clog2(GroupWays + 1);
   localparam int unsigned IcIdxW = $clog2(Cfg.ic_sets);
   localparam int unsigned OverlapW = (IcIdxW < SetW - 1) ? IcIdxW : SetW - 1;
-  localparam int unsigned UopW = $bits(cfe_uop_t);
+  localparam int unsigned UopW = $bits(cfe_uop_store_t);
   localparam int unsigned TagW = $bits(tag_t);
   localparam cfe_op_t OpFuseAuipc = 8'h32;  // decode table, auipc + addi
   localparam int unsigned LeadW = 2;  // halfwords from a fused pair's head to its slot
 
   // FILL BUFFER
-  logic                     fill_req_valid;
-  logic         [  VaW-1:5] fill_req_window;
-  logic         [AsidW-1:0] fill_req_asid;
-  logic                     fill_req_translated;
-  cfe_priv_e                fill_req_priv;
-  cfe_uop_t     [Slots-1:0] fill_req_uop;
-  logic         [ CntW-1:0] fill_req_count;
-  logic         [      1:0] fill_req_line_valid;
-  cfe_line_id_t [      1:0] fill_req_line;
-  logic         [      5:0] fill_req_end_byte;
-  logic                     fill_done;
+  logic                       fill_req_valid;
+  logic           [  VaW-1:5] fill_req_window;
+  logic           [AsidW-1:0] fill_req_asid;
+  logic                       fill_req_translated;
+  cfe_priv_e                  fill_req_priv;
+  cfe_uop_store_t [Slots-1:0] fill_req_uop;
+  logic           [ CntW-1:0] fill_req_count;
+  logic           [      1:0] fill_req_line_valid;
+  cfe_line_id_t   [      1:0] fill_req_line;
+  logic           [      5:0] fill_req_end_byte;
+  logic                       fill_done;
 
   cfe_uc_fill_buffer #(
       .Slots(Slots)
@@ -90,22 +90,22 @@ module cfe_uc_store
   );
 
   // VALID BITS, SOURCE LINES AND REPLACEMENT STATE
-  logic         [Sets-1:0][     Ways-1:0]      valid_q;
-  logic         [Sets-1:0][     Ways-1:0][1:0] src_valid_q;
-  cfe_line_id_t [Sets-1:0][     Ways-1:0][1:0] src_line_q;
-  logic         [Sets-1:0][     Ways-1:0]      nru_q;  // recently used, one bit per way
+  logic           [Sets-1:0][     Ways-1:0]      valid_q;
+  logic           [Sets-1:0][     Ways-1:0][1:0] src_valid_q;
+  cfe_line_id_t   [Sets-1:0][     Ways-1:0][1:0] src_line_q;
+  logic           [Sets-1:0][     Ways-1:0]      nru_q;  // recently used, one bit per way
 
   // TAG AND DATA ARRAYS
-  logic         [Ways-1:0]                     tag_en;
-  logic         [Ways-1:0]                     tag_we;
-  logic         [SetW-1:0]                     tag_addr;
-  tag_t         [Ways-1:0]                     tag_wdata;
-  tag_t         [Ways-1:0]                     tag_rdata;
-  logic         [Ways-1:0]                     data_en;
-  logic         [Ways-1:0]                     data_we;
-  logic         [Ways-1:0][     SetW-1:0]      data_addr;
-  cfe_uop_t     [Ways-1:0][LineSlots-1:0]      data_wdata;
-  cfe_uop_t     [Ways-1:0][LineSlots-1:0]      data_rdata;
+  logic           [Ways-1:0]                     tag_en;
+  logic           [Ways-1:0]                     tag_we;
+  logic           [SetW-1:0]                     tag_addr;
+  tag_t           [Ways-1:0]                     tag_wdata;
+  tag_t           [Ways-1:0]                     tag_rdata;
+  logic           [Ways-1:0]                     data_en;
+  logic           [Ways-1:0]                     data_we;
+  logic           [Ways-1:0][     SetW-1:0]      data_addr;
+  cfe_uop_store_t [Ways-1:0][LineSlots-1:0]      data_wdata;
+  cfe_uop_store_t [Ways-1:0][LineSlots-1:0]      data_rdata;
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
     cfe_ram_1p #(

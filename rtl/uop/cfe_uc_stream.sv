@@ -20,7 +20,7 @@ module cfe_uc_stream
     input  logic                                                                wrong_end_i,
     input  logic             [                        SlotW-1:0]                cover_off_i,
     input  logic             [                              5:0]                cover_end_i,
-    input  cfe_uop_t         [                         Ways-1:0][LineSlots-1:0] data_rdata_i,
+    input  cfe_uop_store_t   [                         Ways-1:0][LineSlots-1:0] data_rdata_i,
     output logic                                                                free_o,
     output logic                                                                start_valid_o,
     output cfe_seq_start_t                                                      start_o,
@@ -65,16 +65,17 @@ module cfe_uc_stream
     s2_branch_at_end = 1'b0;
     for (int unsigned p = 0; p < GroupWays; p++) begin
       for (int unsigned j = 0; j < LineSlots; j++) begin
+        cfe_uop_store_t stored;
         cfe_uop_t uop;
         logic [IdxW-1:0] i;
-        i   = IdxW'(p * LineSlots + j);
-        uop = '0;
+        i      = IdxW'(p * LineSlots + j);
+        stored = '0;
         for (int unsigned w = 0; w < Ways; w++) begin
           if (s2_pos_way_q[p][w]) begin
-            uop = data_rdata_i[w][j];
+            stored = data_rdata_i[w][j];
           end
         end
-        uop.pc = {s2_blk_q.pc[VaW-1:5], s2_off_q[i], 1'b0};
+        uop = cfe_uop_unpack(stored, {s2_blk_q.pc[VaW-1:5], 5'd0}, s2_blk_q.target);
         uop.ftq_idx = s2_blk_q.ftq_idx;
         uop.pred_taken  = s2_blk_q.taken && (s2_off_q[i] == s2_blk_q.end_slot)
             && (uop.unit == UnitBranch);

@@ -108,7 +108,7 @@ module cfe_uop_cache
   logic [SetW-1:0] tag_read_set;
   tag_t [Ways-1:0] tag_rdata;
   logic [Ways-1:0] set_valid;
-  cfe_uop_t [Ways-1:0][LineSlots-1:0] data_rdata;
+  cfe_uop_store_t [Ways-1:0][LineSlots-1:0] data_rdata;
   logic port_busy;
   logic data_busy;
   logic tags_lost;
