@@ -180,6 +180,8 @@ Field             Value
 ================= ============================================================
 ``group``         the decode group as handed to the queue
 ``window``        ``pc[47:5]`` of the group's first instruction
+``start_slot``    start halfword of the group's first instruction, which for a
+                  fused pair is its first instruction
 ``block_first``   the group holds the block's first instruction
 ``block_last``    the group holds the block's last instruction
 ``line_valid``    01, or 11 when the group holds a straddler

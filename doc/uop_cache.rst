@@ -226,11 +226,14 @@ without a write, so entries at different offsets of one group do not evict it.
 Replacement state is one recently-used bit per way, set for every way of a hit
 or written group, and cleared in the set when all would be set.
 
-W1 also finds the first instruction of each fused pair. It starts where the
-micro-op before it ends, or 4 bytes back when the pair's head is an ``auipc``
-(``FUSE_AUIPC`` and ``FUSE_CALL`` in the decode table). A fill whose first
-micro-op is another fused pair (``lui`` or ``slli`` may be 16 or 32 bits long)
-has no known start and is not written.
+W1 also finds the first instruction of each fused pair, because a fused
+micro-op carries the slot of the pair's second instruction. Inside a fill the
+pair starts where the micro-op before it ends. For the fill's first micro-op,
+decode sends the start of the group's first instruction with every group
+(``start_slot``), and the fill buffer keeps it with the entry. Any pair of the
+fusion list can therefore head a group, whatever the lengths of its two
+instructions. The fill buffer also compares ``start_slot`` with the end of the
+assembled block when it appends a block of the same window.
 
 Invalidation
 ------------
@@ -506,9 +509,18 @@ that drive the ports and check the fill and lookup events.
    * - Flush with an empty front end
      - A flush after a streamed block has left.
      - No micro-op after the flush.
+   * - Fused pair at the head of a fill
+     - A fill that begins with c.slli and c.srli, or with lui and addi.
+     - The fill is written, and a block that starts at the pair hits.
 
 Throughout the directed tests, ``events_o.back_inval`` must never be set in a
 cycle without ``binv_i``.
+
+The eight micro-op cache rows of the mutant table are killed by this test. Row
+25 revives an assembling fill whose line is back-invalidated. The epoch step
+of that back-invalidation drops the fill anyway, so the mutant changes no
+output, and it is caught by the assertion ``a_binv_kills_assembly`` in the fill
+buffer, which states the source-line rule on its own.
 
 For the queue, the checks are program order without loss or duplicates across
 flushes mid-routine and back-end redirects, the P2 rule, no write after a
@@ -521,16 +533,18 @@ mode, and the delivery point.
    * - Run (40,000 cycles, seed 1)
      - Result
    * - Cache blocks, streamed micro-ops, build blocks
-     - 14,807, 25,570, 9,742
+     - 14,865, 27,060, 9,484
    * - Pair phase: blocks after warm-up, blocks sent to the instruction cache
      - 749, 0
    * - Fill groups, back-invalidations, flashes
-     - 12,398, 1,111, 81
+     - 11,676, 1,130, 83
    * - Stream redirects, microcode starts, fill and lookup clashes on one set
-     - 63, 721, 128
+     - 62, 747, 167
    * - Queue (20,000 cycles): micro-ops delivered, boundaries, redirects,
        fetch-side flushes
-     - 54,209, 82, 325, 402
+     - 53,297, 75, 344, 378
+   * - Directed tests
+     - 34 runs, no error
    * - Errors
      - none, PASS
 

@@ -371,9 +371,10 @@ module cfe_decode
           end
         end
         if (!seen) begin
-          fill.window  = d2_meta_q[lane].pc[VaW-1:5];
+          fill.window = d2_meta_q[lane].pc[VaW-1:5];
+          fill.start_slot = d2_uop0_q[lane].slot;
           fill.line[0] = d2_meta_q[lane].line[0];
-          fill.epoch   = d2_meta_q[lane].epoch;
+          fill.epoch = d2_meta_q[lane].epoch;
         end
         seen = 1'b1;
         fill.block_first = fill.block_first || d2_meta_q[lane].block_first;

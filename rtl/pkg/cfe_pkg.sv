@@ -491,6 +491,7 @@ package cfe_pkg;
   typedef struct packed {
     cfe_uop_group_t     group;
     logic [VaW-1:5]     window;
+    logic [SlotW-1:0]   start_slot;   // start halfword of the group's first instruction
     logic               block_first;  // group holds the block's first instruction
     logic               block_last;   // group holds the block's last instruction
     logic [1:0]         line_valid;

@@ -26,6 +26,7 @@ module cfe_uc_fill_buffer
     output logic           [                1:0] req_line_valid_o,
     output cfe_line_id_t   [                1:0] req_line_o,
     output logic           [                5:0] req_end_byte_o,
+    output logic           [          SlotW-1:0] req_start_o,
     input  logic                                 req_done_i
 );
 
@@ -46,6 +47,7 @@ module cfe_uc_fill_buffer
     cfe_line_id_t [1:0] line;
     logic [EpochW-1:0]  epoch;
     logic [EpochW:0]    age;          // epoch steps since its oldest window was read, at most
+    logic [SlotW-1:0]   start;        // start halfword of the first instruction
     logic [5:0]         end_byte;
     logic               ended_taken;
   } fill_meta_t;
@@ -95,7 +97,7 @@ module cfe_uc_fill_buffer
         in_taken = fill_i.group.uop[k].pred_taken;
       end
     end
-    in_first_byte = {1'b0, fill_i.group.uop[0].slot, 1'b0};
+    in_first_byte = {1'b0, fill_i.start_slot, 1'b0};
   end
 
   assign cont_block = asm_q.valid && asm_q.open && !fill_i.block_first
@@ -140,6 +142,7 @@ module cfe_uc_fill_buffer
         asm_d.translated = (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
         asm_d.priv       = csr_i.priv;
         asm_d.epoch      = fill_i.epoch;
+        asm_d.start      = fill_i.start_slot;
       end
       if (age_i > asm_d.age) begin
         asm_d.age = age_i;
@@ -253,6 +256,7 @@ module cfe_uc_fill_buffer
   assign req_line_valid_o = wr_q.line_valid;
   assign req_line_o       = wr_q.line;
   assign req_end_byte_o   = wr_q.end_byte;
+  assign req_start_o      = wr_q.start;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -45,7 +45,6 @@ module cfe_uc_store
   localparam int unsigned OverlapW = (IcIdxW < SetW - 1) ? IcIdxW : SetW - 1;
   localparam int unsigned UopW = $bits(cfe_uop_store_t);
   localparam int unsigned TagW = $bits(tag_t);
-  localparam cfe_op_t OpFuseAuipc = 8'h32;  // decode table, auipc + addi
   localparam int unsigned LeadW = 2;  // halfwords from a fused pair's head to its slot
 
   // FILL BUFFER
@@ -59,6 +58,7 @@ module cfe_uc_store
   logic           [      1:0] fill_req_line_valid;
   cfe_line_id_t   [      1:0] fill_req_line;
   logic           [      5:0] fill_req_end_byte;
+  logic           [SlotW-1:0] fill_req_start;
   logic                       fill_done;
 
   cfe_uc_fill_buffer #(
@@ -86,6 +86,7 @@ module cfe_uc_store
       .req_line_valid_o(fill_req_line_valid),
       .req_line_o      (fill_req_line),
       .req_end_byte_o  (fill_req_end_byte),
+      .req_start_o     (fill_req_start),
       .req_done_i      (fill_done)
   );
 
@@ -135,27 +136,17 @@ module cfe_uc_store
 
   // FUSED PAIRS
   // A fused micro-op carries the slot of its second instruction, but a block that
-  // starts at the pair's first instruction has to hit it. The pair starts where
-  // the micro-op before it ends, or 4 bytes back when the head is an auipc. A fill
-  // that begins with any other pair has an unknown start and is not written.
+  // starts at the pair's first instruction has to hit it. The pair starts where the
+  // micro-op before it ends, and at the fill's own start when it heads the fill.
   logic [Slots-1:0][LeadW-1:0] fill_lead;
-  logic                        fill_head_unknown;
 
   always_comb begin
-    fill_head_unknown = 1'b0;
-    for (int unsigned i = 0; i < Slots; i++) begin
+    fill_lead[0] = LeadW'(fill_req_uop[0].slot - fill_req_start);
+    for (int unsigned i = 1; i < Slots; i++) begin
       fill_lead[i] = '0;
       if (fill_req_uop[i].fused) begin
-        if (i == 0) begin
-          if ((fill_req_uop[0].unit == UnitBranch) || (fill_req_uop[0].op == OpFuseAuipc)) begin
-            fill_lead[0] = LeadW'(2);
-          end else begin
-            fill_head_unknown = 1'b1;
-          end
-        end else begin
-          fill_lead[i] = LeadW'(fill_req_uop[i].slot - fill_req_uop[i-1].slot
-              - (fill_req_uop[i-1].rvc ? SlotW'(1) : SlotW'(2)));
-        end
+        fill_lead[i] = LeadW'(fill_req_uop[i].slot - fill_req_uop[i-1].slot
+            - (fill_req_uop[i-1].rvc ? SlotW'(1) : SlotW'(2)));
       end
     end
   end
@@ -172,7 +163,7 @@ module cfe_uc_store
 
   assign fill_set = fill_req_window[5+:SetW];
   assign w0 = fill_req_valid && !w1_q;
-  assign w1_write = w1_q && fill_req_valid && !fill_covered && !fill_head_unknown;
+  assign w1_write = w1_q && fill_req_valid && !fill_covered;
   assign port_busy = w0 || w1_q;
   assign fill_done = w1_q && fill_req_valid;
 
@@ -211,7 +202,7 @@ module cfe_uc_store
   always_comb begin
     logic [Ways-1:0] taken;
     fill_lines = PosW'((fill_req_count + CntW'(LineSlots - 1)) / CntW'(LineSlots));
-    fill_start = fill_req_uop[0].slot - SlotW'(fill_lead[0]);
+    fill_start = fill_req_start;
     for (int unsigned w = 0; w < Ways; w++) begin
       fill_same[w] = valid_q[fill_set][w] && (tag_rdata[w].va == fill_req_window[VaW-1:5+SetW]);
       fill_overlap[w] = fill_same[w] && ({1'b0, tag_rdata[w].grp_start, 1'b0} < fill_req_end_byte)

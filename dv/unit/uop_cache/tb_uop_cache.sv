@@ -524,6 +524,9 @@ module tb_uop_cache;
         g.block_first = 1'b0;
         lane = 0;
       end
+      if (lane == 0) begin
+        g.start_slot = SlotW'(inst_off[w][i]);
+      end
       for (int u = 0; u < inst_uops[w][i]; u++) begin
         cfe_uop_t uop;
         token_t   t;
@@ -980,6 +983,7 @@ module tb_uop_cache;
       g.group.uop[k].last  = 1'b1;
     end
     g.window      = win_base(w) [VaW-1:5];
+    g.start_slot  = SlotW'(first_slot);
     g.block_first = block_first;
     g.block_last  = block_last;
     g.line_valid  = 2'b01;
@@ -1302,6 +1306,35 @@ module tb_uop_cache;
     end
   endtask
 
+  // A fill that begins with a fused pair. The pair is two 16-bit instructions
+  // (c.slli, c.srli) or two 32-bit ones (lui, addi), and a 16-bit ALU instruction
+  // follows it.
+  task automatic dir_fused_head(logic wide);
+    int w;
+    int fills;
+    int next_slot;
+    cfe_uc_fill_t g;
+    string name;
+    name = wide ? "fill headed by lui and addi" : "fill headed by c.slli and c.srli";
+    dir_reset();
+    w = 47;
+    next_slot = wide ? 4 : 2;
+    g = dir_group(w, 0, 2, 1'b1, 1'b1, int'(epoch), dir_line(line_of(w) % IcSets, 1));
+    g.group.uop[0].slot = SlotW'(wide ? 2 : 1);
+    g.group.uop[0].rvc = !wide;
+    g.group.uop[0].pc = win_base(w) + VaW'(wide ? 4 : 2);
+    g.group.uop[0].fused = 1'b1;
+    g.group.uop[1].slot = SlotW'(next_slot);
+    g.group.uop[1].pc = win_base(w) + VaW'(next_slot * 2);
+    fills = dir_fills;
+    dir_fill(g);
+    dir_step(6);
+    if (dir_fills == fills) begin
+      fail($sformatf("%s: the fill was not written", name));
+    end
+    dir_expect_lookup(name, w, 0, next_slot, 1);
+  endtask
+
   task automatic run_directed();
     dir_epoch_wrap(0);
     dir_epoch_wrap(16);
@@ -1320,6 +1353,8 @@ module tb_uop_cache;
     dir_halt_after_redirect();
     dir_branch_at_end();
     dir_quiet_after_flush();
+    dir_fused_head(1'b0);
+    dir_fused_head(1'b1);
     if (dir_stray_binv != 0) begin
       fail($sformatf(
            "back-invalidation event in %0d cycles without a back-invalidation", dir_stray_binv));
