@@ -165,6 +165,13 @@ instruction cache with its ``pc`` moved past a carried halfword. The matching
 ways are found from the tags alone, and assertions check that they form exactly
 one group and that the groups of one window never overlap.
 
+The S1 decision feeds the data RAM enables and ``fetch_ready_o`` in the same
+cycle, so two measures keep it short. The block's context (privilege, regime
+and ASID) is captured from ``csr_i`` when the block is accepted, so the tag
+compare starts from flops. The per-slot predicates (start hit, covered end, end
+inside a fused pair, selected slots) are formed for every way in parallel with
+the tag compare, which then only selects among them.
+
 The compaction buffer holds a carry of up to 7 micro-ops and reads the packet in
 S2 directly from the data RAM outputs, which hold while S2 waits. Each cycle it
 takes the carry and then the packet, cuts after the last whole instruction within

@@ -135,13 +135,14 @@ module cfe_uop_cache
 
   logic [SetW-1:0] s1_set;
   logic [SlotW-1:0] s1_start;
-  logic s1_translated;
+  logic s1_translated_q;
+  cfe_priv_e s1_priv_q;
+  logic [AsidW-1:0] s1_asid_q;
   logic [Ways-1:0] s1_match;
   logic [GroupWays-1:0][Ways-1:0] s1_pos_way;
   logic [Slots-1:0] s1_slot_valid;
   logic [Slots-1:0][SlotW-1:0] s1_off;
   logic [Slots-1:0][SlotW-1:0] s1_head;  // start of the slot's first instruction
-  logic [Slots-1:0] s1_mid_end;  // block ends inside a fused pair
   logic [Slots-1:0] s1_sel;
   logic [5:0] s1_grp_end;
   logic s1_hit_start;
@@ -153,7 +154,6 @@ module cfe_uop_cache
   logic [CntW-1:0] s1_count;
 
   assign s1_set = set_of(s1_blk_q.pc);
-  assign s1_translated = (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
 
   // A sequential block after a straddler starts 2 bytes into its window.
   assign s1_start = (carry_q && !prev_taken_q && (s1_blk_q.pc[4:1] == '0)
@@ -163,8 +163,8 @@ module cfe_uop_cache
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
       s1_match[w] = set_valid[w] && (tag_rdata[w].va == va_of(s1_blk_q.pc)) &&
-          (tag_rdata[w].translated == s1_translated) && (tag_rdata[w].priv == csr_i.priv) &&
-          (!s1_translated || (tag_rdata[w].asid == csr_i.asid)) &&
+          (tag_rdata[w].translated == s1_translated_q) && (tag_rdata[w].priv == s1_priv_q) &&
+          (!s1_translated_q || (tag_rdata[w].asid == s1_asid_q)) &&
           (tag_rdata[w].grp_start <= s1_start) && ({1'b0, s1_start, 1'b0} < tag_rdata[w].grp_end);
     end
     s1_grp_end = '0;
@@ -194,32 +194,79 @@ module cfe_uop_cache
     end
   end
 
+  // The block's own predicates are formed for every way in parallel with the tag
+  // compare, which then only selects among them. This keeps the compare and the
+  // group's slot muxes off the path to the decision, the data enables and
+  // fetch_ready_o.
+  logic [Ways-1:0] way_hit_start;
+  logic [Ways-1:0] way_at_end;
+  logic [Ways-1:0] way_mid_end;  // block ends inside a fused pair
+  logic [Ways-1:0] way_covers;
+  logic [Ways-1:0][LineSlots-1:0] way_sel;
+  logic s1_mid_any;
+
   always_comb begin
-    logic found_next;
-    s1_hit_start    = 1'b0;
-    s1_start_at_end = 1'b0;
-    s1_cover_off    = '0;
-    s1_first        = '0;
-    s1_count        = '0;
-    found_next      = 1'b0;
-    s1_cover_end    = s1_grp_end;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      logic found_next;
+      way_hit_start[w] = 1'b0;
+      way_at_end[w]    = 1'b0;
+      way_mid_end[w]   = 1'b0;
+      found_next       = 1'b0;
+      for (int unsigned j = 0; j < LineSlots; j++) begin
+        logic valid;
+        logic [SlotW-1:0] off;
+        logic [SlotW-1:0] head;
+        valid = LineCntW'(j) < tag_rdata[w].count;
+        off = tag_rdata[w].off[j];
+        head = off - SlotW'(tag_rdata[w].lead[j]);
+        way_sel[w][j] = valid && (head >= s1_start) && (off <= s1_blk_q.end_slot);
+        if (valid && (head >= s1_start) && (head <= s1_blk_q.end_slot)
+            && (off > s1_blk_q.end_slot)) begin
+          way_mid_end[w] = 1'b1;
+        end
+        if (valid && (head == s1_start)) begin
+          way_hit_start[w] = 1'b1;
+        end
+        if (valid && (off == s1_blk_q.end_slot)) begin
+          way_at_end[w] = 1'b1;
+        end
+        if (valid && (head > s1_blk_q.end_slot)) begin
+          found_next = 1'b1;
+        end
+      end
+      way_covers[w] = (tag_rdata[w].grp_end >= ({1'b0, s1_blk_q.end_slot, 1'b0} + 6'd2))
+          || found_next;
+    end
+  end
+
+  assign s1_hit_start = (s1_match & way_hit_start) != '0;
+  assign s1_start_at_end = (s1_match & way_at_end) != '0;
+  assign s1_mid_any = (s1_match & way_mid_end) != '0;
+  assign s1_covers = (s1_match & way_covers) != '0;
+
+  // Slots of the hit group for the data stage
+  always_comb begin
+    s1_cover_off = '0;
+    s1_first     = '0;
+    s1_count     = '0;
+    s1_cover_end = s1_grp_end;
+    for (int unsigned p = 0; p < GroupWays; p++) begin
+      for (int unsigned j = 0; j < LineSlots; j++) begin
+        s1_sel[p*LineSlots+j] = 1'b0;
+        for (int unsigned w = 0; w < Ways; w++) begin
+          if (s1_pos_way[p][w] && way_sel[w][j]) begin
+            s1_sel[p*LineSlots+j] = 1'b1;
+          end
+        end
+      end
+    end
     for (int i = Slots - 1; i >= 0; i--) begin
-      s1_sel[i] = s1_slot_valid[i] && (s1_head[i] >= s1_start) && (s1_off[i] <= s1_blk_q.end_slot);
-      s1_mid_end[i] = s1_slot_valid[i] && (s1_head[i] >= s1_start)
-          && (s1_head[i] <= s1_blk_q.end_slot) && (s1_off[i] > s1_blk_q.end_slot);
-      if (s1_slot_valid[i] && (s1_head[i] == s1_start)) begin
-        s1_hit_start = 1'b1;
-      end
-      if (s1_slot_valid[i] && (s1_off[i] == s1_blk_q.end_slot)) begin
-        s1_start_at_end = 1'b1;
-      end
       if (s1_sel[i]) begin
         s1_first = IdxW'(i);
         s1_count = s1_count + 1'b1;
       end
       if (s1_slot_valid[i] && (s1_head[i] > s1_blk_q.end_slot)) begin
         s1_cover_end = {1'b0, s1_head[i], 1'b0};
-        found_next   = 1'b1;
       end
     end
     for (int unsigned i = 0; i < Slots; i++) begin
@@ -227,7 +274,6 @@ module cfe_uop_cache
         s1_cover_off = s1_off[i];
       end
     end
-    s1_covers = (s1_grp_end >= ({1'b0, s1_blk_q.end_slot, 1'b0} + 6'd2)) || found_next;
   end
 
   // S1 DECISION
@@ -254,8 +300,8 @@ module cfe_uop_cache
   logic             s1_leave;
 
   assign lookup_ok = s1_valid_q && s1_tags_ok_q && !s1_ic_only_q;
-  assign full_hit = lookup_ok && s1_hit_start && s1_covers && (s1_mid_end == '0);
-  assign part_hit = lookup_ok && s1_hit_start && !s1_covers && (s1_mid_end == '0);
+  assign full_hit = lookup_ok && s1_hit_start && s1_covers && !s1_mid_any;
+  assign part_hit = lookup_ok && s1_hit_start && !s1_covers && !s1_mid_any;
   assign drained = !ic_out_q && dec_idle_i;
   assign build_done = ic_out_q && deliver_i.valid && (deliver_i.ftq_idx == ic_last_idx_q)
       && (deliver_i.end_byte >= ({1'b0, ic_last_end_q, 1'b0} + 6'd2));
@@ -359,21 +405,24 @@ module cfe_uop_cache
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q    <= 1'b0;
-      s1_blk_q      <= '0;
-      s1_tags_ok_q  <= 1'b0;
-      s1_ic_only_q  <= 1'b0;
-      route_build_q <= 1'b0;
-      halt_q        <= 1'b0;
-      carry_q       <= 1'b0;
-      prev_taken_q  <= 1'b0;
-      prev_window_q <= '0;
-      ic_out_q      <= 1'b0;
-      ic_last_idx_q <= '0;
-      ic_last_end_q <= '0;
-      ic_last_seq_q <= 1'b0;
-      wait_q        <= '0;
-      dec_idle_q    <= 1'b1;
+      s1_valid_q      <= 1'b0;
+      s1_blk_q        <= '0;
+      s1_translated_q <= 1'b0;
+      s1_priv_q       <= PrivM;
+      s1_asid_q       <= '0;
+      s1_tags_ok_q    <= 1'b0;
+      s1_ic_only_q    <= 1'b0;
+      route_build_q   <= 1'b0;
+      halt_q          <= 1'b0;
+      carry_q         <= 1'b0;
+      prev_taken_q    <= 1'b0;
+      prev_window_q   <= '0;
+      ic_out_q        <= 1'b0;
+      ic_last_idx_q   <= '0;
+      ic_last_end_q   <= '0;
+      ic_last_seq_q   <= 1'b0;
+      wait_q          <= '0;
+      dec_idle_q      <= 1'b1;
     end else if (kill) begin
       s1_valid_q    <= 1'b0;
       s1_tags_ok_q  <= 1'b0;
@@ -393,8 +442,13 @@ module cfe_uop_cache
       if (s1_leave || !s1_valid_q) begin
         s1_valid_q   <= f0_accept;
         s1_ic_only_q <= 1'b0;
+        // The context is taken with the block, so the tag compare starts from
+        // flops and not from the CSR inputs.
         if (f0_accept) begin
-          s1_blk_q <= fetch_blk_i;
+          s1_blk_q        <= fetch_blk_i;
+          s1_translated_q <= (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
+          s1_priv_q       <= csr_i.priv;
+          s1_asid_q       <= csr_i.asid;
         end
       end else if (s1_to_s2 && (s1_act == ActSplit)) begin
         s1_ic_only_q <= 1'b1;
