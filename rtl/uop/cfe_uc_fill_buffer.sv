@@ -46,7 +46,7 @@ module cfe_uc_fill_buffer
     logic [1:0]         line_valid;
     cfe_line_id_t [1:0] line;
     logic [EpochW-1:0]  epoch;
-    logic [EpochW:0]    age;          // epoch steps since its oldest window was read, at most
+    logic [EpochW:0]    age;          // bound on epoch steps since its oldest window was read
     logic [SlotW-1:0]   start;        // start halfword of the first instruction
     logic [5:0]         end_byte;
     logic               ended_taken;

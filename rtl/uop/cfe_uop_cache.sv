@@ -194,10 +194,8 @@ module cfe_uop_cache
     end
   end
 
-  // The block's own predicates are formed for every way in parallel with the tag
-  // compare, which then only selects among them. This keeps the compare and the
-  // group's slot muxes off the path to the decision, the data enables and
-  // fetch_ready_o.
+  // Slot predicates are formed per way beside the tag compare, which then only
+  // selects among them, to keep the decision ahead of the data enables short.
   logic [Ways-1:0] way_hit_start;
   logic [Ways-1:0] way_at_end;
   logic [Ways-1:0] way_mid_end;  // block ends inside a fused pair
@@ -496,12 +494,10 @@ module cfe_uop_cache
   end
 
   // EPOCH AGE
-  // The epoch comes round again after 16 steps, so a window that waits that long
-  // between the instruction cache and the fill write would match it. age_q bounds the
-  // steps since the oldest window in the build path was read, and the fill buffer drops
-  // a fill that may be 16 steps old. The bound restarts when the build path drains or
-  // is flushed, and when a marked block has been delivered, since every window still
-  // in flight then belongs to a block sent after it.
+  // The 4-bit epoch comes round after 16 steps, so age_q bounds the steps since the
+  // oldest window in the build path was read. It restarts when the path drains, and
+  // takes the count of a marked block once that block is delivered, because every
+  // window still in flight was sent after it.
   logic [EpochW:0] age_q;
   logic [EpochW:0] mark_age_q;
   logic mark_valid_q;
