@@ -67,15 +67,15 @@ writes the victim way and raises back-invalidation for it. An error faults a
 demand waiter and is dropped for a prefetch.
 
 Delivered windows go through decode into the fill buffer and the fill is
-written when it is alive, its epoch is current, every source line was
-installed and its age is below the epoch modulus. A back-invalidation steps the
-epoch, as the RTL does, and every window and fill counts the epoch steps since
-it left the I-cache (its age, saturating at the modulus). fence.i flash-invalidates the I-cache and the micro-op cache and
-turns MSHRs in flight into no-allocate MSHRs. sfence.vma clears the ITLB, marks
-the walk stale and flashes the micro-op cache. A patch swap flashes the
-micro-op cache and is followed later by its fetch-side flush. A mispredict
-redirect flushes the fetch side. Stores and remaps change memory and the page
-table at any time.
+written when it is alive, its epoch is current, every source line was installed
+and its age is below the epoch modulus. A back-invalidation steps the epoch, as
+the RTL does, and every window and fill counts the epoch steps since it left
+the I-cache (its age, saturating at the modulus). fence.i flash-invalidates the
+I-cache and the micro-op cache and turns MSHRs in flight into no-allocate
+MSHRs. sfence.vma clears the ITLB, marks the walk stale and flashes the
+micro-op cache. A patch swap flashes the micro-op cache and is followed later
+by its fetch-side flush. A mispredict redirect flushes the fetch side. Stores
+and remaps change memory and the page table at any time.
 
 Pipeline model
 --------------

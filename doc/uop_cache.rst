@@ -590,9 +590,9 @@ that depend most on this unit were:
    * - Measurement
      - Result
    * - Rate, ``loop_alu`` and ``loop_hash``
-     - 7.35 and 7.30 micro-ops per cycle, 99.9% and 99.6% from the cache
+     - 7.35 and 7.30 micro-ops per cycle, 99.9% and 99.5% from the cache
    * - Rate, ``loop_matrix``
-     - 6.27 micro-ops per cycle, 99.3% from the cache
+     - 6.32 micro-ops per cycle, 99.4% from the cache
    * - Redirect to first micro-op on a cache hit
      - mean 6.0 to 6.2 cycles, worst 10 (target 9 missed in the worst case)
    * - Redirect to first micro-op on a cache miss
