@@ -443,6 +443,40 @@ Ports added between the two units
      - ``cfe_uop_cache.dec_idle_i``
      - decode holds no work
 
+Timing
+------
+
+We synthesized the unit alone with ``make synth TOP=cfe_uop_cache
+BUILD=build/synth_uc`` (ASAP7 slow corner, 3,125 ps, a third of the cycle
+taken as budget on every input and output port). Every run maps the data
+arrays to 32 macros of 64x256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Worst slack
+     - Total negative slack
+     - Worst path
+   * - Compact storage and fused heads
+     - -736 ps
+     - -3,261 ps
+     - ``csr_i`` to ``fetch_ready_o`` through the tag compare
+   * - Slot predicates per way
+     - -538 ps
+     - -854 ps
+     - ``flush_i`` to ``fetch_ready_o`` through the compaction buffer
+
+In the first run the path from the tag RAM outputs to ``fetch_ready_o`` had
+163 ps of slack and the one to the data RAM enables 984 ps, and the worst path
+between flops was -54 ps (``csr_i`` to ``s2_started_q``). With the per-way
+predicates every path that ends in a flop or a RAM pin met, with 189 ps left in
+the worst. Both remaining failures run from an input port to ``fetch_ready_o``
+and charge both port budgets. In the fetch unit ``csr_i`` comes from the core's
+CSRs and ``flush_i`` from a flop of the FTQ. We then took the context from
+flops and left ``kill_i`` out of the compaction buffer's packet valid, so that
+neither input reaches ``fetch_ready_o`` through the decision.
+
 Verification
 ------------
 

@@ -158,7 +158,9 @@ module cfe_uc_stream
   logic pk_ready;
   logic compact_idle;
 
-  assign pk_valid   = s2_valid_q && !kill_i;
+  // The packet is offered even in a kill cycle. kill_i clears the compaction buffer
+  // and S2 itself, so leaving it out here keeps it off the path to free_o.
+  assign pk_valid   = s2_valid_q;
   assign s2_release = pk_valid && pk_ready;
 
   cfe_uc_compact #(
