@@ -466,6 +466,10 @@ arrays to 32 macros of 64x256.
      - -538 ps
      - -854 ps
      - ``flush_i`` to ``fetch_ready_o`` through the compaction buffer
+   * - Context from flops
+     - -583 ps
+     - -900 ps
+     - ``flush_i`` to ``fetch_ready_o`` through the compaction buffer
 
 In the first run the path from the tag RAM outputs to ``fetch_ready_o`` had
 163 ps of slack and the one to the data RAM enables 984 ps, and the worst path
@@ -473,9 +477,14 @@ between flops was -54 ps (``csr_i`` to ``s2_started_q``). With the per-way
 predicates every path that ends in a flop or a RAM pin met, with 189 ps left in
 the worst. Both remaining failures run from an input port to ``fetch_ready_o``
 and charge both port budgets. In the fetch unit ``csr_i`` comes from the core's
-CSRs and ``flush_i`` from a flop of the FTQ. We then took the context from
-flops and left ``kill_i`` out of the compaction buffer's packet valid, so that
-neither input reaches ``fetch_ready_o`` through the decision.
+CSRs and ``flush_i`` from a flop of the FTQ. With the context taken from flops
+no path from ``csr_i`` is left among the worst, the tag RAM reaches
+``fetch_ready_o`` with 619 ps of slack and the data RAM enables with 1,477 ps,
+and every path that ends in a flop or a RAM pin has at least 196 ps. The last
+change leaves ``kill_i`` out of the compaction buffer's packet valid, so that
+the flush reaches ``fetch_ready_o`` only through its direct gating. It has not
+been synthesized yet. No stage was added, so the redirect latency on a hit is
+unchanged.
 
 Verification
 ------------
