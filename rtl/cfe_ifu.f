@@ -27,6 +27,7 @@ rtl/decode/cfe_decode.sv
 rtl/uop/cfe_uc_fill_buffer.sv
 rtl/uop/cfe_uc_compact.sv
 rtl/uop/cfe_uc_stream.sv
+rtl/uop/cfe_uc_store.sv
 rtl/uop/cfe_uop_cache.sv
 rtl/uop/cfe_uop_queue_store.sv
 rtl/uop/cfe_uop_queue.sv
