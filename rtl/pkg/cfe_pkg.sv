@@ -227,7 +227,6 @@ package cfe_pkg;
     logic [GenW-1:0] gen;
   } cfe_uop_store_t;
 
-  // verilator lint_off UNUSEDSIGNAL
   function automatic cfe_uop_store_t cfe_uop_pack(cfe_uop_t uop);
     cfe_uop_store_t stored;
     stored.unit        = uop.unit;
@@ -285,7 +284,6 @@ package cfe_pkg;
     uop.gen         = stored.gen;
     return uop;
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   typedef struct packed {
     logic [SeqLanes-1:0] valid;  // valid prefix
