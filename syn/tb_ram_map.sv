@@ -19,7 +19,7 @@ module tb_ram_map;
   );
   tb_ram_1p_check #(
       .Depth(64),
-      .Width(1752)
+      .Width(984)
   ) u_uop (
       .clk_i(clk),
       .errors_o()
