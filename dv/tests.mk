@@ -75,6 +75,21 @@ $(eval $(call top_test,asid_stale_btb_fast,smoke,$(call REVIEW_PROG,asid_stale_b
 $(eval $(call top_test,shared_window_share,rate,$(call REVIEW_PROG,shared_window),61))
 TEST_ARGS_shared_window_share += +min_uc_share=85 +rate_warmup=2000
 
+# PREDICTION UNIT SEEDS
+# The prediction unit test again on other seeds, run from the binary that
+# unit_dirp builds so that the two never build it at once.
+define unit_seed_test
+TOP_TESTS += unit_$(1)_seed$(2)
+$(TB_DIR)/results/unit_$(1)_seed$(2).result: | $(TB_DIR)/results/unit_$(1).result
+	@mkdir -p $$(@D) $(TB_DIR)/logs
+	@cd $(BUILD)/unit/$(1) && timeout $(TB_TIMEOUT) ./Vtb_$(1) +verilator+rand+reset+2 \
+	  +verilator+seed+$(2) > $(abspath $(TB_DIR))/logs/unit_$(1)_seed$(2).log 2>&1; rc=$$$$?; \
+	  if [ $$$$rc -eq 0 ] && grep -q '^PASS' $(abspath $(TB_DIR))/logs/unit_$(1)_seed$(2).log; \
+	  then echo pass > $$(abspath $$@); else echo fail > $$(abspath $$@); fi
+endef
+
+$(eval $(call unit_seed_test,dirp,8))
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
