@@ -577,8 +577,10 @@ checked against models written from this document:
   with the same models (no exceptions, patch restarts or reset): a counted loop
   of trip count 10 holding a branch that alternates, a loop of trip count 3 and
   a jump back to the start. It checks the delivered instructions as above, and
-  it fails if the counted loop has not exited 50 times or if any override hits
-  its exit block between the 11th and the 50th exit.
+  it fails if the counted loop has not exited 50 times after the reset sweep or
+  if any override hits its exit block between the 11th and the 50th of those
+  exits. Exits during the sweep are not counted, because every block is then
+  predicted fall-through and no exit can allocate a loop entry.
 - The assertions of the modules: pointer order, no write into a full FTQ, one
   redirect per cycle, ``p2_done`` only on written entries, an offered block held
   until taken, the new block offered two cycles after a back-end redirect, write
@@ -586,9 +588,19 @@ checked against models written from this document:
   passing over the loop branch, the exit mark only on a loop predictor hit.
 
 The testbench counts the blocks that leave P2 after the sweep and prints the
-overrides per thousand blocks of each program. With seeds 1 to 6 all four
-parts pass. Seed 8 fails the loop kernel with one or two overrides at the exit
-block, and its cause has not been found yet.
+overrides per thousand blocks of each program. With seeds 1 to 10 all four
+parts pass.
+
+Seed 8 used to fail the loop kernel with overrides at its 11th and 12th exits.
+A loop entry marks exits only after five committed exits: the one that
+allocates it, the one that sets the trip count and three that confirm it. The
+allocating exit must be mispredicted, which needs the back edge learned in the
+BTB and bimodal table after the sweep. The testbench counted its ten warm-up
+exits from reset, and five of them fall inside the sweep, so the window had no
+margin. On seed 8 the back edge was learned one exit later than on seed 1 and
+the entry became confident one exit too late. The warm-up now counts from the
+end of the sweep, and the check window keeps its 40 exits and its bound of
+zero.
 
 .. list-table::
    :header-rows: 1
@@ -605,7 +617,7 @@ block, and its cause has not been found yet.
    * - synthetic program, ``CfeSmallCfg``
      - 341 (seed 1)
      - 323 to 328
-   * - overrides at the counted loop's exit, exits 11 to 50
+   * - overrides at the counted loop's exit, exits 11 to 50 after the sweep
      - 0 (exit predicted fall-through by the micro-BTB, back edge overridden
        on every pass)
      - 0

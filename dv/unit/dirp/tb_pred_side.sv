@@ -510,6 +510,8 @@ module tb_pred_side
   int     overrides;
   int     blocks;
   int     exit_overrides;
+  int     sweep_exits;  // loop exits retired before the sweep ended
+  logic   swept;
   int     last_ftq;
   logic   idle_wait;
   int     idle_until;
@@ -828,16 +830,24 @@ module tb_pred_side
     for (int i = 0; i < NInst; i++) begin
       exec_count[i] = 0;
     end
+    swept = 1'b0;
     repeat (2) @(negedge clk_i);
     rst_n = 1'b1;
     reset_resume = 1'b1;
   endtask
 
-  // Override of the loop kernel's exit block, counted from run 11 to run 50
+  // Loop exits after the reset sweep
+  // Exits retired during the sweep are not counted, because every block is
+  // predicted fall-through then and no exit can allocate a loop entry.
+  function automatic int exits_after_sweep();
+    return swept ? exec_count[LoopBranch] / LoopTrip - sweep_exits : 0;
+  endfunction
+
+  // Override of the loop kernel's exit block, from the 11th to the 50th exit
   function automatic bit exit_override();
     int runs;
-    runs = exec_count[LoopBranch] / LoopTrip;
-    if (!LoopProg || runs < WarmRuns || runs >= CheckRuns) begin
+    runs = exits_after_sweep();
+    if (!LoopProg || !swept || runs < WarmRuns || runs >= CheckRuns) begin
       return 1'b0;
     end
     for (int k = 0; k < PushMax; k++) begin
@@ -871,6 +881,8 @@ module tb_pred_side
     overrides      = 0;
     blocks         = 0;
     exit_overrides = 0;
+    sweep_exits    = 0;
+    swept          = 1'b0;
     expect_idx     = 0;
     last_ftq       = -1;
     idle_wait      = 1'b0;
@@ -1005,6 +1017,10 @@ module tb_pred_side
           exit_overrides++;
         end
       end
+      if (!swept && !pred_sweep) begin
+        swept       = 1'b1;
+        sweep_exits = exec_count[LoopBranch] / LoopTrip;
+      end
       if (p2_fire && !pred_sweep) begin
         blocks++;
       end
@@ -1017,8 +1033,9 @@ module tb_pred_side
     $display("pred side: blocks %0d overrides per thousand blocks %0d", blocks,
              (overrides * 1000 + blocks / 2) / ((blocks > 0) ? blocks : 1));
     if (LoopProg) begin
-      $display("pred side: loop exits %0d, overrides at the exit in runs %0d to %0d: %0d",
-               exec_count[LoopBranch] / LoopTrip, WarmRuns + 1, CheckRuns, exit_overrides);
+      $display("pred side: loop exits %0d (%0d during the sweep), overrides at exits %0d to %0d after it: %0d",
+               exec_count[LoopBranch] / LoopTrip, sweep_exits, WarmRuns + 1, CheckRuns,
+               exit_overrides);
     end
     $display("pred side: resumes on held blocks %0d, on freed blocks %0d, after reset %0d",
              held_resumes, freed_resumes, reset_resumes);
@@ -1035,7 +1052,7 @@ module tb_pred_side
     blocks_o         = blocks;
     overrides_o      = overrides;
     mispredicts_o    = mispredicts;
-    exit_runs_o      = exec_count[LoopBranch] / LoopTrip;
+    exit_runs_o      = exits_after_sweep();
     exit_overrides_o = exit_overrides;
     done_o           = 1'b1;
     @(negedge clk_i);
