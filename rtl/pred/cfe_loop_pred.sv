@@ -92,38 +92,56 @@ module cfe_loop_pred
 
   // In-flight iterations and marked exits in P1 and P2 that the counts do
   // not hold yet
-  logic              p1_hit_q;
-  logic [  IdxW-1:0] p1_idx_q;
-  logic              p1_iter_q;
-  logic              p1_exit_q;
-  logic              p2_hit_q;
-  logic [  IdxW-1:0] p2_idx_q;
-  logic              p2_iter_q;
-  logic              p2_exit_q;
-  logic [CountW-1:0] p0_estimate;
-  logic              p0_confident;
+  logic                           p1_hit_q;
+  logic [   IdxW-1:0]             p1_idx_q;
+  logic                           p1_iter_q;
+  logic                           p1_exit_q;
+  logic                           p2_hit_q;
+  logic [   IdxW-1:0]             p2_idx_q;
+  logic                           p2_iter_q;
+  logic                           p2_exit_q;
+
+  // Exit estimate per entry
+  // Every entry compares its own estimate with its trip count from registers
+  // alone, so that the P0 tag match only selects the result. Selecting the
+  // count first and comparing after the match failed timing.
+  logic [Entries-1:0][CountW-1:0] estimate;
+  logic [Entries-1:0]             exit_ready;
+  logic [Entries-1:0]             p0_first;
 
   always_comb begin
-    p0_estimate = spec_q[p0_idx];
-    if (p2_hit_q && p2_idx_q == p0_idx) begin
-      if (p2_exit_q) begin
-        p0_estimate = '0;
-      end else if (p2_iter_q) begin
-        p0_estimate = p0_estimate + 1'b1;
+    for (int i = 0; i < Entries; i++) begin
+      estimate[i] = spec_q[i];
+      if (p2_hit_q && p2_idx_q == IdxW'(i)) begin
+        if (p2_exit_q) begin
+          estimate[i] = '0;
+        end else if (p2_iter_q) begin
+          estimate[i] = estimate[i] + 1'b1;
+        end
       end
-    end
-    if (p1_hit_q && p1_idx_q == p0_idx) begin
-      if (p1_exit_q) begin
-        p0_estimate = '0;
-      end else if (p1_iter_q) begin
-        p0_estimate = p0_estimate + 1'b1;
+      if (p1_hit_q && p1_idx_q == IdxW'(i)) begin
+        if (p1_exit_q) begin
+          estimate[i] = '0;
+        end else if (p1_iter_q) begin
+          estimate[i] = estimate[i] + 1'b1;
+        end
       end
+      exit_ready[i] = entry_q[i].conf == ConfMax && estimate[i] == entry_q[i].trip;
     end
   end
 
-  assign p0_confident = p0_hit && entry_q[p0_idx].conf == ConfMax;
-  assign p0_exit_o    = p0_confident && (p0_estimate == entry_q[p0_idx].trip);
-  assign p0_slot_o    = entry_q[p0_idx].slot;
+  always_comb begin
+    p0_first  = '0;
+    p0_exit_o = 1'b0;
+    p0_slot_o = '0;
+    for (int i = 0; i < Entries; i++) begin
+      p0_first[i] = p0_match[i] && !(|(p0_match & ((Entries'(1) << i) - 1'b1)));
+    end
+    for (int i = 0; i < Entries; i++) begin
+      p0_exit_o = p0_exit_o | (p0_first[i] && exit_ready[i]);
+      p0_slot_o = p0_slot_o | (p0_first[i] ? entry_q[i].slot : '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
