@@ -149,6 +149,16 @@ module tb_dirp;
       .exit_overrides_o(loop_exit_overrides)
   );
 
+  // INDIRECT TABLE AND BANKED TABLE
+  logic parts_done;
+  int   parts_errors;
+
+  tb_pred_parts u_parts (
+      .clk_i   (clk),
+      .done_o  (parts_done),
+      .errors_o(parts_errors)
+  );
+
   // Rate budget: each override costs 2 bubbles and each mispredict about 10
   // cycles, so steady loop code must keep both rare to reach 5.5 micro-ops per
   // cycle. The synthetic program overflows the micro-BTB and gets a loose bound.
@@ -364,6 +374,76 @@ module tb_dirp;
     n_repair++;
   endtask
 
+  // LOOP PREDICTOR DIRECTED
+  // A loop entry trained at commit alone, right after a reset that found the
+  // P2 stage holding an iteration of entry 0, and then a loop that runs past
+  // the committed count's range.
+  localparam logic [VaW-1:0] LoopPc = 48'h0000_8003_0040;
+  localparam int LoopSlot = 6;
+  localparam int LoopCountMax = 1023;
+  int loop_directed_errors;
+
+  task automatic loop_train(logic mispredict, logic taken);
+    train                  = '0;
+    train.valid            = 1'b1;
+    train.blk.pc           = LoopPc;
+    train.blk.cond_valid   = 2'b01;
+    train.blk.cond_slot[0] = SlotW'(LoopSlot);
+    train.blk.end_slot     = SlotW'(LoopSlot);
+    train.blk.taken_kind   = BrCond;
+    train.blk.taken        = taken;
+    train.mispredict       = mispredict;
+    @(negedge clk);
+    train = '0;
+  endtask
+
+  task automatic loop_expect_exit(logic expect_exit, string what);
+    p0_pc = LoopPc;
+    #1;
+    if (p0_loop_exit !== expect_exit || (expect_exit && p0_loop_slot !== SlotW'(LoopSlot))) begin
+      loop_directed_errors++;
+      $display("ERROR loop predictor %s: exit mark %b slot %0d, expected %b slot %0d", what,
+               p0_loop_exit, p0_loop_slot, expect_exit, LoopSlot);
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic loop_directed();
+    idle_inputs();
+    sweep = 1'b0;
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Leave an iteration of entry 0 in P2
+    p0_pc    = LoopPc;
+    p0_reach = 1'b1;
+    p0_go    = 1'b1;
+    @(negedge clk);
+    idle_inputs();
+    p1_go = 1'b1;
+    @(negedge clk);
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Exit that allocates, then three exits at the trip count of zero
+    loop_train(1'b1, 1'b0);
+    for (int i = 0; i < 3; i++) begin
+      loop_train(1'b0, 1'b0);
+    end
+    loop_expect_exit(1'b1, "after reset with a confident trip count of zero");
+
+    // Taken outcomes past the count range drop the entry
+    for (int i = 0; i <= LoopCountMax; i++) begin
+      loop_train(1'b0, 1'b1);
+    end
+    loop_expect_exit(1'b0, "after more taken outcomes than the count holds");
+  endtask
+
   initial begin
     int quiet;
     errors   = 0;
@@ -442,21 +522,28 @@ module tb_dirp;
 
     $display("fires %0d repairs %0d overrides %0d commits %0d checks %0d errors %0d", n_fire,
              n_repair, n_override, n_commit, checks, errors);
-    wait (side_done && small_done && loop_done);
+    loop_directed_errors = 0;
+    loop_directed();
+    $display("loop predictor directed: errors %0d", loop_directed_errors);
+    wait (side_done && small_done && loop_done && parts_done);
     $display("overrides per thousand blocks: synthetic %0d, small %0d, loop kernel %0d",
              per_thousand(side_overrides, side_blocks), per_thousand(small_overrides, small_blocks
              ), per_thousand(loop_overrides, loop_blocks));
     $display("loop exit: %0d runs, %0d overrides at the exit after warm-up", loop_runs,
              loop_exit_overrides);
-    $display("mispredicts per thousand instructions: synthetic %0d, loop kernel %0d",
-             per_thousand(side_mispredicts, side_retired), per_thousand(loop_mispredicts,
-                                                                       loop_retired));
+    $display("mispredicts per thousand instructions: synthetic %0d, loop kernel %0d", per_thousand(
+             side_mispredicts, side_retired), per_thousand(loop_mispredicts, loop_retired));
     if (errors == 0 && n_repair > 1000 && n_fire > 10000 && side_errors == 0 &&
         side_retired > 10000 && small_errors == 0 && small_retired > 10000 &&
         loop_errors == 0 && loop_runs >= 50 && loop_exit_overrides == 0 &&
-        per_thousand(loop_overrides, loop_blocks) <= LoopOverrideLimit &&
-        per_thousand(loop_mispredicts, loop_retired) <= LoopMispredictLimit &&
-        per_thousand(side_mispredicts, side_retired) <= SideMispredictLimit) begin
+        loop_directed_errors == 0 && parts_errors == 0 &&
+        per_thousand(
+            loop_overrides, loop_blocks
+        ) <= LoopOverrideLimit && per_thousand(
+            loop_mispredicts, loop_retired
+        ) <= LoopMispredictLimit && per_thousand(
+            side_mispredicts, side_retired
+        ) <= SideMispredictLimit) begin
       $display("PASS tb_dirp");
       $finish;
     end else begin

@@ -501,7 +501,7 @@ module tb_pred_side
 
   // BACK-END MODEL
   int     expect_idx;
-  int     ret_stack                                   [$];
+  int     ret_stack                                                 [$];
   int     errors;
   int     retired;
   int     mispredicts;
@@ -514,6 +514,8 @@ module tb_pred_side
   logic   swept;
   int     last_ftq;
   logic   idle_wait;
+  int     idle_from;
+  int     idle_checks;
   int     idle_until;
   finst_t trap_inst;
   logic   trap_free;  // block freed before the resume
@@ -579,6 +581,7 @@ module tb_pred_side
         redirect.rvc     = (fi.len == 2);
         redirect.trap    = TrapIllegal;
         idle_wait        = 1'b1;
+        idle_from        = now;
         trap_inst        = fi;
         // The FTQ trains and frees one entry per cycle, so 60 cycles free all 48
         trap_free        = (stim_range(0, 1) == 0);
@@ -888,6 +891,8 @@ module tb_pred_side
     idle_wait      = 1'b0;
     repair_seen    = 1'b0;
     hist_checks    = 0;
+    idle_checks    = 0;
+    idle_from      = 0;
     ret_checks     = 0;
     held_resumes   = 0;
     freed_resumes  = 0;
@@ -1011,6 +1016,22 @@ module tb_pred_side
           held_resumes++;
         end
       end
+
+      // Idle after trap entry
+      // From the second cycle after an exception until the resume, nothing
+      // may leave P2 or be offered to fetch.
+      if (idle_wait && now >= idle_from + 2) begin
+        idle_checks++;
+        if (fetch_valid || p2_fire) begin
+          errors++;
+          if (errors < 10) begin
+            $display(
+                "ERROR pred side cycle %0d: fetch offer %b or P2 block %b while idle after the exception of cycle %0d",
+                now, fetch_valid, p2_fire, idle_from);
+          end
+        end
+      end
+
       if (events.overrides) begin
         overrides++;
         if (exit_override()) begin
@@ -1033,15 +1054,16 @@ module tb_pred_side
     $display("pred side: blocks %0d overrides per thousand blocks %0d", blocks,
              (overrides * 1000 + blocks / 2) / ((blocks > 0) ? blocks : 1));
     if (LoopProg) begin
-      $display("pred side: loop exits %0d (%0d during the sweep), overrides at exits %0d to %0d after it: %0d",
-               exec_count[LoopBranch] / LoopTrip, sweep_exits, WarmRuns + 1, CheckRuns,
-               exit_overrides);
+      $display(
+          "pred side: loop exits %0d (%0d during the sweep), overrides at exits %0d to %0d after it: %0d",
+          exec_count[LoopBranch] / LoopTrip, sweep_exits, WarmRuns + 1, CheckRuns, exit_overrides);
     end
     $display("pred side: resumes on held blocks %0d, on freed blocks %0d, after reset %0d",
              held_resumes, freed_resumes, reset_resumes);
     $display("pred side: missed returns checked %0d", ret_checks);
+    $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
     if (!LoopProg && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
-                      ret_checks == 0)) begin
+                      ret_checks == 0 || idle_checks == 0)) begin
       errors++;
       $display("ERROR pred side: a redirect case was never exercised");
     end
