@@ -254,9 +254,11 @@ branch (``p0_loop_reach``): each adds one iteration, and a marked exit among
 them starts the count again from zero. When a confident entry's estimate equals
 the trip count, P0 raises the exit mark, the micro-BTB passes over the loop
 branch, and P2 agrees with the fall-through, so a correctly predicted exit costs
-no override. The mark adds the loop tag match, a 10-bit compare and the late
-select of the micro-BTB (above) to the next-PC path. The speculative counts are
-updated at P2 and checkpointed per block.
+no override. Every entry forms its own estimate and compares it with its trip
+count from registers alone, so the P0 tag match only selects a ready exit flag
+and the entry's slot. The mark then adds the loop tag match, the first-match
+select and the late select of the micro-BTB (above) to the next-PC path. The
+speculative counts are updated at P2 and checkpointed per block.
 
 Global history and checkpoints
 ------------------------------
@@ -514,10 +516,10 @@ with a third of the cycle budgeted on each side of every port.
      - -1,050.1 (unchanged)
      - ``uc_redirect_i`` to ``restart_pc_o``, 45 levels
    * - ``cfe_dirp``
-     - 22,854
-     - not run
+     - 23,304
      - -110.9
-     - ``p0_pc_i`` to ``p0_loop_exit_o``, 23 levels
+     - +268.8
+     - ``p0_pc_i`` to ``p0_loop_exit_o``, 15 levels
 
 In ``cfe_nfp`` three changes remove the failing paths: the BTB training merge
 is registered before the change compare and the write buffer (was -380.0 ps),
@@ -525,6 +527,13 @@ is registered before the change compare and the write buffer (was -380.0 ps),
 exit mark selects late between the two lowest micro-BTB entries (the next-PC
 path from ``p0_loop_slot_i`` to ``p0_pc_q`` was -356.7 ps once the reach path
 was fixed). The micro-BTB now holds 34,600 cells.
+
+In ``cfe_dirp`` the exit mark selected the matching entry's speculative count
+first and then corrected and compared it (23 levels). Each of the eight entries
+now compares its own corrected count in parallel with the tag match, which
+takes the path to 15 levels for 450 more cells. The mark and the zero-bubble
+exit behave as before. We have not yet timed this path through the micro-BTB
+select in the full design.
 
 The FTQ is unchanged. We tried acting on pre-decode and micro-op cache
 redirects from a register one cycle after they arrive. That reached -228.1 ps,
