@@ -155,10 +155,8 @@ module cfe_loop_pred
       end else if (p1_go_i) begin
         p1_hit_q <= 1'b0;
       end
-      if (p1_go_i && !flush_i) begin
-        p2_hit_q <= p1_hit_q;
-      end else if (p2_fire_i || flush_i) begin
-        p2_hit_q <= 1'b0;
+      if (p1_go_i || p2_fire_i || flush_i) begin
+        p2_hit_q <= p1_go_i && !flush_i && p1_hit_q;
       end
     end
   end
