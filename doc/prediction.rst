@@ -167,28 +167,40 @@ The BTB has ``btb_sets`` sets (1,024) of ``btb_ways`` ways (4), each way a
 ``cfe_pred_table`` of two banks. An entry is indexed by window address bits
 [14:5], tagged by a 16-bit hash of the bits above, and holds up to two branches
 of its window in slot order, each with slot, kind, length and a 47-bit target.
-P1 compares the tags and keeps the hit way, P2 walks the branches at or after
-the start slot and applies the block rules. The victim is the first empty way,
-else a rotating way.
 
-Because an entry holds two branches, the third and later branches of a window
-are not seen by P2 until an earlier one is removed. A missed jump, call or
+A window can use two entries of its set under the same tag. The first holds
+the window's two lowest branches and the second, marked by its ``second`` bit,
+the next two. P1 compares the tags of all ways and keeps the hit way of each
+entry. P2 walks up to four branches at or after the start slot, the first
+entry's and then the second's, and applies the block rules. A block that starts
+past the window's second branch (the return point after two calls, for
+example) is therefore predicted from the second entry.
+
+The first entry's victim is the first empty way, else a rotating way that is
+not the second entry's way. The second entry's victim is the first empty way
+other than the first entry's, else the rotating way, stepped past the first
+entry's way. Every configuration must have at least two ways.
+
+A window's fifth and later branches are not kept. A missed jump, call or
 return costs a pre-decode redirect, a missed taken conditional branch costs a
 back-end mispredict, and a missed not-taken conditional branch pushes no
 history bit (prediction and repair agree on this, so the history stays exact).
-Dense call and return code is the usual victim. We kept two branches per window
-entry. Entries keyed by slot, one branch per way, would hold at most 4,096
-branches in the same 4,096 entries instead of 8,192, halve the reach on sparse
-code, and need P2 to sort the hits of four ways by slot, a longer path than the
-present walk of two ordered branches.
+We looked at entries keyed by slot, one branch per way. They would hold at most
+4,096 branches in the same 4,096 entries instead of 8,192, halve the reach on
+sparse code, and need P2 to sort the hits of four ways by slot. The second
+entry spends a way only on windows with more than two branches, and the slot
+order across the two entries is fixed by the split at training.
 
-At commit, the entry read at prediction time (kept in the metadata RAM) is merged
-with the block's outcome: its conditional branches, its end branch with the
-target if taken, and the lowest conditional branch found by pre-decode
-(``slot_wb_i``) that is not yet held. A slot that pre-decode reported as holding
-no branch is removed. The merged entry is registered, and in the next cycle the
-way is written (into its write buffer) only if the entry changed. The chained
-merge and the compare did not fit in one cycle together.
+At commit, the entries read at prediction time (kept in the metadata RAM) are
+merged with the block's outcome as one list of up to four branches in slot
+order: the block's conditional branches, its end branch with the target if
+taken, and the lowest conditional branch found by pre-decode (``slot_wb_i``)
+that is not yet held, if the list has room. A slot that pre-decode reported as
+holding no branch is removed. The list is split again into the first and
+second entry, both are registered, and in the next cycle each is written (into
+the write buffer of its way) only if it changed. A second entry that loses its
+last branch is written invalid. The chained merge and the compare did not fit
+in one cycle together.
 
 Direction predictor
 -------------------
@@ -244,7 +256,8 @@ turned the micro-BTB's taken prediction of that branch into not taken (FTQ flag
 whose exit the tagged tables already predict. A confident victim is not replaced
 but loses one step of confidence, so a trained loop survives the first few
 candidates that meet it. A committed exit whose count equals the trip count raises the
-confidence, any other sets a new trip count and clears it. With full confidence
+confidence, any other sets a new trip count and clears it. A taken outcome that
+would carry the committed count past 1,023 drops the entry. With full confidence
 the loop predictor decides the branch at P2 (not taken when the speculative
 count equals the trip count).
 
@@ -321,7 +334,10 @@ The return stack has 32 entries in flops and a top pointer. A call pushes at P2
 
 The indirect target table has 512 entries (a ``cfe_pred_table``), each with a
 valid bit, a 10-bit tag, a two-bit confidence and a 47-bit target. Index and tag
-hash the window address with the history fold. A hit replaces the BTB target of
+hash the window address, the block's start slot and the history fold. The start
+slot keeps apart calls that end different blocks of one window under the same
+history (two calls in a row, for example), which would otherwise take each
+other's targets on every pass. A hit replaces the BTB target of
 an indirect jump or a call at P2; on a miss the BTB target is used. At commit a
 mispredicted target lowers the confidence of a hit entry or, without confidence
 or hit, writes the new target; a correct hit raises the confidence.
@@ -549,7 +565,7 @@ it), or the model drops those instructions until the flush as pre-decode does.
 Verification
 ------------
 
-``make unit-dirp`` runs ``dv/unit/dirp/tb_dirp.sv``. It has four parts, all
+``make unit-dirp`` runs ``dv/unit/dirp/tb_dirp.sv``. It has five parts, all
 checked against models written from this document:
 
 - ``cfe_dirp`` alone, 40,000 cycles after the sweep: random blocks of up to two
@@ -573,7 +589,8 @@ checked against models written from this document:
   the back end sends a resume to a program address other than the boot address
   while the FTQ is empty. A resume on a freed entry or after the reset must
   restart at its target with no rewrite and no repair, and one on a held entry
-  must rewrite it. The back end checks every delivered
+  must rewrite it. From the second cycle after an exception until the resume,
+  nothing may leave P2 or be offered to fetch. The back end checks every delivered
   instruction against the program order, so a lost, repeated or wrong-path
   instruction fails. The history model follows the P2 blocks and the redirects
   that act and checks the folds every cycle. A return stack model with the
@@ -590,6 +607,14 @@ checked against models written from this document:
   if any override hits its exit block between the 11th and the 50th of those
   exits. Exits during the sweep are not counted, because every block is then
   predicted fall-through and no exit can allocate a loop entry.
+- Directed checks (``tb_pred_parts.sv`` and the end of ``tb_dirp.sv``). A loop
+  entry trained to a trip count of zero right after a reset that left an
+  iteration in P2 must mark its exit in P0, and the same entry must be dropped
+  after 1,024 taken outcomes in a row. A target learned by the indirect table at
+  commit must hit under the same history and miss under another. A 16-row
+  ``cfe_pred_table`` gets random writes beside reads that hold its buffer full,
+  and after each of 200 such rounds every row is read back against a model once
+  the buffer has drained.
 - The assertions of the modules: pointer order, no write into a full FTQ, one
   redirect per cycle, ``p2_done`` only on written entries, an offered block held
   until taken, the new block offered two cycles after a back-end redirect, write
@@ -698,5 +723,4 @@ fixed.
 Not tested here: prediction accuracy and the override rate on real programs,
 the expected count of return mispredicts after an overflow, the hit rate of the indirect table (it is exercised but not
 measured), and the interaction with the real fetch units, which the top-level
-tests cover. The cost of the two-branch BTB entry on dense code is not
-measured.
+tests cover. The cost of dropping a window's fifth branch is not measured.

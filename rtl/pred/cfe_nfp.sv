@@ -60,6 +60,7 @@ module cfe_nfp
   localparam int unsigned WayW = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned BtbTagW = 16;
   localparam int unsigned BtbBrs = 2;
+  localparam int unsigned WinBrs = 2 * BtbBrs;  // branches of a window over its two entries
 
   // BTB ENTRY
   typedef struct packed {
@@ -70,11 +71,16 @@ module cfe_nfp
     logic [VaW-1:1]   target;
   } btb_br_t;
 
+  // A window's third and fourth branches sit in a second entry of the same set
+  // and tag, flagged as second. Its branches lie above those of the first.
   typedef struct packed {
     logic                 valid;
     logic [BtbTagW-1:0]   tag;
-    btb_br_t [BtbBrs-1:0] br;     // br[0] has the lower slot
+    logic                 second;
+    btb_br_t [BtbBrs-1:0] br;      // br[0] has the lower slot
   } btb_entry_t;
+
+  typedef btb_br_t [WinBrs-1:0] btb_list_t;  // a window's branches in slot order
 
   localparam int unsigned BtbEntryW = $bits(btb_entry_t);
 
@@ -82,6 +88,9 @@ module cfe_nfp
     logic            hit;
     logic [WayW-1:0] way;
     btb_entry_t      entry;
+    logic            second_hit;
+    logic [WayW-1:0] second_way;
+    btb_entry_t      second_entry;
   } btb_meta_t;
 
   // Helpers take the whole address and read a field of it
@@ -94,45 +103,66 @@ module cfe_nfp
     return pc[5+SetW+:BtbTagW] ^ BtbTagW'(pc[VaW-1:5+SetW+BtbTagW]);
   endfunction
 
-  // Adds one branch to a window entry, keeping the two lowest slots in order
-  function automatic btb_entry_t btb_insert(btb_entry_t entry, logic [SlotW-1:0] slot,
-                                            cfe_br_e kind, logic rvc, logic rvc_known,
-                                            logic [VaW-1:0] target, logic target_known);
-    btb_entry_t result;
-    btb_br_t    item;
-    logic       placed;
-    result = entry;
+  // Adds one branch to a window's list, keeping the lowest slots in order
+  function automatic btb_list_t btb_insert(btb_list_t list, logic [SlotW-1:0] slot, cfe_br_e kind,
+                                           logic rvc, logic rvc_known, logic [VaW-1:0] target,
+                                           logic target_known);
+    btb_list_t result;
+    btb_br_t   item;
+    logic      placed;
+    int        below;
+    result = list;
     placed = 1'b0;
-    for (int b = 0; b < BtbBrs; b++) begin
-      if (!placed && result.br[b].valid && result.br[b].slot == slot) begin
-        result.br[b].kind = kind;
+    below  = 0;
+    for (int b = 0; b < WinBrs; b++) begin
+      if (!placed && list[b].valid && list[b].slot == slot) begin
+        result[b].kind = kind;
         if (rvc_known) begin
-          result.br[b].rvc = rvc;
+          result[b].rvc = rvc;
         end
         if (target_known) begin
-          result.br[b].target = target[VaW-1:1];
+          result[b].target = target[VaW-1:1];
         end
         placed = 1'b1;
       end
+      if (list[b].valid && list[b].slot < slot) begin
+        below++;
+      end
     end
     if (!placed) begin
-      item.valid = 1'b1;
-      item.slot = slot;
-      item.kind = kind;
-      item.rvc = rvc_known ? rvc : 1'b0;
+      item.valid  = 1'b1;
+      item.slot   = slot;
+      item.kind   = kind;
+      item.rvc    = rvc_known ? rvc : 1'b0;
       item.target = target_known ? target[VaW-1:1] : '0;
-      if (!result.br[0].valid) begin
-        result.br[0] = item;
-      end else if (!result.br[1].valid || slot < result.br[1].slot) begin
-        result.br[1] = item;
-      end
-      if (result.br[1].valid && result.br[1].slot < result.br[0].slot) begin
-        result.br[1] = result.br[0];
-        result.br[0] = item;
+      for (int b = 0; b < WinBrs; b++) begin
+        if (b == below) begin
+          result[b] = item;
+        end else if (b > below) begin
+          result[b] = list[b-1];
+        end
       end
     end
     return result;
   endfunction
+
+  // Removes the branch at a slot and closes the gap
+  function automatic btb_list_t btb_remove(btb_list_t list, logic [SlotW-1:0] slot);
+    btb_list_t result;
+    logic      found;
+    result = list;
+    found  = 1'b0;
+    for (int b = 0; b < WinBrs; b++) begin
+      if (list[b].valid && list[b].slot == slot) begin
+        found = 1'b1;
+      end
+      if (found) begin
+        result[b] = (b + 1 < WinBrs) ? list[(b+1)%WinBrs] : '0;
+      end
+    end
+    return result;
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
   // P0
@@ -243,7 +273,7 @@ module cfe_nfp
   btb_entry_t [Ways-1:0] btb_rdata;
   logic       [Ways-1:0] btb_wr;
   logic       [SetW-1:0] btb_wr_set;
-  btb_entry_t            btb_wr_entry;
+  btb_entry_t [Ways-1:0] btb_wr_entry;
 
   for (genvar w = 0; w < Ways; w++) begin : g_btb_way
     cfe_pred_table #(
@@ -261,7 +291,7 @@ module cfe_nfp
         .rd_block_o  (btb_block[w]),
         .wr_valid_i  (btb_wr[w]),
         .wr_addr_i   (btb_wr_set),
-        .wr_data_i   (btb_wr_entry)
+        .wr_data_i   (btb_wr_entry[w])
     );
   end
 
@@ -281,8 +311,13 @@ module cfe_nfp
     end
   end
 
+  logic [Ways-1:0] p1_tag_match;
+  logic [Ways-1:0] p1_second_match;
+
   for (genvar w = 0; w < Ways; w++) begin : g_match
-    assign p1_match[w] = btb_rdata[w].valid && (btb_rdata[w].tag == btb_tag(p1_blk_q.pc));
+    assign p1_tag_match[w] = btb_rdata[w].valid && (btb_rdata[w].tag == btb_tag(p1_blk_q.pc));
+    assign p1_match[w] = p1_tag_match[w] && !btb_rdata[w].second;
+    assign p1_second_match[w] = p1_tag_match[w] && btb_rdata[w].second;
     assign p1_empty[w] = !btb_rdata[w].valid;
   end
 
@@ -297,9 +332,31 @@ module cfe_nfp
     end
   end
 
+  // The second entry's victim is any way but the first entry's, and the
+  // first entry's rotating victim steps past a second entry that hit
   always_comb begin
+    logic [WayW-1:0] rotate;
+    logic            empty_found;
+    empty_found         = 1'b0;
+    p1_btb.second_hit   = |p1_second_match && !p1_sweep_q;
+    p1_btb.second_way   = '0;
+    p1_btb.second_entry = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (p1_second_match[w]) begin
+        p1_btb.second_way   = WayW'(w);
+        p1_btb.second_entry = btb_rdata[w];
+      end
+    end
+    if (!p1_btb.second_hit) begin
+      p1_btb.second_entry = '0;
+    end
+
+    rotate = victim_q;
+    if (p1_btb.second_hit && rotate == p1_btb.second_way) begin
+      rotate = (rotate == WayW'(Ways - 1)) ? '0 : rotate + 1'b1;
+    end
     p1_btb.hit   = |p1_match && !p1_sweep_q;
-    p1_btb.way   = victim_q;
+    p1_btb.way   = rotate;
     p1_btb.entry = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
       if (p1_empty[w]) begin
@@ -315,6 +372,20 @@ module cfe_nfp
     if (!p1_btb.hit) begin
       p1_btb.entry = '0;
     end
+
+    if (!p1_btb.second_hit) begin
+      rotate = victim_q;
+      if (rotate == p1_btb.way) begin
+        rotate = (rotate == WayW'(Ways - 1)) ? '0 : rotate + 1'b1;
+      end
+      p1_btb.second_way = rotate;
+      for (int w = 0; w < Ways; w++) begin
+        if (!empty_found && p1_empty[w] && WayW'(w) != p1_btb.way) begin
+          empty_found = 1'b1;
+          p1_btb.second_way = WayW'(w);
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -324,11 +395,14 @@ module cfe_nfp
   end
 
   // P2 FINAL PREDICTION
-  logic [BtbBrs-1:0] p2_cand;
+  btb_list_t              p2_list;
+  logic      [WinBrs-1:0] p2_cand;
 
-  for (genvar b = 0; b < BtbBrs; b++) begin : g_cand
-    assign p2_cand[b] = p2_btb_q.hit && p2_btb_q.entry.br[b].valid &&
-                        (p2_btb_q.entry.br[b].slot >= p2_ubtb_q.pc[4:1]);
+  assign p2_list = {p2_btb_q.second_entry.br, p2_btb_q.entry.br};
+
+  for (genvar b = 0; b < WinBrs; b++) begin : g_cand
+    assign p2_cand[b] = ((b < BtbBrs) ? p2_btb_q.hit : p2_btb_q.second_hit) &&
+                        p2_list[b].valid && (p2_list[b].slot >= p2_ubtb_q.pc[4:1]);
   end
 
   // Conditional branches in slot order, for the direction predictor
@@ -337,10 +411,10 @@ module cfe_nfp
     n = 0;
     p2_cond_valid_o = '0;
     p2_cond_slot_o = '0;
-    for (int b = 0; b < BtbBrs; b++) begin
-      if (p2_cand[b] && p2_btb_q.entry.br[b].kind == BrCond && n < PushMax) begin
+    for (int b = 0; b < WinBrs; b++) begin
+      if (p2_cand[b] && p2_list[b].kind == BrCond && n < PushMax) begin
         p2_cond_valid_o[n] = 1'b1;
-        p2_cond_slot_o[n]  = p2_btb_q.entry.br[b].slot;
+        p2_cond_slot_o[n]  = p2_list[b].slot;
         n++;
       end
     end
@@ -363,8 +437,8 @@ module cfe_nfp
     p2_final.taken_kind = BrNone;
     p2_push_cnt_o       = '0;
     p2_push_bits_o      = '0;
-    for (int b = 0; b < BtbBrs; b++) begin
-      br = p2_btb_q.entry.br[b];
+    for (int b = 0; b < WinBrs; b++) begin
+      br = p2_list[b];
       if (p2_cand[b] && !done) begin
         if (br.kind == BrCond) begin
           take                   = p2_cond_taken_i[n];
@@ -420,34 +494,34 @@ module cfe_nfp
   );
 
   // BTB TRAINING
-  // The entry read at prediction is merged with the block's outcome and
-  // written back only when it changes. The merge and the write take one cycle
-  // each, because the chained inserts and the compare do not fit in one.
-  btb_entry_t train_old;
-  btb_entry_t train_new;
+  // The window's entries read at prediction are merged with the block's
+  // outcome as one list of branches in slot order, split again into the first
+  // and second entry, and each is written back only when it changes. The merge
+  // and the write take one cycle each, because the chained inserts and the
+  // compare do not fit in one. A window's fifth branch is not kept.
+  btb_list_t  train_old;
+  btb_list_t  train_new;
+  btb_entry_t train_first_old;
+  btb_entry_t train_second_old;
+  btb_entry_t train_first;
+  btb_entry_t train_second;
 
   always_comb begin
     cfe_pred_blk_t blk;
     logic [SlotW-1:0] pd_slot;
     logic pd_found;
     blk = train_i.blk;
-    train_old = train_meta.hit ? train_meta.entry : '0;
-    train_new = train_old;
-    train_new.valid = 1'b1;
-    train_new.tag = btb_tag(blk.pc);
-    if (!train_meta.hit) begin
-      train_new.br = '0;
+    train_first_old = train_meta.hit ? train_meta.entry : '0;
+    train_second_old = train_meta.second_hit ? train_meta.second_entry : '0;
+    train_old = '0;
+    if (train_meta.hit) begin
+      train_old = {train_second_old.br, train_first_old.br};
+    end else begin
+      train_old[BtbBrs-1:0] = train_second_old.br;
     end
+    train_new = train_old;
     if (train_i.no_branch) begin
-      for (int b = 0; b < BtbBrs; b++) begin
-        if (train_new.br[b].slot == train_i.no_branch_slot) begin
-          train_new.br[b].valid = 1'b0;
-        end
-      end
-      if (!train_new.br[0].valid) begin
-        train_new.br[0] = train_new.br[1];
-        train_new.br[1].valid = 1'b0;
-      end
+      train_new = btb_remove(train_new, train_i.no_branch_slot);
     end
     for (int k = 0; k < PushMax; k++) begin
       if (blk.cond_valid[k] && !(blk.taken_kind == BrCond && blk.cond_slot[k] == blk.end_slot)) begin
@@ -466,19 +540,36 @@ module cfe_nfp
         pd_slot  = SlotW'(s);
       end
     end
-    if (pd_found && !train_new.br[1].valid) begin
+    if (pd_found && !train_new[WinBrs-1].valid) begin
       train_new = btb_insert(train_new, pd_slot, BrCond, 1'b0, 1'b0, '0, 1'b0);
     end
+
+    // Split
+    train_first         = train_first_old;
+    train_first.valid   = 1'b1;
+    train_first.tag     = btb_tag(blk.pc);
+    train_first.second  = 1'b0;
+    train_first.br      = train_new[BtbBrs-1:0];
+    train_second        = train_second_old;
+    train_second.valid  = train_new[BtbBrs].valid;
+    train_second.tag    = btb_tag(blk.pc);
+    train_second.second = 1'b1;
+    train_second.br     = train_new[WinBrs-1:BtbBrs];
   end
 
-  // Merged entry
+  // Merged entries
   logic                  train_valid_q;
   logic                  train_hit_q;
+  logic                  train_second_hit_q;
   logic       [WayW-1:0] train_way_q;
+  logic       [WayW-1:0] train_second_way_q;
   logic       [SetW-1:0] train_set_q;
-  btb_entry_t            train_old_q;
-  btb_entry_t            train_new_q;
+  btb_entry_t            train_first_old_q;
+  btb_entry_t            train_first_q;
+  btb_entry_t            train_second_old_q;
+  btb_entry_t            train_second_q;
   logic                  train_write;
+  logic                  train_second_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -490,24 +581,33 @@ module cfe_nfp
 
   always_ff @(posedge clk_i) begin
     if (train_i.valid) begin
-      train_hit_q <= train_meta.hit;
-      train_way_q <= train_meta.way;
-      train_set_q <= btb_set(train_i.blk.pc);
-      train_old_q <= train_old;
-      train_new_q <= train_new;
+      train_hit_q        <= train_meta.hit;
+      train_second_hit_q <= train_meta.second_hit;
+      train_way_q        <= train_meta.way;
+      train_second_way_q <= train_meta.second_way;
+      train_set_q        <= btb_set(train_i.blk.pc);
+      train_first_old_q  <= train_first_old;
+      train_first_q      <= train_first;
+      train_second_old_q <= train_second_old;
+      train_second_q     <= train_second;
     end
   end
 
   // Write back
   assign train_write = train_valid_q && !sweep_i &&
-                       (train_new_q != train_old_q || !train_hit_q) &&
-                       (train_new_q.br[0].valid || train_hit_q);
+                       (train_first_q != train_first_old_q || !train_hit_q) &&
+                       (train_first_q.br[0].valid || train_hit_q);
+  assign train_second_write = train_valid_q && !sweep_i && Ways > 1 &&
+                              (train_second_q != train_second_old_q || !train_second_hit_q) &&
+                              (train_second_q.valid || train_second_hit_q);
 
   for (genvar w = 0; w < Ways; w++) begin : g_btb_wr
-    assign btb_wr[w] = train_write && (train_way_q == WayW'(w));
+    assign btb_wr[w] = (train_write && train_way_q == WayW'(w)) ||
+                       (train_second_write && train_second_way_q == WayW'(w));
+    assign btb_wr_entry[w] = (train_write && train_way_q == WayW'(w)) ? train_first_q :
+                             train_second_q;
   end
-  assign btb_wr_set   = train_set_q;
-  assign btb_wr_entry = train_new_q;
+  assign btb_wr_set = train_set_q;
 
   // MICRO-BTB UPDATE
   // Every P2 block trains the micro-BTB with the final prediction one cycle
@@ -550,10 +650,18 @@ module cfe_nfp
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       p2_valid_q && p2_btb_q.hit && p2_btb_q.entry.br[1].valid |->
       p2_btb_q.entry.br[0].valid && p2_btb_q.entry.br[0].slot < p2_btb_q.entry.br[1].slot);
+  a_btb_second_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p2_valid_q && p2_btb_q.second_hit && p2_btb_q.second_entry.br[1].valid |->
+      p2_btb_q.second_entry.br[0].valid &&
+      p2_btb_q.second_entry.br[0].slot < p2_btb_q.second_entry.br[1].slot);
+  a_btb_entries_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      train_write && train_second_write |-> train_way_q != train_second_way_q);
   a_no_read_in_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stall_o |-> !adv_i);
-  a_one_btb_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(btb_wr));
+  a_btb_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(btb_wr) <= 2);
 `endif
 
 endmodule

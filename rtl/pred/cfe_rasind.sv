@@ -168,8 +168,12 @@ module cfe_rasind
   itt_entry_t               itt_wr_entry;
   itt_meta_t                train_meta;
 
-  assign p0_itt_idx = p0_pc_i[5+:IttIdxW] ^ IttIdxW'(itt_fold_i);
-  assign p0_itt_tag = p0_pc_i[5+IttIdxW+:IttTagW] ^ IttTagW'(itt_fold_i >> 1);
+  // The block's start slot enters index and tag, so that calls that end
+  // blocks of one window under the same history keep their own targets
+  assign p0_itt_idx = p0_pc_i[5+:IttIdxW] ^ IttIdxW'(itt_fold_i) ^
+                      (IttIdxW'(p0_pc_i[4:1]) << (IttIdxW - SlotW));
+  assign p0_itt_tag = p0_pc_i[5+IttIdxW+:IttTagW] ^ IttTagW'(itt_fold_i >> 1) ^
+                      IttTagW'(p0_pc_i[4:1]);
 
   cfe_pred_table #(
       .Depth(IttN),
