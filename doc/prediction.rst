@@ -332,6 +332,19 @@ The return stack has 32 entries in flops and a top pointer. A call pushes at P2
 - P0 uses the top as of the last P2 update, so a return right behind a call or
   return still in P1 or P2 costs an override.
 
+The top-value checkpoint only loses returns when wrong paths are frequent. On
+``ras_overflow_fast`` (recursion 40 to 47 deep, with data-dependent branches and
+leaf calls on the way back up) the stack used to predict 27 returns to a wrong
+target against 19 for a plain 32-entry stack on the correct path. The windows of
+the recursive function hold three or more control transfers, and with two
+branches per BTB entry the others were missed on every pass. Each miss started
+a wrong path, and a wrong path that returns twice and then calls again
+overwrites the entry below the restored top. With the second BTB entry the
+count fell to 13. With the start slot also in the indirect table hash it is 18,
+and a simulation-only copy of the design that checkpoints the whole stack gives
+19, so on this program the top-value checkpoint no longer loses returns against
+an exact repair.
+
 The indirect target table has 512 entries (a ``cfe_pred_table``), each with a
 valid bit, a 10-bit tag, a two-bit confidence and a 47-bit target. Index and tag
 hash the window address, the block's start slot and the history fold. The start

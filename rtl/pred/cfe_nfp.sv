@@ -398,11 +398,25 @@ module cfe_nfp
   btb_list_t              p2_list;
   logic      [WinBrs-1:0] p2_cand;
 
+  // A second entry left from an older split can hold slots at or below the
+  // first entry's, so those are passed over to keep the walk in slot order
+  logic                   p2_first_any;
+  logic      [ SlotW-1:0] p2_first_last;
+
   assign p2_list = {p2_btb_q.second_entry.br, p2_btb_q.entry.br};
+  assign p2_first_any = p2_btb_q.hit && p2_btb_q.entry.br[0].valid;
+  assign p2_first_last = p2_btb_q.entry.br[1].valid ? p2_btb_q.entry.br[1].slot :
+                                                      p2_btb_q.entry.br[0].slot;
 
   for (genvar b = 0; b < WinBrs; b++) begin : g_cand
-    assign p2_cand[b] = ((b < BtbBrs) ? p2_btb_q.hit : p2_btb_q.second_hit) &&
-                        p2_list[b].valid && (p2_list[b].slot >= p2_ubtb_q.pc[4:1]);
+    if (b < BtbBrs) begin : g_first
+      assign p2_cand[b] = p2_btb_q.hit && p2_list[b].valid &&
+                          (p2_list[b].slot >= p2_ubtb_q.pc[4:1]);
+    end else begin : g_second
+      assign p2_cand[b] = p2_btb_q.second_hit && p2_list[b].valid &&
+                          (p2_list[b].slot >= p2_ubtb_q.pc[4:1]) &&
+                          !(p2_first_any && p2_list[b].slot <= p2_first_last);
+    end
   end
 
   // Conditional branches in slot order, for the direction predictor
@@ -510,14 +524,34 @@ module cfe_nfp
     cfe_pred_blk_t blk;
     logic [SlotW-1:0] pd_slot;
     logic pd_found;
+    btb_br_t [BtbBrs-1:0] second_kept;
+    logic [SlotW-1:0] first_last;
     blk = train_i.blk;
+    first_last = '0;
     train_first_old = train_meta.hit ? train_meta.entry : '0;
     train_second_old = train_meta.second_hit ? train_meta.second_entry : '0;
+    // The first entry can change while its second entry is away, so second
+    // entry branches at or below the first entry's last one are dropped and
+    // the list is closed up before the merge
+    second_kept = train_second_old.br;
+    if (train_first_old.br[0].valid) begin
+      first_last = train_first_old.br[1].valid ? train_first_old.br[1].slot :
+                                                 train_first_old.br[0].slot;
+      if (second_kept[0].valid && second_kept[0].slot <= first_last) begin
+        second_kept[0] = second_kept[1];
+        second_kept[1] = '0;
+      end
+      if (second_kept[0].valid && second_kept[0].slot <= first_last) begin
+        second_kept[0] = '0;
+      end
+    end
     train_old = '0;
-    if (train_meta.hit) begin
-      train_old = {train_second_old.br, train_first_old.br};
+    if (train_first_old.br[1].valid) begin
+      train_old = {second_kept, train_first_old.br};
+    end else if (train_first_old.br[0].valid) begin
+      train_old[BtbBrs:0] = {second_kept, train_first_old.br[0]};
     end else begin
-      train_old[BtbBrs-1:0] = train_second_old.br;
+      train_old[BtbBrs-1:0] = second_kept;
     end
     train_new = train_old;
     if (train_i.no_branch) begin
