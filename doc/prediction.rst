@@ -535,10 +535,10 @@ with a third of the cycle budgeted on each side of every port.
      - Worst slack now (ps)
      - Worst path now
    * - ``cfe_nfp``
-     - 55,219
+     - 56,028
      - +172.4
-     - -35.3
-     - ``train_i`` to the registered merged first BTB entry, 44 levels
+     - +224.5
+     - ``p2_cond_taken_i`` to ``p2_override_o``, 17 levels
    * - ``cfe_ftq``
      - 71,946
      - -1,050.1
@@ -558,14 +558,12 @@ path from ``p0_loop_slot_i`` to ``p0_pc_q`` was -356.7 ps once the reach path
 was fixed). The micro-BTB now holds 34,600 cells.
 
 The second BTB entry made the training merge work on four branches instead of
-two, and the unit grew from 50,470 to 55,219 cells. Its worst path, from
-``train_i`` through the chained inserts to the registered first entry, now
-fails by 35.3 ps at the unit's port budget (``make synth TOP=cfe_nfp
-BUILD=build/synth_nfp3``). The P2 walk over four branches passes (+255.6 ps to
-``p2_override_o``). Registering the training request at the unit's input, one
-more cycle before the BTB write, or moving the pre-decode insert into the write
-stage would remove the failing path. Neither has been done yet, and the path has
-not been timed in the full design, where ``train_i`` comes from FTQ flops.
+two, and its path from ``train_i`` through the chained inserts to the registered
+first entry failed by 35.3 ps at the unit's port budget. The training request
+and the metadata read for it are now registered at the unit's input, so a BTB
+write lands one cycle later. The merge then passes with 466.2 ps to spare, and
+the unit's worst path is the P2 walk over four branches to ``p2_override_o``
+(``make synth TOP=cfe_nfp BUILD=build/synth_nfp4``).
 
 In ``cfe_dirp`` the exit mark selected the matching entry's speculative count
 first and then corrected and compared it (23 levels). Each of the eight entries

@@ -508,6 +508,30 @@ module cfe_nfp
   );
 
   // BTB TRAINING
+  // The training request and the metadata read for it are registered first,
+  // because the chained inserts of the merge do not fit behind the FTQ's
+  // request logic in one cycle.
+  logic       train_req_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  cfe_train_t train_req_q;
+  // verilator lint_on UNUSEDSIGNAL
+  btb_meta_t  train_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_req_valid_q <= 1'b0;
+    end else begin
+      train_req_valid_q <= train_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (train_i.valid) begin
+      train_req_q  <= train_i;
+      train_read_q <= train_meta;
+    end
+  end
+
   // The window's entries read at prediction are merged with the block's
   // outcome as one list of branches in slot order, split again into the first
   // and second entry, and each is written back only when it changes. The merge
@@ -526,10 +550,10 @@ module cfe_nfp
     logic pd_found;
     btb_br_t [BtbBrs-1:0] second_kept;
     logic [SlotW-1:0] first_last;
-    blk = train_i.blk;
+    blk = train_req_q.blk;
     first_last = '0;
-    train_first_old = train_meta.hit ? train_meta.entry : '0;
-    train_second_old = train_meta.second_hit ? train_meta.second_entry : '0;
+    train_first_old = train_read_q.hit ? train_read_q.entry : '0;
+    train_second_old = train_read_q.second_hit ? train_read_q.second_entry : '0;
     // The first entry can change while its second entry is away, so second
     // entry branches at or below the first entry's last one are dropped and
     // the list is closed up before the merge
@@ -554,8 +578,8 @@ module cfe_nfp
       train_old[BtbBrs-1:0] = second_kept;
     end
     train_new = train_old;
-    if (train_i.no_branch) begin
-      train_new = btb_remove(train_new, train_i.no_branch_slot);
+    if (train_req_q.no_branch) begin
+      train_new = btb_remove(train_new, train_req_q.no_branch_slot);
     end
     for (int k = 0; k < PushMax; k++) begin
       if (blk.cond_valid[k] && !(blk.taken_kind == BrCond && blk.cond_slot[k] == blk.end_slot)) begin
@@ -569,7 +593,7 @@ module cfe_nfp
     pd_found = 1'b0;
     pd_slot  = '0;
     for (int s = WinSlots - 1; s >= 0; s--) begin
-      if (train_i.pd_cond_mask[s] && SlotW'(s) >= blk.pc[4:1] && SlotW'(s) < blk.end_slot) begin
+      if (train_req_q.pd_cond_mask[s] && SlotW'(s) >= blk.pc[4:1] && SlotW'(s) < blk.end_slot) begin
         pd_found = 1'b1;
         pd_slot  = SlotW'(s);
       end
@@ -609,17 +633,17 @@ module cfe_nfp
     if (!rst_ni) begin
       train_valid_q <= 1'b0;
     end else begin
-      train_valid_q <= train_i.valid && !sweep_i;
+      train_valid_q <= train_req_valid_q && !sweep_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (train_i.valid) begin
-      train_hit_q        <= train_meta.hit;
-      train_second_hit_q <= train_meta.second_hit;
-      train_way_q        <= train_meta.way;
-      train_second_way_q <= train_meta.second_way;
-      train_set_q        <= btb_set(train_i.blk.pc);
+    if (train_req_valid_q) begin
+      train_hit_q        <= train_read_q.hit;
+      train_second_hit_q <= train_read_q.second_hit;
+      train_way_q        <= train_read_q.way;
+      train_second_way_q <= train_read_q.second_way;
+      train_set_q        <= btb_set(train_req_q.blk.pc);
       train_first_old_q  <= train_first_old;
       train_first_q      <= train_first;
       train_second_old_q <= train_second_old;
