@@ -172,28 +172,40 @@ The BTB has ``btb_sets`` sets (1,024) of ``btb_ways`` ways (4), each way a
 ``cfe_pred_table`` of two banks. An entry is indexed by window address bits
 [14:5], tagged by a 16-bit hash of the bits above, and holds up to two branches
 of its window in slot order, each with slot, kind, length and a 47-bit target.
-P1 compares the tags and keeps the hit way, P2 walks the branches at or after
-the start slot and applies the block rules. The victim is the first empty way,
-else a rotating way.
 
-Because an entry holds two branches, the third and later branches of a window
-are not seen by P2 until an earlier one is removed. A missed jump, call or
+A window can use two entries of its set under the same tag. The first holds
+the window's two lowest branches and the second, marked by its ``second`` bit,
+the next two. P1 compares the tags of all ways and keeps the hit way of each
+entry. P2 walks up to four branches at or after the start slot, the first
+entry's and then the second's, and applies the block rules. A block that starts
+past the window's second branch (the return point after two calls, for
+example) is therefore predicted from the second entry.
+
+The first entry's victim is the first empty way, else a rotating way that is
+not the second entry's way. The second entry's victim is the first empty way
+other than the first entry's, else the rotating way, stepped past the first
+entry's way. Every configuration must have at least two ways.
+
+A window's fifth and later branches are not kept. A missed jump, call or
 return costs a pre-decode redirect, a missed taken conditional branch costs a
 back-end mispredict, and a missed not-taken conditional branch pushes no
 history bit (prediction and repair agree on this, so the history stays exact).
-Dense call and return code is the usual victim. We kept two branches per window
-entry. Entries keyed by slot, one branch per way, would hold at most 4,096
-branches in the same 4,096 entries instead of 8,192, halve the reach on sparse
-code, and need P2 to sort the hits of four ways by slot, a longer path than the
-present walk of two ordered branches.
+We looked at entries keyed by slot, one branch per way. They would hold at most
+4,096 branches in the same 4,096 entries instead of 8,192, halve the reach on
+sparse code, and need P2 to sort the hits of four ways by slot. The second
+entry spends a way only on windows with more than two branches, and the slot
+order across the two entries is fixed by the split at training.
 
-At commit, the entry read at prediction time (kept in the metadata RAM) is merged
-with the block's outcome: its conditional branches, its end branch with the
-target if taken, and the lowest conditional branch found by pre-decode
-(``slot_wb_i``) that is not yet held. A slot that pre-decode reported as holding
-no branch is removed. The merged entry is registered, and in the next cycle the
-way is written (into its write buffer) only if the entry changed. The chained
-merge and the compare did not fit in one cycle together.
+At commit, the entries read at prediction time (kept in the metadata RAM) are
+merged with the block's outcome as one list of up to four branches in slot
+order: the block's conditional branches, its end branch with the target if
+taken, and the lowest conditional branch found by pre-decode (``slot_wb_i``)
+that is not yet held, if the list has room. A slot that pre-decode reported as
+holding no branch is removed. The list is split again into the first and
+second entry, both are registered, and in the next cycle each is written (into
+the write buffer of its way) only if it changed. A second entry that loses its
+last branch is written invalid. The chained merge and the compare did not fit
+in one cycle together.
 
 Direction predictor
 -------------------
@@ -249,7 +261,8 @@ turned the micro-BTB's taken prediction of that branch into not taken (FTQ flag
 whose exit the tagged tables already predict. A confident victim is not replaced
 but loses one step of confidence, so a trained loop survives the first few
 candidates that meet it. A committed exit whose count equals the trip count raises the
-confidence, any other sets a new trip count and clears it. With full confidence
+confidence, any other sets a new trip count and clears it. A taken outcome that
+would carry the committed count past 1,023 drops the entry. With full confidence
 the loop predictor decides the branch at P2 (not taken when the speculative
 count equals the trip count).
 
@@ -259,9 +272,11 @@ branch (``p0_loop_reach``): each adds one iteration, and a marked exit among
 them starts the count again from zero. When a confident entry's estimate equals
 the trip count, P0 raises the exit mark, the micro-BTB passes over the loop
 branch, and P2 agrees with the fall-through, so a correctly predicted exit costs
-no override. The mark adds the loop tag match, a 10-bit compare and the late
-select of the micro-BTB (above) to the next-PC path. The speculative counts are
-updated at P2 and checkpointed per block.
+no override. Every entry forms its own estimate and compares it with its trip
+count from registers alone, so the P0 tag match only selects a ready exit flag
+and the entry's slot. The mark then adds the loop tag match, the first-match
+select and the late select of the micro-BTB (above) to the next-PC path. The
+speculative counts are updated at P2 and checkpointed per block.
 
 Global history and checkpoints
 ------------------------------
@@ -322,9 +337,25 @@ The return stack has 32 entries in flops and a top pointer. A call pushes at P2
 - P0 uses the top as of the last P2 update, so a return right behind a call or
   return still in P1 or P2 costs an override.
 
+The top-value checkpoint only loses returns when wrong paths are frequent. On
+``ras_overflow_fast`` (recursion 40 to 47 deep, with data-dependent branches and
+leaf calls on the way back up) the stack used to predict 27 returns to a wrong
+target against 19 for a plain 32-entry stack on the correct path. The windows of
+the recursive function hold three or more control transfers, and with two
+branches per BTB entry the others were missed on every pass. Each miss started
+a wrong path, and a wrong path that returns twice and then calls again
+overwrites the entry below the restored top. With the second BTB entry the
+count fell to 13. With the start slot also in the indirect table hash it is 18,
+and a simulation-only copy of the design that checkpoints the whole stack gives
+19, so on this program the top-value checkpoint no longer loses returns against
+an exact repair.
+
 The indirect target table has 512 entries (a ``cfe_pred_table``), each with a
 valid bit, a 10-bit tag, a two-bit confidence and a 47-bit target. Index and tag
-hash the window address with the history fold. A hit replaces the BTB target of
+hash the window address, the block's start slot and the history fold. The start
+slot keeps apart calls that end different blocks of one window under the same
+history (two calls in a row, for example), which would otherwise take each
+other's targets on every pass. A hit replaces the BTB target of
 an indirect jump or a call at P2; on a miss the BTB target is used. At commit a
 mispredicted target lowers the confidence of a hit entry or, without confidence
 or hit, writes the new target; a correct hit raises the confidence.
@@ -529,20 +560,20 @@ with a third of the cycle budgeted on each side of every port.
      - Worst slack now (ps)
      - Worst path now
    * - ``cfe_nfp``
-     - 50,470
-     - -851.5
+     - 56,028
      - +172.4
-     - ``train_i`` to the registered merged BTB entry, 44 levels
+     - +224.5
+     - ``p2_cond_taken_i`` to ``p2_override_o``, 17 levels
    * - ``cfe_ftq``
      - 78,318
      - -1,050.1
      - -614.1
      - ``redirect_i`` to ``restart_pc_o``, 36 levels
    * - ``cfe_dirp``
-     - 22,854
-     - not run
+     - 23,304
      - -110.9
-     - ``p0_pc_i`` to ``p0_loop_exit_o``, 23 levels
+     - +268.8
+     - ``p0_pc_i`` to ``p0_loop_exit_o``, 15 levels
 
 In ``cfe_nfp`` three changes remove the failing paths: the BTB training merge
 is registered before the change compare and the write buffer (was -380.0 ps),
@@ -550,6 +581,21 @@ is registered before the change compare and the write buffer (was -380.0 ps),
 exit mark selects late between the two lowest micro-BTB entries (the next-PC
 path from ``p0_loop_slot_i`` to ``p0_pc_q`` was -356.7 ps once the reach path
 was fixed). The micro-BTB now holds 34,600 cells.
+
+The second BTB entry made the training merge work on four branches instead of
+two, and its path from ``train_i`` through the chained inserts to the registered
+first entry failed by 35.3 ps at the unit's port budget. The training request
+and the metadata read for it are now registered at the unit's input, so a BTB
+write lands one cycle later. The merge then passes with 466.2 ps to spare, and
+the unit's worst path is the P2 walk over four branches to ``p2_override_o``
+(``make synth TOP=cfe_nfp BUILD=build/synth_nfp4``).
+
+In ``cfe_dirp`` the exit mark selected the matching entry's speculative count
+first and then corrected and compared it (23 levels). Each of the eight entries
+now compares its own corrected count in parallel with the tag match, which
+takes the path to 15 levels for 450 more cells. The mark and the zero-bubble
+exit behave as before. We have not yet timed this path through the micro-BTB
+select in the full design.
 
 The FTQ now acts on pre-decode and micro-op cache redirects from a register
 (see Redirects), and no path from those inputs reaches ``restart_pc_o``, an
@@ -575,7 +621,7 @@ read the arbiter's candidate in the cycle the rewrite acts, and it now uses the
 Verification
 ------------
 
-``make unit-dirp`` runs ``dv/unit/dirp/tb_dirp.sv``. It has four parts, all
+``make unit-dirp`` runs ``dv/unit/dirp/tb_dirp.sv``. It has five parts, all
 checked against models written from this document:
 
 - ``cfe_dirp`` alone, 40,000 cycles after the sweep: random blocks of up to two
@@ -599,7 +645,8 @@ checked against models written from this document:
   the back end sends a resume to a program address other than the boot address
   while the FTQ is empty. A resume on a freed entry or after the reset must
   restart at its target with no rewrite and no repair, and one on a held entry
-  must rewrite it. The back end checks every delivered
+  must rewrite it. From the second cycle after an exception until the resume,
+  nothing may leave P2 or be offered to fetch. The back end checks every delivered
   instruction against the program order, so a lost, repeated or wrong-path
   instruction fails. The history model follows the P2 blocks and the redirects
   that act and checks the folds every cycle. A return stack model with the
@@ -612,10 +659,18 @@ checked against models written from this document:
   with the same models (no exceptions, patch restarts or reset): a counted loop
   of trip count 10 holding a branch that alternates, a loop of trip count 3 and
   a jump back to the start. It checks the delivered instructions as above, and
-  it fails if the counted loop has not exited 50 times after the reset sweep
-  or if any override hits its exit block between the 11th and the 50th exit
-  after the sweep. Nothing is trained during the sweep, so exits in it do not
-  count as warm-up.
+  it fails if the counted loop has not exited 50 times after the reset sweep or
+  if any override hits its exit block between the 11th and the 50th of those
+  exits. Exits during the sweep are not counted, because every block is then
+  predicted fall-through and no exit can allocate a loop entry.
+- Directed checks (``tb_pred_parts.sv`` and the end of ``tb_dirp.sv``). A loop
+  entry trained to a trip count of zero right after a reset that left an
+  iteration in P2 must mark its exit in P0, and the same entry must be dropped
+  after 1,024 taken outcomes in a row. A target learned by the indirect table at
+  commit must hit under the same history and miss under another. A 16-row
+  ``cfe_pred_table`` gets random writes beside reads that hold its buffer full,
+  and after each of 200 such rounds every row is read back against a model once
+  the buffer has drained.
 - The assertions of the modules: pointer order, no write into a full FTQ, one
   redirect per cycle, ``p2_done`` only on written entries, an offered block held
   until taken, a picked pre-decode redirect acting in the next cycle unless an
@@ -626,12 +681,18 @@ checked against models written from this document:
 
 The testbench counts the blocks that leave P2 after the sweep and prints the
 overrides per thousand blocks of each program. With seeds 1 to 12 all four
-parts pass. When the exits were counted from reset, six of the ten warm-up
-exits fell in the 1,024-cycle sweep, so the count began while the loop
-predictor was still gaining confidence. Overrides from the tagged tables at the
-exit block then fell inside the count, depending on the timing of earlier
-redirects (seed 8 before the registered pre-decode redirect, and 11 of seeds 1
-to 12 with it).
+parts pass.
+
+Seed 8 used to fail the loop kernel with overrides at its 11th and 12th exits.
+A loop entry marks exits only after five committed exits: the one that
+allocates it, the one that sets the trip count and three that confirm it. The
+allocating exit must be mispredicted, which needs the back edge learned in the
+BTB and bimodal table after the sweep. The testbench counted its ten warm-up
+exits from reset, and five of them fall inside the sweep, so the window had no
+margin. On seed 8 the back edge was learned one exit later than on seed 1 and
+the entry became confident one exit too late. The warm-up now counts from the
+end of the sweep, and the check window keeps its 40 exits and its bound of
+zero.
 
 .. list-table::
    :header-rows: 1
@@ -648,7 +709,7 @@ to 12 with it).
    * - synthetic program, ``CfeSmallCfg``
      - 341 (seed 1)
      - 323 to 328
-   * - overrides at the counted loop's exit, exits 11 to 50
+   * - overrides at the counted loop's exit, exits 11 to 50 after the sweep
      - 0 (exit predicted fall-through by the micro-BTB, back edge overridden
        on every pass)
      - 0
@@ -720,5 +781,4 @@ fixed.
 Not tested here: prediction accuracy and the override rate on real programs,
 the expected count of return mispredicts after an overflow, the hit rate of the indirect table (it is exercised but not
 measured), and the interaction with the real fetch units, which the top-level
-tests cover. The cost of the two-branch BTB entry on dense code is not
-measured.
+tests cover. The cost of dropping a window's fifth branch is not measured.

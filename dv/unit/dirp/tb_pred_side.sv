@@ -501,7 +501,7 @@ module tb_pred_side
 
   // BACK-END MODEL
   int     expect_idx;
-  int     ret_stack                                   [$];
+  int     ret_stack                                                 [$];
   int     errors;
   int     retired;
   int     mispredicts;
@@ -510,8 +510,12 @@ module tb_pred_side
   int     overrides;
   int     blocks;
   int     exit_overrides;
+  int     sweep_exits;  // loop exits retired before the sweep ended
+  logic   swept;
   int     last_ftq;
   logic   idle_wait;
+  int     idle_from;
+  int     idle_checks;
   int     idle_until;
   finst_t trap_inst;
   logic   trap_free;  // block freed before the resume
@@ -577,6 +581,7 @@ module tb_pred_side
         redirect.rvc     = (fi.len == 2);
         redirect.trap    = TrapIllegal;
         idle_wait        = 1'b1;
+        idle_from        = now;
         trap_inst        = fi;
         // The FTQ trains and frees one entry per cycle, so 60 cycles free all 48
         trap_free        = (stim_range(0, 1) == 0);
@@ -828,20 +833,24 @@ module tb_pred_side
     for (int i = 0; i < NInst; i++) begin
       exec_count[i] = 0;
     end
+    swept = 1'b0;
     repeat (2) @(negedge clk_i);
     rst_n = 1'b1;
     reset_resume = 1'b1;
   endtask
 
-  // Override of the loop kernel's exit block, counted from run 11 to run 50 after
-  // the reset sweep. Nothing is trained during the sweep, so runs in it are not
-  // warm-up.
-  int sweep_runs;
+  // Loop exits after the reset sweep
+  // Exits retired during the sweep are not counted, because every block is
+  // predicted fall-through then and no exit can allocate a loop entry.
+  function automatic int exits_after_sweep();
+    return swept ? exec_count[LoopBranch] / LoopTrip - sweep_exits : 0;
+  endfunction
 
+  // Override of the loop kernel's exit block, from the 11th to the 50th exit
   function automatic bit exit_override();
     int runs;
-    runs = exec_count[LoopBranch] / LoopTrip - sweep_runs;
-    if (!LoopProg || runs < WarmRuns || runs >= CheckRuns) begin
+    runs = exits_after_sweep();
+    if (!LoopProg || !swept || runs < WarmRuns || runs >= CheckRuns) begin
       return 1'b0;
     end
     for (int k = 0; k < PushMax; k++) begin
@@ -875,12 +884,15 @@ module tb_pred_side
     overrides      = 0;
     blocks         = 0;
     exit_overrides = 0;
-    sweep_runs     = 0;
+    sweep_exits    = 0;
+    swept          = 1'b0;
     expect_idx     = 0;
     last_ftq       = -1;
     idle_wait      = 1'b0;
     repair_seen    = 1'b0;
     hist_checks    = 0;
+    idle_checks    = 0;
+    idle_from      = 0;
     ret_checks     = 0;
     held_resumes   = 0;
     freed_resumes  = 0;
@@ -1004,17 +1016,34 @@ module tb_pred_side
           held_resumes++;
         end
       end
+
+      // Idle after trap entry
+      // From the second cycle after an exception until the resume, nothing
+      // may leave P2 or be offered to fetch.
+      if (idle_wait && now >= idle_from + 2) begin
+        idle_checks++;
+        if (fetch_valid || p2_fire) begin
+          errors++;
+          if (errors < 10) begin
+            $display(
+                "ERROR pred side cycle %0d: fetch offer %b or P2 block %b while idle after the exception of cycle %0d",
+                now, fetch_valid, p2_fire, idle_from);
+          end
+        end
+      end
+
       if (events.overrides) begin
         overrides++;
         if (exit_override()) begin
           exit_overrides++;
         end
       end
+      if (!swept && !pred_sweep) begin
+        swept       = 1'b1;
+        sweep_exits = exec_count[LoopBranch] / LoopTrip;
+      end
       if (p2_fire && !pred_sweep) begin
         blocks++;
-      end
-      if (pred_sweep) begin
-        sweep_runs = exec_count[LoopBranch] / LoopTrip;
       end
       observe_ras();
       observe_history();
@@ -1026,14 +1055,15 @@ module tb_pred_side
              (overrides * 1000 + blocks / 2) / ((blocks > 0) ? blocks : 1));
     if (LoopProg) begin
       $display(
-          "pred side: loop exits %0d (%0d in the sweep), overrides at the exit in runs %0d to %0d: %0d",
-          exec_count[LoopBranch] / LoopTrip, sweep_runs, WarmRuns + 1, CheckRuns, exit_overrides);
+          "pred side: loop exits %0d (%0d during the sweep), overrides at exits %0d to %0d after it: %0d",
+          exec_count[LoopBranch] / LoopTrip, sweep_exits, WarmRuns + 1, CheckRuns, exit_overrides);
     end
     $display("pred side: resumes on held blocks %0d, on freed blocks %0d, after reset %0d",
              held_resumes, freed_resumes, reset_resumes);
     $display("pred side: missed returns checked %0d", ret_checks);
+    $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
     if (!LoopProg && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
-                      ret_checks == 0)) begin
+                      ret_checks == 0 || idle_checks == 0)) begin
       errors++;
       $display("ERROR pred side: a redirect case was never exercised");
     end
@@ -1044,7 +1074,7 @@ module tb_pred_side
     blocks_o         = blocks;
     overrides_o      = overrides;
     mispredicts_o    = mispredicts;
-    exit_runs_o      = exec_count[LoopBranch] / LoopTrip - sweep_runs;
+    exit_runs_o      = exits_after_sweep();
     exit_overrides_o = exit_overrides;
     done_o           = 1'b1;
     @(negedge clk_i);
