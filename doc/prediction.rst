@@ -680,7 +680,7 @@ checked against models written from this document:
   passing over the loop branch, the exit mark only on a loop predictor hit.
 
 The testbench counts the blocks that leave P2 after the sweep and prints the
-overrides per thousand blocks of each program. With seeds 1 to 12 all four
+overrides per thousand blocks of each program. With seeds 1 to 10 all four
 parts pass.
 
 Seed 8 used to fail the loop kernel with overrides at its 11th and 12th exits.
