@@ -191,7 +191,12 @@ module cfe_itlb
   // REPLACEMENT
   // Bit pseudo-LRU: an entry's used bit is set on every hit and install, and
   // all other bits clear once every entry is used.
+  // Hits are marked a cycle late from registered matches, because the lookup
+  // valid arrives late through the request bypass. The victim may then ignore
+  // the hit of the cycle before, which only weakens the LRU order.
   logic [Entries-1:0] touch;
+  logic               looked_up_q;
+  logic [Entries-1:0] match_q;
   logic [ EntryW-1:0] victim;
   logic               any_invalid;
 
@@ -213,11 +218,20 @@ module cfe_itlb
     end
   end
 
-  always_comb begin
-    touch = '0;
-    if (lookup_valid_i && !bare) begin
-      touch = match;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      looked_up_q <= 1'b0;
+    end else begin
+      looked_up_q <= lookup_valid_i;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    match_q <= bare ? '0 : match;
+  end
+
+  always_comb begin
+    touch = looked_up_q ? match_q : '0;
     if (install) begin
       touch[victim] = 1'b1;
     end
