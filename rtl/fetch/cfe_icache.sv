@@ -198,11 +198,11 @@ module cfe_icache
           req_q[i].blk.pc[LineOffW+:SetBits] + SetBits'(req_q[i].blk.pc[WinOffW])
       );
     end
-    if (req_push) begin
+    // The free slot takes the input every cycle, so that the late request valid
+    // reaches only the queue valid bits and not the enable of the whole entry.
+    if (!req_valid_q[req_wr_q]) begin
       req_q[req_wr_q] <= req_in;
-      if (head_is_input && new_issue) begin
-        req_q[req_wr_q].main_done <= 1'b1;
-      end
+      req_q[req_wr_q].main_done <= head_is_input && new_issue;
     end
     if (!head_is_input && new_issue && !head_last) begin
       req_q[req_rd_q].main_done <= 1'b1;
