@@ -91,6 +91,21 @@ module cfe_ifu_top
   logic              [                3:0] uops_out;
   logic              [                3:0] insts_out;
 
+  // CSR COPY
+  // The fetch paths use the CSR inputs a cycle late, because the micro-op cache
+  // and ITLB matches cannot start a port budget into the cycle. The back end
+  // changes them only with a redirect or before it, and no lookup survives the
+  // redirect cycle.
+  cfe_csr_t                                csr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_q <= '0;
+    end else begin
+      csr_q <= csr_i;
+    end
+  end
+
   // PREDICTION AND FETCH TARGET QUEUE
   localparam int unsigned PredSweepW = $clog2(Cfg.sweep_cycles);
 
@@ -295,7 +310,7 @@ module cfe_ifu_top
   ) u_uop_cache (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .csr_i         (csr_i),
+      .csr_i         (csr_q),
       .redirect_i    (redirect_i),
       .flush_i       (fetch_flush),
       .patch_swap_i  (patch_swap),
@@ -369,7 +384,7 @@ module cfe_ifu_top
   ) u_icache (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .csr_i      (csr_i),
+      .csr_i      (csr_q),
       .redirect_i (redirect_i),
       .flush_i    (fetch_flush),
       .req_valid_i(ic_req_valid),
