@@ -332,6 +332,8 @@ CSR inputs
 Sv48) and the ASID. Fetch in M mode or with ``satp`` bare is untranslated. The
 back end must change these only while fetch is stopped behind a serializing
 micro-op, an exception or a fault, and must follow the change with a redirect.
+The fetch unit registers ``csr_i`` and acts on it a cycle later, so the change
+must be on ``csr_i`` no later than the cycle of that redirect.
 
 AXI4 read port
 --------------
