@@ -57,6 +57,8 @@ mutants:
 
 -include dv/programs.mk
 -include dv/tests.mk
+include dv/coverage.mk
+include dv/formal/formal.mk
 
 # MICROCODE IMAGE
 ucode: $(BUILD)/ucode/rom.hex

@@ -1,0 +1,169 @@
+// Proof harness for the FTQ at the small configuration.
+module cfe_fv_ftq
+  import cfe_pkg::*;
+  import cfe_pred_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [VaW-1:0]   boot_addr_i,
+    input cfe_redirect_t    redirect_i,
+    input cfe_commit_t      commit_i,
+    input cfe_pd_redirect_t pd_redirect_i,
+    input cfe_pd_redirect_t uc_redirect_i,
+    input cfe_slot_wb_t     slot_wb_i,
+    input logic             patch_restart_i,
+    input cfe_deliver_t     deliver_i,
+    input logic             fetch_ready_i,
+    input logic             stall_i,
+    input logic             p1_valid_i,
+    input cfe_pred_blk_t    p1_blk_i,
+    input logic             p2_valid_i,
+    input cfe_pred_blk_t    p2_blk_i,
+    input logic             p2_override_i,
+    input logic [VaW-1:0]   ckpt_top_i
+);
+
+  localparam cfe_cfg_t Cfg = CfeSmallCfg;
+
+  logic                         fetch_valid;
+  cfe_fetch_block_t             fetch_blk;
+  cfe_flush_t                   flush;
+  logic [Cfg.ftq_entries-1:0]   p2_done;
+  cfe_pred_events_t             events;
+  logic                         adv;
+  logic                         kill;
+  logic                         restart_valid;
+  logic [VaW-1:0]               restart_pc;
+  logic                         override;
+  logic [FtqIdxW-1:0]           wptr;
+  logic                         sweep;
+  logic [$clog2(Cfg.sweep_cycles)-1:0] sweep_addr;
+  cfe_repair_t                  repair;
+  logic                         ckpt_rd;
+  logic [FtqIdxW-1:0]           ckpt_rd_idx;
+  logic                         train_rd;
+  logic [FtqIdxW-1:0]           train_rd_idx;
+  cfe_train_t                   train;
+  logic [FtqIdxW-1:0]           p2_idx;
+
+  cfe_ftq #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .boot_addr_i    (boot_addr_i),
+      .redirect_i     (redirect_i),
+      .commit_i       (commit_i),
+      .pd_redirect_i  (pd_redirect_i),
+      .uc_redirect_i  (uc_redirect_i),
+      .slot_wb_i      (slot_wb_i),
+      .patch_restart_i(patch_restart_i),
+      .deliver_i      (deliver_i),
+      .fetch_valid_o  (fetch_valid),
+      .fetch_blk_o    (fetch_blk),
+      .fetch_ready_i  (fetch_ready_i),
+      .flush_o        (flush),
+      .p2_done_o      (p2_done),
+      .events_o       (events),
+      .adv_o          (adv),
+      .kill_o         (kill),
+      .restart_valid_o(restart_valid),
+      .restart_pc_o   (restart_pc),
+      .override_o     (override),
+      .wptr_o         (wptr),
+      .sweep_o        (sweep),
+      .sweep_addr_o   (sweep_addr),
+      .stall_i        (stall_i),
+      .p1_valid_i     (p1_valid_i),
+      .p1_blk_i       (p1_blk_i),
+      .p2_valid_i     (p2_valid_i),
+      .p2_idx_i       (p2_idx),
+      .p2_blk_i       (p2_blk_i),
+      .p2_override_i  (p2_override_i),
+      .repair_o       (repair),
+      .ckpt_rd_o      (ckpt_rd),
+      .ckpt_rd_idx_o  (ckpt_rd_idx),
+      .ckpt_top_i     (ckpt_top_i),
+      .train_rd_o     (train_rd),
+      .train_rd_idx_o (train_rd_idx),
+      .train_o        (train)
+  );
+
+  // PREDICTION PIPELINE
+  // P2 follows the block that P1 wrote in the cycle before, unless that block was killed.
+  logic                p1_wrote_q;
+  logic [FtqIdxW-1:0]  p1_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_wrote_q <= 1'b0;
+      p1_idx_q   <= '0;
+    end else begin
+      p1_wrote_q <= p1_valid_i && adv && !kill && !override;
+      p1_idx_q   <= wptr;
+    end
+  end
+
+  assign p2_idx = p1_idx_q;
+
+  // ENVIRONMENT
+  // Commits move forward, and no redirect names a block older than the last commit. Only fetched blocks are delivered, a block commits once delivery has moved to a
+  // younger block, and pre-decode
+  // redirects only blocks that are not yet delivered past. A commit never meets a
+  // pending pre-decode redirect, because that redirect puts the delivered blocks after
+  // it on the wrong path, and a back-end redirect likewise ends the committed blocks
+  // at its own. The harness reads the FTQ's own pointers for this.
+  localparam int unsigned IdxW = $clog2(Cfg.ftq_entries);
+
+  function automatic logic [IdxW:0] age(logic [FtqIdxW-1:0] idx);
+    return {1'b0, IdxW'(idx) - u_dut.cptr_q.idx};
+  endfunction
+
+  logic [IdxW:0] fetched;
+  logic [IdxW:0] delivered;
+  logic [IdxW:0] committed;
+
+  assign fetched   = age(FtqIdxW'(u_dut.fptr_q.idx)) + ((u_dut.fptr_q.wrap != u_dut.cptr_q.wrap
+      && u_dut.fptr_q.idx == u_dut.cptr_q.idx) ? (IdxW + 1)'(Cfg.ftq_entries) : '0);
+  assign committed = age(FtqIdxW'(u_dut.goal_q.idx)) + ((u_dut.goal_q.wrap != u_dut.cptr_q.wrap
+      && u_dut.goal_q.idx == u_dut.cptr_q.idx) ? (IdxW + 1)'(Cfg.ftq_entries) : '0);
+  assign delivered = u_dut.dp_fresh_q ? '0 : age(FtqIdxW'(u_dut.dp_idx_q)) + 1'b1;
+
+  logic init_q = 1'b1;
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+    assume (!p2_valid_i || (p1_wrote_q && !kill));
+    assume (!deliver_i.valid || (deliver_i.ftq_idx < FtqIdxW'(Cfg.ftq_entries)
+        && age(deliver_i.ftq_idx) < fetched && age(deliver_i.ftq_idx) + 1'b1 >= delivered));
+    assume (!deliver_i.valid || (deliver_i.end_byte >= 6'd2 && deliver_i.end_byte <= 6'd34));
+    assume (!commit_i.valid || (age(commit_i.ftq_idx) + 1'b1 < delivered));
+    assume (!commit_i.valid || (age(commit_i.ftq_idx) + 1'b1 >= committed));
+    assume (!redirect_i.valid || (age(redirect_i.ftq_idx) + 1'b1 >= committed));
+    assume (!commit_i.valid || !(u_dut.pd_held_q.valid || pd_redirect_i.valid || uc_redirect_i.valid));
+    assume (!commit_i.valid || !redirect_i.valid || (age(commit_i.ftq_idx) <= age(redirect_i.ftq_idx)));
+    assume (!pd_redirect_i.valid || (age(pd_redirect_i.ftq_idx) + 1'b1 >= delivered));
+    assume (!deliver_i.valid || !pd_redirect_i.valid || (age(deliver_i.ftq_idx) <= age(pd_redirect_i.ftq_idx)));
+    assume (!deliver_i.valid || !uc_redirect_i.valid || (age(deliver_i.ftq_idx) <= age(uc_redirect_i.ftq_idx)));
+    assume (!deliver_i.valid || !u_dut.pd_held_q.valid || (age(deliver_i.ftq_idx) <= age(u_dut.pd_held_q.ftq_idx)));
+    assume (!uc_redirect_i.valid || (age(uc_redirect_i.ftq_idx) + 1'b1 >= delivered));
+  end
+
+  // REACHABILITY
+  c_held_mispredict :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.be_held && (redirect_i.kind == RedirMispredict) && !redirect_i.taken);
+
+  c_held_resume :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.be_held && (redirect_i.kind == RedirResume));
+
+  c_ftq_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) events.ftq_full);
+
+endmodule

@@ -1,0 +1,217 @@
+// Micro-op queue ordering check, shared by the proof and the top-level testbench.
+module cfe_uop_queue_props
+  import cfe_pkg::*;
+#(
+    parameter cfe_cfg_t Cfg = CfeDefaultCfg
+) (
+    input logic           clk_i,
+    input logic           rst_ni,
+    input cfe_redirect_t  redirect_i,
+    input cfe_flush_t     flush_i,
+    input logic           uc_valid_i,
+    input cfe_uop_group_t uc_group_i,
+    input logic           uc_ready_o,
+    input logic           dec_valid_i,
+    input cfe_uop_group_t dec_group_i,
+    input logic           dec_ready_o,
+    input logic           seq_valid_i,
+    input cfe_seq_group_t seq_group_i,
+    input logic           seq_ready_o,
+    input cfe_uop_group_t uop_o,
+    input logic           uop_ready_i,
+    input logic           released_q      // open routine already shown to rename
+);
+
+  localparam int unsigned SeqW = 8;
+  localparam int unsigned LaneW = $clog2(DeliverW + 1);
+
+  typedef logic [SeqW-1:0] seq_t;
+
+  // WRITTEN MICRO-OPS
+  // Micro-ops are numbered in write order from the last redirect. A rollback takes the
+  // count back to the first micro-op of the hidden routine.
+  logic                             take_uc;
+  logic                             take_dec;
+  logic                             take_seq;
+  logic                             seq_has_last;
+  logic                             fetch_flush;
+  logic                             rollback;
+  logic                    [DeliverW-1:0] wr_lanes;
+  cfe_uop_t                [DeliverW-1:0] wr_uop;
+  logic                    [   LaneW-1:0] wr_count;
+
+  assign take_uc = uc_valid_i && uc_ready_o;
+  assign take_dec = dec_valid_i && dec_ready_o;
+  assign take_seq = seq_valid_i && seq_ready_o;
+  assign fetch_flush = flush_i.valid && (flush_i.src != FlushBackend);
+
+  always_comb begin
+    wr_lanes     = '0;
+    wr_uop       = uc_group_i.uop;
+    seq_has_last = 1'b0;
+    if (take_seq) begin
+      for (int unsigned k = 0; k < SeqLanes; k++) begin
+        wr_lanes[k] = seq_group_i.valid[k];
+        wr_uop[k]   = seq_group_i.uop[k];
+        if (seq_group_i.valid[k] && seq_group_i.uop[k].last) begin
+          seq_has_last = 1'b1;
+        end
+      end
+    end else if (take_dec) begin
+      wr_uop = dec_group_i.uop;
+      for (int unsigned k = 0; k < DeliverW; k++) begin
+        wr_lanes[k] = dec_group_i.valid[k] && (dec_group_i.uop[k].unit != UnitUcode);
+      end
+    end else if (take_uc) begin
+      for (int unsigned k = 0; k < DeliverW; k++) begin
+        wr_lanes[k] = uc_group_i.valid[k] && (uc_group_i.uop[k].unit != UnitUcode);
+      end
+    end
+    wr_count = '0;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      wr_count = wr_count + LaneW'(wr_lanes[k]);
+    end
+  end
+
+  // ROUTINE TRACKING
+  logic routine_open_q;
+  seq_t routine_start_q;  // number of the routine's first micro-op
+  seq_t wr_seq_q;
+  seq_t rd_seq_q;
+  seq_t visible_end;
+
+  assign rollback = fetch_flush && routine_open_q && !released_q;
+  assign visible_end = (routine_open_q && !released_q) ? routine_start_q : wr_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      routine_open_q  <= 1'b0;
+      routine_start_q <= '0;
+      wr_seq_q        <= '0;
+      rd_seq_q        <= '0;
+    end else if (redirect_i.valid) begin
+      routine_open_q  <= 1'b0;
+      routine_start_q <= '0;
+      wr_seq_q        <= '0;
+      rd_seq_q        <= '0;
+    end else begin
+      if (rollback) begin
+        wr_seq_q <= routine_start_q;
+      end else begin
+        wr_seq_q <= wr_seq_q + seq_t'(wr_count);
+      end
+      if (fetch_flush) begin
+        routine_open_q <= 1'b0;
+      end else if (take_seq) begin
+        routine_open_q <= !seq_has_last;
+        if (!routine_open_q) begin
+          routine_start_q <= wr_seq_q;
+        end
+      end
+      if (uop_ready_i) begin
+        rd_seq_q <= rd_seq_q + seq_t'($countones(uop_o.valid));
+      end
+    end
+  end
+
+  // WATCHED MICRO-OP
+  // One micro-op number is watched per run of the queue. The proof script turns the
+  // undriven number into a free constant, and simulation draws a new one after every
+  // reset and redirect.
+  logic     watch_valid_q;
+  cfe_uop_t watch_uop_q;
+
+  seq_t watch_seq_q;
+
+`ifndef FORMAL
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || redirect_i.valid) begin
+      watch_seq_q <= seq_t'($urandom_range(0, 3 * DeliverW));
+    end
+  end
+`endif
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_valid_q <= 1'b0;
+      watch_uop_q   <= '0;
+    end else if (redirect_i.valid) begin
+      watch_valid_q <= 1'b0;
+    end else if (rollback && (watch_seq_q >= routine_start_q)) begin
+      watch_valid_q <= 1'b0;
+    end else begin
+      for (int unsigned k = 0; k < DeliverW; k++) begin
+        if (wr_lanes[k] && (wr_seq_q + seq_t'(k) == watch_seq_q)) begin
+          watch_valid_q <= 1'b1;
+          watch_uop_q   <= wr_uop[k];
+        end
+      end
+    end
+  end
+
+  // The proof compares one tag bit, which is enough with a free watched number because
+  // the solver can give the watched micro-op the only set bit. The stored micro-op then
+  // falls out of the model except for that bit.
+  function automatic logic same_uop(cfe_uop_t seen, cfe_uop_t written);
+`ifdef FORMAL
+    return seen.imm[0] == written.imm[0];
+`else
+    return seen == written;
+`endif
+  endfunction
+
+  // DELIVERED MICRO-OPS
+  logic [DeliverW-1:0] lane_hidden;  // delivered before it was written or while hidden
+  logic [DeliverW-1:0] lane_wrong;  // watched number delivered with other contents
+  logic                write_gap;  // written lanes do not form a prefix
+
+  always_comb begin
+    lane_hidden = '0;
+    lane_wrong  = '0;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (uop_o.valid[k] && uop_ready_i) begin
+        lane_hidden[k] = (rd_seq_q + seq_t'(k)) >= visible_end;
+        lane_wrong[k] = watch_valid_q && (rd_seq_q + seq_t'(k) == watch_seq_q)
+            && !same_uop(uop_o.uop[k], watch_uop_q);
+      end
+    end
+    write_gap = ((({1'b0, wr_lanes} + 1'b1) & {1'b0, wr_lanes}) != '0);
+  end
+
+  // ASSERTIONS
+  a_uq_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_wrong == '0);
+
+  a_uq_only_visible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_hidden == '0);
+
+  a_uq_write_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_gap);
+
+  a_uq_no_stall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_i.valid || (rd_seq_q == visible_end) || uop_o.valid[0]);
+
+endmodule
+
+bind cfe_uop_queue cfe_uop_queue_props #(
+    .Cfg(Cfg)
+) u_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .redirect_i (redirect_i),
+    .flush_i    (flush_i),
+    .uc_valid_i (uc_valid_i),
+    .uc_group_i (uc_group_i),
+    .uc_ready_o (uc_ready_o),
+    .dec_valid_i(dec_valid_i),
+    .dec_group_i(dec_group_i),
+    .dec_ready_o(dec_ready_o),
+    .seq_valid_i(seq_valid_i),
+    .seq_group_i(seq_group_i),
+    .seq_ready_o(seq_ready_o),
+    .uop_o      (uop_o),
+    .uop_ready_i(uop_ready_i),
+    .released_q (released_q)
+);

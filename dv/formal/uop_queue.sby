@@ -1,0 +1,31 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 6
+cover: mode cover
+cover: depth 8
+
+[engines]
+prove: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS --top cfe_fv_uop_queue cfe_pkg.sv cfe_fv_pkg.sv cfe_fifo.sv cfe_uop_queue.sv cfe_uop_queue_props.sv cfe_fv_uop_queue.sv
+setundef -anyconst
+prep -top cfe_fv_uop_queue
+flatten
+memory_map
+opt -fast
+splitcells
+opt_clean
+
+[files]
+../../rtl/pkg/cfe_pkg.sv
+../../rtl/common/cfe_fifo.sv
+cfe_fv_pkg.sv
+../../rtl/uop/cfe_uop_queue.sv
+cfe_uop_queue_props.sv
+cfe_fv_uop_queue.sv
