@@ -107,7 +107,7 @@ module cfe_fv_ftq
   assign p2_idx = p1_idx_q;
 
   // ENVIRONMENT
-  // Commits move forward, and no redirect names a block older than the last commit. Only fetched blocks are delivered, a block commits once delivery has moved to a
+  // Commits move forward, and no redirect names a block older than the last commit, and neither delivery nor pre-decode names a committed one. Only fetched blocks are delivered, a block commits once delivery has moved to a
   // younger block, and pre-decode
   // redirects only blocks that are not yet delivered past. A commit never meets a
   // pending pre-decode redirect, because that redirect puts the delivered blocks after
@@ -140,7 +140,8 @@ module cfe_fv_ftq
     end
     assume (!p2_valid_i || (p1_wrote_q && !kill));
     assume (!deliver_i.valid || (deliver_i.ftq_idx < FtqIdxW'(Cfg.ftq_entries)
-        && age(deliver_i.ftq_idx) < fetched && age(deliver_i.ftq_idx) + 1'b1 >= delivered));
+        && age(deliver_i.ftq_idx) < fetched && age(deliver_i.ftq_idx) + 1'b1 >= delivered
+        && age(deliver_i.ftq_idx) >= committed));
     assume (!deliver_i.valid || (deliver_i.end_byte >= 6'd2 && deliver_i.end_byte <= 6'd34));
     assume (!commit_i.valid || (age(commit_i.ftq_idx) + 1'b1 < delivered));
     assume (!commit_i.valid || (age(commit_i.ftq_idx) + 1'b1 >= committed));
@@ -148,6 +149,8 @@ module cfe_fv_ftq
     assume (!commit_i.valid || !(u_dut.pd_held_q.valid || pd_redirect_i.valid || uc_redirect_i.valid));
     assume (!commit_i.valid || !redirect_i.valid || (age(commit_i.ftq_idx) <= age(redirect_i.ftq_idx)));
     assume (!pd_redirect_i.valid || (age(pd_redirect_i.ftq_idx) + 1'b1 >= delivered));
+    assume (!pd_redirect_i.valid || (age(pd_redirect_i.ftq_idx) >= committed));
+    assume (!uc_redirect_i.valid || (age(uc_redirect_i.ftq_idx) >= committed));
     assume (!deliver_i.valid || !pd_redirect_i.valid || (age(deliver_i.ftq_idx) <= age(pd_redirect_i.ftq_idx)));
     assume (!deliver_i.valid || !uc_redirect_i.valid || (age(deliver_i.ftq_idx) <= age(uc_redirect_i.ftq_idx)));
     assume (!deliver_i.valid || !u_dut.pd_held_q.valid || (age(deliver_i.ftq_idx) <= age(u_dut.pd_held_q.ftq_idx)));

@@ -28,8 +28,9 @@ module cfe_uop_queue_props
   typedef logic [SeqW-1:0] seq_t;
 
   // WRITTEN MICRO-OPS
-  // Micro-ops are numbered in write order from the last redirect. A rollback takes the
-  // count back to the first micro-op of the hidden routine.
+  // Micro-ops are numbered in write order from the last redirect, modulo 256, which is
+  // far more than the queue holds. A rollback takes the count back to the first
+  // micro-op of the hidden routine.
   logic                             take_uc;
   logic                             take_dec;
   logic                             take_seq;
@@ -138,7 +139,7 @@ module cfe_uop_queue_props
       watch_uop_q   <= '0;
     end else if (redirect_i.valid) begin
       watch_valid_q <= 1'b0;
-    end else if (rollback && (watch_seq_q >= routine_start_q)) begin
+    end else if (rollback && (seq_t'(watch_seq_q - routine_start_q) < seq_t'(wr_seq_q - routine_start_q))) begin
       watch_valid_q <= 1'b0;
     end else begin
       for (int unsigned k = 0; k < DeliverW; k++) begin
@@ -171,7 +172,7 @@ module cfe_uop_queue_props
     lane_wrong  = '0;
     for (int unsigned k = 0; k < DeliverW; k++) begin
       if (uop_o.valid[k] && uop_ready_i) begin
-        lane_hidden[k] = (rd_seq_q + seq_t'(k)) >= visible_end;
+        lane_hidden[k] = seq_t'(k) >= seq_t'(visible_end - rd_seq_q);
         lane_wrong[k] = watch_valid_q && (rd_seq_q + seq_t'(k) == watch_seq_q)
             && !same_uop(uop_o.uop[k], watch_uop_q);
       end

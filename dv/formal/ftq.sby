@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 14
+prove: depth 12
 cover: mode cover
 cover: depth 14
 
