@@ -16,6 +16,7 @@ endif
 # Both the test run and the report must finish before the target gives its verdict.
 coverage: programs
 	rm -rf $(COV_BUILD)/tb/cov $(COV_BUILD)/unit/*/logs
+	mkdir -p $(COV_BUILD)/tb/cov
 	rc=0; \
 	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) PROG_DIR=$(PROG_DIR) \
 	  VL_SIM='$(VL_SIM) $(COV_FLAGS)' || rc=1; \

@@ -6,3 +6,8 @@ dv/tb/cfe_ptw_bfm.sv
 dv/tb/cfe_apb_bfm.sv
 dv/tb/cfe_backend_bfm.sv
 dv/tb/cfe_tb_top.sv
+dv/formal/cfe_uop_queue_props.sv
+dv/formal/cfe_icache_mshr_props.sv
+dv/formal/cfe_ftq_props.sv
+dv/tb/cfe_tb_cover.sv
+dv/tb/cfe_tb_subset.sv
