@@ -763,3 +763,219 @@ it.
 row's unit test and runs it. The fault is caught when the test fails, including
 by an assertion or the testbench's cycle watchdog. A build failure or a time-out
 is not a catch. Two rows are waived, each with its reason in the table.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and every unit testbench again with
+Verilator line, branch and user coverage (``--coverage-line --coverage-user``, no
+toggle coverage) in ``build/cov``, runs the whole test list there as ``make test``
+does, merges the databases with ``verilator_coverage`` into
+``build/cov/coverage.dat`` and checks them with ``dv/scripts/cov_report.py``. It
+prints the test results, the measured targets and a table with the line and branch
+figures of every RTL file, then one ``COVERAGE`` line per figure. The target fails
+when a test outside the known failures fails, when the line or the branch figure over
+the whole RTL is below 90%, or when a cover point is missed or absent from the
+database.
+
+A Verilator line point stands for one block of statements, and a branch point for
+one arm of an ``if`` or ``case``. A point counts once however many instances hold
+it. Coverage does not change what the design does or the testbench's random draws, so
+the build in ``build/cov`` also serves as the test run in CI.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cover/exclusions.txt`` lists every exclusion with its reason. A line names a
+file pattern, a line range and the reason. Reachable code is never excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Files
+     - Lines
+     - Reason
+   * - every RTL file
+     - from the ``// ASSERTIONS`` marker to the end
+     - assertion-only code, left out of synthesis
+   * - ``cfe_ucode_rom.sv``
+     - all
+     - generated ROM table, one case arm per ROM row
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties in modules bound into the
+design: ``cfe_tb_cover`` into ``cfe_ifu_top`` and ``cfe_tb_cover_apb`` into
+``cfe_patch_apb``, which the sequencer unit test also compiles. ``dv/cover/points.txt``
+lists the names that the report must find hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Case
+   * - ``c_KIND_STATE``
+     - each redirect kind (``mispredict``, ``exception``, ``fence_i``, ``sfence``,
+       ``resume``) in each pipeline state: ``stream`` and ``build`` (queue delivery
+       mode), ``seq`` (sequencer running), ``commit`` (patch commit pending) and
+       ``fill`` (a micro-op cache fill entering or in the write pipeline)
+   * - ``c_uq_full``, ``c_uq_empty``, ``c_ftq_full``, ``c_ftq_empty``,
+       ``c_mshr_all_busy``
+     - full and empty queues, every miss register busy
+   * - ``c_pslverr_nonsecure``, ``_partial``, ``_read_only``, ``_unmapped``,
+       ``_staging``, ``_second_commit``
+     - every PSLVERR case of the patch port, each error counted under its first cause
+   * - ``c_fault_access``, ``c_fault_page``, ``c_fault_illegal``,
+       ``c_fault_access_upper``, ``c_fault_page_upper``
+     - every fault kind delivered to rename, on the instruction and on the upper half
+       of a straddler
+   * - ``c_walk_page_fault``, ``c_walk_access_fault``, ``c_bus_error``
+     - page and access faults from the walker, an error beat from the L2
+   * - ``c_straddler_itlb_miss``
+     - a 32-bit instruction at the end of a page delivered after a walk for the next
+       page
+   * - ``c_commit_midflight``
+     - a ``COMMIT`` write while the sequencer runs a routine
+   * - ``c_fence_i_cached``
+     - ``fence.i`` after micro-op cache hits
+   * - ``c_redirect_fill``
+     - a redirect in the cycle of a micro-op cache fill
+   * - ``c_ras_overflow_nested``
+     - a return mispredict within 256 cycles of another, once the committed call
+       depth has passed the return stack size
+   * - ``c_enc_divert_cached``
+     - a patched micro-op delivered while an encoding match is active, after micro-op
+       cache hits before the swap
+
+Subset checker
+~~~~~~~~~~~~~~
+
+``cfe_tb_subset`` is bound into ``cfe_ifu_top`` and runs in every top-level test. It
+keeps the tag of every instruction cache line as it is filled, and for every micro-op
+cache way the tags that its source lines had when the way was written. Every cycle,
+every valid way with a valid source line must find that line valid in the instruction
+cache with the same tag. A way that outlives a back-invalidation, or a fill written
+after its source line was replaced, fails the assertion ``a_uc_subset_of_ic``.
+
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys, up to three
+at a time (``FORMAL_JOBS``), and prints one ``FORMAL`` line per proof. The target fails
+when any task of a proof ends in anything but a pass, so a failed assertion, an
+unreached cover statement, a time-out or an error all fail it. The logs and
+counterexample traces are in ``build/formal``.
+
+Each proof has a harness ``cfe_fv_UNIT`` that instantiates the unit at the small
+configuration (``CfeSmallCfg``), leaves its inputs free and constrains them only as
+its neighbours do. The properties live in a module ``cfe_UNIT_props`` of their own,
+which is bound into the unit by a ``bind`` at the end of its file. The same file is
+compiled into the top-level testbench, so every property also runs in every
+top-level test at the full configuration. A property is one clocked expression
+with ``disable iff`` on reset, which Yosys reads through ``read_slang`` and Verilator
+runs as concurrent SVA. The few internal signals a property needs are connected in
+that ``bind`` and nowhere else.
+
+The proofs are bounded model checks with the ``abc bmc3`` engine. A bounded proof
+shows that no assertion fails in the first N cycles after reset, for every input
+sequence that meets the harness constraints. Each proof also has a cover task
+(``smtbmc``) that must reach named states within its own depth, so that the
+constraints are known to leave the interesting cases open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Properties
+     - Depth
+     - Cover task reaches
+   * - ``uop_queue``
+     - ``a_uq_in_order``, ``a_uq_only_visible``, ``a_uq_write_prefix``,
+       ``a_uq_no_stall``
+     - 7 cycles
+     - rollback under backpressure, early release of a long routine, full queue
+   * - ``ftq``
+     - ``a_ftq_pointer_order``, ``a_ftq_fetch_in_order``,
+       ``a_ftq_resume_from_entry``, ``a_ftq_write_after_entry``
+     - 12 cycles
+     - held mispredict and resume redirects, full FTQ
+   * - ``icache_mshr``
+     - ``a_ic_id_unique``, ``a_ic_id_owned``, ``a_ic_fill_line``,
+       ``a_ic_miss_bound``
+     - 20 cycles
+     - a fill with data, a fill with a bus error
+
+Micro-op queue
+~~~~~~~~~~~~~~
+
+The harness numbers every micro-op written into the queue, modulo 256, from the last
+back-end redirect. One number is watched. The proof leaves it free (the script turns
+the undriven register into a constant of any value) and simulation draws a new one
+after every reset and redirect. When the watched micro-op is handed to rename, it
+must sit in the lane that its number gives and carry the contents it was written
+with. Because the number is free, this covers every micro-op, so nothing is lost,
+duplicated or reordered. A fetch-side flush that finds a routine open and not yet
+released takes the count back to the routine's first micro-op, and the routine's
+micro-ops must never reach rename. Rename must also see a micro-op in lane 0
+whenever a visible one is waiting.
+
+The proof gives each micro-op a free tag bit and free steering fields (placeholder,
+``last``, ``serialize``, fault, FTQ index) and compares only the tag, which is enough
+with a free watched number. Simulation compares the whole micro-op. The groups from
+the micro-op cache, decode and the sequencer are valid prefixes, and a placeholder only
+ends its group.
+
+FTQ
+~~~
+
+The commit, train, goal (one past the youngest commit) and write pointers must stay in
+that order, with at most ``ftq_entries`` entries between commit and write, and the fetch
+pointer must lie between commit and write outside the flush cycle. A back-end redirect
+on an entry that the FTQ holds must restart fetch at its target (taken branch, fence,
+resume) or right behind the redirecting instruction in the entry's window, computed
+from the start address that P1 wrote. The write pointer must then point right behind
+that entry. An exception must not restart fetch.
+
+The harness keeps the FTQ's neighbours honest, and each constraint is what the core
+guarantees:
+
+- P2 names the block that P1 wrote in the cycle before, unless it was killed.
+- Only fetched blocks are delivered, with an end byte of 2 to 34.
+- A block commits once delivery has moved to a younger block, and commits move
+  forward.
+- No redirect names a block older than the last commit. A commit never names a
+  block younger than a redirect in the same cycle or a pending pre-decode redirect.
+- Pre-decode and the micro-op cache redirect only blocks that are neither delivered
+  past nor committed, and no younger block is delivered while such a redirect is
+  raised or held.
+
+The harness reads the FTQ's commit, fetch, goal and delivery-point registers to state
+these constraints. The patch restart and pre-decode redirects are left free but are
+not checked for their resume address.
+
+Instruction cache miss registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst goes out on an AXI ID only while no burst on that ID is in flight, and only
+for a miss register that is open (the ID is the register index). Every fill must carry
+the tag and set of the miss that was allocated, the error flag of its beats, and the
+two beats in wrap order. The harness slave holds ``ARREADY`` low for at most one cycle
+in a row and returns each beat of a burst within two cycles of the address or the
+previous beat, with errors at random. With that slave, every accepted miss gets its
+line or its error within 8 cycles of its allocation. The bound is tight, because 7
+cycles fail. Simulation runs the same checks with a bound of 1,024 cycles, because the
+L2 model's slow lines take 400 cycles.
+
+Not proved
+~~~~~~~~~~
+
+- The micro-op cache properties (no valid way names a back-invalidated line, and a
+  fill whose source line was invalidated is never written) and the patch commit
+  properties (no routine mixes two generations, the swap waits for a drained
+  boundary) have no proof. Simulation checks the micro-op cache against the
+  instruction cache every cycle with the subset checker below, and the back-end
+  model checks generations on every delivered micro-op.
+- No proof is unbounded. Depths beyond those in the table took more than ten
+  minutes on this machine.

@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 6
+prove: depth 7
 cover: mode cover
 cover: depth 8
 
