@@ -15,7 +15,7 @@ endif
 
 # Both the test run and the report must finish before the target gives its verdict.
 coverage: programs
-	rm -rf $(COV_BUILD)/tb/cov $(COV_BUILD)/unit/*/logs
+	rm -rf $(COV_BUILD)/tb/cov $(COV_BUILD)/unit/*/coverage.dat
 	mkdir -p $(COV_BUILD)/tb/cov
 	rc=0; \
 	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) PROG_DIR=$(PROG_DIR) \
@@ -25,7 +25,7 @@ coverage: programs
 
 coverage-report:
 	verilator_coverage --write $(COV_DATA) \
-	  $(wildcard $(COV_BUILD)/tb/cov/*.dat) $(wildcard $(COV_BUILD)/unit/*/logs/coverage.dat)
+	  $(wildcard $(COV_BUILD)/tb/cov/*.dat) $(wildcard $(COV_BUILD)/unit/*/coverage.dat)
 	$(PYTHON) dv/scripts/cov_report.py --data $(COV_DATA) --rtl $(RTL_F) \
 	  --exclude $(COV_EXCLUDE) --points $(COV_POINTS) --min 90
 

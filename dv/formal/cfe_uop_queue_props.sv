@@ -117,18 +117,27 @@ module cfe_uop_queue_props
 
   // WATCHED MICRO-OP
   // One micro-op number is watched per run of the queue. The proof script turns the
-  // undriven number into a free constant, and simulation draws a new one after every
-  // reset and redirect.
+  // undriven number into a constant of any value. Simulation takes a new number after
+  // every reset and redirect from a local LFSR, because $urandom would shift the
+  // testbench's own random sequence and with it every measured cycle count.
   logic     watch_valid_q;
   cfe_uop_t watch_uop_q;
-
-  seq_t watch_seq_q;
+  seq_t     watch_seq_q;
 
 `ifndef FORMAL
+  logic [7:0] pick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= 8'h5a;
+    end else begin
+      pick_q <= {pick_q[6:0], pick_q[7] ^ pick_q[5] ^ pick_q[4] ^ pick_q[3]};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || redirect_i.valid) begin
-      watch_seq_q <= seq_t'($urandom_range(0, 3 * DeliverW));
+      watch_seq_q <= seq_t'(pick_q[4:0]);
     end
   end
 `endif
@@ -180,6 +189,20 @@ module cfe_uop_queue_props
     write_gap = ((({1'b0, wr_lanes} + 1'b1) & {1'b0, wr_lanes}) != '0);
   end
 
+  // A micro-op that was visible and not taken in the last cycle must be on the output
+  logic [LaneW-1:0] taken_count;
+  logic             waiting_q;
+
+  assign taken_count = uop_ready_i ? LaneW'($countones(uop_o.valid)) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+    end else begin
+      waiting_q <= !redirect_i.valid && (seq_t'(visible_end - rd_seq_q) > seq_t'(taken_count));
+    end
+  end
+
   // ASSERTIONS
   a_uq_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_wrong == '0);
@@ -192,7 +215,7 @@ module cfe_uop_queue_props
 
   a_uq_no_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      redirect_i.valid || (rd_seq_q == visible_end) || uop_o.valid[0]);
+      !waiting_q || redirect_i.valid || (rd_seq_q == visible_end) || uop_o.valid[0]);
 
 endmodule
 

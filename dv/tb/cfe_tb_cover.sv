@@ -20,18 +20,25 @@ module cfe_tb_cover
     input logic           commit_pending,
     input logic           patch_swap,
     input cfe_enc_match_t [EncMatchN-1:0] enc_match,
-    input logic           uq_full,
-    input logic           uq_empty,
+    input logic [$clog2(Cfg.uop_queue_entries):0] uq_wr_ptr,  // queue pointers with the wrap bit
+    input logic [$clog2(Cfg.uop_queue_entries):0] uq_rd_ptr,
     input logic           ftq_empty,
     input logic           mshr_all_busy,
     input logic           train_valid,
     input cfe_br_e        train_kind        // kind of the trained block's taken transfer
 );
 
-  localparam logic [ApbAddrW-1:0] OffId = 12'h000;
-  localparam logic [ApbAddrW-1:0] OffStatus = 12'h004;
   localparam logic [ApbAddrW-1:0] OffCommit = 12'h008;
   localparam int unsigned NestWindow = 256;  // cycles between the two return mispredicts
+
+  // QUEUE LEVEL
+  logic [$clog2(Cfg.uop_queue_entries):0] uq_used;
+  logic                                   uq_full;
+  logic                                   uq_empty;
+
+  assign uq_used  = uq_wr_ptr - uq_rd_ptr;
+  assign uq_full  = (uq_used == ($clog2(Cfg.uop_queue_entries) + 1)'(Cfg.uop_queue_entries));
+  assign uq_empty = (uq_used == '0);
 
   // PIPELINE STATES
   logic stream;
@@ -98,44 +105,6 @@ module cfe_tb_cover
     end
   end
 
-  // APB ERRORS
-  logic apb_done;
-  logic apb_error;
-  logic err_nonsecure;
-  logic err_partial;
-  logic err_read_only;
-  logic err_second_commit;
-  logic err_staging;
-  logic err_unmapped;
-
-  assign apb_done = apb_req_i.psel && apb_req_i.penable && apb_resp_o.pready;
-  assign apb_error = apb_done && apb_resp_o.pslverr;
-
-  // Each error goes to the first cause that applies, in this order
-  always_comb begin
-    err_nonsecure     = 1'b0;
-    err_partial       = 1'b0;
-    err_read_only     = 1'b0;
-    err_second_commit = 1'b0;
-    err_staging       = 1'b0;
-    err_unmapped      = 1'b0;
-    if (apb_error) begin
-      if (apb_req_i.pprot[1]) begin
-        err_nonsecure = 1'b1;
-      end else if (apb_req_i.pwrite && (apb_req_i.pstrb != 4'hf)) begin
-        err_partial = 1'b1;
-      end else if (apb_req_i.pwrite && ((apb_req_i.paddr == OffId) || (apb_req_i.paddr == OffStatus))) begin
-        err_read_only = 1'b1;
-      end else if (apb_req_i.pwrite && commit_pending && (apb_req_i.paddr == OffCommit)) begin
-        err_second_commit = 1'b1;
-      end else if (apb_req_i.pwrite && commit_pending) begin
-        err_staging = 1'b1;
-      end else begin
-        err_unmapped = 1'b1;
-      end
-    end
-  end
-
   // CORNER CASES
   logic enc_active;
   logic commit_write;
@@ -147,7 +116,8 @@ module cfe_tb_cover
   logic [$clog2(NestWindow+1)-1:0] since_ret_miss_q;
   logic ret_mispredict;
 
-  assign commit_write = apb_done && !apb_resp_o.pslverr && apb_req_i.pwrite
+  assign commit_write = apb_req_i.psel && apb_req_i.penable && apb_resp_o.pready
+      && !apb_resp_o.pslverr && apb_req_i.pwrite
       && (apb_req_i.paddr == OffCommit) && apb_req_i.pwdata[0];
   assign ret_mispredict = mispredict && (redirect_i.br_kind == BrRet);
 
@@ -233,13 +203,6 @@ module cfe_tb_cover
   `CFE_COVER(c_ftq_empty, ftq_empty)
   `CFE_COVER(c_mshr_all_busy, mshr_all_busy)
 
-  `CFE_COVER(c_pslverr_nonsecure, err_nonsecure)
-  `CFE_COVER(c_pslverr_partial, err_partial)
-  `CFE_COVER(c_pslverr_read_only, err_read_only)
-  `CFE_COVER(c_pslverr_unmapped, err_unmapped)
-  `CFE_COVER(c_pslverr_staging, err_staging)
-  `CFE_COVER(c_pslverr_second_commit, err_second_commit)
-
   `CFE_COVER(c_fault_access, fault_access)
   `CFE_COVER(c_fault_page, fault_page)
   `CFE_COVER(c_fault_illegal, fault_illegal)
@@ -279,8 +242,8 @@ bind cfe_ifu_top cfe_tb_cover #(
     .commit_pending(commit_pending),
     .patch_swap   (patch_swap),
     .enc_match    (enc_match),
-    .uq_full      (u_uop_queue.used == $bits(u_uop_queue.used)'(Cfg.uop_queue_entries)),
-    .uq_empty     (u_uop_queue.used == '0),
+    .uq_wr_ptr    (u_uop_queue.wr_ptr_q),
+    .uq_rd_ptr    (u_uop_queue.rd_ptr_q),
     .ftq_empty    (u_ftq.count == '0),
     .mshr_all_busy(!u_icache.mshr_free_valid),
     .train_valid  (pred_train.valid),

@@ -1,0 +1,1 @@
+dv/tb/cfe_tb_cover_apb.sv
