@@ -859,6 +859,16 @@ cache with the same tag. A way that outlives a back-invalidation, or a fill writ
 after its source line was replaced, fails the assertion ``a_uc_subset_of_ic``.
 
 
+Patch commit checks
+~~~~~~~~~~~~~~~~~~~
+
+``cfe_tb_patch_check`` is bound into ``cfe_ifu_top`` as well. The swap must come in
+the cycle after the queue raised its commit boundary, or with a back-end redirect
+(``a_swap_at_boundary``), and the boundary must find the sequencer idle
+(``a_boundary_drained``). Every micro-op after the first of an instruction must carry
+the generation of the one before it (``a_one_generation``), so no routine is delivered
+with words from two images.
+
 Formal proofs
 -------------
 
@@ -975,7 +985,7 @@ Not proved
   fill whose source line was invalidated is never written) and the patch commit
   properties (no routine mixes two generations, the swap waits for a drained
   boundary) have no proof. Simulation checks the micro-op cache against the
-  instruction cache every cycle with the subset checker below, and the back-end
-  model checks generations on every delivered micro-op.
+  instruction cache every cycle with the subset checker, and the patch commit with
+  the patch commit checks above and the back-end model.
 - No proof is unbounded. Depths beyond those in the table took more than ten
   minutes on this machine.

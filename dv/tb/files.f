@@ -12,3 +12,4 @@ dv/formal/cfe_ftq_props.sv
 dv/tb/cfe_tb_cover.sv
 dv/tb/cfe_tb_cover_apb.sv
 dv/tb/cfe_tb_subset.sv
+dv/tb/cfe_tb_patch_check.sv
