@@ -841,6 +841,8 @@ lists the names that the report must find hit.
      - ``fence.i`` after micro-op cache hits
    * - ``c_redirect_fill``
      - a redirect in the cycle of a micro-op cache fill
+   * - ``c_back_inval_live``
+     - an instruction cache fill that back-invalidates a valid micro-op cache way
    * - ``c_ras_overflow_nested``
      - a return mispredict within 256 cycles of another, once the committed call
        depth has passed the return stack size

@@ -216,6 +216,7 @@ module cfe_tb_cover
   `CFE_COVER(c_commit_midflight, commit_write && seq_busy)
   `CFE_COVER(c_fence_i_cached, fence_i && uc_hit_seen_q)
   `CFE_COVER(c_redirect_fill, redirect_i.valid && fill_busy)
+  `CFE_COVER(c_back_inval_live, events_o.uc.back_inval)
   `CFE_COVER(c_ras_overflow_nested, ret_mispredict && ras_deep_q && (since_ret_miss_q < NestWindow))
   `CFE_COVER(c_enc_divert_cached, patched_from_uc && enc_active && uc_hit_before_swap_q)
 
