@@ -15,8 +15,13 @@ instruction cache data arrays.
    * - Module
      - Contents
    * - ``cfe_uop_cache``
-     - front end, tag and data arrays, valid bits and source lines, lookup (S1),
-       data stage (S2), fill write, back-invalidation, flash invalidation
+     - front end, lookup and decision (S1), instruction cache requests, epoch and
+       flash invalidation
+   * - ``cfe_uc_store``
+     - tag and data arrays, valid bits and source lines, replacement, fill write
+       and back-invalidation
+   * - ``cfe_uc_stream``
+     - data stage (S2), microcode starts and the check of a predicted-taken end
    * - ``cfe_uc_fill_buffer``
      - assembly of decode's fill groups into one line group per window
    * - ``cfe_uc_compact``
@@ -49,7 +54,7 @@ returns at 0x0a and another one that starts at 0x10 of the same window.
      - 64 x 122 bits
      - ``cfe_ram_1p``
    * - Data, one RAM per way
-     - 64 x 8 micro-ops (1,752 bits)
+     - 64 x 8 stored micro-ops (984 bits)
      - ``cfe_ram_1p``, only the ways of the hit group are enabled
    * - Valid bits
      - 64 x 8
@@ -61,10 +66,14 @@ returns at 0x0a and another one that starts at 0x10 of the same window.
      - 64 x 8
      - flops, reset
 
-A cached micro-op is stored whole. The fields that belong to the fetch block
-(``pc``, ``ftq_idx``, ``pred_taken``, ``pred_target``) are rewritten from the
-current block when the micro-op is streamed, so a cached window serves any block
-that enters it. A microcoded instruction takes one slot that holds its
+A cached micro-op is stored as ``cfe_uop_store_t`` (123 bits), which leaves out
+the ``pc`` and ``pred_target`` of ``cfe_uop_t`` (219 bits). The fill buffer
+packs each micro-op as it arrives, and S2 unpacks it. The ``pc`` follows from
+the window and the slot, and ``ftq_idx``, ``pred_taken`` and ``pred_target``
+are taken from the current block, so a cached window serves any block that
+enters it. Under ``SYNTHESIS`` the data RAM of a way maps to 4 macros of
+64x256 instead of 7, so the data takes 32 macros instead of 56, and the fill
+buffer's two entries hold 4,608 fewer flops. A microcoded instruction takes one slot that holds its
 ``UnitUcode`` placeholder (``imm`` is the instruction, ``aux[11:0]`` the entry
 address).
 
@@ -158,6 +167,13 @@ instruction cache with its ``pc`` moved past a carried halfword. The matching
 ways are found from the tags alone, and assertions check that they form exactly
 one group and that the groups of one window never overlap.
 
+The S1 decision feeds the data RAM enables and ``fetch_ready_o`` in the same
+cycle, so two measures keep it short. The block's context (privilege, regime
+and ASID) is captured from ``csr_i`` when the block is accepted, so the tag
+compare starts from flops. The per-slot predicates (start hit, covered end, end
+inside a fused pair, selected slots) are formed for every way in parallel with
+the tag compare, which then only selects among them.
+
 The compaction buffer holds a carry of up to 7 micro-ops and reads the packet in
 S2 directly from the data RAM outputs, which hold while S2 waits. Each cycle it
 takes the carry and then the packet, cuts after the last whole instruction within
@@ -200,7 +216,8 @@ buffer has an assembling entry and a write entry.
   moves to the write entry if that is free, and is dropped otherwise.
 * The entry dies when a group has ``installed`` = 0, ``cacheable`` = 0 or
   another epoch, when it needs more than 24 slots or a third source line, when a
-  back-invalidation matches one of its source lines, and at a flash.
+  back-invalidation matches one of its source lines, at a flash, and when its
+  epoch age reaches 16 (see `Epoch age`_).
 * A flush or back-end redirect drops an assembling entry that is inside a
   block. A whole block survives, because its translation is correct on any
   path.
@@ -218,11 +235,14 @@ without a write, so entries at different offsets of one group do not evict it.
 Replacement state is one recently-used bit per way, set for every way of a hit
 or written group, and cleared in the set when all would be set.
 
-W1 also finds the first instruction of each fused pair. It starts where the
-micro-op before it ends, or 4 bytes back when the pair's head is an ``auipc``
-(``FUSE_AUIPC`` and ``FUSE_CALL`` in the decode table). A fill whose first
-micro-op is another fused pair (``lui`` or ``slli`` may be 16 or 32 bits long)
-has no known start and is not written.
+W1 also finds the first instruction of each fused pair, because a fused
+micro-op carries the slot of the pair's second instruction. Inside a fill the
+pair starts where the micro-op before it ends. For the fill's first micro-op,
+decode sends the start of the group's first instruction with every group
+(``start_slot``), and the fill buffer keeps it with the entry. Any pair of the
+fusion list can therefore head a group, whatever the lengths of its two
+instructions. The fill buffer also compares ``start_slot`` with the end of the
+assembled block when it appends a block of the same window.
 
 Invalidation
 ------------
@@ -238,9 +258,32 @@ Invalidation
   pre-decode or decode, where no buffered fill can see the invalidation. Its
   fill carries the older epoch and is not written.
 
-The epoch is 4 bits, so a fill that stays in flight across 16 such steps could
-be taken as current. Decode would have to hold a window for that long while the
-instruction cache installs 16 lines.
+Epoch age
+~~~~~~~~~
+
+The epoch is 4 bits and comes round again after 16 steps. A window held in
+decode across 16 steps (rename stalls decode while prefetches and misses keep
+installing lines) would carry a current epoch again, and its stale micro-ops
+would be written. We therefore bound the number of steps a fill can have seen
+and drop the fill when the bound reaches 16.
+
+* The front end keeps ``age_q``, an upper bound on the epoch steps since the
+  oldest window in the build path left the instruction cache. It saturates at
+  16.
+* ``age_q`` returns to 0 when the build path is flushed (``flush_i``) or has
+  drained (the same drain check as the delivery mode, below).
+* Otherwise it is refreshed by a marked block. The first block sent to the
+  instruction cache while no mark is pending becomes the mark, and counts the
+  steps from the cycle it is sent. When ``deliver_i`` reaches the mark's end,
+  every window still in flight belongs to a younger block, so ``age_q`` takes
+  the mark's count and the next block sent becomes the new mark.
+* Each fill buffer entry keeps its own count. It takes ``age_q`` when a group
+  arrives (the larger of the two when appending) and steps with the epoch. An
+  entry whose count reaches 16 dies, and the write entry is only requested
+  while its count is below 16 (assertion ``a_no_worn_fill``).
+
+In steady build mode the bound is refreshed at every mark, so fills are lost
+only when 16 lines are installed while one block crosses the build path.
 
 Order of colliding requests
 ---------------------------
@@ -520,6 +563,54 @@ every block of this phase must stream from the cache. With one group per
 window, as the cache was first built, 131 of the 214 blocks of this phase went
 to the instruction cache and the test failed.
 
+After the random run the testbench resets the cache and runs directed tests
+that drive the ports and check the fill and lookup events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - Epoch wrap
+     - A block goes to the instruction cache and decode is held. The window's
+       line and then other lines are back-invalidated (0, 16, 17 and 32 in
+       all), and the fill arrives with the epoch of its read.
+     - No write and a miss with 16 and 32, a write and a hit with none, no
+       write with 17.
+   * - Back-invalidation of a buffered fill
+     - The first group of a fill arrives, and its line is back-invalidated 2 or
+       1 cycles before, in the same cycle or 1 or 2 cycles after.
+     - No write, and the next lookup misses.
+   * - Straddler with two epochs
+     - The two groups of one fill carry epochs one step apart, in either order.
+     - No write, and the next lookup misses.
+   * - Flash against a complete fill
+     - fence.i, sfence.vma or a patch swap 0 to 5 cycles after the fill.
+     - No write up to 3 cycles, a miss afterwards, and one epoch step.
+   * - Halt after a stream redirect
+     - A hit whose predicted-taken end holds an ALU instruction, with the next
+       block offered.
+     - A redirect, then no block accepted or looked up until the flush.
+   * - Branch at the block end
+     - A hit that ends on its branch.
+     - The block streams and raises no redirect.
+   * - Flush with an empty front end
+     - A flush after a streamed block has left.
+     - No micro-op after the flush.
+   * - Fused pair at the head of a fill
+     - A fill that begins with c.slli and c.srli, or with lui and addi.
+     - The fill is written, and a block that starts at the pair hits.
+
+Throughout the directed tests, ``events_o.back_inval`` must never be set in a
+cycle without ``binv_i``.
+
+The eight micro-op cache rows of the mutant table are killed by this test. Row
+25 revives an assembling fill whose line is back-invalidated. The epoch step
+of that back-invalidation drops the fill anyway, so the mutant changes no
+output, and it is caught by the assertion ``a_binv_kills_assembly`` in the fill
+buffer, which states the source-line rule on its own.
+
 For the queue, the checks are program order without loss or duplicates across
 flushes mid-routine and back-end redirects, the P2 rule, no write after a
 serializing or fault micro-op or after the commit boundary, the source of each
@@ -534,16 +625,18 @@ from their slot.
    * - Run (40,000 cycles, seed 1)
      - Result
    * - Cache blocks, streamed micro-ops, build blocks
-     - 14,807, 25,570, 9,742
+     - 14,865, 27,060, 9,484
    * - Pair phase: blocks after warm-up, blocks sent to the instruction cache
      - 749, 0
    * - Fill groups, back-invalidations, flashes
-     - 12,398, 1,111, 81
+     - 11,676, 1,130, 83
    * - Stream redirects, microcode starts, fill and lookup clashes on one set
-     - 63, 721, 128
+     - 62, 747, 167
    * - Queue (20,000 cycles): micro-ops delivered, boundaries, redirects,
        fetch-side flushes
-     - 55,423, 69, 303, 356
+     - 53,297, 75, 344, 378
+   * - Directed tests
+     - 34 runs, no error
    * - Errors
      - none, PASS
 
@@ -582,9 +675,9 @@ that depend most on this unit were:
    * - Measurement
      - Result
    * - Rate, ``loop_alu`` and ``loop_hash``
-     - 7.35 and 7.30 micro-ops per cycle, 99.9% and 99.6% from the cache
+     - 7.35 and 7.30 micro-ops per cycle, 99.9% and 99.5% from the cache
    * - Rate, ``loop_matrix``
-     - 6.27 micro-ops per cycle, 99.3% from the cache
+     - 6.32 micro-ops per cycle, 99.4% from the cache
    * - Redirect to first micro-op on a cache hit
      - mean 6.0 to 6.2 cycles, worst 10 (target 9 missed in the worst case)
    * - Redirect to first micro-op on a cache miss

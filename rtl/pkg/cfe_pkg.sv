@@ -226,6 +226,7 @@ package cfe_pkg;
     logic [GenW-1:0] gen;
   } cfe_uop_store_t;
 
+  // verilator lint_off UNUSEDSIGNAL
   function automatic cfe_uop_store_t cfe_uop_pack(cfe_uop_t uop);
     cfe_uop_store_t stored;
     stored.unit        = uop.unit;
@@ -283,6 +284,7 @@ package cfe_pkg;
     uop.gen         = stored.gen;
     return uop;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   typedef struct packed {
     logic [SeqLanes-1:0] valid;  // valid prefix
@@ -489,6 +491,7 @@ package cfe_pkg;
   typedef struct packed {
     cfe_uop_group_t     group;
     logic [VaW-1:5]     window;
+    logic [SlotW-1:0]   start_slot;   // start halfword of the group's first instruction
     logic               block_first;  // group holds the block's first instruction
     logic               block_last;   // group holds the block's last instruction
     logic [1:0]         line_valid;

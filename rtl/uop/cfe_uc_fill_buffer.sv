@@ -4,27 +4,30 @@ module cfe_uc_fill_buffer
 #(
     parameter int unsigned Slots = 24  // micro-ops in one line group
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  cfe_csr_t                           csr_i,
-    input  logic                               flush_i,
-    input  logic                               flash_i,
-    input  logic         [         EpochW-1:0] epoch_i,
-    input  cfe_binv_t                          binv_i,
-    input  logic                               dec_idle_i,
-    input  logic                               fill_valid_i,
-    input  cfe_uc_fill_t                       fill_i,
-    output logic                               req_valid_o,
-    output logic         [            VaW-1:5] req_window_o,
-    output logic         [          AsidW-1:0] req_asid_o,
-    output logic                               req_translated_o,
-    output cfe_priv_e                          req_priv_o,
-    output cfe_uop_t     [          Slots-1:0] req_uop_o,
-    output logic         [$clog2(Slots+1)-1:0] req_count_o,
-    output logic         [                1:0] req_line_valid_o,
-    output cfe_line_id_t [                1:0] req_line_o,
-    output logic         [                5:0] req_end_byte_o,
-    input  logic                               req_done_i
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  cfe_csr_t                             csr_i,
+    input  logic                                 flush_i,
+    input  logic                                 flash_i,
+    input  logic           [         EpochW-1:0] epoch_i,
+    input  logic                                 step_i,
+    input  logic           [           EpochW:0] age_i,
+    input  cfe_binv_t                            binv_i,
+    input  logic                                 dec_idle_i,
+    input  logic                                 fill_valid_i,
+    input  cfe_uc_fill_t                         fill_i,
+    output logic                                 req_valid_o,
+    output logic           [            VaW-1:5] req_window_o,
+    output logic           [          AsidW-1:0] req_asid_o,
+    output logic                                 req_translated_o,
+    output cfe_priv_e                            req_priv_o,
+    output cfe_uop_store_t [          Slots-1:0] req_uop_o,
+    output logic           [$clog2(Slots+1)-1:0] req_count_o,
+    output logic           [                1:0] req_line_valid_o,
+    output cfe_line_id_t   [                1:0] req_line_o,
+    output logic           [                5:0] req_end_byte_o,
+    output logic           [          SlotW-1:0] req_start_o,
+    input  logic                                 req_done_i
 );
 
   localparam int unsigned CntW = $clog2(Slots + 1);
@@ -43,16 +46,18 @@ module cfe_uc_fill_buffer
     logic [1:0]         line_valid;
     cfe_line_id_t [1:0] line;
     logic [EpochW-1:0]  epoch;
+    logic [EpochW:0]    age;          // bound on epoch steps since its oldest window was read
+    logic [SlotW-1:0]   start;        // start halfword of the first instruction
     logic [5:0]         end_byte;
     logic               ended_taken;
   } fill_meta_t;
 
   // ENTRIES
   // The assembling entry takes decode groups. The write entry waits for the array.
-  fill_meta_t             asm_q;
-  cfe_uop_t   [Slots-1:0] asm_uop_q;
-  fill_meta_t             wr_q;
-  cfe_uop_t   [Slots-1:0] wr_uop_q;
+  fill_meta_t                 asm_q;
+  cfe_uop_store_t [Slots-1:0] asm_uop_q;
+  fill_meta_t                 wr_q;
+  cfe_uop_store_t [Slots-1:0] wr_uop_q;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic line_hit(fill_meta_t meta, cfe_binv_t binv);
@@ -66,6 +71,10 @@ module cfe_uc_fill_buffer
     return hit;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [EpochW:0] aged(logic [EpochW:0] age, logic step);
+    return (step && !age[EpochW]) ? age + 1'b1 : age;
+  endfunction
 
   // INCOMING GROUP
   logic [LaneW-1:0] in_count;
@@ -88,7 +97,7 @@ module cfe_uc_fill_buffer
         in_taken = fill_i.group.uop[k].pred_taken;
       end
     end
-    in_first_byte = {1'b0, fill_i.group.uop[0].slot, 1'b0};
+    in_first_byte = {1'b0, fill_i.start_slot, 1'b0};
   end
 
   assign cont_block = asm_q.valid && asm_q.open && !fill_i.block_first
@@ -112,8 +121,8 @@ module cfe_uc_fill_buffer
   assign asm_to_wr = asm_close && wr_free && !flash_i;
 
   // ASSEMBLY
-  fill_meta_t             asm_d;
-  cfe_uop_t   [Slots-1:0] asm_uop_d;
+  fill_meta_t                 asm_d;
+  cfe_uop_store_t [Slots-1:0] asm_uop_d;
 
   always_comb begin
     asm_d     = asm_q;
@@ -133,6 +142,10 @@ module cfe_uc_fill_buffer
         asm_d.translated = (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
         asm_d.priv       = csr_i.priv;
         asm_d.epoch      = fill_i.epoch;
+        asm_d.start      = fill_i.start_slot;
+      end
+      if (age_i > asm_d.age) begin
+        asm_d.age = age_i;
       end
       asm_d.open        = !fill_i.block_last;
       asm_d.end_byte    = in_end_byte;
@@ -146,7 +159,7 @@ module cfe_uc_fill_buffer
       for (int unsigned i = 0; i < Slots; i++) begin
         for (int unsigned k = 0; k < DeliverW; k++) begin
           if ((k < in_count) && (CntW'(i) == asm_d.count + CntW'(k))) begin
-            asm_uop_d[i] = fill_i.group.uop[k];
+            asm_uop_d[i] = cfe_uop_pack(fill_i.group.uop[k]);
           end
         end
       end
@@ -180,6 +193,12 @@ module cfe_uc_fill_buffer
       asm_d.alive = 1'b0;
     end
 
+    // The epoch may have come round since the oldest window was read
+    asm_d.age = aged(asm_d.age, step_i);
+    if (asm_d.age[EpochW]) begin
+      asm_d.alive = 1'b0;
+    end
+
     // A partial block dies on a flush, a whole block survives it.
     if (flush_i && asm_d.open) begin
       asm_d.valid = 1'b0;
@@ -206,7 +225,7 @@ module cfe_uc_fill_buffer
 
   assign wr_alive_now = wr_q.valid && wr_q.alive && !line_hit(
       wr_q, binv_i
-  ) && !flash_i && (wr_q.epoch == epoch_i) && (wr_q.count != '0);
+  ) && !flash_i && (wr_q.epoch == epoch_i) && !wr_q.age[EpochW] && (wr_q.count != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,12 +256,20 @@ module cfe_uc_fill_buffer
   assign req_line_valid_o = wr_q.line_valid;
   assign req_line_o       = wr_q.line;
   assign req_end_byte_o   = wr_q.end_byte;
+  assign req_start_o      = wr_q.start;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   a_done_needs_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_done_i |-> req_valid_o);
+  a_no_worn_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> !wr_q.age[EpochW]);
+  // A back-invalidation of an assembling fill's line kills it, whatever its epoch
+  a_binv_kills_assembly :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) asm_q.valid && line_hit(
+      asm_q, binv_i
+  ) && !(fill_valid_i && !append) |=> !asm_q.alive);
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       asm_q.valid |-> asm_q.count <= CntW'(Slots));
