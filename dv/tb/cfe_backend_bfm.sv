@@ -66,6 +66,7 @@ module cfe_backend_bfm
   bit trap_rvc;
   logic [SlotW-1:0] trap_slot;
   int unsigned trap_resume_ptr;
+  cfe_redirect_t trap_redir;
   pending_t pend;
   bit redirect_now;
   bit discard_prev;
@@ -219,6 +220,7 @@ module cfe_backend_bfm
     if (pend.expect_trap) begin
       cur = CurTrap;
       trap_resume_ptr = pend.next_ptr;
+      trap_redir = pend.redir;
     end
     // The block of a trapping instruction is reported only after the resume that
     // ends the trap-entry routine, because that redirect names it too
@@ -234,6 +236,14 @@ module cfe_backend_bfm
     lat_kind   = pend.redir.kind;
     lat_source = 0;
     pend.valid = 0;
+  endfunction
+
+  // Machine external interrupt, taken in M
+  function automatic void set_interrupt();
+    pend.redir.trap       = cfe_trap_e'(4'd11);
+    pend.redir.trap_intr  = 1'b1;
+    pend.redir.trap_priv  = PrivM;
+    pend.redir.trap_value = '0;
   endfunction
 
   // INSTRUCTION END
@@ -267,6 +277,8 @@ module cfe_backend_bfm
     if (t.cause != NoTrap) begin
       schedule(RedirException, last_uop, rvc, t.pc[VaW-1:0], next_ptr, 1, "trap in trace");
       pend.redir.trap = cfe_trap_e'(t.cause[3:0]);
+      pend.redir.trap_priv = (next_ptr < model.trace.size()) ? model.trace[next_ptr].priv : PrivM;
+      pend.redir.trap_value = t.tval;
       pend.expect_trap = 1;
       trap_cls = cfe_trap_e'(t.cause[3:0]);
       trap_pc = t.pc[VaW-1:0];
@@ -330,9 +342,9 @@ module cfe_backend_bfm
     // Injected events
     if (next_ptr < model.trace.size() && force_next == 1) begin
       schedule(RedirException, last_uop, rvc, next_pc, next_ptr, 0, "forced interrupt");
-      pend.redir.trap = TrapInterrupt;
+      set_interrupt();
       pend.expect_trap = 1;
-      trap_cls = TrapInterrupt;
+      trap_cls = pend.redir.trap;
       trap_pc = next_pc;
       trap_rvc = rvc;
       trap_slot = last_uop.slot;
@@ -345,9 +357,9 @@ module cfe_backend_bfm
       if (rand_range(0, 999) < inject_interrupt_pm) begin
         schedule(RedirException, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
                  "injected interrupt");
-        pend.redir.trap = TrapInterrupt;
+        set_interrupt();
         pend.expect_trap = 1;
-        trap_cls = TrapInterrupt;
+        trap_cls = pend.redir.trap;
         trap_pc = next_pc;
         trap_rvc = rvc;
         trap_slot = last_uop.slot;
@@ -397,7 +409,7 @@ module cfe_backend_bfm
       cur_first = u;
       cur_pred_taken = 0;
       if (cur == CurTrap) begin
-        if (!model.expand_trap(trap_cls, trap_pc, trap_rvc, trap_slot, u.gen, exp_q, why)) begin
+        if (!model.expand_trap(trap_redir, u.gen, exp_q, why)) begin
           fail(why);
           return;
         end
