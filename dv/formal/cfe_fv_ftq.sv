@@ -146,14 +146,18 @@ module cfe_fv_ftq
     assume (!commit_i.valid || (age(commit_i.ftq_idx) + 1'b1 < delivered));
     assume (!commit_i.valid || (age(commit_i.ftq_idx) + 1'b1 >= committed));
     assume (!redirect_i.valid || (age(redirect_i.ftq_idx) + 1'b1 >= committed));
-    assume (!commit_i.valid || !(u_dut.pd_held_q.valid || pd_redirect_i.valid || uc_redirect_i.valid));
+    assume (!commit_i.valid || !(u_dut.u_redirect.pd_held_q.valid || u_dut.u_redirect.pd_rw_q.valid
+        || pd_redirect_i.valid || uc_redirect_i.valid));
     assume (!commit_i.valid || !redirect_i.valid || (age(commit_i.ftq_idx) <= age(redirect_i.ftq_idx)));
     assume (!pd_redirect_i.valid || (age(pd_redirect_i.ftq_idx) + 1'b1 >= delivered));
     assume (!pd_redirect_i.valid || (age(pd_redirect_i.ftq_idx) >= committed));
     assume (!uc_redirect_i.valid || (age(uc_redirect_i.ftq_idx) >= committed));
     assume (!deliver_i.valid || !pd_redirect_i.valid || (age(deliver_i.ftq_idx) <= age(pd_redirect_i.ftq_idx)));
     assume (!deliver_i.valid || !uc_redirect_i.valid || (age(deliver_i.ftq_idx) <= age(uc_redirect_i.ftq_idx)));
-    assume (!deliver_i.valid || !u_dut.pd_held_q.valid || (age(deliver_i.ftq_idx) <= age(u_dut.pd_held_q.ftq_idx)));
+    assume (!deliver_i.valid || !u_dut.u_redirect.pd_held_q.valid
+        || (age(deliver_i.ftq_idx) <= age(u_dut.u_redirect.pd_held_q.ftq_idx)));
+    assume (!deliver_i.valid || !u_dut.u_redirect.pd_rw_q.valid
+        || (age(deliver_i.ftq_idx) <= age(u_dut.u_redirect.pd_rw_q.idx)));
     assume (!uc_redirect_i.valid || (age(uc_redirect_i.ftq_idx) + 1'b1 >= delivered));
   end
 

@@ -13,7 +13,7 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top cfe_fv_uop_queue cfe_pkg.sv cfe_fv_pkg.sv cfe_fifo.sv cfe_uop_queue.sv cfe_uop_queue_props.sv cfe_fv_uop_queue.sv
+read_slang -DFORMAL -DSYNTHESIS --top cfe_fv_uop_queue cfe_pkg.sv cfe_fv_pkg.sv cfe_fifo.sv cfe_uop_queue_store.sv cfe_uop_queue.sv cfe_uop_queue_props.sv cfe_fv_uop_queue.sv
 setundef -anyconst
 prep -top cfe_fv_uop_queue
 flatten
@@ -26,6 +26,7 @@ opt_clean
 ../../rtl/pkg/cfe_pkg.sv
 ../../rtl/common/cfe_fifo.sv
 cfe_fv_pkg.sv
+../../rtl/uop/cfe_uop_queue_store.sv
 ../../rtl/uop/cfe_uop_queue.sv
 cfe_uop_queue_props.sv
 cfe_fv_uop_queue.sv

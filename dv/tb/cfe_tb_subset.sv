@@ -89,12 +89,12 @@ bind cfe_ifu_top cfe_tb_subset #(
     .ic_fill_way       (IcWayW'(u_icache.victim)),
     .ic_fill_tag       (PaW'(u_icache.fill_tag)),
     .ic_line_valid     (u_icache.line_valid_q),
-    .uc_write          (u_uop_cache.w1_write),
-    .uc_write_set      (u_uop_cache.fill_set),
-    .uc_write_ways     (u_uop_cache.fill_chosen),
-    .uc_write_src_valid(u_uop_cache.fill_req_line_valid),
-    .uc_write_src      (u_uop_cache.fill_req_line),
-    .uc_valid          (u_uop_cache.valid_q),
-    .uc_src_valid      (u_uop_cache.src_valid_q),
-    .uc_src            (u_uop_cache.src_line_q)
+    .uc_write          (u_uop_cache.u_store.w1_write),
+    .uc_write_set      (u_uop_cache.u_store.fill_set),
+    .uc_write_ways     (u_uop_cache.u_store.fill_chosen),
+    .uc_write_src_valid(u_uop_cache.u_store.fill_req_line_valid),
+    .uc_write_src      (u_uop_cache.u_store.fill_req_line),
+    .uc_valid          (u_uop_cache.u_store.valid_q),
+    .uc_src_valid      (u_uop_cache.u_store.src_valid_q),
+    .uc_src            (u_uop_cache.u_store.src_line_q)
 );
