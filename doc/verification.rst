@@ -850,6 +850,45 @@ lists the names that the report must find hit.
      - a patched micro-op delivered while an encoding match is active, after micro-op
        cache hits before the swap
 
+Results
+~~~~~~~
+
+``make coverage`` on this branch, with the queue, FTQ, micro-op cache, microcode and
+synthesis branches merged (the prediction and verification branches were not), gave
+the figures below. The sequencer unit test did not run in that measurement because
+its coverage build did not finish in time, so its points are missing from it. In the
+run before the merge, which included that test, the line and branch figures were
+97.5% and 99.2% and all six PSLVERR points were hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Requirement
+     - Status
+   * - Lines of the RTL
+     - 748 of 772 points, 96.9%
+     - 90%
+     - met
+   * - Branches of the RTL
+     - 1,201 of 1,216 points, 98.8%
+     - 90%
+     - met
+   * - Cover points
+     - 37 of 51
+     - all
+     - missed
+
+Files below 90% are ``cfe_ghist`` (lines, 88.9%), ``cfe_uop_queue_store`` (branches,
+83.3%), ``cfe_useq`` (lines, 83.1%) and ``cfe_patch_apb`` (lines, 72.0%), the last two
+without their unit test. The missed points are ``c_mispredict_commit``,
+``c_fence_i_commit``, ``c_fence_i_fill``, ``c_sfence_commit``, ``c_sfence_fill``,
+``c_fault_access_upper``, ``c_walk_access_fault``, ``c_back_inval_live`` and the six
+PSLVERR points. No test evicts an instruction cache line that the micro-op cache
+still holds, so the back-invalidation of a live way is never reached. A copy of the
+design that skips that invalidation passed every test we ran on it.
+
 Subset checker
 ~~~~~~~~~~~~~~
 
