@@ -781,7 +781,8 @@ database.
 A Verilator line point stands for one block of statements, and a branch point for
 one arm of an ``if`` or ``case``. A point counts once however many instances hold
 it. Coverage does not change what the design does or the testbench's random draws, so
-the build in ``build/cov`` also serves as the test run in CI.
+the build in ``build/cov`` also serves as the test run in CI. The 13 tests that print
+targets gave the same 39 ``TARGET`` lines from both builds.
 
 Exclusions
 ~~~~~~~~~~
@@ -887,7 +888,9 @@ without their unit test. The missed points are ``c_mispredict_commit``,
 ``c_fault_access_upper``, ``c_walk_access_fault``, ``c_back_inval_live`` and the six
 PSLVERR points. No test evicts an instruction cache line that the micro-op cache
 still holds, so the back-invalidation of a live way is never reached. A copy of the
-design that skips that invalidation passed every test we ran on it.
+design that skips that invalidation passed the five tests we ran on it
+(``smc_slow_line``, ``random_redirect_fill``, ``redirects_smc_fencei``,
+``random_rand_s2``, ``random_loop_hash``).
 
 Subset checker
 ~~~~~~~~~~~~~~
