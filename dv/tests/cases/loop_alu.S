@@ -1,7 +1,7 @@
 #include "test.h"
 
 /* Straight-line integer code in a counted loop, a mix of 16- and 32-bit forms */
-#define ITERATIONS 1500
+#define ITERATIONS 1800
 
   .macro MIX_GROUP
   add   a1, a1, a2
