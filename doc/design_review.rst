@@ -96,8 +96,9 @@ test plan and not yet in the suite.
        or 14 cycles after a redirect, and a straddler at byte 30 waits for the
        next block's FTQ write.
      - high
-     - The sequencer starts from decode 1 and from the micro-op cache data
-       stage. The fetch side follows P0 after a redirect.
+     - The sequencer starts from decode (now from the decode 2 registers, for
+       timing) and from the micro-op cache data stage. The fetch side follows
+       P0 after a redirect.
      - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
        ``latency_patched``
    * - A one-word count loop for an 8-register load runs at half a micro-op per

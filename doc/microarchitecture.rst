@@ -118,8 +118,8 @@ Microcoded instructions
 -----------------------
 
 Decode and the micro-op cache pass a microcoded instruction on as one placeholder
-lane, and send its start to the sequencer in program order, from decode 1 (decode 2 when a
-start was held back) or from the micro-op cache data stage. The queue writes the lanes before the
+lane, and send its start to the sequencer in program order, from the decode 2
+registers or from the micro-op cache data stage. The queue writes the lanes before the
 placeholder, then the sequencer's routine until its last micro-op, then goes on.
 The placeholder never reaches rename. This lets the sequencer's Q0 overlap the
 rest of the pipeline while keeping one ordered write port into the queue.

@@ -237,7 +237,7 @@ next routine's first.
    * - Start
      - Entry address
      - Instruction and context
-   * - decode 1 (``dec_start_i``)
+   * - decode 2 registers (``dec_start_i``)
      - ``entry``
      - ``inst``, ``pc``, ``rvc``, ``ftq_idx``, ``slot`` of the start
    * - micro-op cache data stage (``uc_start_i``)
