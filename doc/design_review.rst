@@ -134,3 +134,71 @@ test plan and not yet in the suite.
      - ``patch_cost`` (one word added after w0), ``patch_detour_w1`` (one word
        added after w1 of a two-word routine, because the ROM holds no 8-word
        routine)
+
+Faults found later
+------------------
+
+These faults were found after the review by the tests, the coherence model, the
+mutants and synthesis, not by a second review of the plan. Each changed the
+design and has its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A window is read from a line that is then back-invalidated 16 times
+       while decode is held. The 4-bit epoch matches again and the stale fill
+       is written.
+     - high
+     - The front end bounds the epoch steps since the oldest window in the
+       build path was read, and each buffered fill counts its own steps and
+       dies at 16 (rule 13 of the message model).
+     - directed cases in ``unit-uop_cache``; assertion ``a_no_worn_fill``
+   * - ``uop_o.valid`` was gated by ``redirect_i.valid`` in the same cycle, a
+       combinational round trip through the back end.
+     - high
+     - ``uop_o`` leaves an output register. The back end discards the group
+       shown in its redirect cycle, and the queue does not count it as taken.
+       The APB response and ``events_o`` also leave flops.
+     - ``make synth`` reports no input-to-output path; every top-level test
+   * - A trap delegated to S mode through ``medeleg`` or ``mideleg`` entered M
+       mode, interrupts had no interrupt bit, and no routine wrote ``xtval`` or
+       handled vectored ``xtvec``.
+     - high
+     - The exception redirect carries the target privilege, the full cause and
+       the trap value. One trap-entry routine per privilege and cause, and
+       ``mret`` and ``sret`` as the privileged architecture defines them.
+     - ``unit-useq`` trap cases, ``random_trap_mret``, ``redirects_*``
+   * - A walker answer to a request from before a reset arrives in the first
+       cycle after it.
+     - medium
+     - The answer is dropped when no walk waits. The walker must answer or drop
+       an old request before it accepts a new one.
+     - ``reset_stale_walk_page_split``
+   * - A window with a third control transfer mispredicts it on every pass, and
+       the wrong paths it starts corrupt the return stack after overflow.
+     - medium
+     - A second BTB entry under the same tag holds a window's third and fourth
+       branches.
+     - ``shared_window_share``, ``ras_overflow_fast`` (bounded by a plain
+       32-entry stack computed by the reference model)
+   * - A fill that begins with a fused pair other than ``auipc`` + ``addi`` or
+       ``auipc`` + ``jalr`` is never cached.
+     - low
+     - The fill carries the start of its first instruction, so any pair of the
+       fixed list can head a group.
+     - directed case in ``unit-uop_cache``
+   * - The decoder clock stays gated through reset, so checks on it start from
+       random state.
+     - low
+     - The decoder reports busy while in reset, so its clock runs.
+     - ``unit_decode_seed9``, ``unit_decode_seed11``, ``unit_decode_seed22``
+   * - The pre-decode carried end of an earlier pass is applied to a block of a
+       later pass that starts in the same window.
+     - high
+     - The carried end applies only to the next FTQ entry.
+     - ``redirects_rand_s3``
