@@ -209,19 +209,27 @@ module cfe_ftq
   logic p1_write;
   logic p2_write;
   logic fetch_take;
-  ptr_t fptr_taken;
 
   assign p1_write = p1_valid_i && adv_o && !kill_o && !ov_act;
   assign p2_write = p2_valid_i && adv_o && !kill_o;
-  assign wptr_o = FtqIdxW'(wptr_q.idx);
+  assign wptr_o   = FtqIdxW'(wptr_q.idx);
 
-  // The override flushes the fetch side only if it took the overridden block
-  assign fptr_taken = fetch_take ? ptr_inc(fptr_q) : fptr_q;
-  assign ov_flush = ov_act && (CntW'(age_of(
-      fptr_taken.idx, cptr_q
-  )) > CntW'(age_of(
-      IdxW'(p2_idx_i), cptr_q
-  )) || (fptr_taken.wrap != cptr_q.wrap && fptr_taken.idx == cptr_q.idx));
+  // The override flushes the fetch side only if it took the overridden block.
+  // Both outcomes of the fetch handshake are decided from flops and fetch_take
+  // picks one last, because fetch_ready_i arrives late in the cycle.
+  ptr_t fptr_next;
+  logic ov_flush_stay;
+  logic ov_flush_take;
+
+  function automatic logic fetched_past(ptr_t fetch, logic [IdxW-1:0] idx, ptr_t base);
+    return CntW'(age_of(fetch.idx, base)) > CntW'(age_of(idx, base)) ||
+        (fetch.wrap != base.wrap && fetch.idx == base.idx);
+  endfunction
+
+  assign fptr_next = ptr_inc(fptr_q);
+  assign ov_flush_stay = ov_act && fetched_past(fptr_q, IdxW'(p2_idx_i), cptr_q);
+  assign ov_flush_take = ov_act && fetched_past(fptr_next, IdxW'(p2_idx_i), cptr_q);
+  assign ov_flush = fetch_take ? ov_flush_take : ov_flush_stay;
 
   // RESTART
   always_comb begin
@@ -466,7 +474,7 @@ module cfe_ftq
         fstart_cond_q  <= rewind_start_cond;
         fstart_pc_q    <= rewind_start_pc;
       end else if (fetch_take) begin
-        fptr_q         <= ptr_inc(fptr_q);
+        fptr_q         <= fptr_next;
         fstart_valid_q <= 1'b0;
       end
 

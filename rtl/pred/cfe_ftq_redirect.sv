@@ -174,13 +174,19 @@ module cfe_ftq_redirect
 
   assign pd_act = pd_rw_q.valid && !be_act && !patch_act && in_queue(pd_rw_q.idx);
 
+  // The override flush clears the held candidate as the last gate, because it
+  // depends on the late fetch handshake.
+  cfe_pd_redirect_t pd_held_d;
+
+  assign pd_held_d = (be_act || patch_act || pd_pick || pd_rw_q.valid) ? '0 : pd_cand;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pd_held_q <= '0;
-    end else if (be_act || patch_act || pd_pick || pd_rw_q.valid || ov_flush_i) begin
+    end else if (ov_flush_i) begin
       pd_held_q <= '0;
     end else begin
-      pd_held_q <= pd_cand;
+      pd_held_q <= pd_held_d;
     end
   end
 
