@@ -35,18 +35,23 @@ microcode ROM that can be patched in the field over APB.
 - Pre-decode across windows, lines and pages; 6 decoders with compressed
   expansion, cracking, pair fusion and an 8-entry encoding match.
 - Micro-op cache of 64 sets by 8 ways of 8 micro-ops, kept a subset of the
-  instruction cache and flushed by fence.i, sfence.vma and patch commits.
+  instruction cache and flushed by fence.i, sfence.vma and patch commits. It
+  stores micro-ops without their PC and predicted target (32 data macros of
+  64x256).
 - Microcode sequencer with a 2,048-word ROM, a 512-word patch RAM, a 32-entry
-  address CAM and an APB4 patch port with an atomic commit.
-- 64-entry micro-op queue that gates the decoders and the instruction cache data
-  arrays while the micro-op cache streams.
+  address CAM and an APB4 patch port with an atomic commit. Trap entry honours
+  `medeleg` and `mideleg`, writes the full cause and `xtval`, and takes vectored
+  interrupts, as the RISC-V privileged architecture defines them.
+- 64-entry micro-op queue of eight banks that gates the decoders and the
+  instruction cache data arrays while the micro-op cache streams. Its output
+  and every other output leave flops.
 
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | RTL, one module per file, file list `rtl/cfe_ifu.f` |
-| `dv/` | testbench, bus-functional models, unit testbenches, test programs (`dv/tests/cases`) |
+| `dv/` | testbench, bus-functional models, unit testbenches, test programs (`dv/tests/cases`), proofs (`dv/formal`), cover points (`dv/cover`), mutants (`dv/mutants`) |
 | `doc/` | specification and engineering notes (reStructuredText), starting with `doc/interface.rst` |
 | `syn/` | timing constraints, flow configuration, reduced-size wrapper |
 | `include/` | C header of the patch unit's APB registers |
@@ -58,32 +63,44 @@ microcode ROM that can be patched in the field over APB.
 The test command, which `.ci/run` calls, is
 
 ```
-make lint elab mutants test
+make lint elab mutants formal test
 ```
 
-`make model` runs the Murphi models (outside CI). The RISC-V cross compiler and
-QEMU come from Debian's packages (`gcc-riscv64-unknown-elf`,
-`qemu-system-riscv`). The correct-path instruction stream comes from QEMU, which
-replaces Spike because no registry reachable here serves Spike.
+`make coverage` runs the test list again on builds with coverage and checks the
+figures and cover points (outside CI, because cover points are still missed).
+`make synth` synthesizes and times the full-size design, and `make model` runs the
+Murphi models; both run outside CI. The RISC-V cross compiler and QEMU come from
+Debian's packages (`gcc-riscv64-unknown-elf`, `qemu-system-riscv`). The
+correct-path instruction stream comes from QEMU, which replaces Spike because no
+registry reachable here serves Spike.
 
 ## Measured results
 
-All figures come from `make test` (95 tests, all passing), on the programs in
-`dv/tests/cases`, with the targets of the requirements beside them.
+The target figures come from `make test` (TEST_COUNT tests, all passing), on the
+programs in `dv/tests/cases`, with the figures of the requirements beside them.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
-| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.35 (`loop_alu`), 7.30 (`loop_hash`), 6.32 (`loop_matrix`) | met |
+| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.36 (`loop_alu`), 7.30 (`loop_hash`), 6.31 (`loop_matrix`) | met |
 | 1. Share from the micro-op cache | at least 85% | 99.9%, 99.5%, 99.4% | met |
 | 1. Data-way reads per delivered instruction | below 0.2 | 0.002 to 0.006 | met |
-| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | worst 10 (13 for a patched target), mean 6.0 | missed |
-| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | worst 16 to 17 (37 microcoded), mean 9.8 to 11.8 | missed |
-| 3. Patched entry cost over unpatched | at most 2 cycles | in place -1.0 to -0.4, jump patch 0.0 to 1.1 | met |
-| 4. Patch commit to first patched micro-op | at most 64 cycles | 26 | met |
+| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | worst 10 (13 for a patched target), mean 6.0 to 9.7 | missed |
+| 2. Redirect to first micro-op, instruction cache path | at most 13 cycles | worst 17 to 18 (16 microcoded), mean 10.0 to 13.3 | missed |
+| 3. Patched entry cost over unpatched | at most 2 cycles | in place -0.2 to 0.0, jump patch 0.8 to 1.0 | met |
+| 4. Patch commit to first patched micro-op | at most 64 cycles | 24 | met |
 
 Overrides and mispredicts per 1,000 instructions on the loop programs are 0.0 to
-0.2 and 0.2 to 0.4. Unit-alone synthesis at the slow corner (`make synth
-TOP=<unit>`) meets 3,125 ps for pre-decode, the instruction cache, the patch unit
-and the next-fetch predictor and fails for the FTQ, decode and the direction
-predictor. `doc/known_issues.rst` lists every miss with its reason, and
-`doc/synthesis.rst` the timing figures.
+0.2 and 0.2 to 0.3. Microcode count loops deliver a segment load routine in 3.6
+cycles and a whole-register move in 2.0 after the previous instruction, against
+2.5 and 1.5 at 4 micro-ops per cycle (`routine_rate_*`).
+
+| Check | Make target | Result |
+| --- | --- | --- |
+| Full-size timing at 3,125 ps, slow corner | `make synth` | SYNTH_RESULT |
+| Combinational paths from an input to an output | `make synth` | none |
+| Formal proofs of the micro-op queue, FTQ and miss registers | `make formal` | pass, bounded at 7, 12 and 20 cycles |
+| Mutants | `make mutants` | MUTANT_RESULT |
+| Line and branch coverage, cover points | `make coverage` | COVERAGE_RESULT |
+
+`doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
+timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
