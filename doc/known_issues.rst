@@ -72,10 +72,12 @@ Features not complete
 Weaknesses found
 ----------------
 
-- Three mutants survive their unit test (rows 21, 22 and 34 of
-  ``dv/mutants/mutants.tsv``). Each looks equivalent by reading, for the reason
-  given in ``dv/mutants/known_survivors.txt``, but none has been proved
-  equivalent with eqy, and the table's two waivers are already taken.
+- Four mutants survive their unit test (rows 20, 21, 22 and 34 of
+  ``dv/mutants/mutants.tsv``, ``make mutants``). Each looks equivalent by
+  reading, for the reason given in ``dv/mutants/known_survivors.txt``, but none
+  has been proved equivalent with eqy, and the table's two waivers are already
+  taken. Row 20 was killed by a test of the prediction side before the FTQ
+  redirect was registered, and survives the merged design.
 - The single-instruction decoder gave one mutant row instead of two, because
   the draw script takes half of each draw from control lines and that file has
   none.
