@@ -619,7 +619,13 @@ module cfe_tb_top;
     u_ptw.set_ready_stall(0);
   endtask
 
+  // Injection rates per thousand instructions, over those the test sets
   task automatic start_backend();
+    int unsigned rate;
+    if ($value$plusargs("inject_interrupt=%d", rate)) u_backend.inject_interrupt_pm = rate;
+    if ($value$plusargs("inject_fencei=%d", rate)) u_backend.inject_fencei_pm = rate;
+    if ($value$plusargs("inject_sfence=%d", rate)) u_backend.inject_sfence_pm = rate;
+    if ($value$plusargs("inject_resume=%d", rate)) u_backend.inject_resume_pm = rate;
     u_backend.start_test();
   endtask
 
