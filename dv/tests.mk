@@ -103,6 +103,24 @@ endef
 $(eval $(call unit_seed_test,dirp,8))
 $(foreach seed,9 11 22,$(eval $(call unit_seed_test,decode,$(seed))))
 
+# COVERAGE CLOSURE
+# Fences injected at a high rate meet micro-op cache fills and pending patch commits,
+# and the new programs each bring the fault or eviction that names them.
+FENCE_MIX_ARGS := +inject_fencei=40 +inject_sfence=40
+
+$(eval $(call top_test,fence_mix_fill,redirects,$(call REVIEW_PROG,redirect_fill),89))
+TEST_ARGS_fence_mix_fill += $(FENCE_MIX_ARGS)
+$(eval $(call top_test,fence_mix_commit,patch_sweep,$(call REVIEW_PROG,patch_mispredict),89))
+$(eval $(call top_test,fence_mix_commit_b,patch_sweep,$(call REVIEW_PROG,patch_mispredict),97))
+TEST_ARGS_fence_mix_commit += $(FENCE_MIX_ARGS)
+TEST_ARGS_fence_mix_commit_b += $(FENCE_MIX_ARGS)
+$(eval $(call top_test,fetch_error_upper_fast,smoke,$(call REVIEW_PROG,fetch_error_upper),89))
+TEST_ARGS_fetch_error_upper_fast += $(FETCH_ERROR_ARGS)
+TEST_ARGS_random_fetch_error_upper += $(FETCH_ERROR_ARGS)
+TEST_ARGS_redirects_fetch_error_upper += $(FETCH_ERROR_ARGS)
+$(eval $(call top_test,walk_access_fault_fast,smoke,$(call REVIEW_PROG,walk_access_fault),89))
+$(eval $(call top_test,back_inval_set_fast,smoke,$(call REVIEW_PROG,back_inval_set),89))
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
