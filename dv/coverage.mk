@@ -2,7 +2,9 @@
 # The test list runs once more on builds with line, branch and user coverage, in a
 # build folder of its own, and the merged database is checked against the figures.
 COV_BUILD     := $(BUILD)/cov
-COV_FLAGS     := --coverage-line --coverage-user
+# Split the generated functions, since the sequencer unit otherwise compiles one of
+# more than 12,000 lines and its build does not end in reasonable time.
+COV_FLAGS     := --coverage-line --coverage-user --output-split-cfuncs 2000
 COV_DATA      := $(COV_BUILD)/coverage.dat
 COV_EXCLUDE   := dv/cover/exclusions.txt
 COV_POINTS    := dv/cover/points.txt
