@@ -70,6 +70,7 @@ make lint elab mutants formal coverage
 branch and user coverage, so it gives the test verdict and the measured targets
 as well as the coverage figures and cover points. `make test` runs the same list
 without coverage.
+
 `make synth` synthesizes and times the full-size design, and `make model` runs the
 Murphi models; both run outside CI. The RISC-V cross compiler and QEMU come from
 Debian's packages (`gcc-riscv64-unknown-elf`, `qemu-system-riscv`). The
