@@ -760,7 +760,8 @@ Each figure is measured with rename always ready and printed by ``make test`` as
    with ``from_patch`` set, for an in-place patch of a routine that runs in a loop, at
    most 64 cycles.
 
-The last full run of ``make test`` (all 95 tests passed) measured:
+The last full run of the test list (``make coverage``, 120 tests, all passed)
+measured:
 
 .. list-table::
    :header-rows: 1
@@ -772,9 +773,9 @@ The last full run of ``make test`` (all 95 tests passed) measured:
      - Status
    * - 1, rate
      - ``loop_alu``, ``loop_hash``, ``loop_matrix``
-     - 7.36, 7.30, 6.32 micro-ops per cycle
+     - 7.36, 7.30, 6.31 micro-ops per cycle
      - at least 5.5
-     - met (the ``loop_alu`` trace ends 35 cycles before the window does)
+     - met
    * - 1, micro-op cache share
      - ``loop_alu``, ``loop_hash``, ``loop_matrix``
      - 99.9%, 99.5%, 99.4%
@@ -786,39 +787,56 @@ The last full run of ``make test`` (all 95 tests passed) measured:
      - below 0.2
      - met
    * - 2, micro-op cache hit
-     - plain and straddler targets, microcoded targets in ``vector_seg``
-     - worst 5 to 9 cycles (mean 5.0 to 7.4)
+     - plain targets in ``loop_alu`` and ``patch_midflight``, straddler targets
+       in ``vector_seg`` and ``patch_midflight``
+     - worst 6 to 7 cycles (mean 6.0)
      - at most 9
      - met
    * - 2, micro-op cache hit
-     - microcoded and patched targets in ``patch_midflight``
-     - worst 13 cycles (mean 8.7 and 7.7)
+     - plain targets in ``vector_seg`` and ``straddle``, straddler targets in
+       ``straddle``, microcoded targets
+     - worst 10 cycles (mean 6.1 to 9.7)
      - at most 9
      - missed
-   * - 2, instruction cache
-     - plain and patched targets
-     - worst 15 to 21 cycles
+   * - 2, micro-op cache hit
+     - patched targets in ``patch_midflight``
+     - worst 13 cycles (mean 8.5)
+     - at most 9
+     - missed
+   * - 2, micro-op cache miss
+     - plain targets
+     - worst 17 to 18 cycles (mean 10.1 to 11.1)
      - at most 13
-     - missed, met on microcoded (12) and straddler (10) targets
+     - missed
+   * - 2, micro-op cache miss
+     - microcoded target in ``vector_seg``, straddler target in ``straddle``
+     - worst 16 and 10 cycles
+     - at most 13
+     - missed and met
    * - 3, patched entry
-     - ``vmv8r.v`` routine, in place and one word added after w0
-     - -0.4 and 1.1 cycles more than 2.4
+     - routine 0x140, in place and one word added after w0
+     - -0.2 and 0.8 cycles more than 2.7
      - at most 2
      - met
    * - 3, patched entry
-     - two-word segment load routine, in place and one word added after w1
-     - -1.0 and 0.0 cycles more than 6.0
+     - routine 0x040, in place and one word added after w1
+     - 0.0 and 1.0 cycles more than 4.0
      - at most 2
      - met
    * - 4, commit to first patched micro-op
-     - in-place patch of ``vmv8r.v``
-     - 21 cycles
+     - in-place patch of routine 0x140
+     - 24 cycles
      - at most 64
      - met
-   * - routine rate
-     - segment load routine, whole-register move routine
-     - 5.2 micro-ops in 2.6 cycles, 4.9 in 1.8 cycles
-     - 2.0 and 1.5 cycles at 4 per cycle
+   * - routine rate, every instance in ceil(n/4) cycles
+     - routines 0x040 and 0x140, 50 instances each
+     - 0 instances over
+     - none
+     - met
+   * - routine rate after the previous instruction
+     - routine 0x040 (7.1 micro-ops), routine 0x140 (4.9 micro-ops)
+     - 3.6 and 2.0 cycles
+     - 2.5 and 1.5 cycles at 4 per cycle
      - missed
    * - micro-op cache share of two functions in one window
      - ``shared_window`` after 2,000 cycles
@@ -826,16 +844,20 @@ The last full run of ``make test`` (all 95 tests passed) measured:
      - at least 85%
      - met
 
-Overrides and mispredicts ran at 0.0 to 0.1 and 0.2 to 0.4 per 1,000 instructions on the
+Overrides and mispredicts ran at 0.0 to 0.2 and 0.2 to 0.4 per 1,000 instructions on the
 loop programs. ``make test`` prints the figures of the current design on every run.
 
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line RTL
+The table ``dv/mutants/mutants.tsv`` holds 41 deliberate test bugs, one-line RTL
 faults that are never part of the product. ``dv/mutants/draw.py`` drew their lines
-once with ``shuf`` from each unit's RTL outside its assertions, 6 per unit, and
-picked each fault from a fixed list of operator swaps. It counts a line as control
+with ``shuf`` from each unit's RTL outside its assertions, and picked each fault
+from a fixed list of operator swaps. The first draw took 6 rows from each of the
+five units. A second draw added 2 rows each for the patch unit, the return and
+indirect predictor, the direction predictor's tables and history, the miss
+registers and the micro-op cache's stream and compaction stages, and one for the
+single-instruction decoder, whose file has no control line for the other. It counts a line as control
 logic when the line names a valid, ready, state, pointer, pending, flush, stall,
 hit, enable, mode, busy, idle, full, empty, kill, alive, count, redirect, commit,
 swap, select, grant or request signal, and draws half of each unit's rows from
@@ -846,7 +868,10 @@ it.
 ``make mutants`` copies the tree once per row, applies the fault, builds the
 row's unit test and runs it. The fault is caught when the test fails, including
 by an assertion or the testbench's cycle watchdog. A build failure or a time-out
-is not a catch. Two rows are waived, each with its reason in the table.
+is not a catch. Two rows are waived, each with its reason in the table. A row
+listed in ``dv/mutants/known_survivors.txt`` survives and is reported as known;
+any other survivor fails the target. The last run killed 35 rows, and rows 20,
+21, 22 and 34 survived as known, each with the reason it is thought equivalent.
 
 Coverage
 --------
@@ -938,12 +963,10 @@ lists the names that the report must find hit.
 Results
 ~~~~~~~
 
-``make coverage`` on this branch, with the queue, FTQ, micro-op cache, microcode and
-synthesis branches merged (the prediction and verification branches were not), gave
-the figures below. The sequencer unit test did not run in that measurement because
-its coverage build did not finish in time, so its points are missing from it. In the
-run before the merge, which included that test, the line and branch figures were
-97.5% and 99.2% and all six PSLVERR points were hit.
+The last run of ``make coverage`` passed all 120 tests and gave the figures
+below. Coverage builds split Verilator's generated functions
+(``--output-split-cfuncs 2000``), because the sequencer unit test otherwise
+produces one C++ function that gcc does not compile in reasonable time.
 
 .. list-table::
    :header-rows: 1
@@ -953,28 +976,25 @@ run before the merge, which included that test, the line and branch figures were
      - Requirement
      - Status
    * - Lines of the RTL
-     - 748 of 772 points, 96.9%
+     - 771 of 787 points, 98.0%
      - 90%
      - met
    * - Branches of the RTL
-     - 1,201 of 1,216 points, 98.8%
+     - 1,245 of 1,258 points, 99.0%
      - 90%
      - met
    * - Cover points
-     - 37 of 51
+     - 51 of 51
      - all
-     - missed
+     - met
 
-Files below 90% are ``cfe_ghist`` (lines, 88.9%), ``cfe_uop_queue_store`` (branches,
-83.3%), ``cfe_useq`` (lines, 83.1%) and ``cfe_patch_apb`` (lines, 72.0%), the last two
-without their unit test. The missed points are ``c_mispredict_commit``,
-``c_fence_i_commit``, ``c_fence_i_fill``, ``c_sfence_commit``, ``c_sfence_fill``,
-``c_fault_access_upper``, ``c_walk_access_fault``, ``c_back_inval_live`` and the six
-PSLVERR points. No test evicts an instruction cache line that the micro-op cache
-still holds, so the back-invalidation of a live way is never reached. A copy of the
-design that skips that invalidation passed the five tests we ran on it
-(``smc_slow_line``, ``random_redirect_fill``, ``redirects_smc_fencei``,
-``random_rand_s2``, ``random_loop_hash``).
+Files below 90% on their own are ``cfe_ghist`` (lines, 88.9%), ``cfe_useq`` (lines,
+88.1%) and ``cfe_uop_queue_store`` (branches, 83.3%). The points for a mispredict,
+a fence.i and an sfence.vma while a patch commit is pending are each hit 2 to 4
+times, on the fixed seeds of ``fence_mix_commit`` and ``fence_mix_commit_b``, so a
+change of timing can lose them. ``back_inval_set_fast`` evicts instruction cache
+lines that the micro-op cache holds (five loops 16 KiB apart share one set), which
+reaches the back-invalidation of a live way.
 
 Subset checker
 ~~~~~~~~~~~~~~
