@@ -53,14 +53,14 @@ Missed targets
 Failing tests
 -------------
 
-No test in ``make test`` fails. ``make coverage`` fails, as the next section
-says.
+No test in ``make test`` or ``make coverage`` fails.
 
 Features not complete
 ---------------------
 
-- ``make coverage`` is not part of CI because it fails on its cover points.
-  COVERAGE_FIGURE
+- The cover points for a mispredict, a fence.i and an sfence.vma while a patch
+  commit is pending are hit only 2 to 4 times each, on two fixed seeds
+  (``make coverage``), so a change of timing can lose them.
 - ``make formal`` proves the micro-op queue, the FTQ and the instruction cache
   miss registers. The micro-op cache (no valid way names an invalidated line, no
   fill from an invalidated line) and the patch commit (no routine from two
