@@ -47,8 +47,18 @@ Missed targets
        rename one cycle late. The first instances after a loop entry wait on
        fetch and raise the mean.
    * - Timing at 3,125 ps, slow corner, full size
-     - TIMING_FIGURE
-     - TIMING_REASON
+     - worst -442.2 ps, total -2,757,415 ps, 8,993 failing end points
+       (``make synth``)
+     - The return stack (-442.2 ps) and the global history (-340.6 ps) are
+       written at the end of a path from the BTB read at P2 through the walk
+       over a window's four branches, the direction predictor, the final
+       prediction and the FTQ. The walk grew when a second BTB entry per window
+       was added, and no fix of it has been tried. The micro-BTB update
+       (-4.9 ps) lies on the same path, and the micro-op cache fill buffer
+       (-34.4 ps) is reached from the FTQ through the queue's ready and decode.
+       Two rounds of fixes so far took the design from -755.1 ps with 1,825
+       input-to-output paths to the figure here with none, and every other unit
+       passes.
 
 Failing tests
 -------------

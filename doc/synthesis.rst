@@ -163,11 +163,11 @@ Full-size mapping
      - 256 x 36
      - ``fakeram7_128x64``, 2 x 1
      - 8
-   * - micro-op cache data, ``u_uop_cache.g_way[0..7].u_data_ram``
-     - 64 x 1752
-     - ``fakeram7_64x256``, 1 x 7
-     - 56
-   * - micro-op cache tags, ``u_uop_cache.g_way[0..7].u_tag_ram``
+   * - micro-op cache data, ``u_uop_cache.u_store.g_way[0..7].u_data_ram``
+     - 64 x 984
+     - ``fakeram7_64x256``, 1 x 4
+     - 32
+   * - micro-op cache tags, ``u_uop_cache.u_store.g_way[0..7].u_tag_ram``
      - 64 x 102
      - ``fakeram7_128x64``, 1 x 2
      - 16
@@ -200,34 +200,24 @@ Full-size mapping
      - ``fakeregfile_64x64``, 1 x 5
      - 5
    * - next-fetch metadata, ``u_nfp.u_meta``
-     - 48 x 132
-     - ``fakeregfile_64x64``, 1 x 3
-     - 3
+     - 48 deep, the BTB metadata of a block
+     - ``fakeregfile_64x64``, 1 x 5
+     - 5
 
-That is 145 macros. The indirect-predictor metadata (``u_rasind.u_meta``, 48 x 80) and
+That is 123 macros, as the netlist of the last run counts them. The indirect-predictor metadata (``u_rasind.u_meta``, 48 x 80) and
 the RAS checkpoints (``u_rasind.u_ras_ckpt``, 48 x 52) are under 4,096 bits and stay
-in flops. The reduced size uses 16 ``fakeram7_128x64`` and 32 ``fakeram7_64x256``.
+in flops.
 
 Results
 -------
 
-Figures are from ``make synth`` at full size. We ran it twice on a machine shared
-with other jobs (load average 25 to 35 on 8 cores), so every Yosys run had about
-a quarter of a core and the wall times below are far longer than on an idle
-machine.
-
-* Run 1 maps the RTL before the decode start change. Its Yosys runs took
-  43 minutes, the micro-op cache ending last, and OpenSTA 4 minutes.
-* Run 2 maps the current RTL. Its Yosys runs took 28 minutes, the micro-op cache
-  again ending last (1,669 s, 1.4 GB peak), and OpenSTA 7 minutes, so the whole
-  target took 35 minutes.
-
-The earlier flow, one Yosys process for the whole design, took 27 minutes of Yosys
-on the same machine for the RTL of run 1, started at a lower load, and reported a
-worst slack of -776.2 ps and a total of -1,388,064 ps. Those figures come from its
-own reports and were not repeated. The table gives run 2. Run 1 differs only in
-the decode unit (44,710 cells, +515.6 ps) and the sequencer (+353.1 ps), and by
-up to 59 ps in the predictors, whose RTL did not change.
+Figures are from ``make synth`` at full size on the RTL as it stands. The run
+shared the machine with other jobs. Its Yosys runs took 18 minutes, the micro-op
+cache ending last, and OpenSTA 9 minutes. The earlier flow, one Yosys process for the whole design, reported
+a worst slack of -776.2 ps on the RTL before this work. The first run of the
+current flow on that RTL gave -755.1 ps, 1,825 combinational paths from an input
+to an output, and a worst path from ``csr_i`` through the micro-op cache into the
+FTQ.
 
 .. list-table::
    :header-rows: 1
@@ -240,190 +230,149 @@ up to 59 ps in the predictors, whose RTL did not change.
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 359,024
-     - 26,845
-     - 72
-     - -257.8
-     - -210,584.3
-     - 5,858
+     - 297,681
+     - 22,291
+     - 48
+     - -34.4
+     - -34.4
+     - 1
    * - ``u_uop_queue``
-     - 181,678
-     - 14,049
+     - 109,037
+     - 11,593
      - 0
-     - +625.9
+     - +711.6
      - 0
      - 0
    * - ``u_icache``
-     - 85,083
-     - 12,972
+     - 82,214
+     - 13,021
      - 16
-     - -261.7
-     - -10,856.8
-     - 87
-   * - ``u_ftq``
-     - 72,242
-     - 7,827
+     - +804.4
      - 0
-     - -712.4
-     - -47,329.0
-     - 75
-   * - ``u_rasind``
-     - 52,529
-     - 8,272
-     - 4
-     - +39.9
+     - 0
+   * - ``u_ftq``
+     - 72,555
+     - 7,892
+     - 0
+     - +1.8
      - 0
      - 0
    * - ``u_nfp``
-     - 49,701
-     - 5,182
-     - 19
-     - +460.4
-     - 0
-     - 0
+     - 56,370
+     - 5,977
+     - 21
+     - -4.9
+     - -44.2
+     - 9
+   * - ``u_rasind``
+     - 52,562
+     - 8,272
+     - 4
+     - -442.2
+     - -2,504,527.7
+     - 7,845
    * - ``u_decode``
-     - 41,644
-     - 4,618
+     - 42,765
+     - 4,622
      - 0
-     - +608.2
+     - +695.0
      - 0
      - 0
    * - ``u_patch``
-     - 31,042
-     - 4,294
+     - 31,242
+     - 4,344
      - 8
-     - +556.1
+     - +821.8
      - 0
      - 0
    * - ``u_dirp``
-     - 22,039
+     - 22,748
      - 2,045
      - 26
-     - +182.0
+     - -340.6
+     - -252,809.1
+     - 1,138
+   * - ``u_useq``
+     - 16,143
+     - 1,570
+     - 0
+     - +624.1
      - 0
      - 0
    * - ``u_predecode``
-     - 11,548
-     - 849
+     - 11,974
+     - 855
      - 0
-     - +1,151.2
-     - 0
-     - 0
-   * - ``u_useq``
-     - 10,438
-     - 851
-     - 0
-     - +593.8
+     - +1,167.5
      - 0
      - 0
    * - ``u_dec_clk_gate``
      - 3
      - 0
      - 0
-     - +257.3
+     - +49.3
      - 0
      - 0
    * - top-level logic
-     - 2
+     - 79
+     - 38
      - 0
-     - 0
-     - none
+     - +430.5
      - 0
      - 0
    * - outputs (``ports``)
      -
      -
      -
-     - -755.1
-     - -3,074.7
-     - 13
-   * - cross-unit paths
-     -
-     -
-     -
-     - -557.0
-     - -211,335.2
-     - 5,538
+     - +1,307.6
+     - 0
+     - 0
    * - whole design
-     - 916,973
-     - 87,804
-     - 145
-     - -755.1
-     - -271,844.9
-     - 6,033
+     - 795,373
+     - 82,520
+     - 123
+     - -442.2
+     - -2,757,415.4
+     - 8,993
 
-Cells are standard cells only, macros are counted apart. The cross-unit row counts
-each failing end point once, with its worst path that crosses a unit boundary, so
-it overlaps the unit rows. The target fails today on negative slack and on 1,825
-combinational paths from an input to an output.
+Cells are standard cells only, macros are counted apart. There is no
+combinational path from an input to an output. Every failing end point is reached
+by a path that crosses units.
 
-Paths that pass in the full design
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Against the first run, the micro-op queue went from 181,678 to 109,037 cells and
+from 14,049 to 11,593 flops (banked storage of compact micro-ops, no array over
+1,016 bits), and the micro-op cache from 72 to 48 macros (compact micro-ops in the
+data ways, 123 bits instead of 219).
 
-* Patch CAM. Alone the unit passed by 73.8 ps on its lookup from ``cam_addr_i``
-  to ``cam_result_o``, with a third of the cycle budgeted at each port. In the
-  full design the path runs from the sequencer's ``cam_addr_o`` flops through the
-  CAM and back into the sequencer, and its worst register-to-register slack is
-  +980.6 ps (48 levels) in both runs. Through the same pins the worst path of all ends at
-  ``events_o[1]`` with +232.6 ps (38 levels), against the output budget.
-* Decode, sequencer start. Alone the start failed by 205.7 ps. In the full
-  design of run 1 the path from the pre-decode's ``s1_starts_q`` through decode 1
-  into the sequencer's ``ctx_q`` had +353.1 ps (57 levels). The start is now sent
-  from the decode 2 registers, and in run 2 the worst path through
-  ``start_valid_o`` and ``start_o`` has +2,321.2 ps (15 levels, from
-  ``d2_valid_q``). The worst path into the sequencer now comes from the micro-op
-  queue (+593.8 ps into ``q1_patch_q``), and the worst path of decode ends in
-  ``d2_uop0_q`` with +608.2 ps (50 levels).
-* Direction predictor. The loop exit mark failed alone by 110.9 ps. In the full
-  design the worst path of ``u_dirp`` ends in its checkpoint write data with
-  +182.0 ps (62 levels, from the next-fetch predictor's ``p2_btb_q``).
-* Return and indirect predictor, +39.9 ps into ``stack_q`` (65 levels, from
-  ``p2_btb_q`` through the next-fetch and direction predictors and the FTQ).
-  This is the smallest positive margin in the design.
+Paths fixed since the first run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* FTQ, ``pd_held_q`` (was -712.4 ps). Pre-decode and micro-op cache redirects act
+  from a register, and the override flush is decided for both outcomes of the fetch
+  handshake from flops, with ``fetch_take`` as the last gate. Now +1.8 ps.
+* I-cache, ITLB ``used_q`` (was -261.7 ps). Hits update the replacement bits a
+  cycle late from registered matches, ``csr_i`` is registered at the top, and the
+  free request slot is written every cycle. Now +804.4 ps.
+* Outputs (was -755.1 ps and 1,825 input-to-output paths). ``uop_o``,
+  ``events_o`` and the APB response leave flops.
+* Decode, sequencer start (was -205.7 ps alone). The start leaves from the decode 2
+  registers (+2,321.2 ps in the second run).
+* Patch CAM. It passed alone by 73.8 ps and passes in the full design, where the
+  worst path through it ends in the patch RAM enables with +821.8 ps.
 
 Failing paths
 ~~~~~~~~~~~~~
 
-These are the worst end points of run 2, which match run 1 within 1 ps. Every
-one of them passes through the micro-op cache.
-
-* FTQ, ``pd_held_q``. From ``csr_i[21]`` through the micro-op cache, -712.4 ps
-  (63 levels), and from the FTQ's own ``wptr_o`` through the micro-op queue and
-  the micro-op cache back into the FTQ, -557.0 ps (78 levels). The second one is
-  the worst cross-unit path.
-* Micro-op cache fill buffer, ``asm_q``. From the FTQ's ``wptr_o`` through the
-  micro-op queue and decode, -257.8 ps (77 levels).
-* Micro-op cache data RAM address. From ``redirect_i.valid``, -104.5 ps
-  (27 levels).
-* I-cache, ITLB ``used_q``. From ``csr_i[21]`` through the micro-op cache,
-  -261.7 ps (56 levels).
-* Outputs, ``events_o``. From ``csr_i[21]`` through the micro-op cache and the
-  I-cache, -755.1 ps (44 levels), the worst path of the design.
-
-Ports
-~~~~~
-
-Combinational paths from a data input to an output, which the interface must not
-have:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Input
-     - Output
-     - Paths
-   * - ``redirect_i``
-     - ``uop_o`` (every bit)
-     - 1,760
-   * - ``apb_req_i``
-     - ``apb_resp_o``
-     - 33
-   * - ``redirect_i``
-     - ``events_o``
-     - 29
-   * - ``csr_i``
-     - ``events_o``
-     - 3
+* Return stack and global history, ``u_rasind`` ``stack_q`` (-442.2 ps, 74 levels)
+  and ``u_dirp`` ``u_ghist.hist_q`` (-340.6 ps, 72 levels). Both start at the
+  next-fetch predictor's ``p2_btb_q`` and run through the P2 walk over the four
+  branches of a window's two BTB entries, the direction predictor, the final P2
+  prediction and the FTQ before the speculative update. The second BTB entry per
+  window made this walk longer. Before it the return stack passed by 39.9 ps on
+  the same path.
+* Micro-BTB update, ``u_nfp`` (-4.9 ps), on the same path.
+* Micro-op cache fill buffer, ``asm_q`` (-34.4 ps, 69 levels), from the FTQ's
+  ``cptr_q`` through the micro-op queue's ready and decode.
 
 What was not run
 ----------------

@@ -79,8 +79,9 @@ registry reachable here serves Spike.
 
 ## Measured results
 
-The target figures come from `make test` (TEST_COUNT tests, all passing), on the
-programs in `dv/tests/cases`, with the figures of the requirements beside them.
+The target figures come from the test list (120 tests, all passing, as `make
+coverage` runs it in CI; `make test` prints the same figures), on the programs in
+`dv/tests/cases`, with the figures of the requirements beside them.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
@@ -99,10 +100,10 @@ cycles and a whole-register move in 2.0 after the previous instruction, against
 
 | Check | Make target | Result |
 | --- | --- | --- |
-| Full-size timing at 3,125 ps, slow corner | `make synth` | SYNTH_RESULT |
+| Full-size timing at 3,125 ps, slow corner | `make synth` | worst -442.2 ps, in the return stack and global history update after P2; every other unit passes |
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs of the micro-op queue, FTQ and miss registers | `make formal` | pass, bounded at 7, 12 and 20 cycles |
-| Mutants | `make mutants` | MUTANT_RESULT |
+| Mutants | `make mutants` | 41 rows: 35 killed, 2 waived, 4 survivors thought equivalent and listed |
 | Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.0% of branches (at least 90%), 51 of 51 cover points hit |
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
