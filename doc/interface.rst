@@ -325,9 +325,8 @@ block's last delivered instruction. Entries are trained and freed in order. An
 entry that has not been reported stays allocated, so a back end that never
 commits stops fetch after 48 blocks.
 
-Commits must move forward: a commit never names a block older than one already
-reported, and no redirect names a block that has been reported. The FTQ keeps
-its pointer order only under these rules.
+Commits must move forward. A commit never names a block older than one already
+reported, because the FTQ keeps its pointer order only under that rule.
 
 CSR inputs
 ----------
