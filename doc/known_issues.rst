@@ -93,9 +93,10 @@ Weaknesses found
   none.
 - The queue holds 16 block records, so a long run of windows with one or two
   micro-ops each keeps it below 64 entries. No test measures this.
-- The FTQ relies on commits moving forward and on no redirect naming a
-  committed block. Its proof states both as constraints on its inputs, and a
-  free-input run breaks pointer order without them.
+- The FTQ relies on commits moving forward (a rule of the interface) and on
+  pre-decode and micro-op cache redirects never naming a committed block (which
+  the fetch side keeps). Its proof states both as constraints on its inputs, and
+  a run with free inputs breaks the pointer order without them.
 - The return stack checkpoints its top pointer and top entry only, so a wrong
   path that pops twice and pushes can corrupt the entry below the restored top.
   ``ras_overflow_fast`` counts 13 returns to a wrong target against 19 for a
