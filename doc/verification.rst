@@ -976,11 +976,11 @@ produces one C++ function that gcc does not compile in reasonable time.
      - Requirement
      - Status
    * - Lines of the RTL
-     - 771 of 787 points, 98.0%
+     - 772 of 788 points, 98.0%
      - 90%
      - met
    * - Branches of the RTL
-     - 1,245 of 1,258 points, 99.0%
+     - 1,247 of 1,260 points, 99.0%
      - 90%
      - met
    * - Cover points
