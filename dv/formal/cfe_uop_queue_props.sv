@@ -19,6 +19,9 @@ module cfe_uop_queue_props
     input logic           seq_ready_o,
     input cfe_uop_group_t uop_o,
     input logic           uop_ready_i,
+    input logic           seq_idle_i,
+    input logic           commit_pending_i,
+    input logic           commit_boundary_o,
     input logic           released_q      // open routine already shown to rename
 );
 
@@ -213,6 +216,10 @@ module cfe_uop_queue_props
   a_uq_write_prefix :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !write_gap);
 
+  a_uq_boundary_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !commit_boundary_o || (seq_idle_i && commit_pending_i && !redirect_i.valid));
+
   a_uq_no_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !waiting_q || redirect_i.valid || (rd_seq_q == visible_end) || uop_o.valid[0]);
@@ -237,5 +244,8 @@ bind cfe_uop_queue cfe_uop_queue_props #(
     .seq_ready_o(seq_ready_o),
     .uop_o      (uop_o),
     .uop_ready_i(uop_ready_i),
+    .seq_idle_i (seq_idle_i),
+    .commit_pending_i(commit_pending_i),
+    .commit_boundary_o(commit_boundary_o),
     .released_q (released_q)
 );
