@@ -9,6 +9,7 @@ dv/tb/cfe_tb_top.sv
 dv/formal/cfe_uop_queue_props.sv
 dv/formal/cfe_icache_mshr_props.sv
 dv/formal/cfe_ftq_props.sv
+dv/formal/cfe_uc_store_props.sv
 dv/formal/cfe_patch_props.sv
 dv/formal/cfe_useq_props.sv
 dv/tb/cfe_tb_cover.sv
