@@ -1027,7 +1027,7 @@ unreached cover statement, a time-out or an error all fail it. The logs and
 counterexample traces are in ``build/formal``.
 
 Each proof has a harness ``cfe_fv_UNIT`` that instantiates the unit at the small
-configuration (``CfeSmallCfg``), leaves its inputs free and constrains them only as
+configuration (``CfeSmallCfg``) or at a smaller one derived from it, leaves its inputs free and constrains them only as
 its neighbours do. The properties live in a module ``cfe_UNIT_props`` of their own,
 which is bound into the unit by a ``bind`` at the end of its file. The same file is
 compiled into the top-level testbench, so every property also runs in every
@@ -1036,11 +1036,18 @@ with ``disable iff`` on reset, which Yosys reads through ``read_slang`` and Veri
 runs as concurrent SVA. The few internal signals a property needs are connected in
 that ``bind`` and nowhere else.
 
-The proofs are bounded model checks with the ``abc bmc3`` engine. A bounded proof
-shows that no assertion fails in the first N cycles after reset, for every input
-sequence that meets the harness constraints. Each proof also has a cover task
-(``smtbmc``) that must reach named states within its own depth, so that the
-constraints are known to leave the interesting cases open.
+The ``uop_queue``, ``ftq`` and ``icache_mshr`` proofs are bounded model checks with
+the ``abc bmc3`` engine. A bounded proof shows that no assertion fails in the first N
+cycles after reset, for every input sequence that meets the harness constraints. The
+``uop_cache`` and ``patch`` proofs run ``abc pdr``, which ends with either a
+counterexample or an inductive invariant, so their pass holds for every cycle after
+reset. Each proof also has a cover task (``smtbmc``) that must reach named states
+within its own depth, so that the constraints are known to leave the interesting
+cases open.
+
+Run times are wall-clock times of one ``make formal FORMAL_JOBS=2`` on this machine
+under load from other jobs, where the prove and cover tasks of a proof run side by
+side. The whole target took 2 min 31 s.
 
 .. list-table::
    :header-rows: 1
@@ -1049,21 +1056,40 @@ constraints are known to leave the interesting cases open.
      - Properties
      - Depth
      - Cover task reaches
+     - Prove, cover
    * - ``uop_queue``
      - ``a_uq_in_order``, ``a_uq_only_visible``, ``a_uq_write_prefix``,
-       ``a_uq_no_stall``
+       ``a_uq_no_stall``, ``a_uq_boundary_drained``
      - 7 cycles
      - rollback under backpressure, early release of a long routine, full queue
+     - 72 s, 34 s
    * - ``ftq``
      - ``a_ftq_pointer_order``, ``a_ftq_fetch_in_order``,
        ``a_ftq_resume_from_entry``, ``a_ftq_write_after_entry``
      - 12 cycles
      - held mispredict and resume redirects, full FTQ
+     - 17 s, 19 s
    * - ``icache_mshr``
      - ``a_ic_id_unique``, ``a_ic_id_owned``, ``a_ic_fill_line``,
        ``a_ic_miss_bound``
      - 20 cycles
      - a fill with data, a fill with a bus error
+     - 38 s, 39 s
+   * - ``uop_cache``
+     - ``a_uc_binv_clears``, ``a_uc_no_stale_fill``
+     - unbounded
+     - a fill write, a fill with two source lines, a back-invalidation that clears a
+       way, an assembling fill at the age bound
+     - 25 s (fails), 23 s
+   * - ``patch``
+     - ``a_patch_swap_at_boundary``, ``a_patch_swap_pending``,
+       ``a_patch_gen_at_swap``, ``a_seq_no_begin_pending``, ``a_seq_idle_empty``,
+       ``a_seq_one_image``, ``a_seq_one_generation``
+     - unbounded
+     - a swap at a boundary, a swap on a redirect while Q2 holds a group, a patch
+       word delivered under a new generation, a pending commit that waits for the
+       carry
+     - 67 s, 57 s
 
 Micro-op queue
 ~~~~~~~~~~~~~~
@@ -1077,7 +1103,9 @@ with. Because the number is free, this covers every micro-op, so nothing is lost
 duplicated or reordered. A fetch-side flush that finds a routine open and not yet
 released takes the count back to the routine's first micro-op, and the routine's
 micro-ops must never reach rename. Rename must also see a micro-op in lane 0
-whenever a visible one is waiting.
+whenever a visible one is waiting. The queue raises the commit boundary only while a
+commit is pending, the sequencer is idle and no back-end redirect is present, which
+the patch proof takes as given.
 
 The proof gives each micro-op a free tag bit and free steering fields (placeholder,
 ``last``, ``serialize``, fault, FTQ index) and compares only the tag, which is enough
@@ -1126,14 +1154,137 @@ line or its error within 8 cycles of its allocation. The bound is tight, because
 cycles fail. Simulation runs the same checks with a bound of 1,024 cycles, because the
 L2 model's slow lines take 400 cycles.
 
+Micro-op cache arrays and fill buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness instantiates ``cfe_uc_store``, which holds the tag and data arrays, the
+valid bits, the source lines of every way and the fill buffer. The configuration is
+cut to four sets of two ways, lines of two slots and groups of two lines, which
+leaves a tag array of 700 bits. Nothing reads the data array in the harness, so it
+drops out of the model. The harness keeps the front end's epoch, which steps on every
+flash and back-invalidation. Fill groups, back-invalidations, flashes, kills and the
+age input are free, within these rules:
+
+- a group's lanes are a valid prefix
+- source lines lie in four instruction cache sets of two ways, and a group names the
+  line of its own window or of the next window (a straddler)
+- the epoch of a group lies at most ``age_i`` steps behind the current epoch, unless
+  ``age_i`` has reached 16
+- a lookup never reads data in a fill write cycle, and reads tags only when the port
+  is free
+
+Two properties follow. In the cycle after a back-invalidation, no valid way may name
+the invalidated line in either source slot (``a_uc_binv_clears``). A fill must not be
+written when a flash or a back-invalidation of one of its lines came after one of its
+windows was read, when 16 or more epoch steps have passed since its oldest window was
+read, or when it gathered more than two source lines (``a_uc_no_stale_fill``).
+Together they give the subset rule of the subset checker at the boundary of the
+arrays, with the instruction cache reduced to the back-invalidations it raises.
+
+The check keeps the last 16 epoch steps, each with its flash flag and its
+back-invalidated line. A group's read age is the distance from its epoch to the
+current one, which is exact as long as ``age_i`` is below 16, and the steps within
+that distance decide whether the group was already stale on arrival. Each fill is then
+followed through the assembling and write entries by the fill buffer's own append and
+hand-over signals, which the ``bind`` connects. Simulation runs the same check with
+the real front end behind ``age_i``.
+
+The proof fails on the current RTL, with a counterexample 5 cycles after reset:
+
+#. A complete one-group fill arrives with epoch 1 while the epoch is 0 and
+   ``age_i`` is 15, so its window was read 15 steps before.
+#. In the next cycle the fill moves to the write entry and a back-invalidation of
+   another line steps the epoch to 1. The window has now seen 16 steps, and its
+   epoch matches again.
+#. The write entry still holds age 15, because the step of the hand-over cycle is
+   not added and the entry does not age while it waits. The fill passes the epoch
+   check and is written 2 cycles later.
+
+Had one of the 15 earlier steps invalidated the fill's own line, a group from the
+replaced line would now be valid. On a scratch copy whose write entry takes the step
+of the hand-over cycle and ages while it waits, the proof passes in 144 s.
+
+Patch commit
+~~~~~~~~~~~~
+
+The harness connects ``cfe_useq`` and ``cfe_patch``, with its APB register file and
+CAM, as the top does. APB requests, starts from decode and from the micro-op cache,
+redirects, flushes and the queue's ready are free. The patch RAM is cut to four rows
+per bank (``patch_words`` of 16), and the row addresses are cut to their low bits,
+which leaves the RAM contents as free as at full size. The microcode ROM is the full
+table. The queue's commit boundary is a free input, raised only while a commit is
+pending, the sequencer is idle and no back-end redirect is present, and the queue
+takes no group in a flush or redirect cycle.
+
+The patch unit must swap only in the cycle after the boundary or with a back-end
+redirect (``a_patch_swap_at_boundary``), only while a commit is pending
+(``a_patch_swap_pending``), and the generation must step exactly in the cycle after a
+swap (``a_patch_gen_at_swap``). The sequencer must begin no routine while a commit is
+pending (``a_seq_no_begin_pending``), and ``idle_o`` must be low while Q0, Q1, Q2 or
+the carry holds work (``a_seq_idle_empty``). The generation must not change after a
+cycle in which a stage held work, unless a back-end redirect emptied the stages in
+that cycle (``a_seq_one_image``). Every CAM lookup and patch RAM read of a routine
+therefore sees the image that was active when the routine began. The micro-ops of a
+routine, from the first to the last that leaves the sequencer, must carry one
+generation (``a_seq_one_generation``).
+
+The three patch commit checks of the testbench map onto these proofs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Simulation check
+     - Proved by
+   * - ``a_swap_at_boundary``
+     - ``a_patch_swap_at_boundary`` (``patch``)
+   * - ``a_boundary_drained``
+     - ``a_uq_boundary_drained`` (``uop_queue``, 7 cycles)
+   * - ``a_one_generation``
+     - ``a_seq_one_generation`` and ``a_seq_one_image`` (``patch``), with the queue
+       order of ``a_uq_in_order`` (``uop_queue``, 7 cycles)
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each new property was run against a fault planted in a scratch copy of the RTL. The
+micro-op cache faults were planted on top of the write entry fix above, so that the
+known counterexample does not hide them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failing properties
+   * - fill buffer write entry skips the epoch compare
+     - ``a_uc_no_stale_fill``
+   * - back-invalidation compares only the first source line of a way
+     - ``a_uc_binv_clears``
+   * - patch swap on the boundary itself instead of the cycle after
+     - ``a_patch_swap_at_boundary``
+   * - patch swap on the registered boundary without a pending commit
+     - ``a_patch_swap_pending``
+   * - generation steps at the commit write instead of the swap
+     - ``a_patch_gen_at_swap``, ``a_seq_one_image``, ``a_seq_one_generation``
+   * - routine start not held while a commit is pending
+     - ``a_seq_no_begin_pending``, ``a_seq_one_image``
+   * - trap routine not held while a commit is pending
+     - ``a_seq_no_begin_pending``, ``a_seq_one_image``
+   * - sequencer idle ignores the carry
+     - ``a_seq_idle_empty``, ``a_seq_one_image``, ``a_seq_one_generation``
+   * - queue boundary ignores the sequencer's idle
+     - ``a_uq_boundary_drained``
+
 Not proved
 ~~~~~~~~~~
 
-- The micro-op cache properties (no valid way names a back-invalidated line, and a
-  fill whose source line was invalidated is never written) and the patch commit
-  properties (no routine mixes two generations, the swap waits for a drained
-  boundary) have no proof. Simulation checks the micro-op cache against the
-  instruction cache every cycle with the subset checker, and the patch commit with
-  the patch commit checks above and the back-end model.
-- No proof is unbounded. Depths beyond those in the table took more than ten
-  minutes on this machine.
+- The front end's epoch age (``age_q`` in the micro-op cache), which must bound the
+  epoch steps since the oldest window in the build path was read, is an assumption
+  of the ``uop_cache`` proof. So is the instruction cache stamping each window with
+  the epoch of its read. Simulation runs the store's properties with the real front
+  end, and the subset checker covers the whole path.
+- The lookup side of the micro-op cache (tag compare, streaming, the build path
+  drain) has no proof.
+- ``a_uq_boundary_drained`` and the queue order are bounded at 7 cycles, so the
+  chain behind ``a_one_generation`` is only as deep as the ``uop_queue`` proof.
+- The bounded proofs go no deeper than the table. Depths beyond those took more than
+  ten minutes on this machine.
