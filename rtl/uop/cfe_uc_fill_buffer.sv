@@ -231,11 +231,16 @@ module cfe_uc_fill_buffer
     if (!rst_ni) begin
       wr_q <= '0;
     end else begin
+      // The entry keeps counting epoch steps while it waits for the arrays
       if (asm_to_wr) begin
         wr_q       <= asm_q;
         wr_q.alive <= asm_q.alive && !line_hit(asm_q, binv_i);
-      end else if (req_done_i || !wr_alive_now) begin
-        wr_q.valid <= 1'b0;
+        wr_q.age   <= aged(asm_q.age, step_i);
+      end else begin
+        wr_q.age <= aged(wr_q.age, step_i);
+        if (req_done_i || !wr_alive_now) begin
+          wr_q.valid <= 1'b0;
+        end
       end
     end
   end
