@@ -14,7 +14,8 @@ module cfe_ram_1r1w #(
 
 `ifdef SYNTHESIS
   localparam int unsigned AddrW = $clog2(Depth);
-  localparam int unsigned Shape = cfe_ram_pkg::best_rf_shape(Depth, Width);
+  localparam cfe_ram_pkg::shape_table_t Shapes = cfe_ram_pkg::rf_table();
+  localparam int unsigned Shape = cfe_ram_pkg::best_shape(Shapes, Depth, Width);
   localparam bit UseMacro = cfe_ram_pkg::use_macro(Depth, Width);
 `else
   localparam bit UseMacro = 1'b0;
@@ -23,8 +24,8 @@ module cfe_ram_1r1w #(
   if (UseMacro) begin : g_macro
 `ifdef SYNTHESIS
     // TILING
-    localparam int unsigned MacroDepth = cfe_ram_pkg::rf_depth(Shape);
-    localparam int unsigned MacroWidth = cfe_ram_pkg::rf_width(Shape);
+    localparam int unsigned MacroDepth = cfe_ram_pkg::shape_depth(Shapes, Shape);
+    localparam int unsigned MacroWidth = cfe_ram_pkg::shape_width(Shapes, Shape);
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Rows = cfe_ram_pkg::tile_rows(Depth, MacroDepth);
     localparam int unsigned Cols = cfe_ram_pkg::tile_cols(Width, MacroWidth);

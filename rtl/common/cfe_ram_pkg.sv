@@ -19,75 +19,63 @@ package cfe_ram_pkg;
   localparam int unsigned Rf128x64 = 0;
   localparam int unsigned Rf64x64 = 1;
   localparam int unsigned Rf32x46 = 2;
-  localparam int unsigned RfShapes = Rf32x46 + 1;
 
-  function automatic int unsigned ram_depth(int unsigned shape);
-    case (shape)
-      Ram256x256: return 256;
-      Ram64x256: return 64;
-      Ram128x64: return 128;
-      Ram2048x39: return 2048;
-      Ram256x32: return 256;
-      Ram256x34: return 256;
-      Ram64x21: return 64;
-      Ram64x25: return 64;
-      default: return 64;
-    endcase
+  // SHAPE TABLES
+  // A table holds the depth, width and cost of each shape, and unused entries
+  // are left zero. Plain vectors are used because Icarus takes no struct fields
+  // in constant functions, and the RAM-mapping check runs under Icarus.
+  localparam int unsigned FieldW = 32;
+  localparam int unsigned ShapeW = 3 * FieldW;
+  localparam int unsigned MaxShapes = RamShapes;
+
+  typedef logic [MaxShapes*ShapeW-1:0] shape_table_t;
+
+  function automatic shape_table_t with_shape(shape_table_t macros, int unsigned shape,
+                                              int unsigned depth, int unsigned width,
+                                              int unsigned cost);
+    shape_table_t updated;
+    updated = macros;
+    updated[shape*ShapeW+:ShapeW] = {cost, width, depth};
+    return updated;
   endfunction
 
-  function automatic int unsigned ram_width(int unsigned shape);
-    case (shape)
-      Ram256x256: return 256;
-      Ram64x256: return 256;
-      Ram128x64: return 64;
-      Ram2048x39: return 39;
-      Ram256x32: return 32;
-      Ram256x34: return 34;
-      Ram64x21: return 21;
-      Ram64x25: return 25;
-      default: return 28;
-    endcase
+  function automatic int unsigned shape_depth(shape_table_t macros, int unsigned shape);
+    return macros[shape*ShapeW+:FieldW];
+  endfunction
+
+  function automatic int unsigned shape_width(shape_table_t macros, int unsigned shape);
+    return macros[shape*ShapeW+FieldW+:FieldW];
+  endfunction
+
+  function automatic int unsigned shape_cost(shape_table_t macros, int unsigned shape);
+    return macros[shape*ShapeW+2*FieldW+:FieldW];
   endfunction
 
   // Cost is the footprint with its 2 um halo plus a fixed 400 um2 per macro
   // for power straps and pin access, which keeps wide arrays off the 64-deep
   // slivers.
-  function automatic int unsigned ram_cost(int unsigned shape);
-    case (shape)
-      Ram256x256: return 3678;
-      Ram64x256: return 2292;
-      Ram128x64: return 930;
-      Ram2048x39: return 4551;
-      Ram256x32: return 969;
-      Ram256x34: return 995;
-      Ram64x21: return 545;
-      Ram64x25: return 571;
-      default: return 586;
-    endcase
+  function automatic shape_table_t ram_table();
+    shape_table_t macros;
+    macros = '0;
+    macros = with_shape(macros, Ram256x256, 256, 256, 3678);
+    macros = with_shape(macros, Ram64x256, 64, 256, 2292);
+    macros = with_shape(macros, Ram128x64, 128, 64, 930);
+    macros = with_shape(macros, Ram2048x39, 2048, 39, 4551);
+    macros = with_shape(macros, Ram256x32, 256, 32, 969);
+    macros = with_shape(macros, Ram256x34, 256, 34, 995);
+    macros = with_shape(macros, Ram64x21, 64, 21, 545);
+    macros = with_shape(macros, Ram64x25, 64, 25, 571);
+    macros = with_shape(macros, Ram64x28, 64, 28, 586);
+    return macros;
   endfunction
 
-  function automatic int unsigned rf_depth(int unsigned shape);
-    case (shape)
-      Rf128x64: return 128;
-      Rf64x64:  return 64;
-      default:  return 32;
-    endcase
-  endfunction
-
-  function automatic int unsigned rf_width(int unsigned shape);
-    case (shape)
-      Rf128x64: return 64;
-      Rf64x64:  return 64;
-      default:  return 46;
-    endcase
-  endfunction
-
-  function automatic int unsigned rf_cost(int unsigned shape);
-    case (shape)
-      Rf128x64: return 865;
-      Rf64x64:  return 796;
-      default:  return 610;
-    endcase
+  function automatic shape_table_t rf_table();
+    shape_table_t macros;
+    macros = '0;
+    macros = with_shape(macros, Rf128x64, 128, 64, 865);
+    macros = with_shape(macros, Rf64x64, 64, 64, 796);
+    macros = with_shape(macros, Rf32x46, 32, 46, 610);
+    return macros;
   endfunction
 
   // TILING
@@ -108,37 +96,21 @@ package cfe_ram_pkg;
     return tile_rows(depth, macro_depth) * tile_cols(width, macro_width);
   endfunction
 
-  function automatic int unsigned best_ram_shape(int unsigned depth, int unsigned width);
-    int unsigned best = 0;
-    for (int unsigned shape = 1; shape < RamShapes; shape++) begin
-      if (tile_count(
-              depth, width, ram_depth(shape), ram_width(shape)
-          ) * ram_cost(
-              shape
-          ) < tile_count(
-              depth, width, ram_depth(best), ram_width(best)
-          ) * ram_cost(
-              best
-          )) begin
-        best = shape;
-      end
-    end
-    return best;
+  function automatic int unsigned tile_cost(shape_table_t macros, int unsigned shape,
+                                            int unsigned depth, int unsigned width);
+    return tile_count(depth, width, shape_depth(macros, shape), shape_width(macros, shape)) *
+        shape_cost(macros, shape);
   endfunction
 
-  function automatic int unsigned best_rf_shape(int unsigned depth, int unsigned width);
+  // Cheapest shape of a table, the earlier one on a tie
+  function automatic int unsigned best_shape(shape_table_t macros, int unsigned depth,
+                                             int unsigned width);
     int unsigned best = 0;
-    for (int unsigned shape = 1; shape < RfShapes; shape++) begin
-      if (tile_count(
-              depth, width, rf_depth(shape), rf_width(shape)
-          ) * rf_cost(
-              shape
-          ) < tile_count(
-              depth, width, rf_depth(best), rf_width(best)
-          ) * rf_cost(
-              best
-          )) begin
-        best = shape;
+    for (int unsigned shape = 1; shape < MaxShapes; shape++) begin
+      if (shape_depth(macros, shape) != 0) begin
+        if (tile_cost(macros, shape, depth, width) < tile_cost(macros, best, depth, width)) begin
+          best = shape;
+        end
       end
     end
     return best;
