@@ -1,7 +1,8 @@
 // Two-port RAM wrapper, one read and one write port, registered read, contents not reset.
 module cfe_ram_1r1w #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 64
+    parameter int unsigned Depth      = 64,
+    parameter int unsigned Width      = 64,
+    parameter bit          WriteFirst = 1'b0
 ) (
     input  logic                     clk_i,
     input  logic                     re_i,
@@ -11,6 +12,8 @@ module cfe_ram_1r1w #(
     input  logic [$clog2(Depth)-1:0] waddr_i,
     input  logic [        Width-1:0] wdata_i
 );
+
+  logic [Width-1:0] array_rdata;
 
 `ifdef SYNTHESIS
   localparam int unsigned AddrW = $clog2(Depth);
@@ -68,8 +71,8 @@ module cfe_ram_1r1w #(
       end
     end
 
-    assign read_word = row_rdata[read_row_q];
-    assign rdata_o   = read_word[Width-1:0];
+    assign read_word   = row_rdata[read_row_q];
+    assign array_rdata = read_word[Width-1:0];
 
     for (genvar r = 0; r < Rows; r++) begin : g_row_tile
       logic row_re;
@@ -134,9 +137,30 @@ module cfe_ram_1r1w #(
         mem_q[waddr_i] <= wdata_i;
       end
       if (re_i) begin
-        rdata_o <= mem_q[raddr_i];
+        array_rdata <= mem_q[raddr_i];
       end
     end
+  end
+
+  // WRITE-FIRST BYPASS
+  // The array returns the old contents on a read of the row written in the same
+  // cycle. With WriteFirst set, the written word is kept and returned instead.
+  if (WriteFirst) begin : g_write_first
+    logic             bypass_q;
+    logic [Width-1:0] wdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        bypass_q <= we_i && (waddr_i == raddr_i);
+      end
+      if (re_i && we_i && (waddr_i == raddr_i)) begin
+        wdata_q <= wdata_i;
+      end
+    end
+
+    assign rdata_o = bypass_q ? wdata_q : array_rdata;
+  end else begin : g_read_first
+    assign rdata_o = array_rdata;
   end
 
   // ASSERTIONS

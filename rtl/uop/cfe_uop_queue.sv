@@ -60,38 +60,48 @@ module cfe_uop_queue
 
   mode_e mode_q;
 
-  // POINTERS AND STATE
-  ptr_t  wr_ptr_q;  // next entry to write
-  ptr_t  rd_ptr_q;  // oldest entry, on the output or behind it
-  ptr_t  head_ptr_q;  // first entry not yet on the output
-  ptr_t  vis_ptr_q;  // entries below this one are visible to rename
-  ptr_t  used;
-  ptr_t  free_entries;
-
-  logic  seq_mode_q;  // taking sequencer groups for a placeholder or trap entry
-  logic  trap_mode_q;  // the routine comes from an exception redirect, no FTQ block
-  logic  routine_open_q;  // first micro-op of the routine written, last not yet
-  logic  released_q;  // open routine made visible early because the queue filled
-  logic  stop_q;  // serializing or fault micro-op written
-  logic  boundary_hold_q;  // commit boundary raised, waiting for the swap
-
-  assign used = wr_ptr_q - rd_ptr_q;
-  assign free_entries = ptr_t'(Entries) - used;
   assign stream_o = (mode_q == ModeStream);
 
-  // BLOCK RECORD STATE
-  block_idx_t block_wr_q;  // next record to write
-  block_idx_t block_vis_q;  // next record to write at the visible point
-  block_idx_t block_done_q;  // record of the last entry moved to the output
-  key_t last_key_q;
-  key_t last_key_vis_q;
-  logic last_valid_q;
-  logic last_valid_vis_q;
+  // POINTER AND RECORD STATE
+  // Reset and a redirect both leave the queue empty.
+  typedef struct packed {
+    ptr_t       wr_ptr;          // next entry to write
+    ptr_t       rd_ptr;          // oldest entry, on the output or behind it
+    ptr_t       head_ptr;        // first entry not yet on the output
+    ptr_t       vis_ptr;         // entries below this one are visible to rename
+    block_idx_t block_wr;        // next record to write
+    block_idx_t block_vis;       // next record to write at the visible point
+    block_idx_t block_done;      // record of the last entry moved to the output
+    key_t       last_key;
+    key_t       last_key_vis;
+    logic       last_valid;
+    logic       last_valid_vis;
+  } queue_state_t;
+
+  localparam queue_state_t EmptyQueue = '{block_done: BlockW'(Blocks - 1), default: '0};
+
+  queue_state_t state_q;
+  queue_state_t state_d;
+
+  // ROUTINE AND STOP FLAGS
+  logic seq_mode_q;  // taking sequencer groups for a placeholder or trap entry
+  logic trap_mode_q;  // the routine comes from an exception redirect, no FTQ block
+  logic routine_open_q;  // first micro-op of the routine written, last not yet
+  logic released_q;  // open routine made visible early because the queue filled
+  logic stop_q;  // serializing or fault micro-op written
+  logic boundary_hold_q;  // commit boundary raised, waiting for the swap
+
+  // ENTRIES AND RECORDS IN USE
+  ptr_t used;
+  ptr_t free_entries;
   logic [BlockW:0] block_used;
   logic [BlockW:0] block_free;
 
+  assign used = state_q.wr_ptr - state_q.rd_ptr;
+  assign free_entries = ptr_t'(Entries) - used;
+
   // A difference of zero means that all 16 records are in use.
-  assign block_used = {1'b0, block_wr_q - block_done_q};
+  assign block_used = {1'b0, state_q.block_wr - state_q.block_done};
   assign block_free = (block_used == '0) ? '0 : (BlockW + 1)'(Blocks) - block_used;
 
   // SOURCE GROUPS
@@ -194,9 +204,15 @@ module cfe_uop_queue
   logic [   LaneW-1:0] dec_count;
   logic [   LaneW-1:0] seq_count;
 
-  assign uc_starts = block_starts(uc_group_i.uop, uc_write_mask, 1'b0, last_valid_q, last_key_q);
-  assign dec_starts = block_starts(dec_group_i.uop, dec_write_mask, 1'b0, last_valid_q, last_key_q);
-  assign seq_starts = block_starts(seq_uop, seq_write_mask, 1'b1, last_valid_q, last_key_q);
+  assign uc_starts = block_starts(
+      uc_group_i.uop, uc_write_mask, 1'b0, state_q.last_valid, state_q.last_key
+  );
+  assign dec_starts = block_starts(
+      dec_group_i.uop, dec_write_mask, 1'b0, state_q.last_valid, state_q.last_key
+  );
+  assign seq_starts = block_starts(
+      seq_uop, seq_write_mask, 1'b1, state_q.last_valid, state_q.last_key
+  );
   assign uc_count = count_of(uc_write_mask);
   assign dec_count = count_of(dec_write_mask);
   assign seq_count = count_of(seq_write_mask);
@@ -316,10 +332,10 @@ module cfe_uop_queue
   always_comb begin
     logic [LaneW-1:0] seen;
     seen        = '0;
-    wr_last_key = last_key_q;
+    wr_last_key = state_q.last_key;
     for (int unsigned k = 0; k < DeliverW; k++) begin
       seen        = seen + LaneW'(wr_starts[k]);
-      wr_block[k] = block_wr_q + BlockW'(seen) - 1'b1;
+      wr_block[k] = state_q.block_wr + BlockW'(seen) - 1'b1;
       if (wr_mask[k]) begin
         wr_last_key = key_of(wr_uop[k].pc[VaW-1:1], sel_seq);
       end
@@ -344,25 +360,26 @@ module cfe_uop_queue
 
   // A routine too long to hide in the queue is shown early to avoid a deadlock.
   // Such a routine is no longer rolled back by a fetch-side flush.
-  assign release_now = open_next && ((wr_ptr_d - vis_ptr_q) > ptr_t'(Entries - SeqLanes));
+  assign release_now = open_next && ((wr_ptr_d - state_q.vis_ptr) > ptr_t'(Entries - SeqLanes));
   assign released_d = open_next && (released_q || release_now);
   assign shown_d = !rollback && (!open_next || released_d);
 
   always_comb begin
-    wr_ptr_d   = wr_ptr_q + (do_write ? ptr_t'(wr_count) : '0);
-    block_wr_d = block_wr_q + (do_write ? BlockW'(wr_new_blocks) : '0);
-    vis_ptr_d  = vis_ptr_q;
+    wr_ptr_d   = state_q.wr_ptr + (do_write ? ptr_t'(wr_count) : '0);
+    block_wr_d = state_q.block_wr + (do_write ? BlockW'(wr_new_blocks) : '0);
+    vis_ptr_d  = state_q.vis_ptr;
     if (rollback) begin
-      wr_ptr_d   = vis_ptr_q;
-      block_wr_d = block_vis_q;
+      wr_ptr_d   = state_q.vis_ptr;
+      block_wr_d = state_q.block_vis;
     end else if (shown_d) begin
       vis_ptr_d = wr_ptr_d;
     end
   end
 
   // OUTPUT WINDOW
-  // The next group starts at head_ptr_q whether or not rename takes the current
-  // one, so uop_ready_i only enables the output register.
+  // The next group starts at the head pointer whether or not rename takes the
+  // current one, so uop_ready_i only enables the output register. The store is
+  // read a cycle ahead at the head pointer of the next cycle.
   ptr_t                      stored_avail;
   logic       [   LaneW-1:0] stored_count;
   cfe_uop_t   [DeliverW-1:0] stored_uop;
@@ -370,7 +387,7 @@ module cfe_uop_queue
   cfe_uop_t   [DeliverW-1:0] stored_group;
   block_idx_t                stored_last_block;
 
-  assign stored_avail = vis_ptr_q - head_ptr_q;
+  assign stored_avail = state_q.vis_ptr - state_q.head_ptr;
   assign stored_count = (stored_avail >= ptr_t'(DeliverW)) ? LaneW'(DeliverW)
       : LaneW'(stored_avail);
 
@@ -381,21 +398,24 @@ module cfe_uop_queue
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .write_i      (do_write),
-      .wr_idx_i     (wr_ptr_q[IdxW-1:0]),
+      .wr_idx_i     (state_q.wr_ptr[IdxW-1:0]),
       .wr_mask_i    (wr_mask),
       .wr_starts_i  (wr_starts),
       .wr_uop_i     (wr_uop),
       .wr_block_i   (wr_block),
       .wr_whole_pc_i(sel_seq),
-      .block_wr_i   (block_wr_q),
+      .block_wr_i   (state_q.block_wr),
       .new_blocks_i (wr_new_blocks),
-      .rd_idx_i     (head_ptr_q[IdxW-1:0]),
+      .rd_bank_i    (state_q.head_ptr[$clog2(Banks)-1:0]),
+      .rd_next_idx_i(state_d.head_ptr[IdxW-1:0]),
+      .done_block_i (state_q.block_done),
+      .done_next_i  (state_d.block_done),
       .rd_uop_o     (stored_uop),
       .rd_block_o   (stored_block)
   );
 
   always_comb begin
-    stored_last_block = block_done_q;
+    stored_last_block = state_q.block_done;
     for (int unsigned k = 0; k < DeliverW; k++) begin
       if (LaneW'(k) < stored_count) begin
         stored_last_block = stored_block[k];
@@ -416,15 +436,15 @@ module cfe_uop_queue
   cfe_uop_t   [DeliverW-1:0] pass_uop;
   block_idx_t                pass_last_block;
 
-  assign pass_write = (head_ptr_q == vis_ptr_q) && do_write && shown_d;
-  assign hidden = wr_ptr_q - head_ptr_q;
+  assign pass_write = (state_q.head_ptr == state_q.vis_ptr) && do_write && shown_d;
+  assign hidden = state_q.wr_ptr - state_q.head_ptr;
   assign pass_skip = (hidden >= ptr_t'(DeliverW)) ? LaneW'(DeliverW) : LaneW'(hidden);
   assign pass_total = {1'b0, pass_skip} + {1'b0, wr_count};
   assign pass_count = (pass_total >= (LaneW + 1)'(DeliverW)) ? LaneW'(DeliverW)
       : LaneW'(pass_total);
 
   always_comb begin
-    pass_last_block = block_done_q;
+    pass_last_block = state_q.block_done;
     for (int unsigned k = 0; k < DeliverW; k++) begin
       pass_uop[k] = '0;
       if (LaneW'(k) < pass_skip) begin
@@ -486,55 +506,42 @@ module cfe_uop_queue
     end
   end
 
-  // POINTER AND RECORD STATE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q         <= '0;
-      rd_ptr_q         <= '0;
-      head_ptr_q       <= '0;
-      vis_ptr_q        <= '0;
-      block_wr_q       <= '0;
-      block_vis_q      <= '0;
-      block_done_q     <= BlockW'(Blocks - 1);
-      last_key_q       <= '0;
-      last_key_vis_q   <= '0;
-      last_valid_q     <= 1'b0;
-      last_valid_vis_q <= 1'b0;
-    end else if (redirect_i.valid) begin
-      wr_ptr_q         <= '0;
-      rd_ptr_q         <= '0;
-      head_ptr_q       <= '0;
-      vis_ptr_q        <= '0;
-      block_wr_q       <= '0;
-      block_vis_q      <= '0;
-      block_done_q     <= BlockW'(Blocks - 1);
-      last_key_q       <= '0;
-      last_key_vis_q   <= '0;
-      last_valid_q     <= 1'b0;
-      last_valid_vis_q <= 1'b0;
+  // POINTER AND RECORD UPDATE
+  always_comb begin
+    state_d = state_q;
+    if (redirect_i.valid) begin
+      state_d = EmptyQueue;
     end else begin
-      wr_ptr_q   <= wr_ptr_d;
-      vis_ptr_q  <= vis_ptr_d;
-      block_wr_q <= block_wr_d;
+      state_d.wr_ptr   = wr_ptr_d;
+      state_d.vis_ptr  = vis_ptr_d;
+      state_d.block_wr = block_wr_d;
       if (rollback) begin
-        last_key_q   <= last_key_vis_q;
-        last_valid_q <= last_valid_vis_q;
+        state_d.last_key   = state_q.last_key_vis;
+        state_d.last_valid = state_q.last_valid_vis;
       end else begin
         if (do_write && (wr_mask != '0)) begin
-          last_key_q   <= wr_last_key;
-          last_valid_q <= 1'b1;
+          state_d.last_key   = wr_last_key;
+          state_d.last_valid = 1'b1;
         end
         if (shown_d) begin
-          block_vis_q      <= block_wr_d;
-          last_key_vis_q   <= (do_write && (wr_mask != '0)) ? wr_last_key : last_key_q;
-          last_valid_vis_q <= last_valid_q || (do_write && (wr_mask != '0));
+          state_d.block_vis      = block_wr_d;
+          state_d.last_key_vis   = (do_write && (wr_mask != '0)) ? wr_last_key : state_q.last_key;
+          state_d.last_valid_vis = state_q.last_valid || (do_write && (wr_mask != '0));
         end
       end
       if (out_load) begin
-        rd_ptr_q     <= head_ptr_q;
-        head_ptr_q   <= head_ptr_q + ptr_t'(next_count);
-        block_done_q <= next_last_block;
+        state_d.rd_ptr     = state_q.head_ptr;
+        state_d.head_ptr   = state_q.head_ptr + ptr_t'(next_count);
+        state_d.block_done = next_last_block;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= EmptyQueue;
+    end else begin
+      state_q <= state_d;
     end
   end
 
@@ -647,7 +654,7 @@ module cfe_uop_queue
 
   assign out_valid_ext = {1'b0, uop_o.valid};
   assign wr_mask_ext = {1'b0, wr_mask};
-  assign visible = vis_ptr_q - rd_ptr_q;
+  assign visible = state_q.vis_ptr - state_q.rd_ptr;
 
   // The PC of a fetch micro-op follows from its window and slot, and only the
   // predicted-taken micro-op carries a target.
@@ -688,7 +695,7 @@ module cfe_uop_queue
 
   a_head_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (head_ptr_q - rd_ptr_q) == ptr_t'(out_count_q) && (vis_ptr_q - head_ptr_q) <= visible);
+      (state_q.head_ptr - state_q.rd_ptr) == ptr_t'(out_count_q) && (state_q.vis_ptr - state_q.head_ptr) <= visible);
 
   a_records_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -699,7 +706,7 @@ module cfe_uop_queue
   // hidden routine are in use, so a write never waits for records forever.
   a_records_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (head_ptr_q == vis_ptr_q) |-> block_free >= (BlockW + 1)'(Blocks - 2));
+      (state_q.head_ptr == state_q.vis_ptr) |-> block_free >= (BlockW + 1)'(Blocks - 2));
 
   a_pass_after_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_write && (hidden != '0) |-> sel_seq);

@@ -1,4 +1,4 @@
-// Banked entry and block-record arrays of the micro-op queue, with the rebuild of full micro-ops.
+// Banked entry and block-record RAMs of the micro-op queue, with the rebuild of full micro-ops.
 module cfe_uop_queue_store
   import cfe_pkg::*;
 #(
@@ -16,7 +16,11 @@ module cfe_uop_queue_store
     input  logic                                                    wr_whole_pc_i,
     input  logic     [      $clog2(Blocks)-1:0]                     block_wr_i,
     input  logic     [$clog2(DeliverW + 1)-1:0]                     new_blocks_i,
-    input  logic     [     $clog2(Entries)-1:0]                     rd_idx_i,
+    // bank of the head, the next head, and the record before each head
+    input  logic     [    $clog2(DeliverW)-1:0]                     rd_bank_i,
+    input  logic     [     $clog2(Entries)-1:0]                     rd_next_idx_i,
+    input  logic     [      $clog2(Blocks)-1:0]                     done_block_i,
+    input  logic     [      $clog2(Blocks)-1:0]                     done_next_i,
     output cfe_uop_t [            DeliverW-1:0]                     rd_uop_o,
     output logic     [            DeliverW-1:0][$clog2(Blocks)-1:0] rd_block_o
 );
@@ -26,11 +30,11 @@ module cfe_uop_queue_store
   localparam int unsigned Rows = Entries / Banks;
   localparam int unsigned IdxW = $clog2(Entries);
   localparam int unsigned BankW = $clog2(Banks);
-  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned RowW = $clog2(Rows);
   localparam int unsigned LaneW = $clog2(DeliverW + 1);
   localparam int unsigned BlockW = $clog2(Blocks);
   localparam int unsigned BlockRows = Blocks / Banks;
-  localparam int unsigned BlockRowW = (BlockRows > 1) ? $clog2(BlockRows) : 1;
+  localparam int unsigned BlockRowW = $clog2(BlockRows);
 
   typedef logic [BlockW-1:0] block_idx_t;
 
@@ -48,16 +52,17 @@ module cfe_uop_queue_store
   } block_t;
 
   function automatic logic [RowW-1:0] row_of(logic [IdxW-1:0] entry);
-    return (Rows > 1) ? RowW'(entry >> BankW) : '0;
+    return RowW'(entry >> BankW);
   endfunction
 
   function automatic logic [BlockRowW-1:0] block_row_of(block_idx_t block);
-    return (BlockRows > 1) ? BlockRowW'(block >> BankW) : '0;
+    return BlockRowW'(block >> BankW);
   endfunction
 
   // ENTRY BANKS
   // Bank b holds the entries whose index is b modulo 8, so the lanes of a write
-  // or of a read meet eight different banks.
+  // or of a read meet eight different banks. The banks are read a cycle ahead at
+  // the next head.
   entry_t [Banks-1:0]           bank_rdata;
   logic   [Banks-1:0]           bank_we;
   logic   [Banks-1:0][RowW-1:0] bank_wr_row;
@@ -81,22 +86,26 @@ module cfe_uop_queue_store
     for (int unsigned b = 0; b < Banks; b++) begin
       logic [BankW-1:0] lane;
       logic [ IdxW-1:0] entry;
-      lane           = BankW'(b) - rd_idx_i[BankW-1:0];
-      entry          = rd_idx_i + IdxW'(lane);
+      lane           = BankW'(b) - rd_next_idx_i[BankW-1:0];
+      entry          = rd_next_idx_i + IdxW'(lane);
       bank_rd_row[b] = row_of(entry);
     end
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    entry_t mem_q[Rows];
-
-    always_ff @(posedge clk_i) begin
-      if (bank_we[b]) begin
-        mem_q[bank_wr_row[b]] <= bank_wdata[b];
-      end
-    end
-
-    assign bank_rdata[b] = mem_q[bank_rd_row[b]];
+    cfe_ram_1r1w #(
+        .Depth     (Rows),
+        .Width     ($bits(entry_t)),
+        .WriteFirst(1'b1)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .re_i   (1'b1),
+        .raddr_i(bank_rd_row[b]),
+        .rdata_o(bank_rdata[b]),
+        .we_i   (bank_we[b]),
+        .waddr_i(bank_wr_row[b]),
+        .wdata_i(bank_wdata[b])
+    );
   end
 
   // RECORD BANKS
@@ -129,30 +138,12 @@ module cfe_uop_queue_store
     end
   end
 
-  for (genvar c = 0; c < Banks; c++) begin : g_record
-    block_t mem_q[BlockRows];
-
-    always_ff @(posedge clk_i) begin
-      if (record_we[c]) begin
-        mem_q[record_wr_row[c]] <= record_wdata[c];
-      end
-    end
-
-    assign record_rdata[c] = mem_q[record_rd_row[c]];
-  end
-
-  // READ AND REBUILD
-  // The lanes of a group use at most eight records from that of lane 0 on, so
-  // every record bank reads one row and each lane picks a bank.
-  entry_t [DeliverW-1:0] rd_entry;
-
+  // The head entry uses the record before it or the one after, so a group needs
+  // nine records at most. The eight after done_next_i are read from the banks, and
+  // a copy of the record before the head is kept beside them.
   always_comb begin
     block_idx_t first;
-    for (int unsigned k = 0; k < DeliverW; k++) begin
-      rd_entry[k]   = bank_rdata[BankW'(rd_idx_i[BankW-1:0]+BankW'(k))];
-      rd_block_o[k] = rd_entry[k].block;
-    end
-    first = rd_entry[0].block;
+    first = done_next_i + 1'b1;
     for (int unsigned c = 0; c < Banks; c++) begin
       logic       [BankW-1:0] offset;
       block_idx_t             block;
@@ -162,10 +153,64 @@ module cfe_uop_queue_store
     end
   end
 
+  for (genvar c = 0; c < Banks; c++) begin : g_record
+    cfe_ram_1r1w #(
+        .Depth     (BlockRows),
+        .Width     ($bits(block_t)),
+        .WriteFirst(1'b1)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .re_i   (1'b1),
+        .raddr_i(record_rd_row[c]),
+        .rdata_o(record_rdata[c]),
+        .we_i   (record_we[c]),
+        .waddr_i(record_wr_row[c]),
+        .wdata_i(record_wdata[c])
+    );
+  end
+
+  // RECORD BEFORE THE HEAD
+  // A lane that goes on in this record is never predicted taken, because such a
+  // lane always starts a record. Only the PC is kept. A record written in this
+  // cycle is taken from the write data.
+  logic             done_whole_pc_q;
+  logic [  VaW-2:0] done_pc_q;
+  logic [BankW-1:0] done_bank;
+  logic             done_written;
+
+  assign done_bank = done_next_i[BankW-1:0];
+  assign done_written = record_we[done_bank] && (record_wr_row[done_bank] == block_row_of(
+      done_next_i
+  ));
+
+  always_ff @(posedge clk_i) begin
+    if (done_next_i != done_block_i) begin
+      done_whole_pc_q <= done_written ? record_wdata[done_bank].whole_pc
+          : record_rdata[done_bank].whole_pc;
+      done_pc_q <= done_written ? record_wdata[done_bank].pc : record_rdata[done_bank].pc;
+    end
+  end
+
+  // READ AND REBUILD
+  entry_t [DeliverW-1:0] rd_entry;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      rd_entry[k]   = bank_rdata[rd_bank_i+BankW'(k)];
+      rd_block_o[k] = rd_entry[k].block;
+    end
+  end
+
   always_comb begin
     for (int unsigned k = 0; k < DeliverW; k++) begin
       block_t record;
-      record = record_rdata[rd_entry[k].block[BankW-1:0]];
+      if (rd_entry[k].block == done_block_i) begin
+        record          = '0;
+        record.whole_pc = done_whole_pc_q;
+        record.pc       = done_pc_q;
+      end else begin
+        record = record_rdata[rd_entry[k].block[BankW-1:0]];
+      end
       rd_uop_o[k] = cfe_uop_unpack(rd_entry[k].uop, {record.pc, 1'b0},
                                    rd_entry[k].uop.pred_taken ? record.target : '0);
       if (record.whole_pc) begin
@@ -177,8 +222,8 @@ module cfe_uop_queue_store
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert ((Entries % Banks) == 0 && (Blocks % Banks) == 0)
-    else $error("queue depth and record count must be multiples of %0d", Banks);
+    assert ((Entries % Banks) == 0 && (Blocks % Banks) == 0 && Rows >= 2 && BlockRows >= 2)
+    else $error("queue depth and record count must be multiples of %0d, two rows or more", Banks);
   end
 
   a_one_record_per_start :
