@@ -733,12 +733,38 @@ module tb_uop_cache;
   endtask
 
   // STIMULUS CONTROL
+  localparam int FlushFetch = 0;
+  localparam int FlushMispredict = 1;
+  localparam int FlushFenceI = 2;
+  localparam int FlushSfenceVma = 3;
+  localparam int FlushPatchSwap = 4;
+
   int   flush_at;
-  int   flush_kind;  // 0 fetch-side flush, 1 mispredict, 2 fence.i, 3 sfence.vma, 4 patch swap
+  int   flush_kind;
   int   halt_flush_at;
   int   flush_pct_x1000;
   int   evict_pct;
   logic ctx_user;
+
+  // One flush, redirect or patch swap
+  task automatic drive_flush(int kind);
+    case (kind)
+      FlushFetch: flush.valid = 1'b1;
+      FlushMispredict: begin
+        redirect.valid = 1'b1;
+        redirect.kind  = RedirMispredict;
+      end
+      FlushFenceI: begin
+        redirect.valid = 1'b1;
+        redirect.kind  = RedirFenceI;
+      end
+      FlushSfenceVma: begin
+        redirect.valid = 1'b1;
+        redirect.kind  = RedirSfenceVma;
+      end
+      default: patch_swap = 1'b1;
+    endcase
+  endtask
 
   task automatic drop_in_flight();
     blocks.delete();
@@ -1179,17 +1205,7 @@ module tb_uop_cache;
     fill_valid = 1'b1;
     for (int c = 0; c <= delay; c++) begin
       if (c == delay) begin
-        case (kind)
-          0: begin
-            redirect.valid = 1'b1;
-            redirect.kind  = RedirFenceI;
-          end
-          1: begin
-            redirect.valid = 1'b1;
-            redirect.kind  = RedirSfenceVma;
-          end
-          default: patch_swap = 1'b1;
-        endcase
+        drive_flush(kind);
       end
       dir_step(1);
       fill_valid = 1'b0;
@@ -1345,7 +1361,7 @@ module tb_uop_cache;
     end
     dir_split_epoch(1'b1);
     dir_split_epoch(1'b0);
-    for (int kind = 0; kind < 3; kind++) begin
+    for (int kind = FlushFenceI; kind <= FlushPatchSwap; kind++) begin
       for (int delay = 0; delay < 6; delay++) begin
         dir_flash_buffered(kind, delay);
       end
@@ -1374,31 +1390,17 @@ module tb_uop_cache;
     patch_swap = 1'b0;
 
     if (flush_at == cycle) begin
-      case (flush_kind)
-        0: flush.valid = 1'b1;
-        1: begin
-          redirect.valid = 1'b1;
-          redirect.kind  = RedirMispredict;
-        end
-        2: begin
-          redirect.valid = 1'b1;
-          redirect.kind  = RedirFenceI;
-        end
-        3: begin
-          redirect.valid = 1'b1;
-          redirect.kind  = RedirSfenceVma;
-        end
-        default: patch_swap = 1'b1;
-      endcase
-      if (flush_kind == 4) begin
+      drive_flush(flush_kind);
+      if (flush_kind == FlushPatchSwap) begin
         flush_at   = cycle + 1;
-        flush_kind = 0;
+        flush_kind = FlushFetch;
       end else begin
         flush_at = -1;
       end
     end else if ((flush_at < 0) && ($urandom_range(0, 999) < flush_pct_x1000)) begin
-      flush_at   = cycle + 1;
-      flush_kind = ($urandom_range(0, 99) < 80) ? $urandom_range(0, 1) : $urandom_range(2, 4);
+      flush_at = cycle + 1;
+      flush_kind = ($urandom_range(0, 99) < 80) ? $urandom_range(FlushFetch, FlushMispredict) :
+          $urandom_range(FlushFenceI, FlushPatchSwap);
     end
 
     // Back-invalidations, one per cycle
