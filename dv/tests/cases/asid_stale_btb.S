@@ -1,4 +1,5 @@
 #include "test.h"
+#include "paging.h"
 
 /* One VA, two ASIDs, two pieces of code. In ASID 2 the slot at 0x4000_0008 holds an add
    and its window stays in the micro-op cache. In ASID 1 the same slot holds a taken
@@ -12,24 +13,13 @@
 #define ROUNDS 12
 #define INNER 30
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_X 0x08
-#define PTE_A 0x40
 #define CODE_FLAGS (PTE_V | PTE_R | PTE_X | PTE_A)
 #define ROOT1_PA 0x80100000
 #define ROOT2_PA 0x80103000
 #define SATP1 ((8 << 60) | (1 << 44) | (ROOT1_PA >> 12))
 #define SATP2 ((8 << 60) | (2 << 44) | (ROOT2_PA >> 12))
 
-#define MSTATUS_MPP 0x1800
-#define MSTATUS_MPP_S 0x0800
 #define CAUSE_ECALL_S 9
-
-  .macro PTE table, index, pa, flags
-  .org \table * 0x1000 + \index * 8
-  .dword ((\pa >> 12) << 10) | \flags
-  .endm
 
 /* PAGE TABLES */
   .section .pagetables, "a"

@@ -18,11 +18,7 @@ block##n: \
   bnez a0, 1b; \
   j next
 
-  .text
-  .globl main
-main:
-  addi sp, sp, -16
-  sd ra, 0(sp)
+  MAIN_ENTRY
   li s1, ROUNDS
   li a1, 0
   li a2, 0
@@ -34,13 +30,7 @@ round_end:
 
   li t0, ROUNDS * BLOCKS * INNER
   bne a1, t0, fail
-  ld ra, 0(sp)
-  addi sp, sp, 16
-  li a0, 0
-  ret
-fail:
-  li a0, 1
-  j test_fail
+  MAIN_RETURN
 
   BLOCK(0, block1)
   BLOCK(1, block2)

@@ -1,4 +1,5 @@
 #include "test.h"
+#include "paging.h"
 
 /* Sv39 code on three 4 KiB pages and a 2 MiB page, run from S mode after each of the
    selective sfence.vma forms that M mode issues between the runs. Both address spaces
@@ -25,11 +26,6 @@
 #define INNER 20
 #define PHASES 9
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_X 0x08
-#define PTE_G 0x20
-#define PTE_A 0x40
 #define CODE_FLAGS (PTE_V | PTE_R | PTE_X | PTE_A)
 #define ROOT1_PA 0x80100000
 #define ROOT2_PA 0x80103000
@@ -41,14 +37,7 @@
 #define VA_G 0x40002000
 #define VA_S 0x40200000
 
-#define MSTATUS_MPP 0x1800
-#define MSTATUS_MPP_S 0x0800
 #define CAUSE_ECALL_S 9
-
-  .macro PTE table, index, pa, flags
-  .org \table * 0x1000 + \index * 8
-  .dword ((\pa >> 12) << 10) | \flags
-  .endm
 
   .macro SPIN
   li s3, INNER

@@ -4,11 +4,7 @@
    loop calls both, so after warm-up both should stream from the micro-op cache. */
 #define ITERATIONS 2500
 
-  .text
-  .globl main
-main:
-  addi sp, sp, -16
-  sd ra, 0(sp)
+  MAIN_ENTRY
   li s1, ITERATIONS
   li a1, 0
   li a2, 0
@@ -23,13 +19,7 @@ hot:
   bne a1, t0, fail
   li t0, ITERATIONS * 5
   bne a2, t0, fail
-  ld ra, 0(sp)
-  addi sp, sp, 16
-  li a0, 0
-  ret
-fail:
-  li a0, 1
-  j test_fail
+  MAIN_RETURN
 
   .p2align 5
 f:

@@ -27,11 +27,7 @@
   .option pop
   .endm
 
-  .text
-  .globl main
-main:
-  addi sp, sp, -16
-  sd ra, 0(sp)
+  MAIN_ENTRY
   li s1, 1
   li a1, 0
   li a2, 0
@@ -87,13 +83,7 @@ site_wide:
   bne a2, t0, fail
   li t0, COLD_SITES * COLD_IMM
   bne s4, t0, fail
-  ld ra, 0(sp)
-  addi sp, sp, 16
-  li a0, 0
-  ret
-fail:
-  li a0, 1
-  j test_fail
+  MAIN_RETURN
 
   .p2align 5
 leaf:

@@ -32,11 +32,7 @@
   .option pop
   .endm
 
-  .text
-  .globl main
-main:
-  addi sp, sp, -16
-  sd ra, 0(sp)
+  MAIN_ENTRY
 
   /* Hot loop: every window ends in a straddler, the last one is the back edge */
   li a0, HOT_ITERATIONS

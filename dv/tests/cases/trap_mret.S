@@ -10,11 +10,7 @@
 #define CAUSE_ECALL_U 8
 #define CAUSE_ECALL_S 9
 
-  .text
-  .globl main
-main:
-  addi sp, sp, -16
-  sd ra, 0(sp)
+  MAIN_ENTRY
   la t0, m_handler
   csrw mtvec, t0
   la t0, s_handler

@@ -8,11 +8,7 @@
 #define ROUNDS 150
 #define INNER 12
 
-  .text
-  .globl main
-main:
-  addi sp, sp, -16
-  sd ra, 0(sp)
+  MAIN_ENTRY
   li s1, ROUNDS
   li a1, 0
   li a3, 0
@@ -42,13 +38,7 @@ tiny:
   bne a1, t0, fail
   li t0, ROUNDS * (2 * 6 + 6)
   bne a3, t0, fail
-  ld ra, 0(sp)
-  addi sp, sp, 16
-  li a0, 0
-  ret
-fail:
-  li a0, 1
-  j test_fail
+  MAIN_RETURN
 
   /* byte 0 entry runs twelve adds, byte 12 entry six */
   .p2align 5

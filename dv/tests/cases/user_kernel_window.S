@@ -1,4 +1,5 @@
 #include "test.h"
+#include "paging.h"
 
 /* S-mode code on a page with U clear runs a window until the micro-op cache holds it,
    then returns to U mode with the same ASID. The user code jumps into that window and
@@ -11,28 +12,16 @@
 #define ROUNDS 20
 #define WARM 30
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_X 0x08
-#define PTE_U 0x10
-#define PTE_A 0x40
 #define KERNEL_FLAGS (PTE_V | PTE_R | PTE_X | PTE_A)
 #define USER_FLAGS (KERNEL_FLAGS | PTE_U)
 #define ROOT_PA 0x80100000
 #define ASID 5
 #define SATP_VALUE ((8 << 60) | (ASID << 44) | (ROOT_PA >> 12))
 
-#define MSTATUS_MPP 0x1800
-#define MSTATUS_MPP_S 0x0800
 #define SSTATUS_SPP 0x100
 #define CAUSE_ECALL_S 9
 #define CAUSE_FETCH_PAGE 12
 #define KERNEL_WINDOW 0x40000040
-
-  .macro PTE table, index, pa, flags
-  .org \table * 0x1000 + \index * 8
-  .dword ((\pa >> 12) << 10) | \flags
-  .endm
 
 /* PAGE TABLES */
   .section .pagetables, "a"

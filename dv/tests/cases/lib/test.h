@@ -16,6 +16,28 @@ void test_fail(unsigned long code) __attribute__((noreturn));
     if (!(cond)) test_fail(code); \
   } while (0)
 
+#else
+
+/* Entry of main, with the return address kept on the stack */
+.macro MAIN_ENTRY
+  .text
+  .globl main
+main:
+  addi sp, sp, -16
+  sd ra, 0(sp)
+.endm
+
+/* Return from main, and the exit that a failed check branches to */
+.macro MAIN_RETURN
+  ld ra, 0(sp)
+  addi sp, sp, 16
+  li a0, 0
+  ret
+fail:
+  li a0, 1
+  j test_fail
+.endm
+
 #endif
 
 #endif
