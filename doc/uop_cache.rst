@@ -349,10 +349,14 @@ Micro-op queue
 --------------
 
 The queue has 64 entries in 8 banks by index, written 8 and read 8 per cycle.
-Every bank is an array of its own with 8 rows. On a write, bank b takes lane
-(b - write pointer) mod 8 and writes one row. On a read, every bank reads the row
-that holds its entry of the next group, and one rotation by the group's start
-puts the 8 bank outputs in lane order. No lane selects among all 64 entries.
+Every bank is a RAM wrapper (``cfe_ram_1r1w``) of its own with 8 rows, which
+is kept in flops at this size. On a write, bank b takes lane (b - write
+pointer) mod 8 and writes one row. The banks are read a cycle ahead. In every
+cycle each bank reads the row that holds its entry of the group at the next
+cycle's head pointer, and in that cycle one rotation by the group's start puts
+the 8 bank outputs in lane order. No lane selects among all 64 entries. The
+wrappers are built write-first, because an entry can be read in the cycle it is
+written. Such a read returns a copy of the write data.
 
 ``uop_o`` comes from an output register of 8 lanes that shows a valid prefix
 with the lanes past it at zero. The next group always starts at the first entry
@@ -386,6 +390,12 @@ the output register.
    * - Record banks
      - 8 banks of 2 rows by 96 bits
      - 192 each
+   * - Bank read registers and write-first copies
+     - two words and a flag per bank
+     - 3,584
+   * - Record before the head
+     - ``whole_pc`` and ``pc``
+     - 48
    * - Output register
      - 8 lanes by 219 bits
      - 1,752
@@ -417,6 +427,12 @@ the write port checks that ``pc[4:1]`` equals ``slot`` and that a lane without
 Sequencer micro-ops get records of their own that keep the whole PC, because a
 trap-entry routine carries the trap PC together with the slot of the
 instruction that the redirect named.
+
+The head entry of a group uses either the record of the entry before it or the
+next record, so a group can need nine records. The record banks are read a cycle
+ahead with the entry banks, and they return the eight records after the one
+before the next head. The record before the head is kept in a register, without
+its target, because a lane that goes on in that record is never predicted taken.
 
 A record is freed once every entry that names it has moved to the output. The
 record of the last entry moved out is kept, since the next write may continue
