@@ -145,6 +145,8 @@ module cfe_ram_1r1w #(
   // WRITE-FIRST BYPASS
   // The array returns the old contents on a read of the row written in the same
   // cycle. With WriteFirst set, the written word is kept and returned instead.
+  // The copy loads on every write under a read, because the address compare
+  // comes too late to enable the whole word.
   if (WriteFirst) begin : g_write_first
     logic             bypass_q;
     logic [Width-1:0] wdata_q;
@@ -153,7 +155,7 @@ module cfe_ram_1r1w #(
       if (re_i) begin
         bypass_q <= we_i && (waddr_i == raddr_i);
       end
-      if (re_i && we_i && (waddr_i == raddr_i)) begin
+      if (re_i && we_i) begin
         wdata_q <= wdata_i;
       end
     end

@@ -359,8 +359,16 @@ module cfe_uop_queue
   assign open_next = (routine_open_q || take_seq) && !(take_seq && seq_has_last);
 
   // A routine too long to hide in the queue is shown early to avoid a deadlock.
-  // Such a routine is no longer rolled back by a fetch-side flush.
-  assign release_now = open_next && ((wr_ptr_d - state_q.vis_ptr) > ptr_t'(Entries - SeqLanes));
+  // Such a routine is no longer rolled back by a fetch-side flush. Both hidden
+  // counts are compared ahead of do_write, which comes late and also steers the
+  // store's read address through shown_d.
+  logic hidden_over;
+  logic written_over;
+
+  assign hidden_over = (state_q.wr_ptr - state_q.vis_ptr) > ptr_t'(Entries - SeqLanes);
+  assign written_over = (state_q.wr_ptr + ptr_t'(wr_count) - state_q.vis_ptr)
+      > ptr_t'(Entries - SeqLanes);
+  assign release_now = open_next && !rollback && (do_write ? written_over : hidden_over);
   assign released_d = open_next && (released_q || release_now);
   assign shown_d = !rollback && (!open_next || released_d);
 
@@ -468,9 +476,16 @@ module cfe_uop_queue
 
   logic       [LaneW-1:0] next_count;
   block_idx_t             next_last_block;
+  ptr_t                   head_after_stored;
+  ptr_t                   head_after_pass;
 
   assign next_count = pass_write ? pass_count : stored_count;
   assign next_last_block = pass_write ? pass_last_block : stored_last_block;
+
+  // Both sums are formed ahead of pass_write, which comes late, because the next
+  // head also addresses the store.
+  assign head_after_stored = state_q.head_ptr + ptr_t'(stored_count);
+  assign head_after_pass = state_q.head_ptr + ptr_t'(pass_count);
 
   // OUTPUT GROUP
   logic     [DeliverW-1:0] out_valid_q;
@@ -531,7 +546,7 @@ module cfe_uop_queue
       end
       if (out_load) begin
         state_d.rd_ptr     = state_q.head_ptr;
-        state_d.head_ptr   = state_q.head_ptr + ptr_t'(next_count);
+        state_d.head_ptr   = pass_write ? head_after_pass : head_after_stored;
         state_d.block_done = next_last_block;
       end
     end

@@ -28,7 +28,6 @@ module cfe_uop_queue_store
   // SIZES
   localparam int unsigned Banks = DeliverW;
   localparam int unsigned Rows = Entries / Banks;
-  localparam int unsigned IdxW = $clog2(Entries);
   localparam int unsigned BankW = $clog2(Banks);
   localparam int unsigned RowW = $clog2(Rows);
   localparam int unsigned LaneW = $clog2(DeliverW + 1);
@@ -51,12 +50,9 @@ module cfe_uop_queue_store
     logic [VaW-1:0] target;
   } block_t;
 
-  function automatic logic [RowW-1:0] row_of(logic [IdxW-1:0] entry);
-    return RowW'(entry >> BankW);
-  endfunction
-
-  function automatic logic [BlockRowW-1:0] block_row_of(block_idx_t block);
-    return BlockRowW'(block >> BankW);
+  // Row of bank b among eight consecutive items from first on
+  function automatic int unsigned row_from(int unsigned first, int unsigned bank);
+    return (first / Banks) + ((bank < (first % Banks)) ? 1 : 0);
   endfunction
 
   // ENTRY BANKS
@@ -72,11 +68,9 @@ module cfe_uop_queue_store
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
       logic [BankW-1:0] lane;
-      logic [ IdxW-1:0] entry;
       lane                = BankW'(b) - wr_idx_i[BankW-1:0];
-      entry               = wr_idx_i + IdxW'(lane);
       bank_we[b]          = write_i && wr_mask_i[lane];
-      bank_wr_row[b]      = row_of(entry);
+      bank_wr_row[b]      = RowW'(row_from(int'(wr_idx_i), b));
       bank_wdata[b].uop   = cfe_uop_pack(wr_uop_i[lane]);
       bank_wdata[b].block = wr_block_i[lane];
     end
@@ -84,11 +78,7 @@ module cfe_uop_queue_store
 
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
-      logic [BankW-1:0] lane;
-      logic [ IdxW-1:0] entry;
-      lane           = BankW'(b) - rd_next_idx_i[BankW-1:0];
-      entry          = rd_next_idx_i + IdxW'(lane);
-      bank_rd_row[b] = row_of(entry);
+      bank_rd_row[b] = RowW'(row_from(int'(rd_next_idx_i), b));
     end
   end
 
@@ -118,13 +108,11 @@ module cfe_uop_queue_store
 
   always_comb begin
     for (int unsigned c = 0; c < Banks; c++) begin
-      logic       [BankW-1:0] offset;
-      logic       [LaneW-1:0] seen;
-      block_idx_t             block;
+      logic [BankW-1:0] offset;
+      logic [LaneW-1:0] seen;
       offset           = BankW'(c) - block_wr_i[BankW-1:0];
-      block            = block_wr_i + BlockW'(offset);
       record_we[c]     = write_i && (LaneW'(offset) < new_blocks_i);
-      record_wr_row[c] = block_row_of(block);
+      record_wr_row[c] = BlockRowW'(row_from(int'(block_wr_i), c));
       record_wdata[c]  = '0;
       seen             = '0;
       for (int unsigned k = 0; k < DeliverW; k++) begin
@@ -145,11 +133,7 @@ module cfe_uop_queue_store
     block_idx_t first;
     first = done_next_i + 1'b1;
     for (int unsigned c = 0; c < Banks; c++) begin
-      logic       [BankW-1:0] offset;
-      block_idx_t             block;
-      offset           = BankW'(c) - first[BankW-1:0];
-      block            = first + BlockW'(offset);
-      record_rd_row[c] = block_row_of(block);
+      record_rd_row[c] = BlockRowW'(row_from(int'(first), c));
     end
   end
 
@@ -179,9 +163,8 @@ module cfe_uop_queue_store
   logic             done_written;
 
   assign done_bank = done_next_i[BankW-1:0];
-  assign done_written = record_we[done_bank] && (record_wr_row[done_bank] == block_row_of(
-      done_next_i
-  ));
+  assign done_written = record_we[done_bank]
+      && (record_wr_row[done_bank] == BlockRowW'(done_next_i >> BankW));
 
   always_ff @(posedge clk_i) begin
     if (done_next_i != done_block_i) begin
