@@ -1,7 +1,8 @@
 // Random check of one macro-mapped one-read one-write RAM against a plain array.
 module tb_ram_1r1w_check #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 64
+    parameter int unsigned Depth      = 64,
+    parameter int unsigned Width      = 64,
+    parameter bit          WriteFirst = 1'b0
 ) (
     input  logic        clk_i,
     output int unsigned errors_o
@@ -21,8 +22,9 @@ module tb_ram_1r1w_check #(
   initial errors_o = 0;
 
   cfe_ram_1r1w #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth     (Depth),
+      .Width     (Width),
+      .WriteFirst(WriteFirst)
   ) u_dut (
       .clk_i  (clk_i),
       .re_i   (re),
@@ -45,7 +47,8 @@ module tb_ram_1r1w_check #(
   end
 
   // CHECK
-  // A read of the row written in the same cycle returns the old contents.
+  // A read of the row written in the same cycle returns the old contents, or the
+  // new word with WriteFirst set.
   always @(posedge clk_i) begin
     if (expected_valid && rdata !== expected) begin
       errors_o <= errors_o + 1;
@@ -54,7 +57,10 @@ module tb_ram_1r1w_check #(
       model[waddr]   <= wdata;
       written[waddr] <= 1'b1;
     end
-    if (re && written[raddr]) begin
+    if (re && WriteFirst && we && (waddr == raddr)) begin
+      expected       <= wdata;
+      expected_valid <= 1'b1;
+    end else if (re && written[raddr]) begin
       expected       <= model[raddr];
       expected_valid <= 1'b1;
     end else if (re) begin

@@ -61,12 +61,20 @@ module tb_ram_map;
       .clk_i(clk),
       .errors_o()
   );
+  tb_ram_1r1w_check #(
+      .Depth     (48),
+      .Width     (277),
+      .WriteFirst(1'b1)
+  ) u_write_first (
+      .clk_i(clk),
+      .errors_o()
+  );
 
   initial begin
     repeat (Cycles) @(posedge clk);
     #1;
     errors = u_btb.errors_o + u_uop.errors_o + u_tag.errors_o + u_bim.errors_o +
-        u_small.errors_o + u_ckpt.errors_o + u_ras.errors_o;
+        u_small.errors_o + u_ckpt.errors_o + u_ras.errors_o + u_write_first.errors_o;
     if (errors == 0) begin
       $display("PASS");
     end else begin
