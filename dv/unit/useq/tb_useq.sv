@@ -941,6 +941,18 @@ module tb_useq;
     cycles = last_routine_end - started;
   endtask
 
+  // Jump patch from w1 of routine 0x420 to q and back to w2, with the CAM entry's
+  // detour fields as given
+  task automatic measure_jump_patch(input bit detour, input int length, input logic [11:0] ret,
+                                    output int cycles);
+    clear_staging();
+    stage_word(9'h005, rom[12'h421] & ~64'h0000_0000_000C_0FFF | 64'h0000_0000_0004_0806);
+    stage_word(9'h006, uword(0, 8'hC1, SelTemp3, 9'h0, 1, 0, 12'h422));
+    stage_cam(0, 12'h421, 9'h005, 12'h000, detour, length, ret);
+    commit_and_wait();
+    measure(12'h420, cycles);
+  endtask
+
   // One start per cycle on the micro-op cache port
   task automatic stream_starts(input logic [11:0] entries[$]);
     foreach (entries[i]) begin
@@ -1382,30 +1394,15 @@ module tb_useq;
     measure(12'h420, block_cycles);
 
     // jump patch with a detour: w1 jumps to q, q jumps back to w2
-    clear_staging();
-    stage_word(9'h005, rom[12'h421] & ~64'h0000_0000_000C_0FFF | 64'h0000_0000_0004_0806);
-    stage_word(9'h006, uword(0, 8'hC1, SelTemp3, 9'h0, 1, 0, 12'h422));
-    stage_cam(0, 12'h421, 9'h005, 12'h000, 1, 1, 12'h422);
-    commit_and_wait();
-    measure(12'h420, detour_cycles);
+    measure_jump_patch(1, 1, 12'h422, detour_cycles);
     detour_span = last_routine_cycles;
 
     // a detour hint that disagrees with the words changes only the timing
-    clear_staging();
-    stage_word(9'h005, rom[12'h421] & ~64'h0000_0000_000C_0FFF | 64'h0000_0000_0004_0806);
-    stage_word(9'h006, uword(0, 8'hC1, SelTemp3, 9'h0, 1, 0, 12'h422));
-    stage_cam(0, 12'h421, 9'h005, 12'h000, 1, 2, 12'h426);
-    commit_and_wait();
-    measure(12'h420, wrong_hint_cycles);
+    measure_jump_patch(1, 2, 12'h426, wrong_hint_cycles);
 
     // the same patch without the detour hint (the staging image now holds the
     // previous image, so it is written again in full)
-    clear_staging();
-    stage_word(9'h005, rom[12'h421] & ~64'h0000_0000_000C_0FFF | 64'h0000_0000_0004_0806);
-    stage_word(9'h006, uword(0, 8'hC1, SelTemp3, 9'h0, 1, 0, 12'h422));
-    stage_cam(0, 12'h421, 9'h005, 12'h000, 0, 1, 12'h000);
-    commit_and_wait();
-    measure(12'h420, nodetour_cycles);
+    measure_jump_patch(0, 1, 12'h000, nodetour_cycles);
 
     // count loop: vl8re8 gives 1 + 8 micro-ops
     done = routines_done;
