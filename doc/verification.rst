@@ -67,9 +67,15 @@ self-modifying code is reached. ``RVALID`` and the beat are held until ``RREADY`
      - 1
      - read the memory at the AR handshake (1) or at each beat (0)
    * - ``add_error_range(base, limit, resp)``, ``clear_error_ranges``
-     - ``+l2_error_base=``, ``+l2_error_limit=`` (SLVERR)
+     - ``+l2_error_base=``, ``+l2_error_limit=``, ``+l2_error_decerr``
      - none
-     - every beat of a burst that touches the range answers ``resp`` (SLVERR or DECERR)
+     - every beat of a burst that touches the range answers ``resp`` (SLVERR, or DECERR
+       with ``+l2_error_decerr``)
+   * - ``set_error_beat(beat)``
+     - ``+l2_error_beat=``
+     - -1
+     - only beat ``beat`` (0 is the first beat sent) of such a burst carries the error,
+       or every beat for -1
    * - ``add_slow_line(addr, cycles)``
      -
      - none
@@ -278,6 +284,22 @@ Directed programs
        page, run ten times a round under ASIDs 1 and 2; between the runs M mode issues
        ``sfence.vma`` with an address only, an ASID only, or both, on each kind of page
        (listed in the program), 4 rounds, self-checking
+   * - ``walk_faults``
+     - Sv39, S mode calls 20 faulting targets a round: on 4 KiB, 2 MiB and 1 GiB pages a
+       leaf without X, without A and with U set, an invalid entry and a leaf beyond the
+       physical address space, a misaligned 2 MiB and 1 GiB superpage, a 4 KiB leaf with
+       W and not R, a pointer at level 0, and a VA above the Sv39 range; good pages of
+       the three sizes hold leaf functions; odd rounds flush the TLB first, 8 rounds,
+       self-checking (``menvcfg.ADUE`` is cleared so that QEMU faults on a clear A bit)
+   * - ``fetch_error_jump``
+     - ``fence.i``, then a jump from far away to byte 32 of the error line of
+       ``fetch_error``, so that the fetch is a demand miss with no prefetch before it,
+       20 rounds
+   * - ``loop_trip``
+     - an inner loop of trip count 300 run 40 times, longer than the global history
+   * - ``indirect_pattern``
+     - an indirect call through a table of four leaves, selected by ``i mod 4``, after
+       two branches on bits 0 and 1 of ``i``, 1,500 rounds
 
 The paging programs share ``lib/page_split.inc``. The page tables map:
 
@@ -499,6 +521,20 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+detour_word=N``
      - in the ``patch_cost`` test, place the jump patch on word N of the most frequent
        routine that has more than N words
+   * - ``+max_mispredicts=N``, ``+max_ind_mispredicts=N``
+     - the run fails with more than N back-end mispredicts, or more than N indirect
+       jumps and calls (returns excluded) predicted to a wrong target
+   * - ``+check_ports``
+     - check the port fields and reset outputs (see below)
+   * - ``+rounds=N``
+     - commits per redirect kind in the ``commit_redirect`` test (8)
+   * - ``+check_swap_cycle``
+     - in the ``commit_redirect`` test, also check the cycle in which the swap is
+       reported
+   * - ``+holds=N``
+     - holds of every commit in the ``ftq_hold`` test (4)
+   * - ``+trace_swap``
+     - print every redirect, swap and commit event with its cycle, for debugging
 
 Back-end model
 --------------
@@ -538,8 +574,15 @@ The model redirects as the core's back end would:
   resume redirects after random instructions. An interrupt is a software, timer or
   external one. In M mode it is an M-level cause taken in M. Below M mode it is either
   an M-level cause taken in M or an S-level cause delegated to S, with equal chance. A
-  test can also force an interrupt, a resume, or an ``sfence.vma`` with the fields of
-  ``force_sfence``, at the next instruction end with no delay (``force_next``).
+  test can also force an interrupt, a resume, a ``fence.i``, or an ``sfence.vma`` with
+  the fields of ``force_sfence``, at the next instruction end with no delay
+  (``force_next``), or a mispredict at the next control transfer. A forced mispredict
+  on a branch that was predicted right repeats its actual outcome, which the interface
+  allows. With ``force_hold`` the forced redirect waits until the test calls
+  ``release_held``, and every lane that arrives meanwhile is dropped, as rename drops
+  what follows a redirecting instruction.
+- With ``commit_hold`` no block is reported on ``commit_i``. The model counts the
+  correct-path blocks delivered after the last reported one (``live_blocks``).
 
 Lanes seen in a redirect's own cycle are dropped, as the interface requires. A block is
 reported on ``commit_i`` one to four cycles after the first instruction of a younger
@@ -716,6 +759,90 @@ state), runs every unit test and every top-level test below with fixed seeds and
      - as ``reset_walk_page_split``, and the walker answers the dropped walk in the
        first cycle after the reset with a wrong PPN, which the interface says is
        ignored
+   * - ``commit_redirect_mix``, ``commit_redirect_mid``
+     - ``patch_mispredict``, patch program
+     - as ``random``; 24 commits of the hot routine, the image alternating between a
+       detour and an in-place copy, each behind a held mispredict, ``fence.i`` or
+       ``sfence.vma`` (8 of each, in turn) that is let go once ``STATUS`` shows the
+       commit pending with rename stopped for 100 cycles; the redirect must bring the
+       swap, the first micro-op after it must carry the new generation, and at least
+       half of each kind must arrive with the commit pending
+   * - ``commit_redirect_swap_cycle``
+     - ``patch_mispredict``
+     - as ``commit_redirect_mix``, and the swap must show on ``events_o.seq.commit`` in
+       the cycle after the redirect's own cycle
+   * - ``apb_errors``
+     - patch program
+     - as ``random``; every PSLVERR case of the interface, each followed by reads that
+       show nothing changed, a ``COMMIT`` write with bit 0 clear, and staging writes and
+       a second ``COMMIT`` while a commit is held pending; after each swap the staging
+       registers must read as the model's previous image
+   * - ``patch_mask``
+     - patch program
+     - as ``random``; four commits of one CAM entry with a mask of 2, 3, 4 and 2 low
+       bits over an aligned block of ROM words copied to the patch RAM, the first and
+       third with a lower entry that maps the routine's entry word alone to a different
+       word
+   * - ``reset_patch``
+     - patch program
+     - as ``random``; three rounds of a detour patch commit, then a reset cut into an
+       APB write in its access phase, the first and third with another commit held
+       pending; in the first cycle after reset an APB write, then ``STATUS``, the
+       staging registers and 600 cycles without a patched micro-op
+   * - ``fetch_error_decerr``, ``fetch_error_decerr_random``,
+       ``fetch_error_upper_decerr``
+     - ``fetch_error``, ``fetch_error_upper``
+     - as ``fetch_error_prefetch`` (``random`` for the second), with DECERR
+   * - ``fetch_error_beat0``, ``fetch_error_beat1``
+     - ``fetch_error``
+     - as ``fetch_error_prefetch``, with the error on the first or the second beat only
+   * - ``fetch_error_jump_fast``, ``fetch_error_jump_beat1``,
+       ``fetch_error_jump_decerr``
+     - ``fetch_error_jump``
+     - as ``smoke``, SLVERR on the line, on its second beat only, or DECERR
+   * - ``walk_faults_fast``
+     - ``walk_faults``
+     - as ``smoke``
+   * - ``reset_walk_faults``
+     - ``walk_faults``
+     - as ``reset_stale_walk_page_split``
+   * - ``loop_trip_fast``
+     - ``loop_trip``
+     - as ``smoke``, at most 4 mispredicts in the second half of the trace (after
+       18,000 instructions, 20 loop exits)
+   * - ``indirect_pattern_fast``
+     - ``indirect_pattern``
+     - as ``smoke``, at most 150 indirect calls predicted to a wrong target
+   * - ``ftq_hold_loop``, ``ftq_hold_calls``
+     - first loop program, ``call_heavy``
+     - as ``smoke``; four holds of every commit for 2,500 cycles, after which at most 48
+       blocks have been delivered since the last reported one and no instruction was
+       delivered in the last 1,000 cycles; fetch must go on once commits return
+   * - ``stall_bursts_patch``, ``stall_bursts_vector``, ``stall_bursts_loop``
+     - patch, vector and first loop programs
+     - as ``random``, with rename stopped for 50 to 400 cycles at a time
+   * - ``ports_page_split_sv48``, ``reset_ports_loop``
+     - ``page_split_sv48``, first loop program
+     - as ``random`` and ``reset_NAME``, with the port checks below
+
+Tests of the new programs also run as ``random_NAME`` and ``redirects_NAME``, and those
+of ``fetch_error_jump`` with its error range.
+
+With ``+check_ports`` the testbench also checks, in every cycle:
+
+- every AR request has ``len`` 1, ``size`` 5, WRAP, a 32-byte aligned address,
+  ``cache`` ``4'b0010`` and ``prot`` bits 2 and 1 of an instruction and secure access,
+  and bit 0 as the privilege of ``csr_i`` once ``csr_i`` has been stable for 256 cycles,
+- every walk request carries the ASID and ``satp`` mode of ``csr_i`` under the same
+  condition,
+- ``events_o.uops_out`` equals the number of micro-ops that rename took in the cycle
+  before,
+- while ``rst_ni`` is low, ``uop_o.valid``, ``ar_valid``, ``req_valid`` and ``pready``
+  are all low.
+
+The tests marked with these checks are the ``commit_redirect``, ``apb_errors``,
+``patch_mask``, ``reset_patch`` and ``walk_faults`` tests above, and
+``ports_page_split_sv48`` and ``reset_ports_loop``.
 
 The ``sfence`` test follows every page that a correct-path instruction was fetched from
 under translation, with the size and G bit of the walk that covered it. A page is matched
@@ -732,6 +859,249 @@ test fails when:
 
 There is no commit in the first cycle after reset, because the interface lets the back
 end report a block only after it has received the block's micro-ops.
+
+Requirements trace
+------------------
+
+The table maps every item of the requirements to the top-level tests that run it and
+to what those tests check. We read each test named here. A row is tested when a check
+of the test fails on a wrong outcome of that item. Exercised means the item is run but
+only the general checks (the stream against the model, the subset checker, the patch
+commit checks and the assertions) would see it fail. Every top-level test runs those
+general checks. Measured means the test prints the figure as met or missed (see
+`Measured targets`_) and does not fail on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Tests
+     - Checked
+     - Status
+   * - Micro-BTB and main BTB, one 32-byte block per cycle
+     - ``rate_NAME``, ``override_after_redirect``
+     - target 1 rate, at least one P2 override; the table sizes are not visible at the
+       ports
+     - tested
+   * - Bimodal and tagged tables on global history
+     - every ``random_NAME`` and ``redirects_NAME``
+     - stream after every mispredict; mispredicts per 1,000 instructions are printed
+       by the rate tests but not bounded
+     - exercised
+   * - Loop predictor
+     - ``loop_trip_fast``
+     - at most 4 mispredicts over the last 20 exits of a loop of trip count 300
+     - tested
+   * - History repaired exactly on every redirect
+     - ``redirects_NAME``, ``fence_mix_fill``, ``commit_redirect_mid``
+     - stream only; an inexact repair costs accuracy, which no test bounds
+     - exercised
+   * - Return stack of 32 entries, checkpointed per block
+     - ``ras_overflow_fast``, ``ras_nested_leaf_fast``
+     - no more returns to a wrong target than a 32-entry stack on the correct path
+     - tested
+   * - Indirect target table
+     - ``indirect_pattern_fast``, ``switch_table`` and ``call_heavy`` tests
+     - at most 150 wrong targets over 1,500 calls whose target follows the history
+     - tested
+   * - FTQ of 48 entries, restart from any entry
+     - ``ftq_hold_loop``, ``ftq_hold_calls``, every ``redirects_NAME``
+     - at most 48 blocks without a commit, then fetch stops and resumes; the restart
+       point of every redirect through the stream
+     - tested
+   * - Instruction cache with way prediction, one data way per access
+     - ``rate_NAME``
+     - fewer than 0.2 data-way reads per instruction; one way per access is not
+       checked access by access
+     - tested in part
+   * - Eight misses in flight, next-line prefetch, AXI4 read port
+     - every test, ``ports_page_split_sv48`` and the tests with ``+check_ports``
+     - the L2 model's protocol checks, the AR fields, the cover point of all eight
+       miss registers busy
+     - tested
+   * - ITLB with 4 KiB, 2 MiB and 1 GiB pages, walker port
+     - ``page_split_sv39`` and ``sv48`` tests, ``walk_faults_fast``,
+       ``sfence_select_forms``, ``sfence_select_in_walk``
+     - pages of all three sizes run and fault as the trace says, a fenced page walks
+       again and a kept page does not, walk requests carry the ASID and mode; the
+       48-entry capacity is not checked
+     - tested
+   * - Pre-decode across blocks, lines and pages
+     - ``straddle_fast``, ``latency_straddler``, page-split tests
+     - stream
+     - exercised
+   * - Decoders, cracking to two micro-ops, fusion list
+     - every test
+     - every micro-op field by field against the decode table, fused pairs only from
+       the fusion list
+     - tested
+   * - Micro-op cache share, ASID tag, inclusion, flush by ``fence.i`` and
+       ``sfence.vma``
+     - ``rate_NAME``, ``shared_window_share``, ``asid_stale_btb_fast``, the ``sfence``
+       tests, every test
+     - share of at least 85%, no micro-op of the other ASID, no micro-op cache write
+       first after a flush, ``a_uc_subset_of_ic``
+     - tested
+   * - Microcode sequencer, its routines, 4 micro-ops per cycle
+     - ``vector_seg`` and ``trap_mret`` tests, ``routine_rate_vector``,
+       ``routine_rate_patch``
+     - routines against the ROM image and the trap lists, every instance within
+       ceil(n/4) cycles
+     - tested
+   * - Patch CAM with low-bit masks
+     - ``patch_mask``
+     - blocks of 4, 8 and 16 words, the lowest matching entry wins
+     - tested
+   * - Encoding match forcing microcode
+     - ``enc_match_xori``, ``enc_match_cslli``
+     - the diverted instruction runs from the patch RAM, stream
+     - tested
+   * - Patch RAM staged over APB, one commit write
+     - ``patch_mid``, ``patch_jump``, ``patch_latency``
+     - ``STATUS``, the generation of every micro-op, the stream under each image
+     - tested
+   * - Commit drains the sequencer and invalidates the micro-op cache
+     - ``patch_redirect_sweep``, ``commit_redirect_mid``, ``commit_redirect_mix``
+     - swap with or after the boundary, one generation per instruction, new generation
+       first after a redirect that met a pending commit
+     - tested
+   * - Micro-op queue with backpressure and flush
+     - every ``random_NAME``, ``stall_bursts_NAME``
+     - valid prefix, held group stable while rename is not ready
+     - tested
+   * - Decoder and data-array enables while the cache streams
+     - ``rate_NAME``
+     - data-way reads per instruction; the decoder enable is not visible at the ports
+     - tested in part
+   * - Target 1, rate, share and data-way reads
+     - ``rate_NAME``
+     - the three figures against 5.5, 85% and 0.2
+     - measured
+   * - Target 2, redirect latency
+     - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
+       ``latency_patched``
+     - worst case per path against 9 and 13 cycles
+     - measured
+   * - Target 3, patched entry cost
+     - ``patch_cost``, ``patch_detour_w1``
+     - in-place and detour cost against 2 cycles
+     - measured
+   * - Target 4, commit to first patched micro-op
+     - ``patch_latency``
+     - against 64 cycles
+     - measured
+   * - Stream equals the model, nothing lost or duplicated
+     - every test
+     - the back-end model
+     - tested
+   * - No stale translation after a commit
+     - patch tests, ``commit_redirect_NAME``, ``enc_match_NAME``
+     - generation rules of the back-end model, ``a_one_generation``,
+       ``a_swap_at_boundary``
+     - tested
+   * - Micro-op cache a subset of the instruction cache
+     - every test, ``back_inval_set_fast``
+     - ``a_uc_subset_of_ic``
+     - tested
+   * - Straddler whose second half misses the ITLB (32-bit), 16-bit instruction at a
+       page end followed by a miss
+     - page-split tests, ``sfence_page_split``
+     - stream, fault on the upper half, ``c_straddler_itlb_miss``
+     - tested
+   * - Commit while the patched sequence is in flight
+     - ``patch_mid``, ``patch_jump``, ``patch_redirect_sweep``
+     - ``c_commit_midflight``, generation rules
+     - tested
+   * - Self-modifying code and ``fence.i`` on cached lines
+     - ``smc_fencei`` tests, ``smc_slow_line``
+     - stream of the rewritten code, ``c_fence_i_cached``
+     - tested
+   * - Redirect in the cycle of a micro-op cache fill
+     - ``redirect_fill`` tests, ``fence_mix_fill``
+     - stream and subset checker, ``c_redirect_fill``
+     - exercised
+   * - Return-stack overflow and nested mispredicts
+     - ``ras_overflow_fast``
+     - wrong-target returns against the model's stack, ``c_ras_overflow_nested``
+     - tested
+   * - Encoding match on an instruction cached as micro-ops
+     - ``enc_match_xori``, ``enc_match_cslli``
+     - ``c_enc_divert_cached``, stream
+     - tested
+   * - Mispredict, ``fence.i`` and ``sfence.vma`` with a commit pending
+     - ``commit_redirect_mid``, ``commit_redirect_mix``
+     - as for the commit row above, at least 4 of 8 of each kind with the commit
+       pending
+     - tested
+   * - SLVERR on a demand miss, on a prefetch
+     - ``fetch_error_jump_fast``, ``fetch_error_prefetch``, ``fetch_error_upper_fast``
+     - access fault where the trace has one, at least one error beat
+     - tested
+   * - DECERR
+     - ``fetch_error_decerr``, ``fetch_error_decerr_random``,
+       ``fetch_error_upper_decerr``, ``fetch_error_jump_decerr``
+     - as for SLVERR
+     - tested
+   * - Error on one beat only
+     - ``fetch_error_beat0``, ``fetch_error_beat1``, ``fetch_error_jump_beat1``
+     - as for SLVERR, also when the demand's own half arrives without error
+     - tested
+   * - An error on a prefetch is dropped and the demand asks again
+     - ``fetch_error_prefetch``
+     - outcome only; the new request is not checked apart from a demand that waits
+       on the prefetch
+     - exercised
+   * - Walker page fault on each page size
+     - ``walk_faults_fast``, ``reset_walk_faults``, page-split tests
+     - invalid entries at all levels, misaligned superpages, W without R, a pointer
+       at level 0, a VA above Sv39
+     - tested
+   * - Walker access fault on each page size
+     - ``walk_faults_fast``, ``walk_access_fault_fast``
+     - a leaf beyond the physical address space on each size
+     - tested
+   * - ITLB permission faults (X, U, A)
+     - ``walk_faults_fast``, ``user_kernel_window_fast``
+     - each bit on each page size from S mode, U from U mode
+     - tested
+   * - Illegal instruction
+     - ``trap_mret`` tests
+     - fault micro-op and trap-entry routine
+     - tested
+   * - Every PSLVERR case
+     - ``apb_errors``
+     - PSLVERR, nothing changed (registers, ``STATUS``, the image after the swap)
+     - tested
+   * - Reset in mid-traffic with reads in flight
+     - ``reset_NAME``, ``reset_ports_loop``
+     - stale R beat ignored, the trace from its start
+     - tested
+   * - Reset with a walk in flight
+     - ``reset_walk_page_split``, ``reset_stale_walk_page_split``,
+       ``reset_walk_faults``
+     - stale walk answer ignored, the trace from its start
+     - tested
+   * - Reset with a patch image, a commit pending and an APB write in its access phase
+     - ``reset_patch``
+     - the cut write has no effect, generation 0, ROM in use, staging registers clear
+     - tested
+   * - No port accepts a transfer in reset
+     - ``reset_patch``, ``reset_walk_faults``, ``reset_ports_loop``
+     - the four outputs are low in every reset cycle
+     - tested
+   * - Access in the first cycle after reset, on each port
+     - every reset test, ``reset_patch``
+     - resume redirect with rename ready, an APB read (and a write in ``reset_patch``),
+       ``ARREADY`` high with a stale R beat, a stale walker answer; there is no commit
+       in that cycle
+     - tested
+   * - Backpressure from rename, L2 and walker
+     - ``random_NAME``, ``stall_bursts_NAME``
+     - stream, held group stable, the models' protocol checks
+     - tested
+
+There is a single clock domain and a single reset, so the reset of one domain alone is
+the reset above.
 
 Measured targets
 ----------------

@@ -121,6 +121,65 @@ TEST_ARGS_redirects_fetch_error_upper += $(FETCH_ERROR_ARGS)
 $(eval $(call top_test,walk_access_fault_fast,smoke,$(call REVIEW_PROG,walk_access_fault),89))
 $(eval $(call top_test,back_inval_set_fast,smoke,$(call REVIEW_PROG,back_inval_set),89))
 
+# REQUIREMENT TRACE
+# Redirects held until a commit is pending, every PSLVERR case, masked CAM entries,
+# resets with a patch image, DECERR and single-beat errors, walker and ITLB faults on
+# every page size, the loop and indirect predictors, commits held until the FTQ is
+# full, long rename stalls, and the port checks of +check_ports.
+MIX_PROG       = $(call REVIEW_PROG,patch_mispredict)
+ERROR_PROG     = $(call REVIEW_PROG,fetch_error)
+JUMP_PROG      = $(call REVIEW_PROG,fetch_error_jump)
+WALK_PROG      = $(call REVIEW_PROG,walk_faults)
+
+$(eval $(call top_test,commit_redirect_mix,commit_redirect,$(MIX_PROG),101))
+$(eval $(call top_test,commit_redirect_mid,commit_redirect,$(PATCH_PROG),103))
+$(eval $(call top_test,commit_redirect_swap_cycle,commit_redirect,$(MIX_PROG),101))
+TEST_ARGS_commit_redirect_swap_cycle += +check_swap_cycle
+$(eval $(call top_test,apb_errors,apb_errors,$(PATCH_PROG),107))
+$(eval $(call top_test,patch_mask,patch_mask,$(PATCH_PROG),109))
+$(eval $(call top_test,reset_patch,reset_patch,$(PATCH_PROG),113))
+
+$(eval $(call top_test,fetch_error_decerr,smoke,$(ERROR_PROG),127))
+$(eval $(call top_test,fetch_error_decerr_random,random,$(ERROR_PROG),131))
+$(eval $(call top_test,fetch_error_upper_decerr,smoke,$(call REVIEW_PROG,fetch_error_upper),137))
+$(eval $(call top_test,fetch_error_beat0,smoke,$(ERROR_PROG),139))
+$(eval $(call top_test,fetch_error_beat1,smoke,$(ERROR_PROG),149))
+$(eval $(call top_test,fetch_error_jump_fast,smoke,$(JUMP_PROG),193))
+$(eval $(call top_test,fetch_error_jump_beat1,smoke,$(JUMP_PROG),197))
+$(eval $(call top_test,fetch_error_jump_decerr,smoke,$(JUMP_PROG),199))
+TEST_ARGS_fetch_error_decerr += $(FETCH_ERROR_ARGS) +l2_error_decerr
+TEST_ARGS_fetch_error_decerr_random += $(FETCH_ERROR_ARGS) +l2_error_decerr
+TEST_ARGS_fetch_error_upper_decerr += $(FETCH_ERROR_ARGS) +l2_error_decerr
+TEST_ARGS_fetch_error_beat0 += $(FETCH_ERROR_ARGS) +l2_error_beat=0
+TEST_ARGS_fetch_error_beat1 += $(FETCH_ERROR_ARGS) +l2_error_beat=1
+TEST_ARGS_fetch_error_jump_fast += $(FETCH_ERROR_ARGS)
+TEST_ARGS_fetch_error_jump_beat1 += $(FETCH_ERROR_ARGS) +l2_error_beat=1
+TEST_ARGS_fetch_error_jump_decerr += $(FETCH_ERROR_ARGS) +l2_error_decerr
+TEST_ARGS_random_fetch_error_jump += $(FETCH_ERROR_ARGS)
+TEST_ARGS_redirects_fetch_error_jump += $(FETCH_ERROR_ARGS)
+
+$(eval $(call top_test,walk_faults_fast,smoke,$(WALK_PROG),151))
+$(eval $(call top_test,reset_walk_faults,reset,$(WALK_PROG),157))
+TEST_ARGS_reset_walk_faults += +reset_in_walk +stale_walk
+
+$(eval $(call top_test,loop_trip_fast,smoke,$(call REVIEW_PROG,loop_trip),163))
+TEST_ARGS_loop_trip_fast += +max_insts=100000 +mispredict_from=18000 +max_mispredicts=4
+$(eval $(call top_test,indirect_pattern_fast,smoke,$(call REVIEW_PROG,indirect_pattern),167))
+TEST_ARGS_indirect_pattern_fast += +max_insts=100000 +max_ind_mispredicts=150
+$(eval $(call top_test,ftq_hold_loop,ftq_hold,$(firstword $(LOOP_PROGS)),181))
+$(eval $(call top_test,ftq_hold_calls,ftq_hold,$(call REVIEW_PROG,call_heavy),191))
+TEST_ARGS_ftq_hold_loop += +max_insts=200000
+TEST_ARGS_ftq_hold_calls += +max_insts=200000
+$(eval $(call top_test,stall_bursts_patch,stall_bursts,$(PATCH_PROG),211))
+$(eval $(call top_test,stall_bursts_vector,stall_bursts,$(VECTOR_PROG),223))
+$(eval $(call top_test,stall_bursts_loop,stall_bursts,$(firstword $(LOOP_PROGS)),227))
+
+$(eval $(call top_test,ports_page_split_sv48,random,$(call REVIEW_PROG,page_split_sv48),173))
+$(eval $(call top_test,reset_ports_loop,reset,$(firstword $(LOOP_PROGS)),179))
+$(foreach t,commit_redirect_mix commit_redirect_mid commit_redirect_swap_cycle apb_errors \
+  patch_mask reset_patch walk_faults_fast reset_walk_faults ports_page_split_sv48 \
+  reset_ports_loop,$(eval TEST_ARGS_$(t) += +check_ports))
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 

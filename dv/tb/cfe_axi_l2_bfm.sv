@@ -29,6 +29,7 @@ module cfe_axi_l2_bfm
   bit          unique_ids = 1'b1;  // a second burst on an ID with one outstanding is an error
   bit          rready_high = 1'b1;  // RREADY low out of reset is an error
   bit          stale_after_reset = 1'b0;  // show a beat of a dropped burst after reset
+  int          error_beat = -1;  // beat of an error burst that carries the error, -1 for all
 
   // COUNTERS
   int unsigned ar_count = 0;
@@ -119,6 +120,10 @@ module cfe_axi_l2_bfm
     stale_after_reset = on;
   endtask
 
+  task automatic set_error_beat(input int beat);
+    error_beat = beat;
+  endtask
+
   // Bursts that touch [base, limit] answer with resp (SLVERR or DECERR) on every beat
   task automatic add_error_range(input logic [63:0] base, input logic [63:0] limit,
                                  input logic [1:0] resp);
@@ -164,8 +169,10 @@ module cfe_axi_l2_bfm
     logic [63:0] error_to;
     if ($value$plusargs("l2_error_base=%h", error_from)) begin
       if (!$value$plusargs("l2_error_limit=%h", error_to)) error_to = error_from + 64'hfff;
-      add_error_range(error_from, error_to, AxiRespSlvErr);
+      add_error_range(error_from, error_to,
+                      $test$plusargs("l2_error_decerr") ? AxiRespDecErr : AxiRespSlvErr);
     end
+    if ($value$plusargs("l2_error_beat=%d", value)) error_beat = int'(value);
     if ($value$plusargs("l2_lat_min=%d", value)) lat_min = value;
     if ($value$plusargs("l2_lat_max=%d", value)) lat_max = value;
     if ($value$plusargs("l2_r_stall=%d", value)) r_stall_pct = value;
@@ -323,7 +330,7 @@ module cfe_axi_l2_bfm
           active = b;
           resp_o.r_valid <= 1'b1;
           resp_o.r.id <= b.id;
-          resp_o.r.resp <= b.resp;
+          resp_o.r.resp <= (error_beat < 0 || int'(b.sent) == error_beat) ? b.resp : AxiRespOkay;
           resp_o.r.last <= (b.sent + 1 == b.beats);
           resp_o.r.data <= sample_at_ar ? b.data[b.sent] : mem_read256(b.beat_addr(b.sent));
         end

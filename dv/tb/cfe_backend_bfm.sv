@@ -48,6 +48,9 @@ module cfe_backend_bfm
   int unsigned inject_resume_pm = 0;
   int unsigned watchdog_cycles = 4000;
   int unsigned force_next = 0;  // 1 interrupt, 2 resume, 3 sfence.vma, at the next instruction end
+  // 4 mispredict at the next control transfer, 5 fence.i at the next instruction end
+  bit force_hold = 0;  // a forced redirect waits for release_held
+  bit commit_hold = 0;  // no block is reported on commit_o
   cfe_redirect_t force_sfence;  // fence fields of a forced sfence.vma
   bit record_starts = 0;  // keep the trace line of every instruction start in start_q
   longint unsigned max_insts = 0;  // stop after this many instructions, 0 for the whole trace
@@ -102,6 +105,7 @@ module cfe_backend_bfm
   longint unsigned n_mispredicts;
   longint unsigned n_ret_mispredicts;  // returns predicted to a wrong target
   longint unsigned n_ret_unpredicted;  // returns the BTB did not find
+  longint unsigned n_ind_mispredicts;  // indirect jumps and calls predicted to a wrong target
   longint unsigned n_redirects;
   longint unsigned n_traps;
   longint unsigned n_fused;
@@ -109,6 +113,12 @@ module cfe_backend_bfm
   longint unsigned n_patched_uops;
   longint unsigned n_ready_cycles;
   longint unsigned last_redirect_cycle;
+  longint unsigned last_swap_cycle;
+  logic [7:0] first_gen;  // generation of the first correct-path micro-op after a redirect
+  bit first_gen_seen;
+  longint unsigned n_held;  // forced redirects held for release_held
+  int unsigned live_blocks;  // correct-path blocks started after the last reported one
+  int unsigned max_live_blocks;
 
   // Redirect-to-first-micro-op samples
   bit lat_open;
@@ -140,6 +150,7 @@ module cfe_backend_bfm
     redirect_now = 0;
     have_blk = 0;
     commit_want = 0;
+    live_blocks = 0;
     last_gen = '0;
     stale_after_swap = 0;
     swapped = 0;
@@ -176,6 +187,15 @@ module cfe_backend_bfm
     redirect_o  <= r;
     uop_ready_o <= 1'b1;
     redirect_now = 1;
+  endfunction
+
+  // A held redirect leaves at the next clock edge
+  function automatic void release_held();
+    if (pend.valid) pend.delay = 0;
+  endfunction
+
+  function automatic bit redirect_held();
+    return pend.valid && pend.delay > 1000;
   endfunction
 
   // REDIRECTS
@@ -228,6 +248,7 @@ module cfe_backend_bfm
       commit_idx = cur_blk;
       have_blk = 0;
     end
+    first_gen_seen = 0;
     lat_open   = 1;
     lat_clean  = 1;
     lat_start  = cycle;
@@ -245,6 +266,22 @@ module cfe_backend_bfm
     pend.redir.trap_intr  = 1'b1;
     pend.redir.trap_priv  = to_s ? PrivS : PrivM;
     pend.redir.trap_value = '0;
+  endfunction
+
+  // jalr, c.jr and c.jalr
+  function automatic bit is_indirect(int unsigned idx);
+    logic [31:0] insn = model.trace[idx].insn;
+    if (model.trace[idx].len == 4) return insn[6:0] == 7'h67;
+    return insn[1:0] == 2'b10 && insn[15:13] == 3'b100 && insn[11:7] != 0 && insn[6:2] == 0;
+  endfunction
+
+  // Every lane after a held redirect is dropped, as after any redirecting instruction
+  function automatic void hold_forced();
+    if (force_hold) begin
+      pend.delay = 32'hffff_ffff;
+      n_held++;
+    end
+    force_next = 0;
   endfunction
 
   // INSTRUCTION END
@@ -266,6 +303,10 @@ module cfe_backend_bfm
     end
 
     // Block accounting
+    if (!have_blk || cur_blk != last_uop.ftq_idx) begin
+      live_blocks++;
+      if (live_blocks > max_live_blocks) max_live_blocks = live_blocks;
+    end
     if (have_blk && cur_blk != cur_first.ftq_idx) begin
       if (!commit_want) commit_due = 1 + ($urandom % MaxCommitLag);
       commit_want = 1;
@@ -323,6 +364,18 @@ module cfe_backend_bfm
         n_mispredicts++;
         if (kind == BrRet && cur_pred_taken) n_ret_mispredicts++;
         if (kind == BrRet && !cur_pred_taken) n_ret_unpredicted++;
+        if (is_indirect(idx) && kind != BrRet) n_ind_mispredicts++;
+        if (force_next == 4) hold_forced();
+        return;
+      end
+
+      // A forced mispredict repeats the actual outcome of a correctly predicted transfer
+      if (force_next == 4 && next_ptr < model.trace.size()) begin
+        schedule(RedirMispredict, last_uop, rvc, taken ? next_pc : model.fallthrough(idx),
+                 next_ptr, 0, "forced mispredict");
+        pend.redir.taken   = taken;
+        pend.redir.br_kind = kind;
+        hold_forced();
         return;
       end
     end else if (cur_pred_taken) begin
@@ -340,17 +393,20 @@ module cfe_backend_bfm
       trap_rvc = rvc;
       trap_slot = last_uop.slot;
       n_traps++;
-      force_next = 0;
+      hold_forced();
     end else if (next_ptr < model.trace.size() && force_next == 2) begin
       schedule(RedirResume, last_uop, rvc, next_pc, next_ptr, 0, "forced resume");
-      force_next = 0;
+      hold_forced();
     end else if (next_ptr < model.trace.size() && force_next == 3) begin
       schedule(RedirSfenceVma, last_uop, rvc, next_pc, next_ptr, 0, "forced sfence.vma");
       pend.redir.sfence_va = force_sfence.sfence_va;
       pend.redir.sfence_asid = force_sfence.sfence_asid;
       pend.redir.sfence_all_va = force_sfence.sfence_all_va;
       pend.redir.sfence_all_asid = force_sfence.sfence_all_asid;
-      force_next = 0;
+      hold_forced();
+    end else if (next_ptr < model.trace.size() && force_next == 5) begin
+      schedule(RedirFenceI, last_uop, rvc, next_pc, next_ptr, 0, "forced fence.i");
+      hold_forced();
     end else if (next_ptr < model.trace.size()) begin
       if (rand_range(0, 999) < inject_interrupt_pm) begin
         schedule(RedirException, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
@@ -506,6 +562,10 @@ module cfe_backend_bfm
       end
       lat_open = 0;
     end
+    if (!first_gen_seen) begin
+      first_gen = u.gen;
+      first_gen_seen = 1;
+    end
 
     if (!u.last) return;
     if (exp_q.size() != 0) begin
@@ -561,6 +621,7 @@ module cfe_backend_bfm
 
       // Patch swap seen on the event port
       if (events_i.seq.commit) begin
+        last_swap_cycle = cycle;
         model.swap();
         swapped = 1;
         stale_after_swap = 0;
@@ -650,11 +711,12 @@ module cfe_backend_bfm
       end
 
       // Commit
-      if (commit_want) begin
+      if (commit_want && !commit_hold) begin
         if (commit_due == 0) begin
           commit_o.valid   <= 1'b1;
           commit_o.ftq_idx <= commit_idx;
           commit_want = 0;
+          live_blocks = (have_blk && commit_idx != cur_blk) ? 1 : 0;
         end else commit_due--;
       end
 

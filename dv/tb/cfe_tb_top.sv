@@ -180,6 +180,17 @@ module cfe_tb_top;
     return s;
   endfunction
 
+  // Mispredicts before +mispredict_from instructions are left out of +max_mispredicts
+  longint unsigned mispredict_from = 0;
+  longint unsigned mispredicts_before = 0;
+  bit mispredicts_counted = 0;
+  initial void'($value$plusargs("mispredict_from=%d", mispredict_from));
+  always @(posedge clk)
+    if (!mispredicts_counted && u_backend.n_insts >= mispredict_from) begin
+      mispredicts_before  = u_backend.n_mispredicts;
+      mispredicts_counted = 1;
+    end
+
   // HELPERS
   function automatic void fail(string why);
     if (!test_failed) begin
@@ -876,6 +887,530 @@ module cfe_tb_top;
     run_to_end();
   endtask
 
+  // COMMIT PENDING AGAINST BACK-END REDIRECTS
+  // A forced redirect is held while rename drops everything after it, then rename stops so
+  // that the queue fills behind a routine and a commit stays pending. The redirect is let
+  // go once STATUS shows the commit pending.
+  localparam int unsigned FillCycles = 100;  // rename stopped before the commit write
+
+  longint unsigned pending_redirect_cycle;
+  bit check_swap_cycle = 0;
+  initial check_swap_cycle = $test$plusargs("check_swap_cycle");
+
+  task automatic hold_redirect(int unsigned kind, output bit held);
+    longint unsigned deadline = u_backend.cycle + 3000;
+    u_backend.force_hold = 1;
+    u_backend.force_next = kind;
+    while (!u_backend.redirect_held() && !u_backend.failed && !u_backend.done &&
+           u_backend.cycle < deadline)
+      @(posedge clk);
+    held = u_backend.redirect_held();
+    if (!held) u_backend.force_next = 0;
+  endtask
+
+  // Commit behind a held redirect, with rename stopped; pending is STATUS.PENDING after it
+  task automatic commit_behind_redirect(output bit pending);
+    logic [31:0] status;
+    logic [ 7:0] gen_before = u_backend.model.gen;
+    u_backend.stall_pct = 100;
+    wait_cycles(FillCycles);
+    patch_write(RegCommit, 32'h1);
+    patch_read(RegStatus, status);
+    pending = status[0];
+    if (pending && status[15:8] != gen_before)
+      fail($sformatf("STATUS.GEN %0d while the commit from %0d is pending", status[15:8],
+                     gen_before));
+  endtask
+
+  // Lets the held redirect go and checks that the swap came in its cycle
+  task automatic release_redirect(bit pending, int unsigned stall, string what);
+    longint unsigned redirects = u_backend.n_redirects;
+    logic [7:0] gen_before = u_backend.model.gen;
+    longint unsigned deadline = u_backend.cycle + 3000;
+    u_backend.release_held();
+    while (u_backend.n_redirects == redirects && !u_backend.failed && u_backend.cycle < deadline)
+      @(posedge clk);
+    pending_redirect_cycle = u_backend.last_redirect_cycle;
+    wait_cycles(4);
+    u_backend.stall_pct = stall;
+    if (!pending) return;
+
+    // The redirect reaches the block one cycle after it is driven, and the swap shows on
+    // events_o one cycle after that
+    if (u_backend.model.gen == gen_before)
+      fail($sformatf("%s redirect at cycle %0d with a commit pending brought no swap", what,
+                     pending_redirect_cycle));
+    else if (check_swap_cycle && u_backend.last_swap_cycle != pending_redirect_cycle + 2)
+      fail($sformatf(
+           "%s redirect driven at cycle %0d with a commit pending, swap reported at cycle %0d",
+           what,
+           pending_redirect_cycle,
+           u_backend.last_swap_cycle
+           ));
+  endtask
+
+  // The first micro-op fetched after the redirect is translated under the new image
+  task automatic check_first_gen(string what);
+    longint unsigned deadline = u_backend.cycle + 3000;
+    while (!u_backend.first_gen_seen && !u_backend.failed && !u_backend.done &&
+           u_backend.cycle < deadline)
+      @(posedge clk);
+    if (u_backend.first_gen_seen && u_backend.first_gen != u_backend.model.gen)
+      fail($sformatf("first micro-op after the %s redirect has generation %0d, active is %0d",
+                     what, u_backend.first_gen, u_backend.model.gen));
+  endtask
+
+  task automatic test_commit_redirect();
+    int entry = hot_routine();
+    int unsigned rounds = 8;
+    int unsigned stall;
+    int unsigned kinds[3] = '{4, 5, 3};
+    string kind_name[3] = '{"mispredict", "fence.i", "sfence.vma"};
+    int unsigned landed[3] = '{0, 0, 0};
+    void'($value$plusargs("rounds=%d", rounds));
+    configure_random();
+    stall = u_backend.stall_pct;
+    u_backend.force_sfence = '0;
+    u_backend.force_sfence.sfence_all_va = 1;
+    u_backend.force_sfence.sfence_all_asid = 1;
+    start_backend();
+    if (entry < 0) begin
+      fail("program has no microcoded instruction to patch");
+      return;
+    end
+    wait_cycles(500);
+
+    for (int unsigned k = 0; k < 3 * rounds; k++) begin
+      int unsigned kind = k % 3;
+      bit held;
+      bit pending;
+      if (u_backend.done || u_backend.failed || test_failed) break;
+
+      // Images alternate between a detour and an in-place copy, so that the two
+      // generations expand the routine differently
+      if ((k / 3) % 2 == 0) stage_jump_patch(12'(entry));
+      else stage_inplace_patch(12'(entry));
+
+      hold_redirect(kinds[kind], held);
+      if (!held) begin
+        fail($sformatf("forced %s never found its instruction", kind_name[kind]));
+        break;
+      end
+      commit_behind_redirect(pending);
+      release_redirect(pending, stall, kind_name[kind]);
+      if (pending) landed[kind]++;
+      check_first_gen(kind_name[kind]);
+      if (u_backend.model.gen != 8'(k + 1))
+        fail($sformatf("generation %0d after %0d commits", u_backend.model.gen, k + 1));
+      wait_cycles(100 + $urandom % 200);
+    end
+    u_backend.force_hold = 0;
+
+    $display("[tb] redirects with a commit pending: %0d mispredicts, %0d fence.i, %0d sfence.vma of %0d each",
+             landed[0], landed[1], landed[2], rounds);
+    for (int unsigned kind = 0; kind < 3; kind++)
+    if (landed[kind] < (rounds + 1) / 2)
+      fail($sformatf("only %0d of %0d %s redirects arrived with the commit pending", landed[kind],
+                     rounds, kind_name[kind]));
+    if (u_backend.n_patched_uops == 0) fail("no patched micro-op was delivered");
+    run_to_end();
+  endtask
+
+  // APB ERRORS
+  int unsigned apb_errors_seen;
+
+  task automatic apb_expect_error(logic write, logic [11:0] addr, logic [31:0] data,
+                                  logic [3:0] strb, logic [2:0] prot, string what);
+    logic [31:0] rdata;
+    logic err;
+    u_apb.apb_transfer(write, addr, data, strb, prot, rdata, err);
+    if (err) apb_errors_seen++;
+    else fail($sformatf("%s at %03h completed without PSLVERR", what, addr));
+  endtask
+
+  task automatic expect_reg(logic [11:0] addr, logic [31:0] mask, logic [31:0] value, string what);
+    logic [31:0] data;
+    patch_read(addr, data);
+    if ((data & mask) !== (value & mask))
+      fail($sformatf("%s: %03h reads %08h, expected %08h under mask %08h", what, addr, data, value,
+                     mask));
+  endtask
+
+  // Staging registers against the model's staging image
+  task automatic expect_staging(string what);
+    for (int unsigned e = 0; e < 4; e++) begin
+      expect_reg(RegCamBase + 12'(8 * e), 32'h8000_0fff, u_backend.model.staging.cam_addr[e],
+                 what);
+      expect_reg(RegCamBase + 12'(8 * e + 4), 32'h01ff_0fff, u_backend.model.staging.cam_map[e],
+                 what);
+    end
+    for (int unsigned e = 0; e < 2; e++) begin
+      cfe_enc_match_t m = u_backend.model.staging.enc[e];
+      expect_reg(RegEncBase + 12'(16 * e), 32'hffff_ffff, m.value, what);
+      expect_reg(RegEncBase + 12'(16 * e + 4), 32'hffff_ffff, m.mask, what);
+      expect_reg(RegEncBase + 12'(16 * e + 8), 32'h8000_0fff, {m.valid, 19'b0, m.entry}, what);
+    end
+  endtask
+
+  task automatic test_apb_errors();
+    int entry = hot_routine();
+    logic [31:0] hot = hot_instruction();
+    int unsigned stall;
+    int unsigned tries = 0;
+    int unsigned pending_rounds = 0;
+    logic [31:0] status;
+    logic [11:0] unmapped[6] = '{12'h00c, 12'h01c, 12'h0fc, 12'h20c, 12'h280, 12'hffc};
+    configure_random();
+    stall = u_backend.stall_pct;
+    apb_errors_seen = 0;
+    start_backend();
+    if (entry < 0) begin
+      fail("program has no microcoded instruction to patch");
+      return;
+    end
+    wait_cycles(500);
+
+    // Known staging contents, so that a write that must change nothing can be seen
+    stage_jump_patch(12'(entry));
+    patch_write(RegEncBase + 12'd16, 32'h1234_5678);
+    patch_write(RegEncBase + 12'd20, 32'h0000_0000);
+
+    // Non-secure, partial and unmapped accesses, and writes to read-only registers
+    apb_expect_error(1, RegEncBase + 12'd16, 32'hdead_beef, 4'hf, 3'b010, "non-secure write");
+    apb_expect_error(1, RegCamBase + 12'd8, {1'b1, 19'b0, 12'(entry)}, 4'hf, 3'b011,
+                     "non-secure write");
+    apb_expect_error(0, RegId, 32'h0, 4'h0, 3'b010, "non-secure read");
+    apb_expect_error(0, RegStatus, 32'h0, 4'h0, 3'b011, "non-secure read");
+    apb_expect_error(1, RegCommit, 32'h1, 4'hf, 3'b010, "non-secure commit");
+    apb_expect_error(1, RegEncBase + 12'd16, 32'hdead_beef, 4'h7, 3'b000, "partial write");
+    apb_expect_error(1, RegEncBase + 12'd16, 32'hdead_beef, 4'he, 3'b000, "partial write");
+    apb_expect_error(1, RegEncBase + 12'd16, 32'hdead_beef, 4'h0, 3'b000, "write without strobes");
+    apb_expect_error(1, RegCommit, 32'h1, 4'h1, 3'b000, "partial commit");
+    foreach (unmapped[i]) begin
+      apb_expect_error(1, unmapped[i], 32'hffff_ffff, 4'hf, 3'b000, "unmapped write");
+      apb_expect_error(0, unmapped[i], 32'h0, 4'h0, 3'b000, "unmapped read");
+    end
+    apb_expect_error(1, RegId, 32'h0, 4'hf, 3'b000, "read-only write");
+    apb_expect_error(1, RegStatus, 32'h1, 4'hf, 3'b000, "read-only write");
+    expect_reg(RegId, 32'hffff_ffff, ApbId, "ID after the rejected writes");
+    expect_reg(RegStatus, 32'h0000_ff01, {16'h0, u_backend.model.gen, 8'h0},
+               "STATUS after the rejected writes");
+    expect_staging("staging after the rejected writes");
+
+    // COMMIT with bit 0 clear requests nothing
+    patch_write(RegCommit, 32'hffff_fffe);
+    wait_cycles(50);
+    expect_reg(RegStatus, 32'h0000_ff01, {16'h0, u_backend.model.gen, 8'h0},
+               "STATUS after a COMMIT write of bit 0 clear");
+    if (u_backend.model.gen != 0) fail("COMMIT with bit 0 clear made a swap");
+
+    // Staging writes and a second COMMIT while the commit is pending. Each rejected write
+    // would change the image that becomes active, so the stream shows it as well.
+    while (pending_rounds < 4 && tries < 12 && !u_backend.failed && !u_backend.done &&
+           !test_failed) begin
+      bit held;
+      bit pending;
+      tries++;
+      if (tries > 1) begin
+        if (tries % 2 == 0) stage_inplace_patch(12'(entry));
+        else stage_jump_patch(12'(entry));
+      end
+      hold_redirect(2, held);
+      if (!held) begin
+        fail("forced resume never found its instruction");
+        break;
+      end
+      commit_behind_redirect(pending);
+      if (pending) begin
+        logic [7:0] gen_now = u_backend.model.gen;
+        pending_rounds++;
+        apb_expect_error(1, RegCommit, 32'h1, 4'hf, 3'b000, "second commit");
+        apb_expect_error(1, RegCamBase + 12'd8, {1'b1, 19'b0, 12'(entry)}, 4'hf, 3'b000,
+                         "CAM_ADDR write while pending");
+        apb_expect_error(1, RegCamBase + 12'd12, 32'h0080_0000, 4'hf, 3'b000,
+                         "CAM_MAP write while pending");
+        apb_expect_error(1, RegEncBase, hot, 4'hf, 3'b000, "ENC_VALUE write while pending");
+        apb_expect_error(1, RegEncBase + 12'd4, 32'hffff_ffff, 4'hf, 3'b000,
+                         "ENC_MASK write while pending");
+        apb_expect_error(1, RegEncBase + 12'd8, {1'b1, 19'b0, 12'h840}, 4'hf, 3'b000,
+                         "ENC_ENTRY write while pending");
+        apb_expect_error(1, RegRamAddr, 32'h40, 4'hf, 3'b000, "RAM_ADDR write while pending");
+        apb_expect_error(1, RegRamLo, 32'h0, 4'hf, 3'b000, "RAM_DATA_LO write while pending");
+        apb_expect_error(1, RegRamHi, 32'h0, 4'hf, 3'b000, "RAM_DATA_HI write while pending");
+        patch_read(RegStatus, status);
+        if (!status[0] || status[15:8] != gen_now)
+          fail($sformatf("STATUS %08h after the rejected writes of a pending commit", status));
+      end
+      release_redirect(pending, stall, "resume");
+      check_first_gen("resume");
+      expect_staging("staging after the swap");
+      wait_cycles(100 + $urandom % 200);
+    end
+    u_backend.force_hold = 0;
+    $display("[tb] %0d PSLVERR responses, %0d of %0d commits held pending for the write checks",
+             apb_errors_seen, pending_rounds, tries);
+    if (pending_rounds == 0) fail("no commit stayed pending for the write checks");
+    run_to_end();
+  endtask
+
+  // PATCH CAM MASKS
+  // An aligned block of 2^n words is copied to the patch RAM and matched by one entry with
+  // its low n address bits masked. A lower entry that matches the routine's entry word
+  // alone maps it to a different word, and must win.
+  task automatic stage_block_patch(logic [11:0] entry, int unsigned bits, bit with_override);
+    logic [11:0] mask = 12'((1 << bits) - 1);
+    logic [11:0] base = entry & ~mask;
+    logic [8:0] block = 9'd128;
+    logic [63:0] words[$];
+    logic [63:0] w0 = u_backend.model.rom[entry[10:0]];
+    patch_clear_tables();
+    for (int unsigned w = 0; w < (1 << bits); w++)
+      words.push_back(u_backend.model.rom[11'(base+12'(w))]);
+    patch_ram(int'(block), words);
+    patch_write(RegCamBase + 12'd8, {1'b1, 19'b0, base | (entry & 12'h3 & mask)});
+    patch_write(RegCamBase + 12'd12, {7'b0, block | 9'(base[1:0]), 4'b0, mask});
+    if (with_override) begin
+      logic [8:0] single = {7'd100, entry[1:0]};
+      words.delete();
+      words.push_back(filler_word(w0[19:18], w0[11:0]));
+      patch_ram(int'(single), words);
+      patch_write(RegCamBase, {1'b1, 19'b0, entry});
+      patch_write(RegCamBase + 12'd4, {7'b0, single, 16'h0000});
+    end
+  endtask
+
+  task automatic test_patch_mask();
+    int entry = hot_routine(2);
+    int unsigned polls;
+    int unsigned bits_list[4] = '{2, 3, 4, 2};
+    configure_random();
+    start_backend();
+    if (entry < 0) begin
+      fail("program has no microcoded routine of two words or more");
+      return;
+    end
+    $display("[tb] masked blocks around routine 0x%03h", entry);
+    wait_cycles(1000);
+    foreach (bits_list[i]) begin
+      longint unsigned patched = u_backend.n_patched_uops;
+      if (u_backend.done || u_backend.failed || test_failed) break;
+      stage_block_patch(12'(entry), bits_list[i], i % 2 == 0);
+      patch_commit_and_wait(polls);
+      wait_cycles(1500);
+      if (u_backend.n_patched_uops == patched && !u_backend.done)
+        fail($sformatf("no patched micro-op under a mask of %0d bits", bits_list[i]));
+    end
+    run_to_end();
+  endtask
+
+  // RESET WITH A PATCH IMAGE
+  // A reset while a commit is pending and an APB write is in its access phase. The block
+  // must return to generation 0 with the ROM in use, and an APB write in the first cycle
+  // after the reset is served.
+  task automatic reset_in_apb_write(logic [11:0] addr, logic [31:0] data);
+    logic err;
+    fork
+      u_apb.apb_write(addr, data, 4'hf, 3'b000, err);
+      begin
+        // Setup phase seen at a rising edge, reset from the falling edge that starts the
+        // access phase
+        @(posedge clk);
+        while (!(apb_req.psel && !apb_req.penable)) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join
+    if (!err) fail($sformatf("APB write to %03h completed although reset came in its access phase",
+                             addr));
+  endtask
+
+  task automatic test_reset_patch();
+    int entry = hot_routine();
+    int unsigned polls;
+    int unsigned stall;
+    int unsigned resets = 3;
+    void'($value$plusargs("resets=%d", resets));
+    configure_random();
+    stall = u_backend.stall_pct;
+    u_l2.set_stale_after_reset(1);
+    start_backend();
+    if (entry < 0) begin
+      fail("program has no microcoded instruction to patch");
+      return;
+    end
+
+    for (int unsigned k = 0; k < resets; k++) begin
+      logic [31:0] data;
+      logic err;
+      bit held;
+      bit pending = 0;
+      longint unsigned patched;
+      wait_cycles(800 + $urandom % 400);
+      if (u_backend.failed || u_backend.done) break;
+      stage_jump_patch(12'(entry));
+      patch_commit_and_wait(polls);
+      wait_cycles(300);
+      if (u_backend.n_patched_uops == 0) fail("no patched micro-op before the reset");
+
+      // Odd rounds reset with a commit pending, even rounds in plain traffic
+      if (k % 2 == 0) begin
+        stage_inplace_patch(12'(entry));
+        hold_redirect(2, held);
+        if (held) commit_behind_redirect(pending);
+        u_backend.force_hold = 0;
+      end
+      $display("[tb] reset at cycle %0d, commit pending %0d, %0d reads in flight", u_backend.cycle,
+               pending, u_l2.outstanding());
+      reset_in_apb_write(RegEncBase + 12'd16, 32'h1234_5678);
+      repeat (3 + $urandom % 5) @(negedge clk);
+      u_backend.stall_pct = stall;
+      @(posedge clk);
+      #1 rst_n = 1'b1;
+
+      // First cycle: a write, beside the resume redirect and the stale R beat
+      u_backend.redirect_first_cycle(BootAddr);
+      u_apb.apb_write(RegRamAddr, 32'h0000_0155, 4'hf, 3'b000, err);
+      if (err) fail("APB write in the first cycle after reset got PSLVERR");
+      else u_backend.model.apb_write(RegRamAddr, 32'h0000_0155);
+      expect_reg(RegRamAddr, 32'h0000_01ff, 32'h0000_0155, "RAM_ADDR after a first-cycle write");
+      expect_reg(RegStatus, 32'h0000_ff01, 32'h0, "STATUS after reset");
+      expect_reg(RegEncBase + 12'd16, 32'hffff_ffff, 32'h0,
+                 "ENC_VALUE[1] after a write cut by reset");
+      expect_staging("staging after reset");
+
+      // The ROM serves every routine until the next commit
+      patched = u_backend.n_patched_uops;
+      wait_cycles(600);
+      if (u_backend.n_patched_uops != patched)
+        fail("patched micro-ops delivered after reset, before any commit");
+      u_backend.n_patched_uops = 0;
+    end
+    run_to_end();
+  endtask
+
+  // PORT FIELDS AND RESET OUTPUTS
+  // With +check_ports, every AR and walk request carries the fields that the interface
+  // gives, and while rst_ni is low no port starts or accepts a transfer. The privilege and
+  // ASID are compared only once csr_i has been stable for PortSettle cycles, because a
+  // miss may wait in its register across a change.
+  localparam int unsigned PortSettle = 256;
+
+  bit check_ports = 0;
+  int unsigned uops_taken = 0;
+  int unsigned event_errors = 0;
+  bit rst_seen = 0;
+  int unsigned reset_cycles_checked = 0;
+  int unsigned ar_checked = 0;
+  int unsigned walks_checked = 0;
+  cfe_csr_t csr_seen;
+  int unsigned csr_stable = 0;
+
+  initial check_ports = $test$plusargs("check_ports");
+
+  bit trace_swap = 0;
+  initial trace_swap = $test$plusargs("trace_swap");
+  always @(negedge clk)
+    if (trace_swap && rst_n && (u_dut.patch_swap || redirect.valid || events.seq.commit))
+      $display("[swap] cycle %0d redirect %0d kind %0d patch_swap %0d commit_pending %0d event %0d",
+               u_backend.cycle, redirect.valid, redirect.kind, u_dut.patch_swap,
+               u_dut.commit_pending, events.seq.commit);
+
+  always @(posedge clk) begin
+    if (csr != csr_seen) csr_stable = 0;
+    else if (csr_stable < PortSettle) csr_stable++;
+    csr_seen = csr;
+
+    if (check_ports && !rst_n && $time > 4 * ClockHalf) begin
+      reset_cycles_checked++;
+      if (uop.valid != '0) fail("uop_o.valid during reset");
+      if (axi_req.ar_valid) fail("ar_valid during reset");
+      if (ptw_req.req_valid) fail("ptw req_valid during reset");
+      if (apb_resp.pready) fail("pready during reset");
+    end
+
+    // events_o counts the cycle before the one it is seen in
+    if (check_ports && rst_n && rst_seen && events.uops_out != uops_taken) begin
+      event_errors++;
+      if (event_errors <= 3)
+        $display("[tb] events_o.uops_out %0d at cycle %0d, rename took %0d in the cycle before",
+                 events.uops_out, u_backend.cycle, uops_taken);
+    end
+    uops_taken = 0;
+    if (rst_n && uop_ready && !redirect.valid)
+      for (int unsigned lane = 0; lane < DeliverW; lane++) uops_taken += uop.valid[lane];
+    rst_seen = rst_n;
+
+    if (check_ports && rst_n && axi_req.ar_valid && axi_resp.ar_ready) begin
+      ar_checked++;
+      if (axi_req.ar.len != 8'd1 || axi_req.ar.size != 3'd5 || axi_req.ar.burst != AxiBurstWrap)
+        fail($sformatf("AR len %0d size %0d burst %0d, expected 1, 5 and WRAP", axi_req.ar.len,
+                       axi_req.ar.size, axi_req.ar.burst));
+      if (axi_req.ar.addr[4:0] != '0)
+        fail($sformatf("AR address %0h is not 32-byte aligned", axi_req.ar.addr));
+      if (axi_req.ar.cache != 4'b0010) fail($sformatf("AR cache %b", axi_req.ar.cache));
+      if (!axi_req.ar.prot[2] || axi_req.ar.prot[1])
+        fail($sformatf("AR prot %b, expected instruction and secure", axi_req.ar.prot));
+      if (csr_stable >= PortSettle && axi_req.ar.prot[0] != (csr.priv != PrivU))
+        fail($sformatf("AR prot %b in privilege %0d", axi_req.ar.prot, csr.priv));
+    end
+
+    if (check_ports && rst_n && ptw_req.req_valid && ptw_resp.req_ready) begin
+      walks_checked++;
+      if (csr_stable >= PortSettle && (ptw_req.asid != csr.asid || ptw_req.mode != csr.satp_mode))
+        fail($sformatf("walk request with ASID %0d and mode %0d, csr_i holds %0d and %0d",
+                       ptw_req.asid, ptw_req.mode, csr.asid, csr.satp_mode));
+    end
+  end
+
+  // FTQ WITHOUT COMMITS
+  // With no block reported, fetch must stop once the FTQ holds its 48 entries, and go on
+  // when commits come back.
+  localparam int unsigned FtqEntries = 48;
+  localparam int unsigned HoldCycles = 2500;
+
+  task automatic test_ftq_hold();
+    int unsigned holds = 4;
+    void'($value$plusargs("holds=%d", holds));
+    configure_fast();
+    start_backend();
+    wait_cycles(1000);
+    for (int unsigned k = 0; k < holds; k++) begin
+      longint unsigned insts;
+      if (u_backend.done || u_backend.failed || test_failed) break;
+      u_backend.commit_hold = 1;
+      u_backend.max_live_blocks = u_backend.live_blocks;
+      wait_cycles(HoldCycles - 1000);
+      insts = u_backend.n_insts;
+      wait_cycles(1000);
+      $display("[tb] commits held at cycle %0d: %0d blocks delivered after the last reported one",
+               u_backend.cycle, u_backend.max_live_blocks);
+      if (u_backend.max_live_blocks > FtqEntries)
+        fail($sformatf("%0d blocks delivered with no commit, the FTQ holds %0d",
+                       u_backend.max_live_blocks, FtqEntries));
+      if (u_backend.n_insts != insts)
+        fail($sformatf("fetch still delivering %0d cycles into a hold of commits", HoldCycles));
+      u_backend.commit_hold = 0;
+      wait_cycles(500 + $urandom % 500);
+    end
+    run_to_end();
+  endtask
+
+  // LONG RENAME STALLS
+  // Rename stops for 50 to 400 cycles at a time, so the queue stays full behind routines
+  task automatic test_stall_bursts();
+    configure_random();
+    limit_insts();
+    start_backend();
+    while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
+    begin
+      u_backend.stall_pct = 100;
+      wait_cycles(50 + $urandom % 351);
+      u_backend.stall_pct = 30;
+      wait_cycles(100 + $urandom % 401);
+    end
+    run_to_end();
+  endtask
+
   // ITLB AND FLUSH CHECKS
   // The pages are those that correct-path instructions came from, with the leaf of the
   // latest walk that covered them. A fence that matches a page makes its next use wait
@@ -1233,6 +1768,12 @@ module cfe_tb_top;
         "routine_rate": test_routine_rate();
         "patch_sweep": test_patch_sweep();
         "sfence": test_sfence();
+        "commit_redirect": test_commit_redirect();
+        "apb_errors": test_apb_errors();
+        "patch_mask": test_patch_mask();
+        "reset_patch": test_reset_patch();
+        "ftq_hold": test_ftq_hold();
+        "stall_bursts": test_stall_bursts();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
@@ -1258,15 +1799,32 @@ module cfe_tb_top;
              u_backend.n_ret_mispredicts,
              stack_wrong
              ));
+      if ($value$plusargs("max_mispredicts=%d", bound) &&
+          u_backend.n_mispredicts - mispredicts_before > bound)
+        fail($sformatf("%0d mispredicts after %0d instructions, expected at most %0d",
+                       u_backend.n_mispredicts - mispredicts_before, mispredict_from, bound));
+      if ($value$plusargs("max_ind_mispredicts=%d", bound) && u_backend.n_ind_mispredicts > bound)
+        fail($sformatf(
+             "%0d indirect jumps predicted to a wrong target, expected at most %0d",
+             u_backend.n_ind_mispredicts,
+             bound
+             ));
       if ($value$plusargs("min_pd_redirects=%d", bound) && ev_pd_redirects < bound)
         fail($sformatf("%0d pre-decode redirects, expected at least %0d", ev_pd_redirects, bound));
       if ($test$plusargs("expect_bus_error") && u_l2.error_count == 0)
         fail("no read got an error response");
       $display(
-          "[tb] %0d P2 overrides, %0d pre-decode redirects, %0d returns to a wrong target (%0d for a 32-entry stack), %0d returns not predicted, %0d error beats",
+          "[tb] %0d P2 overrides, %0d pre-decode redirects, %0d returns to a wrong target (%0d for a 32-entry stack), %0d returns not predicted, %0d indirect mispredicts, %0d error beats",
           ev_overrides, ev_pd_redirects, u_backend.n_ret_mispredicts, stack_wrong,
-          u_backend.n_ret_unpredicted, u_l2.error_count);
+          u_backend.n_ret_unpredicted, u_backend.n_ind_mispredicts, u_l2.error_count);
     end
+
+    if (check_ports)
+      $display("[tb] port checks: %0d AR requests, %0d walk requests, %0d reset cycles",
+               ar_checked, walks_checked, reset_cycles_checked);
+    if (event_errors != 0)
+      fail($sformatf("%0d cycles with events_o.uops_out unlike the micro-ops taken before",
+                     event_errors));
 
     // The back-end model's reason names the first wrong micro-op, so it wins
     if (u_backend.failed) begin
