@@ -527,12 +527,17 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+check_ports``
      - check the port fields and reset outputs (see below)
    * - ``+rounds=N``
-     - commits per redirect kind in the ``commit_redirect`` test (8)
+     - redirects of each kind that must meet a pending commit in the
+       ``commit_redirect`` test, within 2N tries (8)
    * - ``+check_swap_cycle``
      - in the ``commit_redirect`` test, also check the cycle in which the swap is
        reported
    * - ``+holds=N``
      - holds of every commit in the ``ftq_hold`` test (4)
+   * - ``+stall_detour``
+     - in the ``stall_bursts`` test, commit a detour patch of the hot routine first
+   * - ``+mispredict_from=N``
+     - ``+max_mispredicts`` counts only the mispredicts after N retired instructions
    * - ``+trace_swap``
      - print every redirect, swap and commit event with its cycle, for debugging
 
@@ -761,12 +766,12 @@ state), runs every unit test and every top-level test below with fixed seeds and
        ignored
    * - ``commit_redirect_mix``, ``commit_redirect_mid``
      - ``patch_mispredict``, patch program
-     - as ``random``; 24 commits of the hot routine, the image alternating between a
+     - as ``random``; commits of the hot routine, the image alternating between a
        detour and an in-place copy, each behind a held mispredict, ``fence.i`` or
-       ``sfence.vma`` (8 of each, in turn) that is let go once ``STATUS`` shows the
-       commit pending with rename stopped for 100 cycles; the redirect must bring the
-       swap, the first micro-op after it must carry the new generation, and at least
-       half of each kind must arrive with the commit pending
+       ``sfence.vma`` (in turn) that is let go once ``STATUS`` shows the commit pending
+       with rename stopped for 100 cycles; the redirect must bring the swap and the
+       first micro-op after it must carry the new generation; each kind must arrive 8
+       times with the commit pending, within 16 tries
    * - ``commit_redirect_swap_cycle``
      - ``patch_mispredict``
      - as ``commit_redirect_mix``, and the swap must show on ``events_o.seq.commit`` in
@@ -821,6 +826,10 @@ state), runs every unit test and every top-level test below with fixed seeds and
    * - ``stall_bursts_patch``, ``stall_bursts_vector``, ``stall_bursts_loop``
      - patch, vector and first loop programs
      - as ``random``, with rename stopped for 50 to 400 cycles at a time
+   * - ``stall_bursts_detour``, ``stall_bursts_detour_mix``
+     - patch program, ``patch_mispredict``
+     - as ``stall_bursts_patch``, under a detour patch of the hot routine
+       (``+stall_detour``)
    * - ``ports_page_split_sv48``, ``reset_ports_loop``
      - ``page_split_sv48``, first loop program
      - as ``random`` and ``reset_NAME``, with the port checks below
@@ -1030,8 +1039,7 @@ general checks. Measured means the test prints the figure as met or missed (see
      - tested
    * - Mispredict, ``fence.i`` and ``sfence.vma`` with a commit pending
      - ``commit_redirect_mid``, ``commit_redirect_mix``
-     - as for the commit row above, at least 4 of 8 of each kind with the commit
-       pending
+     - as for the commit row above, 8 of each kind with the commit pending
      - tested
    * - SLVERR on a demand miss, on a prefetch
      - ``fetch_error_jump_fast``, ``fetch_error_prefetch``, ``fetch_error_upper_fast``
@@ -1102,6 +1110,45 @@ general checks. Measured means the test prints the figure as met or missed (see
 
 There is a single clock domain and a single reset, so the reset of one domain alone is
 the reset above.
+
+The last run of the tests added for this trace, each alone with ``make
+build/tb/results/NAME.result``, gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Figures
+   * - ``commit_redirect_mid``
+     - pass
+     - 8 of 11 mispredicts, 8 of 9 ``fence.i`` and 8 of 9 ``sfence.vma`` met a pending
+       commit
+   * - ``commit_redirect_mix``
+     - fail (known)
+     - assertion ``a_hold`` of the sequencer, about 25 cycles after rename stopped
+       behind a held mispredict, with a patch image active (seeds 101 and 102)
+   * - ``commit_redirect_swap_cycle``
+     - fail (known)
+     - the swap of a redirect that met a pending commit shows on
+       ``events_o.seq.commit`` two cycles after the redirect's cycle, not one
+   * - ``apb_errors``
+     - pass
+     - 59 PSLVERR responses, 4 of 6 commits held pending for the write checks
+   * - ``ftq_hold_loop``, ``ftq_hold_calls``
+     - pass
+     - 47 blocks delivered with commits held, then no delivery
+   * - ``loop_trip_fast``
+     - pass
+     - no mispredict after the fifth loop exit; the 130 mispredicts of the first
+       1,040 cycles are those of the predictor's sweep after reset
+   * - ``indirect_pattern_fast``
+     - pass
+     - 44 indirect calls predicted to a wrong target of 1,500
+   * - every other test of the trace, and the ``random`` and ``redirects`` tests of
+       the new programs
+     - pass
+     -
 
 Measured targets
 ----------------
@@ -1362,7 +1409,9 @@ Files below 90% on their own are ``cfe_ghist`` (lines, 88.9%), ``cfe_useq`` (lin
 88.1%) and ``cfe_uop_queue_store`` (branches, 83.3%). The points for a mispredict,
 a fence.i and an sfence.vma while a patch commit is pending are each hit 2 to 4
 times, on the fixed seeds of ``fence_mix_commit`` and ``fence_mix_commit_b``, so a
-change of timing can lose them. ``back_inval_set_fast`` evicts instruction cache
+change of timing can lose them. ``commit_redirect_mid`` and ``commit_redirect_mix``
+create each of the three on purpose and fail unless each kind arrives 8 times with the
+commit pending. ``back_inval_set_fast`` evicts instruction cache
 lines that the micro-op cache holds (five loops 16 KiB apart share one set), which
 reaches the back-invalidation of a live way.
 

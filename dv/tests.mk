@@ -173,6 +173,10 @@ TEST_ARGS_ftq_hold_calls += +max_insts=200000
 $(eval $(call top_test,stall_bursts_patch,stall_bursts,$(PATCH_PROG),211))
 $(eval $(call top_test,stall_bursts_vector,stall_bursts,$(VECTOR_PROG),223))
 $(eval $(call top_test,stall_bursts_loop,stall_bursts,$(firstword $(LOOP_PROGS)),227))
+$(eval $(call top_test,stall_bursts_detour,stall_bursts,$(PATCH_PROG),229))
+$(eval $(call top_test,stall_bursts_detour_mix,stall_bursts,$(MIX_PROG),233))
+TEST_ARGS_stall_bursts_detour += +stall_detour
+TEST_ARGS_stall_bursts_detour_mix += +stall_detour
 
 $(eval $(call top_test,ports_page_split_sv48,random,$(call REVIEW_PROG,page_split_sv48),173))
 $(eval $(call top_test,reset_ports_loop,reset,$(firstword $(LOOP_PROGS)),179))

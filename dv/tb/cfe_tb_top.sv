@@ -967,6 +967,8 @@ module cfe_tb_top;
     int unsigned kinds[3] = '{4, 5, 3};
     string kind_name[3] = '{"mispredict", "fence.i", "sfence.vma"};
     int unsigned landed[3] = '{0, 0, 0};
+    int unsigned tried[3] = '{0, 0, 0};
+    int unsigned commits = 0;
     void'($value$plusargs("rounds=%d", rounds));
     configure_random();
     stall = u_backend.stall_pct;
@@ -980,15 +982,19 @@ module cfe_tb_top;
     end
     wait_cycles(500);
 
-    for (int unsigned k = 0; k < 3 * rounds; k++) begin
+    // Each kind is tried until it has met a pending commit rounds times, at most 2 * rounds
+    // times
+    for (int unsigned k = 0; k < 6 * rounds; k++) begin
       int unsigned kind = k % 3;
       bit held;
       bit pending;
       if (u_backend.done || u_backend.failed || test_failed) break;
+      if (landed[kind] >= rounds || tried[kind] >= 2 * rounds) continue;
+      tried[kind]++;
 
       // Images alternate between a detour and an in-place copy, so that the two
       // generations expand the routine differently
-      if ((k / 3) % 2 == 0) stage_jump_patch(12'(entry));
+      if (commits % 2 == 0) stage_jump_patch(12'(entry));
       else stage_inplace_patch(12'(entry));
 
       hold_redirect(kinds[kind], held);
@@ -997,21 +1003,25 @@ module cfe_tb_top;
         break;
       end
       commit_behind_redirect(pending);
+      commits++;
+      $display("[tb] cycle %0d: %s held, commit %0d written, pending %0d", u_backend.cycle,
+               kind_name[kind], commits, pending);
       release_redirect(pending, stall, kind_name[kind]);
       if (pending) landed[kind]++;
       check_first_gen(kind_name[kind]);
-      if (u_backend.model.gen != 8'(k + 1))
-        fail($sformatf("generation %0d after %0d commits", u_backend.model.gen, k + 1));
+      if (u_backend.model.gen != 8'(commits))
+        fail($sformatf("generation %0d after %0d commits", u_backend.model.gen, commits));
       wait_cycles(100 + $urandom % 200);
     end
     u_backend.force_hold = 0;
 
-    $display("[tb] redirects with a commit pending: %0d mispredicts, %0d fence.i, %0d sfence.vma of %0d each",
-             landed[0], landed[1], landed[2], rounds);
+    $display(
+        "[tb] redirects with a commit pending: %0d of %0d mispredicts, %0d of %0d fence.i, %0d of %0d sfence.vma",
+        landed[0], tried[0], landed[1], tried[1], landed[2], tried[2]);
     for (int unsigned kind = 0; kind < 3; kind++)
-    if (landed[kind] < (rounds + 1) / 2)
+    if (landed[kind] < rounds)
       fail($sformatf("only %0d of %0d %s redirects arrived with the commit pending", landed[kind],
-                     rounds, kind_name[kind]));
+                     tried[kind], kind_name[kind]));
     if (u_backend.n_patched_uops == 0) fail("no patched micro-op was delivered");
     run_to_end();
   endtask
@@ -1401,6 +1411,19 @@ module cfe_tb_top;
     configure_random();
     limit_insts();
     start_backend();
+
+    // With +stall_detour the stalls run under a detour patch of the hot routine
+    if ($test$plusargs("stall_detour")) begin
+      int entry = hot_routine();
+      int unsigned polls;
+      if (entry < 0) begin
+        fail("program has no microcoded instruction to patch");
+        return;
+      end
+      wait_cycles(500);
+      stage_jump_patch(12'(entry));
+      patch_commit_and_wait(polls);
+    end
     while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
     begin
       u_backend.stall_pct = 100;
