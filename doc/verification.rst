@@ -1140,8 +1140,9 @@ build/tb/results/NAME.result``, gave:
      - 47 blocks delivered with commits held, then no delivery
    * - ``loop_trip_fast``
      - pass
-     - no mispredict after the fifth loop exit; the 130 mispredicts of the first
-       1,040 cycles are those of the predictor's sweep after reset
+     - the loop exit mispredicted 5 times, the last at cycle 3,024 of 14,255; 121
+       mispredicts fell in the first 1,100 cycles, while the predictor sweeps its
+       valid state after reset
    * - ``indirect_pattern_fast``
      - pass
      - 44 indirect calls predicted to a wrong target of 1,500
