@@ -297,6 +297,9 @@ Directed programs
        20 rounds
    * - ``loop_trip``
      - an inner loop of trip count 300 run 40 times, longer than the global history
+   * - ``branch_pattern``
+     - two branches that repeat a pattern of period 5 (taken four times in five, and
+       twice in five) in a loop of 6,000 iterations, self-checking
    * - ``indirect_pattern``
      - an indirect call through a table of four leaves, selected by ``i mod 4``, after
        two branches on bits 0 and 1 of ``i``, 1,500 rounds
@@ -818,6 +821,11 @@ state), runs every unit test and every top-level test below with fixed seeds and
    * - ``indirect_pattern_fast``
      - ``indirect_pattern``
      - as ``smoke``, at most 150 indirect calls predicted to a wrong target
+   * - ``branch_pattern_fast``
+     - ``branch_pattern``
+     - as ``smoke``, at most 160 mispredicts after 20,000 instructions (2% of the
+       about 8,000 runs of the two patterned branches that follow, where a bimodal
+       table alone misses 40%)
    * - ``ftq_hold_loop``, ``ftq_hold_calls``
      - first loop program, ``call_heavy``
      - as ``smoke``; four holds of every commit for 2,500 cycles, after which at most 48
@@ -893,10 +901,10 @@ general checks. Measured means the test prints the figure as met or missed (see
        ports
      - tested
    * - Bimodal and tagged tables on global history
-     - every ``random_NAME`` and ``redirects_NAME``
-     - stream after every mispredict; mispredicts per 1,000 instructions are printed
-       by the rate tests but not bounded
-     - exercised
+     - ``branch_pattern_fast``, every ``random_NAME`` and ``redirects_NAME``
+     - at most 160 mispredicts over about 8,000 runs of two branches with a pattern
+       of period 5, and the stream after every mispredict
+     - tested
    * - Loop predictor
      - ``loop_trip_fast``
      - at most 4 mispredicts over the last 20 exits of a loop of trip count 300
@@ -1146,6 +1154,12 @@ build/tb/results/NAME.result``, gave:
    * - ``indirect_pattern_fast``
      - pass
      - 44 indirect calls predicted to a wrong target of 1,500
+   * - ``branch_pattern_fast``
+     - fail (known)
+     - 689 mispredicts after 20,000 instructions, at a steady rate of about one in
+       25 cycles; of the 1,332 of the whole run, 733 are the second patterned branch
+       (``beqz`` at ``0x8000_00d0``) predicted taken where it falls through and 517
+       the loop branch predicted to fall through
    * - every other test of the trace, and the ``random`` and ``redirects`` tests of
        the new programs
      - pass
