@@ -291,6 +291,12 @@ Directed programs
        W and not R, a pointer at level 0, and a VA above the Sv39 range; good pages of
        the three sizes hold leaf functions; odd rounds flush the TLB first, 8 rounds,
        self-checking (``menvcfg.ADUE`` is cleared so that QEMU faults on a clear A bit)
+   * - ``page_split_mega``
+     - Sv39, S mode calls the ends of three consecutive 2 MiB pages: a 32-bit
+       instruction crossing into the next page, a 16-bit instruction ending the page
+       with the next page following, and a 32-bit instruction crossing into an invalid
+       range, which takes an instruction page fault on its upper half; the next page is
+       dropped from the TLB before each crossing, 30 rounds, self-checking
    * - ``fetch_error_jump``
      - ``fence.i``, then a jump from far away to byte 32 of the error line of
        ``fetch_error``, so that the fetch is a demand miss with no prefetch before it,
@@ -808,9 +814,16 @@ state), runs every unit test and every top-level test below with fixed seeds and
        ``fetch_error_jump_decerr``
      - ``fetch_error_jump``
      - as ``smoke``, SLVERR on the line, on its second beat only, or DECERR
-   * - ``walk_faults_fast``
-     - ``walk_faults``
+   * - ``walk_faults_fast``, ``page_split_mega_fast``
+     - ``walk_faults``, ``page_split_mega``
      - as ``smoke``
+   * - ``sfence_page_split_mega``
+     - ``page_split_mega``
+     - as ``sfence_page_split``
+   * - ``enc_match_add_masked``
+     - encoding-match program
+     - as ``enc_match_xori``, with value ``0x0000_0033`` and mask ``0xfe00_707f``, so that
+       every ``add`` (two in the loop) is diverted and ``sub`` is not
    * - ``reset_walk_faults``
      - ``walk_faults``
      - as ``reset_stale_walk_page_split``
@@ -937,7 +950,7 @@ general checks. Measured means the test prints the figure as met or missed (see
        miss registers busy
      - tested
    * - ITLB with 4 KiB, 2 MiB and 1 GiB pages, walker port
-     - ``page_split_sv39`` and ``sv48`` tests, ``walk_faults_fast``,
+     - ``page_split_sv39``, ``sv48`` and ``mega`` tests, ``walk_faults_fast``,
        ``sfence_select_forms``, ``sfence_select_in_walk``
      - pages of all three sizes run and fault as the trace says, a fenced page walks
        again and a kept page does not, walk requests carry the ASID and mode; the
@@ -970,8 +983,9 @@ general checks. Measured means the test prints the figure as met or missed (see
      - blocks of 4, 8 and 16 words, the lowest matching entry wins
      - tested
    * - Encoding match forcing microcode
-     - ``enc_match_xori``, ``enc_match_cslli``
-     - the diverted instruction runs from the patch RAM, stream
+     - ``enc_match_xori``, ``enc_match_cslli``, ``enc_match_add_masked``
+     - the diverted instructions run from the patch RAM, also under a mask that
+       leaves out the register fields, stream
      - tested
    * - Patch RAM staged over APB, one commit write
      - ``patch_mid``, ``patch_jump``, ``patch_latency``
@@ -1022,8 +1036,10 @@ general checks. Measured means the test prints the figure as met or missed (see
      - tested
    * - Straddler whose second half misses the ITLB (32-bit), 16-bit instruction at a
        page end followed by a miss
-     - page-split tests, ``sfence_page_split``
-     - stream, fault on the upper half, ``c_straddler_itlb_miss``
+     - page-split tests, ``sfence_page_split``, ``page_split_mega_fast``,
+       ``sfence_page_split_mega``
+     - stream on 4 KiB and 2 MiB pages, fault on the upper half,
+       ``c_straddler_itlb_miss``
      - tested
    * - Commit while the patched sequence is in flight
      - ``patch_mid``, ``patch_jump``, ``patch_redirect_sweep``

@@ -158,7 +158,12 @@ TEST_ARGS_fetch_error_jump_decerr += $(FETCH_ERROR_ARGS) +l2_error_decerr
 TEST_ARGS_random_fetch_error_jump += $(FETCH_ERROR_ARGS)
 TEST_ARGS_redirects_fetch_error_jump += $(FETCH_ERROR_ARGS)
 
+$(eval $(call top_test,enc_match_add_masked,enc_match,$(ENC_PROG),251))
+TEST_ARGS_enc_match_add_masked += +enc_value=00000033 +enc_mask=fe00707f
+
 $(eval $(call top_test,walk_faults_fast,smoke,$(WALK_PROG),151))
+$(eval $(call top_test,page_split_mega_fast,smoke,$(call REVIEW_PROG,page_split_mega),257))
+$(eval $(call top_test,sfence_page_split_mega,sfence,$(call REVIEW_PROG,page_split_mega),263))
 $(eval $(call top_test,reset_walk_faults,reset,$(WALK_PROG),157))
 TEST_ARGS_reset_walk_faults += +reset_in_walk +stale_walk
 

@@ -370,14 +370,17 @@ module cfe_tb_top;
     patch_write(RegCamBase + 12'd4, {7'b0, p, 16'h0000});
   endtask
 
-  // Encoding match: inst becomes a one-word routine in the patch RAM
+  // Encoding match: inst becomes a one-word routine in the patch RAM. With +enc_mask
+  // only the bits of the mask take part in the match.
   task automatic stage_enc_patch(logic [31:0] inst);
     logic [63:0] words[$];
+    logic [31:0] mask = 32'hffff_ffff;
+    void'($value$plusargs("enc_mask=%h", mask));
     patch_clear_tables();
     words.push_back(filler_word(2'd2, 12'h0));
     patch_ram(64, words);
     patch_write(RegEncBase, inst);
-    patch_write(RegEncBase + 12'd4, 32'hffff_ffff);
+    patch_write(RegEncBase + 12'd4, mask);
     patch_write(RegEncBase + 12'd8, {1'b1, 19'b0, 12'h840});
   endtask
 

@@ -39,6 +39,13 @@ SECTIONS
   .vpage2 0x40002000 : AT(0x80207000) { KEEP(*(.vpage2)) }
   .vmega 0x40200000 : AT(0x80400000) { KEEP(*(.vmega)) }
 
+  /* Ends and starts of consecutive 2 MiB pages */
+  .mega_end_a 0x403ffff0 : AT(0x805ffff0) { KEEP(*(.mega_end_a)) }
+  .mega_start_b 0x40400000 : AT(0x80600000) { KEEP(*(.mega_start_b)) }
+  .mega_end_b 0x405ffff0 : AT(0x807ffff0) { KEEP(*(.mega_end_b)) }
+  .mega_start_c 0x40600000 : AT(0x80800000) { KEEP(*(.mega_start_c)) }
+  .mega_end_c 0x407ffff0 : AT(0x809ffff0) { KEEP(*(.mega_end_c)) }
+
   /* Line in front of the one that the fetch-error test makes fault */
   .fetch_edge 0x8007ffc0 : AT(0x8007ffc0) { KEEP(*(.fetch_edge)) }
 
