@@ -122,10 +122,11 @@ $(eval $(call top_test,walk_access_fault_fast,smoke,$(call REVIEW_PROG,walk_acce
 $(eval $(call top_test,back_inval_set_fast,smoke,$(call REVIEW_PROG,back_inval_set),89))
 
 # REQUIREMENT TRACE
-# Redirects held until a commit is pending, every PSLVERR case, masked CAM entries,
-# resets with a patch image, DECERR and single-beat errors, walker and ITLB faults on
-# every page size, the loop and indirect predictors, commits held until the FTQ is
-# full, long rename stalls, and the port checks of +check_ports.
+# Redirects held until a commit is pending, every PSLVERR case, masked CAM and
+# encoding entries, resets with a patch image, DECERR and single-beat errors, walker
+# and ITLB faults on every page size, 2 MiB page ends, the direction, loop and indirect
+# predictors, commits held until the FTQ is full, long rename stalls, and the port
+# checks of +check_ports.
 MIX_PROG       = $(call REVIEW_PROG,patch_mispredict)
 ERROR_PROG     = $(call REVIEW_PROG,fetch_error)
 JUMP_PROG      = $(call REVIEW_PROG,fetch_error_jump)
