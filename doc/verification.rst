@@ -543,6 +543,9 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        reported
    * - ``+holds=N``
      - holds of every commit in the ``ftq_hold`` test (4)
+   * - ``+wrong_path=N``
+     - percent chance of a resume on a dropped wrong-path branch (``wrong_path_pct``);
+       the run fails when none was sent
    * - ``+stall_detour``
      - in the ``stall_bursts`` test, commit a detour patch of the hot routine first
    * - ``+mispredict_from=N``
@@ -597,6 +600,11 @@ The model redirects as the core's back end would:
   what follows a redirecting instruction.
 - With ``commit_hold`` no block is reported on ``commit_i``. The model counts the
   correct-path blocks delivered after the last reported one (``live_blocks``).
+- With ``wrong_path_pct`` set, a branch micro-op that arrives behind a pending
+  redirect (and so is dropped) gets, with that chance, a ``RedirResume`` of its own to
+  its fall-through address, as a back end that resolves a younger wrong-path branch
+  first would send. The pending redirect follows in a later cycle, at the earliest the
+  next one, and must win.
 
 Lanes seen in a redirect's own cycle are dropped, as the interface requires. A block is
 reported on ``commit_i`` one to four cycles after the first instruction of a younger
@@ -787,8 +795,9 @@ state), runs every unit test and every top-level test below with fixed seeds and
        the cycle after the redirect's own cycle
    * - ``apb_errors``
      - patch program
-     - as ``random``; every PSLVERR case of the interface, each followed by reads that
-       show nothing changed, a ``COMMIT`` write with bit 0 clear, and staging writes and
+     - as ``random``; a staging RAM word read back through ``RAM_DATA_LO`` and the
+       step of ``RAM_ADDR``, then every PSLVERR case of the interface, each followed by
+       reads that show nothing changed, a ``COMMIT`` write with bit 0 clear, and staging writes and
        a second ``COMMIT`` while a commit is held pending; after each swap the staging
        registers must read as the model's previous image
    * - ``patch_mask``
@@ -851,6 +860,9 @@ state), runs every unit test and every top-level test below with fixed seeds and
      - patch program, ``patch_mispredict``
      - as ``stall_bursts_patch``, under a detour patch of the hot routine
        (``+stall_detour``)
+   * - ``wrong_path_rand``, ``wrong_path_calls``, ``wrong_path_mix``
+     - first random program, ``call_heavy``, ``patch_mispredict``
+     - as ``random``, with ``+wrong_path=50``
    * - ``ports_page_split_sv48``, ``reset_ports_loop``
      - ``page_split_sv48``, first loop program
      - as ``random`` and ``reset_NAME``, with the port checks below
@@ -988,13 +1000,19 @@ general checks. Measured means the test prints the figure as met or missed (see
        leaves out the register fields, stream
      - tested
    * - Patch RAM staged over APB, one commit write
-     - ``patch_mid``, ``patch_jump``, ``patch_latency``
-     - ``STATUS``, the generation of every micro-op, the stream under each image
+     - ``patch_mid``, ``patch_jump``, ``patch_latency``, ``apb_errors``
+     - ``STATUS``, the generation of every micro-op, the stream under each image, the
+       read-back of a staging RAM word and of the staging registers
      - tested
    * - Commit drains the sequencer and invalidates the micro-op cache
      - ``patch_redirect_sweep``, ``commit_redirect_mid``, ``commit_redirect_mix``
      - swap with or after the boundary, one generation per instruction, new generation
        first after a redirect that met a pending commit
+     - tested
+   * - Redirect while an earlier one takes effect, the younger wins
+     - ``wrong_path_rand``, ``wrong_path_calls``, ``wrong_path_mix``
+     - stream after a resume on a wrong-path branch that the pending redirect
+       overrides one or more cycles later
      - tested
    * - Micro-op queue with backpressure and flush
      - every ``random_NAME``, ``stall_bursts_NAME``
@@ -1158,7 +1176,10 @@ build/tb/results/NAME.result``, gave:
        ``events_o.seq.commit`` two cycles after the redirect's cycle, not one
    * - ``apb_errors``
      - pass
-     - 59 PSLVERR responses, 4 of 6 commits held pending for the write checks
+     - 59 PSLVERR responses, 4 of 8 commits held pending for the write checks
+   * - ``wrong_path_rand``, ``wrong_path_calls``, ``wrong_path_mix``
+     - pass
+     - 65, 306 and 657 resumes on wrong-path branches ahead of the pending redirect
    * - ``ftq_hold_loop``, ``ftq_hold_calls``
      - pass
      - 47 blocks delivered with commits held, then no delivery

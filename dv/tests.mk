@@ -186,6 +186,11 @@ $(eval $(call top_test,stall_bursts_detour_mix,stall_bursts,$(MIX_PROG),233))
 TEST_ARGS_stall_bursts_detour += +stall_detour
 TEST_ARGS_stall_bursts_detour_mix += +stall_detour
 
+$(eval $(call top_test,wrong_path_rand,random,$(firstword $(RANDOM_PROGS)),269))
+$(eval $(call top_test,wrong_path_calls,random,$(call REVIEW_PROG,call_heavy),271))
+$(eval $(call top_test,wrong_path_mix,random,$(MIX_PROG),277))
+$(foreach t,wrong_path_rand wrong_path_calls wrong_path_mix,$(eval TEST_ARGS_$(t) += +wrong_path=50))
+
 $(eval $(call top_test,ports_page_split_sv48,random,$(call REVIEW_PROG,page_split_sv48),173))
 $(eval $(call top_test,reset_ports_loop,reset,$(firstword $(LOOP_PROGS)),179))
 $(foreach t,commit_redirect_mix commit_redirect_mid commit_redirect_swap_cycle apb_errors \

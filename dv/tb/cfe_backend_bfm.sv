@@ -51,6 +51,7 @@ module cfe_backend_bfm
   // 4 mispredict at the next control transfer, 5 fence.i at the next instruction end
   bit force_hold = 0;  // a forced redirect waits for release_held
   bit commit_hold = 0;  // no block is reported on commit_o
+  int unsigned wrong_path_pct = 0;  // resume on a dropped branch ahead of the pending redirect
   cfe_redirect_t force_sfence;  // fence fields of a forced sfence.vma
   bit record_starts = 0;  // keep the trace line of every instruction start in start_q
   longint unsigned max_insts = 0;  // stop after this many instructions, 0 for the whole trace
@@ -119,6 +120,7 @@ module cfe_backend_bfm
   longint unsigned n_held;  // forced redirects held for release_held
   int unsigned live_blocks;  // correct-path blocks started after the last reported one
   int unsigned max_live_blocks;
+  longint unsigned n_wrong_path_redirects;
 
   // Redirect-to-first-micro-op samples
   bit lat_open;
@@ -446,6 +448,24 @@ module cfe_backend_bfm
     last_gen = u.gen;
   endfunction
 
+  // A branch behind the pending redirect gets a resume of its own first, as a back end
+  // that resolves a younger wrong-path branch early would send. The pending redirect
+  // follows in a later cycle and must win.
+  function automatic void wrong_path_redirect(cfe_uop_t u);
+    cfe_redirect_t r = '0;
+    if (wrong_path_pct == 0 || redirect_now || pend.delay == 0 || u.unit != UnitBranch) return;
+    if (rand_range(0, 99) >= wrong_path_pct) return;
+    r.valid = 1;
+    r.kind = RedirResume;
+    r.ftq_idx = u.ftq_idx;
+    r.slot = u.slot;
+    r.rvc = u.rvc;
+    r.target = u.pc + (u.rvc ? 48'd2 : 48'd4);
+    redirect_o <= r;
+    redirect_now = 1;
+    n_wrong_path_redirects++;
+  endfunction
+
   // ONE DELIVERED MICRO-OP
   function automatic void take(cfe_uop_t u);
     string why;
@@ -455,6 +475,7 @@ module cfe_backend_bfm
 
     if (pend.valid || ptr >= model.trace.size() && cur == CurNone) begin
       n_dropped++;
+      if (pend.valid) wrong_path_redirect(u);
       return;
     end
 

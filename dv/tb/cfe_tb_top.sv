@@ -640,6 +640,7 @@ module cfe_tb_top;
     if ($value$plusargs("inject_fencei=%d", rate)) u_backend.inject_fencei_pm = rate;
     if ($value$plusargs("inject_sfence=%d", rate)) u_backend.inject_sfence_pm = rate;
     if ($value$plusargs("inject_resume=%d", rate)) u_backend.inject_resume_pm = rate;
+    if ($value$plusargs("wrong_path=%d", rate)) u_backend.wrong_path_pct = rate;
     u_backend.start_test();
   endtask
 
@@ -1082,6 +1083,15 @@ module cfe_tb_top;
       return;
     end
     wait_cycles(500);
+
+    // Staging RAM read-back, which returns the stored word and not the data register
+    patch_write(RegRamAddr, 32'd200);
+    patch_write(RegRamLo, 32'h1357_9bdf);
+    patch_write(RegRamHi, 32'h2468_ace0);
+    expect_reg(RegRamAddr, 32'h0000_01ff, 32'd201, "RAM_ADDR after a RAM_DATA_HI write");
+    patch_write(RegRamAddr, 32'd200);
+    patch_write(RegRamLo, 32'h0bad_0bad);
+    expect_reg(RegRamLo, 32'hffff_ffff, 32'h1357_9bdf, "RAM_DATA_LO read of staging word 200");
 
     // Known staging contents, so that a write that must change nothing can be seen
     stage_jump_patch(12'(entry));
@@ -1839,6 +1849,12 @@ module cfe_tb_top;
         fail($sformatf("%0d pre-decode redirects, expected at least %0d", ev_pd_redirects, bound));
       if ($test$plusargs("expect_bus_error") && u_l2.error_count == 0)
         fail("no read got an error response");
+      if (u_backend.wrong_path_pct != 0) begin
+        $display("[tb] %0d resumes on wrong-path branches ahead of the pending redirect",
+                 u_backend.n_wrong_path_redirects);
+        if (u_backend.n_wrong_path_redirects == 0)
+          fail("no wrong-path branch got a redirect ahead of the pending one");
+      end
       $display(
           "[tb] %0d P2 overrides, %0d pre-decode redirects, %0d returns to a wrong target (%0d for a 32-entry stack), %0d returns not predicted, %0d indirect mispredicts, %0d error beats",
           ev_overrides, ev_pd_redirects, u_backend.n_ret_mispredicts, stack_wrong,
