@@ -297,6 +297,10 @@ Directed programs
        with the next page following, and a 32-bit instruction crossing into an invalid
        range, which takes an instruction page fault on its upper half; the next page is
        dropped from the TLB before each crossing, 30 rounds, self-checking
+   * - ``itlb_capacity``
+     - Sv39, S mode calls a leaf on each of 40 consecutive 4 KiB pages, 20 rounds with
+       no ``sfence.vma``; each page has a physical page of its own, because QEMU shares
+       one translation among the virtual addresses of a physical page
    * - ``fetch_error_jump``
      - ``fence.i``, then a jump from far away to byte 32 of the error line of
        ``fetch_error``, so that the fetch is a demand miss with no prefetch before it,
@@ -550,6 +554,8 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - in the ``stall_bursts`` test, commit a detour patch of the hot routine first
    * - ``+mispredict_from=N``
      - ``+max_mispredicts`` counts only the mispredicts after N retired instructions
+   * - ``+max_walks=N``
+     - the run fails with more than N accepted walk requests
    * - ``+trace_swap``
      - print every redirect, swap and commit event with its cycle, for debugging
 
@@ -829,6 +835,11 @@ state), runs every unit test and every top-level test below with fixed seeds and
    * - ``sfence_page_split_mega``
      - ``page_split_mega``
      - as ``sfence_page_split``
+   * - ``itlb_capacity_fast``
+     - ``itlb_capacity``
+     - as ``smoke``, at most 82 walk requests; the 41 pages of the program fit the
+       ITLB, so each is walked once, and the margin of another 41 leaves room for
+       wrong-path walks, where an ITLB that cannot hold them walks about 800 times
    * - ``enc_match_add_masked``
      - encoding-match program
      - as ``enc_match_xori``, with value ``0x0000_0033`` and mask ``0xfe00_707f``, so that
@@ -883,8 +894,8 @@ With ``+check_ports`` the testbench also checks, in every cycle:
   are all low.
 
 The tests marked with these checks are the ``commit_redirect``, ``apb_errors``,
-``patch_mask``, ``reset_patch`` and ``walk_faults`` tests above, and
-``ports_page_split_sv48`` and ``reset_ports_loop``.
+``patch_mask``, ``reset_patch``, ``walk_faults`` and ``itlb_capacity_fast`` tests
+above, and ``ports_page_split_sv48`` and ``reset_ports_loop``.
 
 The ``sfence`` test follows every page that a correct-path instruction was fetched from
 under translation, with the size and G bit of the walk that covered it. A page is matched
@@ -963,10 +974,10 @@ general checks. Measured means the test prints the figure as met or missed (see
      - tested
    * - ITLB with 4 KiB, 2 MiB and 1 GiB pages, walker port
      - ``page_split_sv39``, ``sv48`` and ``mega`` tests, ``walk_faults_fast``,
-       ``sfence_select_forms``, ``sfence_select_in_walk``
+       ``itlb_capacity_fast``, ``sfence_select_forms``, ``sfence_select_in_walk``
      - pages of all three sizes run and fault as the trace says, a fenced page walks
-       again and a kept page does not, walk requests carry the ASID and mode; the
-       48-entry capacity is not checked
+       again and a kept page does not, walk requests carry the ASID and mode, 41
+       pages used in turn are not walked again
      - tested
    * - Pre-decode across blocks, lines and pages
      - ``straddle_fast``, ``latency_straddler``, page-split tests
@@ -1181,6 +1192,9 @@ this trace gave:
    * - ``wrong_path_rand``, ``wrong_path_calls``, ``wrong_path_mix``
      - pass
      - 65, 306 and 657 resumes on wrong-path branches ahead of the pending redirect
+   * - ``itlb_capacity_fast``
+     - pass
+     - 41 walk requests, one for each page
    * - ``ftq_hold_loop``, ``ftq_hold_calls``
      - pass
      - 47 blocks delivered with commits held, then no delivery

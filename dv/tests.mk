@@ -165,6 +165,8 @@ TEST_ARGS_enc_match_add_masked += +enc_value=00000033 +enc_mask=fe00707f
 $(eval $(call top_test,walk_faults_fast,smoke,$(WALK_PROG),151))
 $(eval $(call top_test,page_split_mega_fast,smoke,$(call REVIEW_PROG,page_split_mega),257))
 $(eval $(call top_test,sfence_page_split_mega,sfence,$(call REVIEW_PROG,page_split_mega),263))
+$(eval $(call top_test,itlb_capacity_fast,smoke,$(call REVIEW_PROG,itlb_capacity),281))
+TEST_ARGS_itlb_capacity_fast += +max_walks=82
 $(eval $(call top_test,reset_walk_faults,reset,$(WALK_PROG),157))
 TEST_ARGS_reset_walk_faults += +reset_in_walk +stale_walk
 
@@ -194,8 +196,8 @@ $(foreach t,wrong_path_rand wrong_path_calls wrong_path_mix,$(eval TEST_ARGS_$(t
 $(eval $(call top_test,ports_page_split_sv48,random,$(call REVIEW_PROG,page_split_sv48),173))
 $(eval $(call top_test,reset_ports_loop,reset,$(firstword $(LOOP_PROGS)),179))
 $(foreach t,commit_redirect_mix commit_redirect_mid commit_redirect_swap_cycle apb_errors \
-  patch_mask reset_patch walk_faults_fast reset_walk_faults ports_page_split_sv48 \
-  reset_ports_loop,$(eval TEST_ARGS_$(t) += +check_ports))
+  patch_mask reset_patch walk_faults_fast itlb_capacity_fast reset_walk_faults \
+  ports_page_split_sv48 reset_ports_loop,$(eval TEST_ARGS_$(t) += +check_ports))
 
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)

@@ -191,6 +191,10 @@ module cfe_tb_top;
       mispredicts_counted = 1;
     end
 
+  // Walk requests accepted, for +max_walks
+  longint unsigned walks_accepted = 0;
+  always @(posedge clk) if (rst_n && ptw_req.req_valid && ptw_resp.req_ready) walks_accepted++;
+
   // HELPERS
   function automatic void fail(string why);
     if (!test_failed) begin
@@ -1849,6 +1853,8 @@ module cfe_tb_top;
         fail($sformatf("%0d pre-decode redirects, expected at least %0d", ev_pd_redirects, bound));
       if ($test$plusargs("expect_bus_error") && u_l2.error_count == 0)
         fail("no read got an error response");
+      if ($value$plusargs("max_walks=%d", bound) && walks_accepted > bound)
+        fail($sformatf("%0d walk requests, expected at most %0d", walks_accepted, bound));
       if (u_backend.wrong_path_pct != 0) begin
         $display("[tb] %0d resumes on wrong-path branches ahead of the pending redirect",
                  u_backend.n_wrong_path_redirects);
