@@ -191,7 +191,7 @@ module cfe_tb_top;
       mispredicts_counted = 1;
     end
 
-  // Walk requests accepted, for +max_walks
+  // Accepted walks
   longint unsigned walks_accepted = 0;
   always @(posedge clk) if (rst_n && ptw_req.req_valid && ptw_resp.req_ready) walks_accepted++;
 
@@ -916,7 +916,7 @@ module cfe_tb_top;
     if (!held) u_backend.force_next = 0;
   endtask
 
-  // Commit behind a held redirect, with rename stopped; pending is STATUS.PENDING after it
+  // Commit write behind a held redirect, with rename stopped
   task automatic commit_behind_redirect(output bit pending);
     logic [31:0] status;
     logic [ 7:0] gen_before = u_backend.model.gen;
@@ -930,7 +930,7 @@ module cfe_tb_top;
                      gen_before));
   endtask
 
-  // Lets the held redirect go and checks that the swap came in its cycle
+  // Release of the held redirect
   task automatic release_redirect(bit pending, int unsigned stall, string what);
     longint unsigned redirects = u_backend.n_redirects;
     logic [7:0] gen_before = u_backend.model.gen;
@@ -990,8 +990,7 @@ module cfe_tb_top;
     end
     wait_cycles(500);
 
-    // Each kind is tried until it has met a pending commit rounds times, at most 2 * rounds
-    // times
+    // Kinds in turn, each until it meets a pending commit rounds times
     for (int unsigned k = 0; k < 6 * rounds; k++) begin
       int unsigned kind = k % 3;
       bit held;
@@ -1279,7 +1278,7 @@ module cfe_tb_top;
       wait_cycles(300);
       if (u_backend.n_patched_uops == 0) fail("no patched micro-op before the reset");
 
-      // Odd rounds reset with a commit pending, even rounds in plain traffic
+      // Rounds 1 and 3 reset with a commit pending
       if (k % 2 == 0) begin
         stage_inplace_patch(12'(entry));
         hold_redirect(2, held);
