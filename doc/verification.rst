@@ -1164,7 +1164,7 @@ general checks. Measured means the test prints the figure as met or missed (see
 There is a single clock domain and a single reset, so the reset of one domain alone is
 the reset above.
 
-The last run of every top-level test (158, unit tests left out), through their result
+The last run of every top-level test (161, unit tests left out), through their result
 files with two jobs, passed all but the three known failures below. The tests added for
 this trace gave:
 
