@@ -826,6 +826,9 @@ module tb_uop_cache;
     dir_redirects = 0;
     dir_uc_groups = 0;
     dir_stray_binv = 0;
+    dir_handovers = 0;
+    dir_handover_steps = 0;
+    dir_waiting_steps = 0;
     bump_pending = 1'b0;
     pending_valid = 1'b0;
     flush_at = -1;
@@ -926,6 +929,9 @@ module tb_uop_cache;
   int   dir_redirects;
   int   dir_uc_groups;
   int   dir_stray_binv;
+  int   dir_handovers;
+  int   dir_handover_steps;  // epoch steps in a hand-over cycle
+  int   dir_waiting_steps;  // epoch steps while the write entry holds a fill
 
   always @(posedge clk) begin
     if (rst_n && dir_active) begin
@@ -935,6 +941,11 @@ module tb_uop_cache;
       dir_redirects  <= dir_redirects + int'(uc_redirect.valid);
       dir_uc_groups  <= dir_uc_groups + int'(uc_valid && uc_ready);
       dir_stray_binv <= dir_stray_binv + int'(events.back_inval && !binv.valid);
+      dir_handovers <= dir_handovers + int'(u_dut.u_store.u_fill_buffer.asm_to_wr);
+      dir_handover_steps <= dir_handover_steps
+          + int'(u_dut.u_store.u_fill_buffer.asm_to_wr && (binv.valid || patch_swap));
+      dir_waiting_steps <= dir_waiting_steps
+          + int'(u_dut.u_store.u_fill_buffer.wr_q.valid && (binv.valid || patch_swap));
     end
   end
 
@@ -1351,11 +1362,127 @@ module tb_uop_cache;
     dir_expect_lookup(name, w, 0, next_slot, 1);
   endtask
 
+  // A complete fill reaches the write entry with a count of 15. Its window was read
+  // either before the 15 steps or just before it arrived, and one more step comes in
+  // the hand-over cycle, in the W0 cycle, or not at all. W0 is the one cycle a fill
+  // waits, because fills win the tag port over lookups.
+  localparam int StepNone = -1;
+  localparam int StepHandover = 0;
+  localparam int StepWaiting = 1;
+
+  task automatic dir_fill_age(logic late_read, logic with_flashes, int step_at);
+    int w;
+    int set;
+    int e0;
+    int stamp;
+    int read_steps;
+    int later_steps;
+    int write_epoch;
+    logic expect_write;
+    int fills;
+    int handovers;
+    int handover_steps;
+    int waiting_steps;
+    cfe_fetch_block_t blk;
+    string name;
+    name = $sformatf(
+        "fill of count 15, %s read, %s, last step %s",
+        late_read ? "late" : "early",
+        with_flashes ? "back-invalidations and patch swaps" : "back-invalidations",
+        (step_at == StepHandover) ? "at the hand-over" :
+            ((step_at == StepWaiting) ? "in W0" : "absent")
+    );
+    dir_reset();
+    w   = 48;
+    set = line_of(w) % IcSets;
+    blk = dir_block(w, 0, 3);
+    dir_fetch(blk);
+    dec_idle = 1'b0;
+    dir_step(4);
+    e0 = int'(epoch);
+
+    // Fifteen steps, none of them on the fill line
+    for (int k = 0; k < 15; k++) begin
+      if (with_flashes && (k % 3 == 1)) begin
+        patch_swap = 1'b1;
+        dir_step(1);
+        patch_swap = 1'b0;
+      end else begin
+        dir_binv((set + 1 + k) % IcSets, 2);
+      end
+    end
+    if (int'(epoch) != ((e0 + 15) % (1 << EpochW))) begin
+      fail($sformatf("%s: epoch %0d, expected %0d", name, epoch, (e0 + 15) % (1 << EpochW)));
+    end
+    if (u_dut.age_q != 5'd15) begin
+      fail($sformatf("%s: the fill arrives with age %0d instead of 15", name, u_dut.age_q));
+    end
+
+    // Expected outcome
+    // The fill may be written only if its stamp is the epoch of its write cycle and
+    // fewer than 16 steps passed since the read.
+    read_steps = late_read ? 0 : 15;
+    stamp = (e0 + 15 - read_steps) % (1 << EpochW);
+    later_steps = (step_at == StepNone) ? 0 : 1;
+    write_epoch = (e0 + 15 + later_steps) % (1 << EpochW);
+    expect_write = (stamp == write_epoch) && (read_steps + later_steps < 16);
+
+    // Arrival, hand-over, W0, W1
+    fills = dir_fills;
+    handovers = dir_handovers;
+    handover_steps = dir_handover_steps;
+    waiting_steps = dir_waiting_steps;
+    dir_fill(dir_group(w, 0, 4, 1'b1, 1'b1, stamp, dir_line(set, 1)));
+    deliver.valid    = 1'b1;
+    deliver.ftq_idx  = blk.ftq_idx;
+    deliver.end_byte = 6'd8;
+    dec_idle         = 1'b1;
+    if (step_at == StepHandover) begin
+      binv.valid = 1'b1;
+      binv.line  = dir_line((set + 100) % IcSets, 0);
+    end
+    dir_step(1);
+    deliver = '0;
+    binv    = '0;
+    if (step_at == StepWaiting) begin
+      binv.valid = 1'b1;
+      binv.line  = dir_line((set + 100) % IcSets, 0);
+    end
+    dir_step(1);
+    binv = '0;
+    dir_step(8);
+
+    // The steps must have met the fill where intended
+    if (dir_handovers != handovers + 1) begin
+      fail($sformatf("%s: %0d hand-overs, expected one", name, dir_handovers - handovers));
+    end
+    if ((dir_handover_steps - handover_steps) != int'(step_at == StepHandover)) begin
+      fail($sformatf("%s: the step missed the hand-over cycle", name));
+    end
+    if ((dir_waiting_steps - waiting_steps) != int'(step_at == StepWaiting)) begin
+      fail($sformatf("%s: the step missed the W0 cycle", name));
+    end
+
+    if (expect_write && (dir_fills == fills)) begin
+      fail($sformatf("%s: the fill was not written", name));
+    end
+    if (!expect_write && (dir_fills != fills)) begin
+      fail($sformatf("%s: the fill was written with stamp %0d after %0d steps", name, stamp,
+                     read_steps + later_steps));
+    end
+    dir_expect_lookup(name, w, 0, 3, int'(expect_write));
+  endtask
+
   task automatic run_directed();
     dir_epoch_wrap(0);
     dir_epoch_wrap(16);
     dir_epoch_wrap(17);
     dir_epoch_wrap(32);
+    for (int step_at = StepNone; step_at <= StepWaiting; step_at++) begin
+      dir_fill_age(1'b0, 1'b0, step_at);
+      dir_fill_age(1'b0, 1'b1, step_at);
+      dir_fill_age(1'b1, 1'b0, step_at);
+    end
     for (int offset = -2; offset <= 2; offset++) begin
       dir_binv_buffered(offset);
     end
