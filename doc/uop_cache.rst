@@ -647,6 +647,15 @@ that drive the ports and check the fill and lookup events.
        all), and the fill arrives with the epoch of its read.
      - No write and a miss with 16 and 32, a write and a hit with none, no
        write with 17.
+   * - Epoch age at the write entry
+     - As above, with 15 steps from back-invalidations of other lines, some of
+       them patch swaps in a second run. The fill arrives with ``age_q`` at 15
+       and the epoch of its read, or with the current epoch in a third run. A
+       back-invalidation of another line comes in its hand-over cycle, in its
+       W0 cycle or not at all.
+     - A write and a hit only for the current epoch without a further step.
+       Otherwise no write and a miss, also when the 16th step brings the epoch
+       round to the stamp in the write cycle.
    * - Back-invalidation of a buffered fill
      - The first group of a fill arrives, and its line is back-invalidated 2 or
        1 cycles before, in the same cycle or 1 or 2 cycles after.
@@ -673,6 +682,12 @@ that drive the ports and check the fill and lookup events.
 
 Throughout the directed tests, ``events_o.back_inval`` must never be set in a
 cycle without ``binv_i``.
+
+In the epoch-age runs the last step falls in the hand-over cycle or in W0,
+which is the only cycle a fill waits in the write entry, because fills win the
+tag port. A step in W0 moves the epoch off the stamp in that same cycle, so the
+epoch check drops the fill before its count matters. Only the hand-over runs
+depend on the write entry counting the step of its hand-over cycle.
 
 The eight micro-op cache rows of the mutant table are killed by this test. Row
 25 revives an assembling fill whose line is back-invalidated. The epoch step
@@ -705,7 +720,7 @@ from their slot.
        fetch-side flushes
      - 53,297, 75, 344, 378
    * - Directed tests
-     - 34 runs, no error
+     - 43 runs, no error
    * - Errors
      - none, PASS
 

@@ -941,6 +941,12 @@ module tb_uop_cache;
       dir_redirects  <= dir_redirects + int'(uc_redirect.valid);
       dir_uc_groups  <= dir_uc_groups + int'(uc_valid && uc_ready);
       dir_stray_binv <= dir_stray_binv + int'(events.back_inval && !binv.valid);
+    end
+  end
+
+  // Fill buffer probes, to place the steps of the epoch-age tests
+  always @(posedge clk) begin
+    if (rst_n && dir_active) begin
       dir_handovers <= dir_handovers + int'(u_dut.u_store.u_fill_buffer.asm_to_wr);
       dir_handover_steps <= dir_handover_steps
           + int'(u_dut.u_store.u_fill_buffer.asm_to_wr && (binv.valid || patch_swap));
@@ -1384,14 +1390,19 @@ module tb_uop_cache;
     int handover_steps;
     int waiting_steps;
     cfe_fetch_block_t blk;
+    string read;
+    string steps;
+    string last;
     string name;
-    name = $sformatf(
-        "fill of count 15, %s read, %s, last step %s",
-        late_read ? "late" : "early",
-        with_flashes ? "back-invalidations and patch swaps" : "back-invalidations",
-        (step_at == StepHandover) ? "at the hand-over" :
-            ((step_at == StepWaiting) ? "in W0" : "absent")
-    );
+    read  = late_read ? "late" : "early";
+    steps = with_flashes ? "back-invalidations and patch swaps" : "back-invalidations";
+    last  = "absent";
+    if (step_at == StepHandover) begin
+      last = "at the hand-over";
+    end else if (step_at == StepWaiting) begin
+      last = "in W0";
+    end
+    name = $sformatf("fill of count 15, %s read, %s, last step %s", read, steps, last);
     dir_reset();
     w   = 48;
     set = line_of(w) % IcSets;
@@ -1467,8 +1478,12 @@ module tb_uop_cache;
       fail($sformatf("%s: the fill was not written", name));
     end
     if (!expect_write && (dir_fills != fills)) begin
-      fail($sformatf("%s: the fill was written with stamp %0d after %0d steps", name, stamp,
-                     read_steps + later_steps));
+      fail($sformatf(
+           "%s: the fill was written with stamp %0d after %0d steps",
+           name,
+           stamp,
+           read_steps + later_steps
+           ));
     end
     dir_expect_lookup(name, w, 0, 3, int'(expect_write));
   endtask
