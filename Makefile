@@ -83,7 +83,7 @@ SYNTH_ENV      := TMPDIR=/tmp SYNTH_TOP=$(TOP) SYNTH_OUT=$(abspath $(SYNTH_DIR))
                   SYNTH_STDCELL_LIBS="$(patsubst %,$(abspath $(SYNTH_DIR))/lib/asap7sc7p5t_%.lib,$(SYNTH_STDCELLS))" \
                   SYNTH_MACRO_LIBS="$(patsubst %,$(ASAP7_LIB)/%.lib,$(SYNTH_MACROS))"
 
-.PHONY: synth synth-sta pnr
+.PHONY: synth synth-sta synth-units pnr
 
 synth:
 	rm -rf $(SYNTH_DIR)
@@ -98,6 +98,17 @@ synth:
 	cd $(SYNTH_DIR)/src && $(SYNTH_ENV) SYNTH_UNIT=$(TOP) $(YOSYS) -q -l ../log/$(TOP).log -c syn/synth.tcl
 	cd $(SYNTH_DIR)/src && cut -d' ' -f1 ../units.txt > ../unit_names.txt && \
 	  (printf '%s\n' $(SYNTH_FIRST) | grep -xF -f ../unit_names.txt; cat ../unit_names.txt) | awk '!seen[$$0]++' | \
+	  $(SYNTH_ENV) xargs -P $(SYNTH_JOBS) -I {} env SYNTH_UNIT={} $(YOSYS) -q -l ../log/{}.log -c syn/synth.tcl
+	$(MAKE) synth-sta
+
+# synth-units: maps only the instances in SYNTH_UNITS again from the current rtl/,
+# into a synth folder that a full run filled, then times the whole design again
+synth-units:
+	test -n "$(SYNTH_UNITS)" && test -s $(SYNTH_DIR)/unit_names.txt
+	printf '%s\n' $(SYNTH_UNITS) | grep -vxF -f $(SYNTH_DIR)/unit_names.txt | (! grep .)
+	rm -rf $(SYNTH_DIR)/src && mkdir -p $(SYNTH_DIR)/src && cp -r rtl syn $(SYNTH_DIR)/src/
+	rm -f $(patsubst %,$(SYNTH_DIR)/netlist/%.v,$(SYNTH_UNITS))
+	cd $(SYNTH_DIR)/src && printf '%s\n' $(SYNTH_UNITS) | \
 	  $(SYNTH_ENV) xargs -P $(SYNTH_JOBS) -I {} env SYNTH_UNIT={} $(YOSYS) -q -l ../log/{}.log -c syn/synth.tcl
 	$(MAKE) synth-sta
 

@@ -25,6 +25,13 @@ copy, so edits made during the run do not change it. The steps are:
 * run ``syn/sta.tcl`` in OpenSTA on the linked netlists (``make synth-sta`` repeats
   this step alone).
 
+After an RTL change inside a few units, ``make synth-units SYNTH_UNITS="u_dirp
+u_rasind"`` maps only the named instances again, from a fresh copy of ``rtl/``
+and ``syn/``, into a synth folder that a full ``make synth`` filled, and then runs
+``make synth-sta``. The other unit netlists and the top are kept from the full
+run, so a change to the top or to a unit's ports needs the full target. The
+target fails on an empty list or a name that is not in ``unit_names.txt``.
+
 Each Yosys run reads the whole design with slang (8 s), renames the unit modules
 to the names of their source modules (``cfe_ftq`` for ``u_ftq``, and so on), keeps
 the one it maps and flattens it. The target fails when a Yosys run fails, when a
