@@ -47,49 +47,67 @@ module cfe_ghist
   assign ckpt_o.ptr   = ptr_q;
   assign ckpt_o.folds = folds_q;
 
-  // PUSH OR REPAIR
-  // A repair restores the checkpoint and replays up to two bits through the
-  // same path as a push, so both read the buffer at one pointer.
+  // PUSH AND REPAIR
+  // A repair restores the checkpoint and replays up to two bits. The push and
+  // the replay shift their folds apart and are selected at the end, so that
+  // the P2 walk does not reach the folds that index the tables after a repair.
   logic       [GhistPtrW-1:0] base_ptr;
-  cfe_folds_t                 base_folds;
   logic                       update;
   logic       [          1:0] cnt;
   logic       [  PushMax-1:0] bits;
+  cfe_folds_t                 push_folds;
+  cfe_folds_t                 repair_folds;
   cfe_folds_t                 folds_d;
   logic       [GhistPtrW-1:0] ptr_d;
 
-  assign update     = repair_i || push_i;
-  assign base_ptr   = repair_i ? repair_ckpt_i.ptr : ptr_q;
-  assign base_folds = repair_i ? repair_ckpt_i.folds : folds_q;
-  assign cnt        = repair_i ? repair_cnt_i : push_cnt_i;
-  assign bits       = repair_i ? repair_bits_i : push_bits_i;
-  assign ptr_d      = base_ptr - GhistPtrW'(cnt);
+  assign update   = repair_i || push_i;
+  assign base_ptr = repair_i ? repair_ckpt_i.ptr : ptr_q;
+  assign cnt      = repair_i ? repair_cnt_i : push_cnt_i;
+  assign bits     = repair_i ? repair_bits_i : push_bits_i;
+  assign ptr_d    = base_ptr - GhistPtrW'(cnt);
+  assign folds_d  = repair_i ? repair_folds : push_folds;
 
   for (genvar t = 0; t < TageMaxTables; t++) begin : g_table
     localparam int unsigned Len = hist_len(Cfg.tage_max_hist, t);
-    logic out_first;
-    logic out_second;
+    logic push_out_first;
+    logic push_out_second;
+    logic repair_out_first;
+    logic repair_out_second;
 
-    assign out_first  = hist_q[GhistPtrW'(base_ptr+GhistPtrW'(Len-1))];
-    assign out_second = hist_q[GhistPtrW'(base_ptr+GhistPtrW'(Len-2))];
+    assign push_out_first    = hist_q[GhistPtrW'(ptr_q+GhistPtrW'(Len-1))];
+    assign push_out_second   = hist_q[GhistPtrW'(ptr_q+GhistPtrW'(Len-2))];
+    assign repair_out_first  = hist_q[GhistPtrW'(repair_ckpt_i.ptr+GhistPtrW'(Len-1))];
+    assign repair_out_second = hist_q[GhistPtrW'(repair_ckpt_i.ptr+GhistPtrW'(Len-2))];
 
     for (genvar f = 0; f < FoldN; f++) begin : g_fold
       localparam int unsigned W = fold_width(RowW, f);
-      cfe_fold_t once;
-      cfe_fold_t twice;
+      cfe_fold_t push_once;
+      cfe_fold_t push_twice;
+      cfe_fold_t repair_once;
+      cfe_fold_t repair_twice;
 
-      assign once  = fold_push(base_folds[t][f], bits[0], out_first, W, Len);
-      assign twice = fold_push(once, bits[1], out_second, W, Len);
+      assign push_once = fold_push(folds_q[t][f], push_bits_i[0], push_out_first, W, Len);
+      assign push_twice = fold_push(push_once, push_bits_i[1], push_out_second, W, Len);
+      assign repair_once = fold_push(
+          repair_ckpt_i.folds[t][f], repair_bits_i[0], repair_out_first, W, Len
+      );
+      assign repair_twice = fold_push(repair_once, repair_bits_i[1], repair_out_second, W, Len);
 
       always_comb begin
         if (t >= Tables) begin
-          folds_d[t][f] = '0;
-        end else if (cnt == 2'd0) begin
-          folds_d[t][f] = base_folds[t][f];
-        end else if (cnt == 2'd1) begin
-          folds_d[t][f] = once;
+          push_folds[t][f]   = '0;
+          repair_folds[t][f] = '0;
         end else begin
-          folds_d[t][f] = twice;
+          case (push_cnt_i)
+            2'd0:    push_folds[t][f] = folds_q[t][f];
+            2'd1:    push_folds[t][f] = push_once;
+            default: push_folds[t][f] = push_twice;
+          endcase
+          case (repair_cnt_i)
+            2'd0:    repair_folds[t][f] = repair_ckpt_i.folds[t][f];
+            2'd1:    repair_folds[t][f] = repair_once;
+            default: repair_folds[t][f] = repair_twice;
+          endcase
         end
       end
     end
@@ -113,7 +131,7 @@ module cfe_ghist
   end
 
   // The first lookup after a repair already sees the repaired history
-  assign folds_o = repair_i ? folds_d : folds_q;
+  assign folds_o = repair_i ? repair_folds : folds_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
