@@ -76,7 +76,15 @@ module cfe_rasind
   cfe_repair_t               repair_info_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign ras_top_o = {stack_q[ptr_q], 1'b0};
+  // The P2 push is written to the stack a cycle late from a register, so the
+  // walk does not drive the write enables of every entry. Reads bypass it.
+  logic                      push_wr_q;
+  logic        [RasPtrW-1:0] push_ptr_q;
+  logic        [    VaW-1:1] push_addr_q;
+  logic        [    VaW-1:1] top;
+
+  assign top       = (push_wr_q && push_ptr_q == ptr_q) ? push_addr_q : stack_q[ptr_q];
+  assign ras_top_o = {top, 1'b0};
 
   logic           p2_push;
   logic           p2_pop;
@@ -109,16 +117,35 @@ module cfe_rasind
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      push_wr_q <= 1'b0;
+    end else begin
+      push_wr_q <= p2_push && !repair_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p2_push) begin
+      push_ptr_q  <= RasPtrW'(ptr_q + 1'b1);
+      push_addr_q <= p2_ret_addr[VaW-1:1];
+    end
+  end
+
+  // A repair in the cycle after a push comes after it, so its writes win
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       for (int i = 0; i < RasN; i++) begin
         stack_q[i] <= '0;
       end
-    end else if (repair_q) begin
-      stack_q[ras_ckpt_rd.ptr] <= ras_ckpt_rd.top;
-      if (repair_info_q.ras_push) begin
-        stack_q[RasPtrW'(ras_ckpt_rd.ptr+1'b1)] <= repair_info_q.ras_addr[VaW-1:1];
+    end else begin
+      if (push_wr_q) begin
+        stack_q[push_ptr_q] <= push_addr_q;
       end
-    end else if (p2_push) begin
-      stack_q[RasPtrW'(ptr_q+1'b1)] <= p2_ret_addr[VaW-1:1];
+      if (repair_q) begin
+        stack_q[ras_ckpt_rd.ptr] <= ras_ckpt_rd.top;
+        if (repair_info_q.ras_push) begin
+          stack_q[RasPtrW'(ras_ckpt_rd.ptr+1'b1)] <= repair_info_q.ras_addr[VaW-1:1];
+        end
+      end
     end
   end
 
@@ -126,7 +153,7 @@ module cfe_rasind
   logic      [FtqW-1:0] ras_ckpt_raddr;
 
   assign ras_ckpt_wr.ptr = ptr_q;
-  assign ras_ckpt_wr.top = stack_q[ptr_q];
+  assign ras_ckpt_wr.top = top;
 
   // The FTQ reads the checkpoint top ahead of a pre-decode return redirect. A
   // repair read wins the port, and every repair drops that redirect anyway.
