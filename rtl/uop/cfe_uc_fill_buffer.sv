@@ -121,92 +121,112 @@ module cfe_uc_fill_buffer
   assign asm_to_wr = asm_close && wr_free && !flash_i;
 
   // ASSEMBLY
-  fill_meta_t                 asm_d;
-  cfe_uop_store_t [Slots-1:0] asm_uop_d;
+  // The fill valid comes late through the queue's ready and decode, so the next
+  // entry is assembled for both of its values from flops, and the valid picks one.
+  fill_meta_t                            asm_d;
+  cfe_uop_store_t [Slots-1:0]            asm_uop_d;
+  fill_meta_t     [      1:0]            asm_case;
+  cfe_uop_store_t [      1:0][Slots-1:0] asm_uop_case;
 
-  always_comb begin
-    asm_d     = asm_q;
-    asm_uop_d = asm_uop_q;
+  for (genvar v = 0; v < 2; v++) begin : g_case
+    logic case_valid;
+    logic case_append;
+    logic case_to_wr;
 
-    if (asm_to_wr || (fill_valid_i && !append)) begin
-      asm_d.valid = 1'b0;
-    end
+    assign case_valid = (v == 1);
+    assign case_append = case_valid && (cont_block || cont_window);
+    assign case_to_wr = (asm_complete || (case_valid && !case_append && asm_q.valid && !asm_q.open))
+        && wr_free && !flash_i;
 
-    if (fill_valid_i && (append || fill_i.block_first)) begin
-      if (!append) begin
-        asm_d            = '0;
-        asm_d.valid      = 1'b1;
-        asm_d.alive      = 1'b1;
-        asm_d.window     = fill_i.window;
-        asm_d.asid       = csr_i.asid;
-        asm_d.translated = (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
-        asm_d.priv       = csr_i.priv;
-        asm_d.epoch      = fill_i.epoch;
-        asm_d.start      = fill_i.start_slot;
+    always_comb begin
+      fill_meta_t next;
+      next = asm_q;
+      asm_uop_case[v] = asm_uop_q;
+
+      if (case_to_wr || (case_valid && !case_append)) begin
+        next.valid = 1'b0;
       end
-      if (age_i > asm_d.age) begin
-        asm_d.age = age_i;
-      end
-      asm_d.open        = !fill_i.block_last;
-      asm_d.end_byte    = in_end_byte;
-      asm_d.ended_taken = fill_i.block_last && in_taken;
-      if (!fill_i.installed || !fill_i.cacheable || (fill_i.epoch != asm_d.epoch)) begin
-        asm_d.alive = 1'b0;
-      end
-      if ((asm_d.count + CntW'(in_count)) > CntW'(Slots)) begin
-        asm_d.alive = 1'b0;
-      end
-      for (int unsigned i = 0; i < Slots; i++) begin
-        for (int unsigned k = 0; k < DeliverW; k++) begin
-          if ((k < in_count) && (CntW'(i) == asm_d.count + CntW'(k))) begin
-            asm_uop_d[i] = cfe_uop_pack(fill_i.group.uop[k]);
+
+      if (case_valid && (case_append || fill_i.block_first)) begin
+        if (!case_append) begin
+          next            = '0;
+          next.valid      = 1'b1;
+          next.alive      = 1'b1;
+          next.window     = fill_i.window;
+          next.asid       = csr_i.asid;
+          next.translated = (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
+          next.priv       = csr_i.priv;
+          next.epoch      = fill_i.epoch;
+          next.start      = fill_i.start_slot;
+        end
+        if (age_i > next.age) begin
+          next.age = age_i;
+        end
+        next.open        = !fill_i.block_last;
+        next.end_byte    = in_end_byte;
+        next.ended_taken = fill_i.block_last && in_taken;
+        if (!fill_i.installed || !fill_i.cacheable || (fill_i.epoch != next.epoch)) begin
+          next.alive = 1'b0;
+        end
+        if ((next.count + CntW'(in_count)) > CntW'(Slots)) begin
+          next.alive = 1'b0;
+        end
+        for (int unsigned i = 0; i < Slots; i++) begin
+          for (int unsigned k = 0; k < DeliverW; k++) begin
+            if ((k < in_count) && (CntW'(i) == next.count + CntW'(k))) begin
+              asm_uop_case[v][i] = cfe_uop_pack(fill_i.group.uop[k]);
+            end
+          end
+        end
+        if (next.alive) begin
+          next.count = next.count + CntW'(in_count);
+        end
+
+        // A window gathers at most two source lines, its own and a straddler's second.
+        for (int unsigned j = 0; j < 2; j++) begin
+          if (fill_i.line_valid[j]) begin
+            if ((next.line_valid[0] && (next.line[0] == fill_i.line[j]))
+                || (next.line_valid[1] && (next.line[1] == fill_i.line[j]))) begin
+              next.alive = next.alive;
+            end else if (!next.line_valid[0]) begin
+              next.line_valid[0] = 1'b1;
+              next.line[0]       = fill_i.line[j];
+            end else if (!next.line_valid[1]) begin
+              next.line_valid[1] = 1'b1;
+              next.line[1]       = fill_i.line[j];
+            end else begin
+              next.alive = 1'b0;
+            end
           end
         end
       end
-      if (asm_d.alive) begin
-        asm_d.count = asm_d.count + CntW'(in_count);
+
+      if (line_hit(next, binv_i) || flash_i) begin
+        next.alive = 1'b0;
+      end
+      if (line_hit(asm_q, binv_i)) begin
+        next.alive = 1'b0;
       end
 
-      // A window gathers at most two source lines, its own and a straddler's second.
-      for (int unsigned j = 0; j < 2; j++) begin
-        if (fill_i.line_valid[j]) begin
-          if ((asm_d.line_valid[0] && (asm_d.line[0] == fill_i.line[j]))
-              || (asm_d.line_valid[1] && (asm_d.line[1] == fill_i.line[j]))) begin
-            asm_d.alive = asm_d.alive;
-          end else if (!asm_d.line_valid[0]) begin
-            asm_d.line_valid[0] = 1'b1;
-            asm_d.line[0]       = fill_i.line[j];
-          end else if (!asm_d.line_valid[1]) begin
-            asm_d.line_valid[1] = 1'b1;
-            asm_d.line[1]       = fill_i.line[j];
-          end else begin
-            asm_d.alive = 1'b0;
-          end
-        end
+      // The epoch may have come round since the oldest window was read
+      next.age = aged(next.age, step_i);
+      if (next.age[EpochW]) begin
+        next.alive = 1'b0;
       end
-    end
 
-    if (line_hit(asm_d, binv_i) || flash_i) begin
-      asm_d.alive = 1'b0;
-    end
-    if (line_hit(asm_q, binv_i)) begin
-      asm_d.alive = 1'b0;
-    end
-
-    // The epoch may have come round since the oldest window was read
-    asm_d.age = aged(asm_d.age, step_i);
-    if (asm_d.age[EpochW]) begin
-      asm_d.alive = 1'b0;
-    end
-
-    // A partial block dies on a flush, a whole block survives it.
-    if (flush_i && asm_d.open) begin
-      asm_d.valid = 1'b0;
-    end
-    if (!asm_d.alive) begin
-      asm_d.valid = asm_d.valid && asm_d.open;
+      // A partial block dies on a flush, a whole block survives it.
+      if (flush_i && next.open) begin
+        next.valid = 1'b0;
+      end
+      if (!next.alive) begin
+        next.valid = next.valid && next.open;
+      end
+      asm_case[v] = next;
     end
   end
+
+  assign asm_d     = asm_case[fill_valid_i];
+  assign asm_uop_d = asm_uop_case[fill_valid_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
