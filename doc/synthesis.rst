@@ -219,12 +219,14 @@ Results
 -------
 
 Figures are from ``make synth`` at full size on the RTL as it stands. The run
-shared the machine with other jobs. Its Yosys runs took 18 minutes, the micro-op
-cache ending last, and OpenSTA 9 minutes. The earlier flow, one Yosys process for the whole design, reported
-a worst slack of -776.2 ps on the RTL before this work. The first run of the
-current flow on that RTL gave -755.1 ps, 1,825 combinational paths from an input
-to an output, and a worst path from ``csr_i`` through the micro-op cache into the
-FTQ.
+shared the machine with other jobs. Its Yosys runs took 19 minutes at
+``SYNTH_JOBS=3``, the micro-op cache ending last, and OpenSTA 5 minutes. The run
+before the predictor and fill buffer changes below gave a worst slack of -442.2 ps,
+a total of -2,757,415.4 ps and 8,993 failing end points. The earlier flow, one
+Yosys process for the whole design, reported a worst slack of -776.2 ps on the RTL
+before this work. The first run of the current flow on that RTL gave -755.1 ps,
+1,825 combinational paths from an input to an output, and a worst path from
+``csr_i`` through the micro-op cache into the FTQ.
 
 .. list-table::
    :header-rows: 1
@@ -237,12 +239,12 @@ FTQ.
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 297,681
+     - 296,102
      - 22,291
      - 48
-     - -34.4
-     - -34.4
-     - 1
+     - +127.9
+     - 0
+     - 0
    * - ``u_uop_queue``
      - 109,037
      - 11,593
@@ -254,30 +256,30 @@ FTQ.
      - 82,214
      - 13,021
      - 16
-     - +804.4
+     - +764.5
      - 0
      - 0
    * - ``u_ftq``
      - 72,555
      - 7,892
      - 0
-     - +1.8
+     - +106.4
      - 0
      - 0
    * - ``u_nfp``
      - 56,370
      - 5,977
      - 21
-     - -4.9
-     - -44.2
-     - 9
+     - +459.6
+     - 0
+     - 0
    * - ``u_rasind``
-     - 52,562
-     - 8,272
+     - 48,815
+     - 8,325
      - 4
-     - -442.2
-     - -2,504,527.7
-     - 7,845
+     - +418.4
+     - 0
+     - 0
    * - ``u_decode``
      - 42,765
      - 4,622
@@ -293,12 +295,12 @@ FTQ.
      - 0
      - 0
    * - ``u_dirp``
-     - 22,748
+     - 27,030
      - 2,045
      - 26
-     - -340.6
-     - -252,809.1
-     - 1,138
+     - +403.6
+     - 0
+     - 0
    * - ``u_useq``
      - 16,143
      - 1,570
@@ -317,14 +319,14 @@ FTQ.
      - 3
      - 0
      - 0
-     - +49.3
+     - +46.2
      - 0
      - 0
    * - top-level logic
      - 79
      - 38
      - 0
-     - +430.5
+     - +509.5
      - 0
      - 0
    * - outputs (``ports``)
@@ -335,16 +337,15 @@ FTQ.
      - 0
      - 0
    * - whole design
-     - 795,373
-     - 82,520
+     - 794,329
+     - 82,573
      - 123
-     - -442.2
-     - -2,757,415.4
-     - 8,993
+     - +46.2
+     - 0
+     - 0
 
 Cells are standard cells only, macros are counted apart. There is no
-combinational path from an input to an output. Every failing end point is reached
-by a path that crosses units.
+combinational path from an input to an output, and no end point fails.
 
 Against the first run, the micro-op queue went from 181,678 to 109,037 cells and
 from 14,049 to 11,593 flops (banked storage of compact micro-ops, no array over
@@ -356,30 +357,54 @@ Paths fixed since the first run
 
 * FTQ, ``pd_held_q`` (was -712.4 ps). Pre-decode and micro-op cache redirects act
   from a register, and the override flush is decided for both outcomes of the fetch
-  handshake from flops, with ``fetch_take`` as the last gate. Now +1.8 ps.
+  handshake from flops, with ``fetch_take`` as the last gate. Now +106.4 ps.
 * I-cache, ITLB ``used_q`` (was -261.7 ps). Hits update the replacement bits a
   cycle late from registered matches, ``csr_i`` is registered at the top, and the
-  free request slot is written every cycle. Now +804.4 ps.
+  free request slot is written every cycle. Now +764.5 ps.
 * Outputs (was -755.1 ps and 1,825 input-to-output paths). ``uop_o``,
   ``events_o`` and the APB response leave flops.
 * Decode, sequencer start (was -205.7 ps alone). The start leaves from the decode 2
   registers (+2,321.2 ps in the second run).
 * Patch CAM. It passed alone by 73.8 ps and passes in the full design, where the
   worst path through it ends in the patch RAM enables with +821.8 ps.
+* Return stack ``stack_q``, global history ``u_ghist.hist_q`` and micro-BTB update
+  (were -442.2, -340.6 and -4.9 ps, 74 levels at worst). The paths started at
+  ``p2_btb_q`` and ran through the P2 walk over a window's four branches and the
+  direction predictor into the history folds. From there they went through the
+  tagged table index, the table read stall, the FTQ's ``adv_o`` and the P2 fire
+  into every speculative update. The folds reach the index only after a repair,
+  but the push and the repair shared one shift, so the walk stayed on that path
+  in the netlist. The push and the repair now shift folds of their own, and the
+  lookup takes the repaired ones. The return stack also writes a P2 push one
+  cycle later from a register, and the top and the checkpoint read past that
+  register. The walk now drives the stack pointer and that register, not the
+  write enables of all 32 entries. Now +418.4 ps in ``u_rasind``, +403.6 ps in
+  ``u_dirp`` and +459.6 ps in ``u_nfp``.
+* Micro-op cache fill buffer, ``asm_q`` (was -34.4 ps, 69 levels). The fill valid
+  comes late from the FTQ's ``cptr_q`` through the micro-op queue's ready and
+  decode. The next assembly state is now built from flops for both values of the
+  valid, which selects one of them last. The unit's worst end point is now a
+  register of the stream compaction (+127.9 ps).
 
-Failing paths
-~~~~~~~~~~~~~
+The three changes keep the behaviour cycle for cycle. Yosys proves the new history
+and fill buffer equivalent to the previous RTL (``equiv_make``, ``equiv_simple``
+and ``equiv_induct``), and a random simulation of 400,000 cycles compared the
+return stack with its previous version. Neither check is kept in the repository.
+The predictor and micro-op cache unit tests pass, and the top-level tests of the
+predictor (``smoke``, ``random_*`` and ``redirects_*`` of ``call_heavy``,
+``switch_table`` and ``rand_s1``, ``ras_overflow_fast``, ``shared_window_share``
+and the ``rate_loop_*`` tests among them) report the same cycle counts and TARGET
+lines as before.
 
-* Return stack and global history, ``u_rasind`` ``stack_q`` (-442.2 ps, 74 levels)
-  and ``u_dirp`` ``u_ghist.hist_q`` (-340.6 ps, 72 levels). Both start at the
-  next-fetch predictor's ``p2_btb_q`` and run through the P2 walk over the four
-  branches of a window's two BTB entries, the direction predictor, the final P2
-  prediction and the FTQ before the speculative update. The second BTB entry per
-  window made this walk longer. Before it the return stack passed by 39.9 ps on
-  the same path.
-* Micro-BTB update, ``u_nfp`` (-4.9 ps), on the same path.
-* Micro-op cache fill buffer, ``asm_q`` (-34.4 ps, 69 levels), from the FTQ's
-  ``cptr_q`` through the micro-op queue's ready and decode.
+Paths with the least slack
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Decode clock gate enable (+46.2 ps, 27 levels), from pre-decode's
+  ``s1_starts_q`` through decode and the micro-op queue into the gate's latch.
+* FTQ ``pd_held_q`` (+106.4 ps, 69 levels), from the FTQ's ``wptr_o`` through the
+  micro-op queue and the micro-op cache.
+* Micro-op cache stream compaction ``carry_q`` (+127.9 ps, 67 levels), from the
+  same start through the micro-op queue.
 
 What was not run
 ----------------
