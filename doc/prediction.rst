@@ -526,6 +526,15 @@ block to ``cfe_rasind``. ``cfe_dirp`` returns the exit mark and the loop slot
 (``p0_loop_exit``, ``p0_loop_slot``) to the micro-BTB, and ``cfe_nfp`` tells the
 loop predictor whether the P0 block holds that slot (``p0_loop_reach``).
 
+``kill_o`` drops the blocks in P0 to P2. ``restart_valid_o`` tells P0 to start
+again at ``restart_pc_o`` and is asserted only in a cycle with ``kill_o``. The
+FTQ asserts it for a back-end redirect of any kind but exception, for a
+pre-decode or micro-op cache redirect in its act cycle, and in the first cycle
+after reset. A kill without it (an exception) leaves P0 idle. In every other
+cycle it is low, including override and patch restart cycles, because an
+override restarts P0 from the P2 block and a patch restart leaves prediction
+running.
+
 Events
 ------
 

@@ -501,7 +501,7 @@ module tb_pred_side
 
   // BACK-END MODEL
   int     expect_idx;
-  int     ret_stack                                                 [$];
+  int     ret_stack                                                   [$];
   int     errors;
   int     retired;
   int     mispredicts;
@@ -516,6 +516,7 @@ module tb_pred_side
   logic   idle_wait;
   int     idle_from;
   int     idle_checks;
+  int     restart_checks;  // cycles with a restart, all inside a kill
   int     idle_until;
   finst_t trap_inst;
   logic   trap_free;  // block freed before the resume
@@ -892,6 +893,7 @@ module tb_pred_side
     repair_seen    = 1'b0;
     hist_checks    = 0;
     idle_checks    = 0;
+    restart_checks = 0;
     idle_from      = 0;
     ret_checks     = 0;
     held_resumes   = 0;
@@ -1001,6 +1003,19 @@ module tb_pred_side
 
       fetch_ready = (stim_range(0, 3) != 0) && pend.size() < 48;
       #1;
+
+      // Restart only inside a kill
+      if (pred_restart_valid) begin
+        restart_checks++;
+        if (!pred_kill) begin
+          errors++;
+          if (errors < 10) begin
+            $display("ERROR pred side cycle %0d: restart to %h without a kill", now,
+                     pred_restart_pc);
+          end
+        end
+      end
+
       if (fetch_valid && fetch_ready && !flush.valid && !pd_drop) begin
         take_block(fetch_blk);
       end
@@ -1062,8 +1077,9 @@ module tb_pred_side
              held_resumes, freed_resumes, reset_resumes);
     $display("pred side: missed returns checked %0d", ret_checks);
     $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
+    $display("pred side: restarts checked %0d", restart_checks);
     if (!LoopProg && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
-                      ret_checks == 0 || idle_checks == 0)) begin
+                      ret_checks == 0 || idle_checks == 0 || restart_checks == 0)) begin
       errors++;
       $display("ERROR pred side: a redirect case was never exercised");
     end
