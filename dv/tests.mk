@@ -121,6 +121,17 @@ TEST_ARGS_redirects_fetch_error_upper += $(FETCH_ERROR_ARGS)
 $(eval $(call top_test,walk_access_fault_fast,smoke,$(call REVIEW_PROG,walk_access_fault),89))
 $(eval $(call top_test,back_inval_set_fast,smoke,$(call REVIEW_PROG,back_inval_set),89))
 
+# MICRO-OP QUEUE ROUTINE FLUSH
+# The directed test of the queue's wait for a discarded routine, run alone from
+# the binary of the micro-op cache unit test.
+TOP_TESTS += unit_uop_cache_routine_flush
+$(TB_DIR)/results/unit_uop_cache_routine_flush.result: | $(TB_DIR)/results/unit_uop_cache.result
+	@mkdir -p $(@D) $(TB_DIR)/logs
+	@cd $(BUILD)/unit/uop_cache && timeout $(TB_TIMEOUT) ./Vtb_uop_cache +verilator+rand+reset+2 \
+	  +routine_flush_only > $(abspath $(TB_DIR))/logs/unit_uop_cache_routine_flush.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(abspath $(TB_DIR))/logs/unit_uop_cache_routine_flush.log; \
+	  then echo pass > $(abspath $@); else echo fail > $(abspath $@); fi
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 

@@ -1,1 +1,2 @@
 dv/unit/uop_cache/tb_uq_check.sv
+dv/unit/uop_cache/tb_uq_routine_flush.sv

@@ -113,6 +113,30 @@ module tb_uop_cache;
       .errors_o(uq_errors)
   );
 
+  // ROUTINE FLUSH TEST
+  logic routine_flush_done;
+  int   routine_flush_errors;
+
+  tb_uq_routine_flush u_routine_flush (
+      .clk_i   (clk),
+      .start_i (1'b1),
+      .done_o  (routine_flush_done),
+      .errors_o(routine_flush_errors)
+  );
+
+  // Run alone for its own entry in the test list
+  initial begin
+    if ($test$plusargs("routine_flush_only")) begin
+      wait (routine_flush_done);
+      if (routine_flush_errors == 0) begin
+        $display("PASS tb_uop_cache routine flush");
+        $finish;
+      end else begin
+        $fatal(1, "FAIL tb_uop_cache routine flush: %0d errors", routine_flush_errors);
+      end
+    end
+  end
+
   // ERRORS
   int errors;
 
@@ -873,6 +897,8 @@ module tb_uop_cache;
     run_directed();
     wait (uq_done);
     errors += uq_errors;
+    wait (routine_flush_done);
+    errors += routine_flush_errors;
     if (stat_hit_uops < 10000) begin
       fail($sformatf("too few hits (%0d micro-ops streamed)", stat_hit_uops));
     end

@@ -1,0 +1,420 @@
+// Directed test of the micro-op queue: a fetch-side flush ends the wait for a placeholder's routine.
+module tb_uq_routine_flush
+  import cfe_pkg::*;
+(
+    input  logic clk_i,
+    input  logic start_i,
+    output logic done_o,
+    output int   errors_o
+);
+
+  localparam cfe_cfg_t Cfg = CfeDefaultCfg;
+  localparam logic [FtqIdxW-1:0] Entry = FtqIdxW'(5);
+  localparam logic [VaW-1:0] Window = 48'h0000_8000_1040;
+  localparam int unsigned PlainSlot = 0;  // 4-byte instruction at byte 0
+  localparam int unsigned UcodeSlot = 2;  // microcoded instruction at byte 4
+  localparam int unsigned RefetchWait = 8;  // progress bound of the pipeline model
+
+  // DUT PORTS
+  logic                                    rst_n;
+  cfe_redirect_t                           redirect;
+  cfe_flush_t                              flush;
+  logic              [Cfg.ftq_entries-1:0] p2_done;
+  logic                                    fe_build;
+  logic                                    uc_idle;
+  logic                                    stream;
+  logic                                    uc_valid;
+  cfe_uop_group_t                          uc_group;
+  logic                                    uc_ready;
+  logic                                    dec_valid;
+  cfe_uop_group_t                          dec_group;
+  logic                                    dec_ready;
+  logic                                    seq_valid;
+  cfe_seq_group_t                          seq_group;
+  logic                                    seq_ready;
+  logic                                    seq_idle;
+  logic                                    dec_idle;
+  logic                                    commit_pending;
+  logic                                    commit_boundary;
+  cfe_uop_group_t                          uop;
+  logic                                    uop_ready;
+  cfe_deliver_t                            deliver;
+  logic                                    dec_clk_en;
+  logic                                    ic_data_en;
+  logic              [                3:0] uops_out;
+  logic              [                3:0] insts_out;
+  cfe_queue_events_t                       events;
+
+  cfe_uop_queue #(
+      .Cfg(Cfg)
+  ) u_queue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .redirect_i       (redirect),
+      .flush_i          (flush),
+      .p2_done_i        (p2_done),
+      .fe_build_i       (fe_build),
+      .uc_idle_i        (uc_idle),
+      .stream_o         (stream),
+      .uc_valid_i       (uc_valid),
+      .uc_group_i       (uc_group),
+      .uc_ready_o       (uc_ready),
+      .dec_valid_i      (dec_valid),
+      .dec_group_i      (dec_group),
+      .dec_ready_o      (dec_ready),
+      .seq_valid_i      (seq_valid),
+      .seq_group_i      (seq_group),
+      .seq_ready_o      (seq_ready),
+      .seq_idle_i       (seq_idle),
+      .dec_idle_i       (dec_idle),
+      .commit_pending_i (commit_pending),
+      .commit_boundary_o(commit_boundary),
+      .uop_o            (uop),
+      .uop_ready_i      (uop_ready),
+      .deliver_o        (deliver),
+      .dec_clk_en_o     (dec_clk_en),
+      .ic_data_en_o     (ic_data_en),
+      .uops_out_o       (uops_out),
+      .insts_out_o      (insts_out),
+      .events_o         (events)
+  );
+
+  assign dec_idle = !dec_valid;
+
+  int errors;
+  int step_count;
+  string scene;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR routine flush test (%s) step %0d: %s", scene, step_count, msg);
+  endtask
+
+  // MICRO-OPS
+  // imm holds the instruction number and the micro-op number, as in the random test.
+  function automatic cfe_uop_t plain_uop(int id);
+    cfe_uop_t m;
+    m         = '0;
+    m.unit    = UnitAlu;
+    m.imm     = {id[23:0], 8'd0};
+    m.pc      = Window + VaW'(2 * PlainSlot);
+    m.ftq_idx = Entry;
+    m.slot    = SlotW'(PlainSlot);
+    m.first   = 1'b1;
+    m.last    = 1'b1;
+    return m;
+  endfunction
+
+  function automatic cfe_uop_t placeholder(int id);
+    cfe_uop_t m;
+    m         = '0;
+    m.unit    = UnitUcode;
+    m.imm     = {id[23:0], 8'hff};
+    m.pc      = Window + VaW'(2 * UcodeSlot);
+    m.ftq_idx = Entry;
+    m.slot    = SlotW'(UcodeSlot);
+    m.first   = 1'b1;
+    m.last    = 1'b1;
+    return m;
+  endfunction
+
+  function automatic cfe_uop_t routine_uop(int id, int u, int length, logic [GenW-1:0] gen);
+    cfe_uop_t m;
+    m          = '0;
+    m.unit     = UnitAlu;
+    m.imm      = {id[23:0], 8'(u)};
+    m.pc       = Window + VaW'(2 * UcodeSlot);
+    m.ftq_idx  = Entry;
+    m.slot     = SlotW'(UcodeSlot);
+    m.first    = (u == 0);
+    m.last     = (u == length - 1);
+    m.from_rom = 1'b1;
+    m.gen      = gen;
+    return m;
+  endfunction
+
+  // RENAME SIDE
+  // Every micro-op that reaches rename is kept in order for the final compare.
+  logic [31:0] seen_imm[$];
+  logic [GenW-1:0] seen_gen[$];
+  int boundaries;
+
+  always @(negedge clk_i) begin
+    if (rst_n && uop_ready) begin
+      for (int k = 0; k < DeliverW; k++) begin
+        if (uop.valid[k]) begin
+          seen_imm.push_back(uop.uop[k].imm);
+          seen_gen.push_back(uop.uop[k].gen);
+          if (uop.uop[k].unit == UnitUcode) begin
+            fail("placeholder reached rename");
+          end
+        end
+      end
+    end
+    if (rst_n && commit_boundary) begin
+      boundaries++;
+    end
+  end
+
+  // STEPS
+  // Inputs change just after the edge and handshakes are read before the next one.
+  task automatic idle_inputs();
+    redirect  = '0;
+    flush     = '0;
+    uc_valid  = 1'b0;
+    uc_group  = '0;
+    dec_valid = 1'b0;
+    dec_group = '0;
+    seq_valid = 1'b0;
+    seq_group = '0;
+  endtask
+
+  task automatic finish_step();
+    @(posedge clk_i);
+    #1;
+    step_count++;
+    idle_inputs();
+  endtask
+
+  task automatic reset_queue();
+    idle_inputs();
+    rst_n          = 1'b0;
+    fe_build       = 1'b1;
+    uc_idle        = 1'b1;
+    seq_idle       = 1'b1;
+    commit_pending = 1'b0;
+    uop_ready      = 1'b1;
+    p2_done        = '1;
+    repeat (2) @(posedge clk_i);
+    #1 rst_n = 1'b1;
+    // Build mode once the stream side is found empty
+    repeat (2) finish_step();
+    seen_imm.delete();
+    seen_gen.delete();
+    boundaries = 0;
+    step_count = 0;
+  endtask
+
+  task automatic expect_delivery(logic valid, int end_byte, string what);
+    if (deliver.valid !== valid || (valid && (deliver.ftq_idx !== Entry ||
+                                              deliver.end_byte !== 6'(end_byte)))) begin
+      fail($sformatf(
+           "delivery point after %s: valid %b entry %0d end byte %0d, expected %b %0d %0d",
+           what,
+           deliver.valid,
+           deliver.ftq_idx,
+           deliver.end_byte,
+           valid,
+           Entry,
+           end_byte
+           ));
+    end
+  endtask
+
+  // Decode offers the refetched placeholder until the queue takes it
+  task automatic refetch_placeholder(int id);
+    int waited;
+    waited = 0;
+    forever begin
+      dec_valid          = 1'b1;
+      dec_group.valid[0] = 1'b1;
+      dec_group.uop[0]   = placeholder(id);
+      @(negedge clk_i);
+      if (dec_ready) begin
+        expect_delivery(1'b0, 0, "the refetched placeholder");
+        finish_step();
+        break;
+      end
+      waited++;
+      if (waited > RefetchWait) begin
+        fail($sformatf("queue refused the refetched placeholder for %0d cycles", waited));
+        finish_step();
+        break;
+      end
+      finish_step();
+    end
+  endtask
+
+  // The sequencer delivers a whole routine once its start is taken
+  task automatic run_routine(int id, int length, logic [GenW-1:0] gen);
+    int u;
+    int waited;
+    u        = 0;
+    waited   = 0;
+    seq_idle = 1'b0;
+    while (u < length && waited <= RefetchWait) begin
+      seq_valid = 1'b1;
+      seq_group = '0;
+      for (int k = 0; k < SeqLanes && u + k < length; k++) begin
+        seq_group.valid[k] = 1'b1;
+        seq_group.uop[k]   = routine_uop(id, u + k, length, gen);
+      end
+      @(negedge clk_i);
+      if (seq_ready) begin
+        u = u + SeqLanes;
+        waited = 0;
+        if (u >= length) begin
+          expect_delivery(1'b1, 2 * UcodeSlot + 4, "the routine end");
+        end
+      end else begin
+        waited++;
+      end
+      finish_step();
+    end
+    if (u < length) begin
+      fail("queue refused the routine");
+    end
+    seq_idle = 1'b1;
+  endtask
+
+  // Micro-ops at rename against the program order of the scene
+  task automatic expect_rename(int plain_id, int routine_id, int length, logic [GenW-1:0] gen);
+    repeat (4) finish_step();
+    if (seen_imm.size() != 1 + length) begin
+      fail($sformatf("%0d micro-ops reached rename, expected %0d", seen_imm.size(), 1 + length));
+    end
+    for (int i = 0; i < seen_imm.size(); i++) begin
+      logic [31:0] want;
+      want = (i == 0) ? {plain_id[23:0], 8'd0} : {routine_id[23:0], 8'(i - 1)};
+      if (seen_imm[i] !== want || (i > 0 && seen_gen[i] !== gen)) begin
+        fail($sformatf(
+             "micro-op %0d at rename is %h generation %0d, expected %h generation %0d",
+             i,
+             seen_imm[i],
+             seen_gen[i],
+             want,
+             gen
+             ));
+      end
+    end
+  endtask
+
+  // SCENE A
+  // The pipeline model's trace: the placeholder is written while the commit
+  // write sets pending, so its routine never starts before the swap.
+  task automatic scene_pending_start();
+    scene = "start held by a pending commit";
+    reset_queue();
+
+    // Slot 0 of the window
+    dec_valid          = 1'b1;
+    dec_group.valid[0] = 1'b1;
+    dec_group.uop[0]   = plain_uop(1);
+    @(negedge clk_i);
+    if (!dec_ready) begin
+      fail("first instruction not taken");
+    end
+    expect_delivery(1'b1, 2 * PlainSlot + 4, "the first instruction");
+    finish_step();
+
+    // Placeholder, with the commit write in the same cycle
+    dec_valid          = 1'b1;
+    dec_group.valid[0] = 1'b1;
+    dec_group.uop[0]   = placeholder(2);
+    @(negedge clk_i);
+    if (!dec_ready) begin
+      fail("placeholder not taken");
+    end
+    expect_delivery(1'b0, 0, "the placeholder");
+    finish_step();
+
+    // Pending seen, sequencer idle with the start held
+    commit_pending = 1'b1;
+    @(negedge clk_i);
+    if (!commit_boundary) begin
+      fail("no commit boundary with the sequencer idle and no routine written");
+    end
+    finish_step();
+
+    // Swap
+    @(negedge clk_i);
+    finish_step();
+    commit_pending = 1'b0;
+
+    // FlushPatch drops the held start
+    flush.valid = 1'b1;
+    flush.src = FlushPatch;
+    @(negedge clk_i);
+    finish_step();
+
+    // Refetch of the microcoded instruction under the new image
+    finish_step();
+    refetch_placeholder(2);
+    run_routine(2, 6, GenW'(1));
+    expect_rename(1, 2, 6, GenW'(1));
+    if (boundaries != 1) begin
+      fail($sformatf("commit boundary raised %0d times, expected once", boundaries));
+    end
+  endtask
+
+  // SCENE B
+  // The routine has started and is partly written, still hidden from rename,
+  // when a fetch-side flush discards it.
+  task automatic scene_hidden_routine(cfe_flush_src_e src);
+    scene = (src == FlushPredecode) ? "hidden routine, pre-decode flush" :
+        "hidden routine, override flush";
+    reset_queue();
+
+    // Group ending in the placeholder
+    dec_valid          = 1'b1;
+    dec_group.valid[0] = 1'b1;
+    dec_group.uop[0]   = plain_uop(11);
+    dec_group.valid[1] = 1'b1;
+    dec_group.uop[1]   = placeholder(12);
+    @(negedge clk_i);
+    if (!dec_ready) begin
+      fail("group ending in the placeholder not taken");
+    end
+    expect_delivery(1'b1, 2 * PlainSlot + 4, "the group ending in the placeholder");
+    finish_step();
+
+    // First sequencer group of a ten micro-op routine
+    seq_idle  = 1'b0;
+    seq_valid = 1'b1;
+    for (int k = 0; k < SeqLanes; k++) begin
+      seq_group.valid[k] = 1'b1;
+      seq_group.uop[k]   = routine_uop(12, k, 10, GenW'(0));
+    end
+    @(negedge clk_i);
+    if (!seq_ready) begin
+      fail("first routine group not taken");
+    end
+    finish_step();
+
+    // Flush with the routine open, the sequencer drops it
+    seq_idle    = 1'b1;
+    flush.valid = 1'b1;
+    flush.src   = src;
+    @(negedge clk_i);
+    finish_step();
+
+    // Refetch and a full routine
+    finish_step();
+    refetch_placeholder(12);
+    run_routine(12, 10, GenW'(0));
+    expect_rename(11, 12, 10, GenW'(0));
+    if (boundaries != 0) begin
+      fail("commit boundary without a commit");
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    done_o     = 1'b0;
+    errors     = 0;
+    errors_o   = 0;
+    step_count = 0;
+    boundaries = 0;
+    scene      = "reset";
+    rst_n      = 1'b0;
+    idle_inputs();
+    wait (start_i);
+    scene_pending_start();
+    scene_hidden_routine(FlushPredecode);
+    scene_hidden_routine(FlushOverride);
+    $display("routine flush test: 3 scenes, errors %0d", errors);
+    errors_o = errors;
+    done_o   = 1'b1;
+  end
+
+endmodule
