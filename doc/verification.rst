@@ -733,6 +733,26 @@ test fails when:
 There is no commit in the first cycle after reset, because the interface lets the back
 end report a block only after it has received the block's micro-ops.
 
+``unit_uop_cache_routine_flush`` runs the micro-op cache unit binary with
+``+routine_flush_only``, which runs only the directed queue test of the routine wait
+(also part of ``unit_uop_cache``). It replays on one queue the pipeline trace of rule
+10 in Micro-op cache coherence models (Counterexamples). An instruction and a
+placeholder are written while the commit write sets pending, the queue raises the
+boundary, and a ``FlushPatch`` flush follows the swap. Two more scenes start the
+routine and flush it while it is partly written and hidden, once with
+``FlushPredecode`` and once with ``FlushOverride``. In every scene the test expects:
+
+- the delivery point at the placeholder's instruction after the first write,
+- the refetched placeholder taken within 8 cycles of its offer,
+- the whole routine taken, with the delivery point at its instruction's end,
+- at rename, the first instruction and then each routine micro-op once and in order,
+  with nothing of a discarded routine,
+- one commit boundary in the first scene and none in the others.
+
+With the flush no longer clearing the queue's sequencer mode (a copy of the design,
+outside the repository), the first scene fails because the queue refuses the
+refetched placeholder.
+
 Measured targets
 ----------------
 
@@ -870,8 +890,53 @@ row's unit test and runs it. The fault is caught when the test fails, including
 by an assertion or the testbench's cycle watchdog. A build failure or a time-out
 is not a catch. Two rows are waived, each with its reason in the table. A row
 listed in ``dv/mutants/known_survivors.txt`` survives and is reported as known;
-any other survivor fails the target. The last run killed 35 rows, and rows 20,
-21, 22 and 34 survived as known, each with the reason it is thought equivalent.
+any other survivor fails the target.
+
+A row whose test column reads ``equiv:NAME`` is proved equivalent instead of
+tested. ``dv/mutants/equiv.sh`` builds the harness ``dv/mutants/equiv/NAME.sv``
+once from the original tree and once from the faulty copy, joins the two in a
+miter that asserts equal outputs for equal inputs, and proves it with SymbiYosys
+(ABC signal correspondence, then PDR, which is unbounded). Every flop starts at
+zero in both copies and reset is a free input, so the two share their first
+state and the inputs can run them for any number of cycles before a reset. A
+proof that fails, is undecided or runs past 60 minutes fails the row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Harness
+     - Why the outputs cannot differ
+   * - 21
+     - micro-BTB update loop bound ``Entries + 1``
+     - ``ubtb``, default size, every input free
+     - the two extra passes read match bits past the top, which are unknown, and
+       an unknown condition takes no branch
+   * - 22
+     - ``rvc`` argument of the BTB insert of a pre-decode branch set
+     - ``nfp``, small size, every input free
+     - ``btb_insert`` reads ``rvc`` only when ``rvc_known`` is set, and that call
+       passes it clear
+   * - 34
+     - reset value of the indirect table's P1 sweep flag cleared
+     - ``rasind_env``, small size, driven by ``cfe_nfp`` with the P0 address free
+     - P1 moves only after a P0 go, which first loads the flag, so its reset value
+       is never read
+
+The harness of row 34 takes the P0 and P1 handshake from the next-fetch
+predictor, because with a free ``p1_go_i`` P1 could read the reset value. As a
+check that the miter can fail, row 33's fault in the same harness gives a
+counterexample in 4 steps.
+
+Row 20 (the FTQ's restart flag forced high) is killed by the pred side testbench
+in ``unit-dirp``, which requires ``restart_valid_o`` only in a cycle with
+``kill_o`` as the FTQ's internal ports say.
+
+``make mutants MUTANT_UNITS=pred MUTANT_JOBS=2`` killed rows 19, 20, 23, 24, 33, 35
+and 36 and proved rows 21, 22 and 34, with no survivor, in 36 minutes. Run alone,
+the proofs took 5 minutes (row 21), 28 minutes (row 22) and 9 minutes (row 34).
+The other units were not run again.
 
 Coverage
 --------

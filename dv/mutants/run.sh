@@ -2,6 +2,7 @@
 # Applies each drawn fault to a copy of the tree and runs the test that must catch it.
 # The rows of dv/mutants/mutants.tsv are deliberate test bugs, never part of the product.
 # Usage: dv/mutants/run.sh UNIT...   (no argument: every unit in the table)
+# A test column of equiv:NAME runs the proof dv/mutants/equiv/NAME.sv instead of a test.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
@@ -33,6 +34,16 @@ lines = open(path).read().split("\n")
 lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
+  # A test named equiv:NAME is a proof that the fault changes no output
+  if [[ $test == equiv:* ]]; then
+    if "$root/dv/mutants/equiv.sh" "${test#equiv:}" "$root" "$copy" "$copy/equiv" > "$copy/equiv.log" 2>&1; then
+      echo "proved $id $unit $class: equivalent by $test"
+      rm -rf "$copy/equiv"
+    else
+      echo "unproved $id $unit $class: $test did not pass ($(tail -n 1 "$copy/equiv.log"))"
+    fi
+    return
+  fi
   if ! make -C "$copy" -s "build-$test" BUILD="$copy/build" JOBS=2 > "$copy/build.log" 2>&1; then
     echo "unbuilt $id $unit $class: $file:$line does not build, not a kill"; return
   fi
@@ -67,6 +78,7 @@ sort -n -k2 "$results"
 killed=$(grep -c '^killed' "$results")
 survived=$(grep -c '^survived' "$results")
 known=$(grep -c '^known' "$results")
-other=$(grep -vc '^killed\|^survived\|^waived\|^known' "$results")
-echo "mutants: $killed killed, $survived survived, $known known survivors, $(grep -c '^waived' "$results") waived, $other not run"
+proved=$(grep -c '^proved' "$results")
+other=$(grep -vc '^killed\|^proved\|^survived\|^waived\|^known' "$results")
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $known known survivors, $(grep -c '^waived' "$results") waived, $other not run"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
