@@ -199,6 +199,17 @@ $(foreach t,commit_redirect_mix commit_redirect_mid commit_redirect_swap_cycle a
   patch_mask reset_patch walk_faults_fast itlb_capacity_fast reset_walk_faults \
   ports_page_split_sv48 reset_ports_loop,$(eval TEST_ARGS_$(t) += +check_ports))
 
+# MICRO-OP QUEUE ROUTINE FLUSH
+# The directed test of the queue's wait for a discarded routine, run alone from
+# the binary of the micro-op cache unit test.
+TOP_TESTS += unit_uop_cache_routine_flush
+$(TB_DIR)/results/unit_uop_cache_routine_flush.result: | $(TB_DIR)/results/unit_uop_cache.result
+	@mkdir -p $(@D) $(TB_DIR)/logs
+	@cd $(BUILD)/unit/uop_cache && timeout $(TB_TIMEOUT) ./Vtb_uop_cache +verilator+rand+reset+2 \
+	  +routine_flush_only > $(abspath $(TB_DIR))/logs/unit_uop_cache_routine_flush.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(abspath $(TB_DIR))/logs/unit_uop_cache_routine_flush.log; \
+	  then echo pass > $(abspath $@); else echo fail > $(abspath $@); fi
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
