@@ -62,6 +62,8 @@ module cfe_fv_ftq
       .fetch_valid_o  (fetch_valid),
       .fetch_blk_o    (fetch_blk),
       .fetch_ready_i  (fetch_ready_i),
+      .first_valid_o  (),
+      .first_pc_o     (),
       .flush_o        (flush),
       .p2_done_o      (p2_done),
       .events_o       (events),

@@ -21,6 +21,8 @@ module cfe_ftq
     input  cfe_deliver_t                           deliver_i,
     output logic                                   fetch_valid_o,
     output cfe_fetch_block_t                       fetch_blk_o,
+    output logic                                   first_valid_o,
+    output logic             [            VaW-1:0] first_pc_o,
     input  logic                                   fetch_ready_i,
     output cfe_flush_t                             flush_o,
     output logic             [Cfg.ftq_entries-1:0] p2_done_o,
@@ -390,6 +392,41 @@ module cfe_ftq
     end
   end
 
+  // FIRST BLOCK AFTER A REDIRECT
+  // The restart address is given to the fetch side a cycle ahead of its block, so
+  // that the micro-op cache reads the tags while the block is still in P1. The
+  // second block is held until its P2 has written it, because an override of it
+  // would otherwise flush the first block as well.
+  logic           first_q;
+  logic [VaW-1:0] first_pc_q;
+  logic           lead_q;  // the next block taken is the first after a redirect
+  logic           second_q;  // the next block taken is the second
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q    <= 1'b0;
+      first_pc_q <= '0;
+      lead_q     <= 1'b0;
+      second_q   <= 1'b0;
+    end else begin
+      first_q    <= be_act && restart_valid_o;
+      first_pc_q <= restart_pc_o;
+      if (be_act) begin
+        lead_q   <= restart_valid_o;
+        second_q <= 1'b0;
+      end else if (flush_q.valid) begin
+        lead_q   <= 1'b0;
+        second_q <= 1'b0;
+      end else if (fetch_take) begin
+        lead_q   <= 1'b0;
+        second_q <= lead_q;
+      end
+    end
+  end
+
+  assign first_valid_o = first_q;
+  assign first_pc_o    = first_pc_q;
+
   // FETCH PRESENTATION
   logic                     fstart_valid_q;
   logic                     fstart_cond_q;
@@ -422,8 +459,9 @@ module cfe_ftq
     end
   end
 
-  assign fetch_valid_o = !fetch_idle && (!fetch_bypass || (p1_valid_i && adv_o));
-  assign fetch_take    = fetch_valid_o && fetch_ready_i;
+  assign fetch_valid_o = !fetch_idle && (!fetch_bypass || (p1_valid_i && adv_o))
+      && !(second_q && (fetch_bypass || !p2_done_q[fptr_q.idx]));
+  assign fetch_take = fetch_valid_o && fetch_ready_i;
 
   always_comb begin
     fetch_blk_o            = '0;

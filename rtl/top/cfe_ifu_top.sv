@@ -32,6 +32,8 @@ module cfe_ifu_top
   logic                                    fetch_valid;
   logic                                    fetch_ready;
   cfe_fetch_block_t                        fetch_blk;
+  logic                                    first_valid;
+  logic              [            VaW-1:0] first_pc;
   cfe_flush_t                              fetch_flush;
   logic              [Cfg.ftq_entries-1:0] p2_done;
   cfe_pd_redirect_t                        pd_redirect;
@@ -169,6 +171,8 @@ module cfe_ifu_top
       .fetch_valid_o  (fetch_valid),
       .fetch_blk_o    (fetch_blk),
       .fetch_ready_i  (fetch_ready),
+      .first_valid_o  (first_valid),
+      .first_pc_o     (first_pc),
       .flush_o        (fetch_flush),
       .p2_done_o      (p2_done),
       .events_o       (pred_events),
@@ -317,6 +321,8 @@ module cfe_ifu_top
       .fetch_valid_i (fetch_valid),
       .fetch_blk_i   (fetch_blk),
       .fetch_ready_o (fetch_ready),
+      .first_valid_i (first_valid),
+      .first_pc_i    (first_pc),
       .ic_req_valid_o(ic_req_valid),
       .ic_req_blk_o  (ic_req_blk),
       .ic_req_extra_o(ic_req_extra),

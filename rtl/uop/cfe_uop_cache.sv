@@ -15,6 +15,8 @@ module cfe_uop_cache
     input  logic                          fetch_valid_i,
     input  cfe_fetch_block_t              fetch_blk_i,
     output logic                          fetch_ready_o,
+    input  logic                          first_valid_i,
+    input  logic             [   VaW-1:0] first_pc_i,
     output logic                          ic_req_valid_o,
     output cfe_fetch_block_t              ic_req_blk_o,
     output logic                          ic_req_extra_o,
@@ -117,7 +119,11 @@ module cfe_uop_cache
 
   // LOOKUP STAGE S1
   logic s1_valid_q;
+  logic s1_wait_q;  // S1 holds a redirect target and waits for its block
+  logic s1_here;  // S1 has a block to act on
+  logic s1_take;  // the waited-for block arrives
   cfe_fetch_block_t s1_blk_q;
+  cfe_fetch_block_t s1_blk;
   logic s1_tags_ok_q;
   logic s1_ic_only_q;  // decided for the instruction cache
   logic route_build_q;  // blocks go to the instruction cache
@@ -153,16 +159,28 @@ module cfe_uop_cache
   logic [IdxW-1:0] s1_first;
   logic [CntW-1:0] s1_count;
 
-  assign s1_set = set_of(s1_blk_q.pc);
+  // The first block after a redirect is compared in the cycle it arrives, against
+  // tags read from the target in the cycle before. Only its address is in S1 then,
+  // and the rest comes from the FTQ.
+  always_comb begin
+    s1_blk = s1_blk_q;
+    if (s1_wait_q) begin
+      s1_blk    = fetch_blk_i;
+      s1_blk.pc = s1_blk_q.pc;
+    end
+  end
+
+  assign s1_here = s1_valid_q || s1_wait_q;
+  assign s1_set = set_of(s1_blk.pc);
 
   // A sequential block after a straddler starts 2 bytes into its window.
-  assign s1_start = (carry_q && !prev_taken_q && (s1_blk_q.pc[4:1] == '0)
-                     && (s1_blk_q.pc[VaW-1:5] == prev_window_q + 1'b1))
-      ? SlotW'(1) : s1_blk_q.pc[4:1];
+  assign s1_start = (carry_q && !prev_taken_q && (s1_blk.pc[4:1] == '0)
+                     && (s1_blk.pc[VaW-1:5] == prev_window_q + 1'b1))
+      ? SlotW'(1) : s1_blk.pc[4:1];
 
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
-      s1_match[w] = set_valid[w] && (tag_rdata[w].va == va_of(s1_blk_q.pc)) &&
+      s1_match[w] = set_valid[w] && (tag_rdata[w].va == va_of(s1_blk.pc)) &&
           (tag_rdata[w].translated == s1_translated_q) && (tag_rdata[w].priv == s1_priv_q) &&
           (!s1_translated_q || (tag_rdata[w].asid == s1_asid_q)) &&
           (tag_rdata[w].grp_start <= s1_start) && ({1'b0, s1_start, 1'b0} < tag_rdata[w].grp_end);
@@ -217,22 +235,22 @@ module cfe_uop_cache
         valid = LineCntW'(j) < tag_rdata[w].count;
         off = tag_rdata[w].off[j];
         head = off - SlotW'(tag_rdata[w].lead[j]);
-        way_sel[w][j] = valid && (head >= s1_start) && (off <= s1_blk_q.end_slot);
-        if (valid && (head >= s1_start) && (head <= s1_blk_q.end_slot)
-            && (off > s1_blk_q.end_slot)) begin
+        way_sel[w][j] = valid && (head >= s1_start) && (off <= s1_blk.end_slot);
+        if (valid && (head >= s1_start) && (head <= s1_blk.end_slot)
+            && (off > s1_blk.end_slot)) begin
           way_mid_end[w] = 1'b1;
         end
         if (valid && (head == s1_start)) begin
           way_hit_start[w] = 1'b1;
         end
-        if (valid && (off == s1_blk_q.end_slot)) begin
+        if (valid && (off == s1_blk.end_slot)) begin
           way_at_end[w] = 1'b1;
         end
-        if (valid && (head > s1_blk_q.end_slot)) begin
+        if (valid && (head > s1_blk.end_slot)) begin
           found_next = 1'b1;
         end
       end
-      way_covers[w] = (tag_rdata[w].grp_end >= ({1'b0, s1_blk_q.end_slot, 1'b0} + 6'd2))
+      way_covers[w] = (tag_rdata[w].grp_end >= ({1'b0, s1_blk.end_slot, 1'b0} + 6'd2))
           || found_next;
     end
   end
@@ -263,7 +281,7 @@ module cfe_uop_cache
         s1_first = IdxW'(i);
         s1_count = s1_count + 1'b1;
       end
-      if (s1_slot_valid[i] && (s1_head[i] > s1_blk_q.end_slot)) begin
+      if (s1_slot_valid[i] && (s1_head[i] > s1_blk.end_slot)) begin
         s1_cover_end = {1'b0, s1_head[i], 1'b0};
       end
     end
@@ -297,7 +315,7 @@ module cfe_uop_cache
   logic             s1_to_ic;
   logic             s1_leave;
 
-  assign lookup_ok = s1_valid_q && s1_tags_ok_q && !s1_ic_only_q;
+  assign lookup_ok = s1_here && s1_tags_ok_q && !s1_ic_only_q;
   assign full_hit = lookup_ok && s1_hit_start && s1_covers && !s1_mid_any;
   assign part_hit = lookup_ok && s1_hit_start && !s1_covers && !s1_mid_any;
   assign drained = !ic_out_q && dec_idle_i;
@@ -311,7 +329,7 @@ module cfe_uop_cache
 
   always_comb begin
     s1_act = ActStall;
-    if (s1_valid_q && !halt_q) begin
+    if (s1_here && !halt_q) begin
       if (s1_ic_only_q) begin
         s1_act = ActIcache;
       end else if (!route_build_q) begin
@@ -338,46 +356,57 @@ module cfe_uop_cache
   end
 
   assign s1_stream_blk = '{
-          ftq_idx: s1_blk_q.ftq_idx,
-          pc: {s1_blk_q.pc[VaW-1:5], s1_start, 1'b0},
-          end_slot: s1_blk_q.end_slot,
-          taken: s1_blk_q.taken,
-          taken_rvc: s1_blk_q.taken_rvc,
-          taken_kind: s1_blk_q.taken_kind,
-          target: s1_blk_q.target
+          ftq_idx: s1_blk.ftq_idx,
+          pc: {s1_blk.pc[VaW-1:5], s1_start, 1'b0},
+          end_slot: s1_blk.end_slot,
+          taken: s1_blk.taken,
+          taken_rvc: s1_blk.taken_rvc,
+          taken_kind: s1_blk.taken_kind,
+          target: s1_blk.target
       };
   assign s1_to_s2 = !kill && !uc_redirect_now && !data_busy && s2_free
-      && ((s1_act == ActStream) || (s1_act == ActSplit));
+      && ((s1_act == ActStream) || (s1_act == ActSplit)) && (!s1_wait_q || fetch_valid_i);
   // A block goes to the instruction cache only once every older streamed
   // placeholder has started the sequencer, because decode starts it for younger
   // instructions through another port and the sequencer serves starts in arrival order.
   assign s1_to_ic = !kill && !uc_redirect_now && !uc_starts_pending && (s1_act == ActIcache)
-      && ic_req_ready_i;
+      && ic_req_ready_i && (!s1_wait_q || fetch_valid_i);
   assign s1_leave = s1_to_ic || (s1_to_s2 && (s1_act == ActStream));
 
   // INSTRUCTION CACHE REQUEST
   always_comb begin
-    ic_req_blk_o = s1_blk_q;
+    ic_req_blk_o = s1_blk;
     if (!s1_ic_only_q && !route_build_q) begin
-      ic_req_blk_o.pc = {s1_blk_q.pc[VaW-1:5], s1_start, 1'b0};
+      ic_req_blk_o.pc = {s1_blk.pc[VaW-1:5], s1_start, 1'b0};
     end
   end
 
-  assign ic_req_valid_o = !kill && !uc_redirect_now && !uc_starts_pending && (s1_act == ActIcache);
-  assign ic_req_extra_o = s1_blk_q.taken && !s1_blk_q.taken_rvc && (s1_blk_q.end_slot == LastSlot);
+  assign ic_req_valid_o = !kill && !uc_redirect_now && !uc_starts_pending && (s1_act == ActIcache)
+      && (!s1_wait_q || fetch_valid_i);
+  assign ic_req_extra_o = s1_blk.taken && !s1_blk.taken_rvc && (s1_blk.end_slot == LastSlot);
 
   // TAG PORT
   logic f0_accept;
   logic f0_read;
   logic s1_reread;
+  logic first_read;
 
   assign fetch_ready_o = !kill && !halt_q && (!s1_valid_q || s1_leave);
   assign f0_accept = fetch_valid_i && fetch_ready_o;
-  assign s1_reread = s1_valid_q && !s1_tags_ok_q && !s1_ic_only_q && !port_busy && !halt_q;
-  assign f0_read = f0_accept && !port_busy;
+  assign s1_take = s1_wait_q && f0_accept;
+  assign s1_reread = s1_here && !s1_tags_ok_q && !s1_ic_only_q && !port_busy && !halt_q;
+  assign f0_read = f0_accept && !port_busy && !s1_wait_q;
+  assign first_read = first_valid_i && !port_busy;
 
-  assign tag_read = s1_reread || f0_read;
-  assign tag_read_set = s1_reread ? s1_set : set_of(fetch_blk_i.pc);
+  assign tag_read = s1_reread || f0_read || first_read;
+  always_comb begin
+    tag_read_set = set_of(fetch_blk_i.pc);
+    if (first_read) begin
+      tag_read_set = set_of(first_pc_i);
+    end else if (s1_reread) begin
+      tag_read_set = s1_set;
+    end
+  end
 
   // S1 STATE
   logic s1_tags_ok_d;
@@ -394,7 +423,9 @@ module cfe_uop_cache
     if (s1_to_s2 && route_build_q) begin
       route_build_d = 1'b0;
     end
-    if (s1_leave || !s1_valid_q) begin
+    if (s1_wait_q && !s1_take) begin
+      s1_tags_ok_d = (s1_tags_ok_q && !tags_lost) || s1_reread;
+    end else if (s1_leave || !s1_here) begin
       s1_tags_ok_d = f0_read;
     end else begin
       s1_tags_ok_d = (s1_tags_ok_q && !tags_lost) || s1_reread;
@@ -404,6 +435,7 @@ module cfe_uop_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q      <= 1'b0;
+      s1_wait_q       <= 1'b0;
       s1_blk_q        <= '0;
       s1_translated_q <= 1'b0;
       s1_priv_q       <= PrivM;
@@ -423,7 +455,8 @@ module cfe_uop_cache
       dec_idle_q      <= 1'b1;
     end else if (kill) begin
       s1_valid_q    <= 1'b0;
-      s1_tags_ok_q  <= 1'b0;
+      s1_wait_q     <= first_valid_i && !redirect_i.valid;
+      s1_tags_ok_q  <= first_read;
       s1_ic_only_q  <= 1'b0;
       route_build_q <= 1'b0;
       halt_q        <= 1'b0;
@@ -432,12 +465,31 @@ module cfe_uop_cache
       ic_out_q      <= 1'b0;
       ic_last_seq_q <= 1'b0;
       wait_q        <= '0;
+      if (first_valid_i) begin
+        s1_blk_q.pc     <= first_pc_i;
+        s1_translated_q <= (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
+        s1_priv_q       <= csr_i.priv;
+        s1_asid_q       <= csr_i.asid;
+      end
     end else begin
       route_build_q <= route_build_d;
       s1_tags_ok_q  <= s1_tags_ok_d;
       dec_idle_q    <= dec_idle_i;
 
-      if (s1_leave || !s1_valid_q) begin
+      if (s1_wait_q) begin
+        if (s1_take) begin
+          s1_wait_q  <= 1'b0;
+          s1_valid_q <= !s1_leave;
+          s1_blk_q   <= s1_blk;
+          if (s1_to_s2 && (s1_act == ActSplit)) begin
+            s1_ic_only_q <= 1'b1;
+            s1_blk_q.pc  <= {s1_blk.pc[VaW-1:5], s1_grp_end[4:1], 1'b0};
+          end else if (s1_act == ActIcache) begin
+            s1_ic_only_q <= 1'b1;
+            s1_blk_q     <= ic_req_blk_o;
+          end
+        end
+      end else if (s1_leave || !s1_valid_q) begin
         s1_valid_q   <= f0_accept;
         s1_ic_only_q <= 1'b0;
         // The context is taken with the block, so the tag compare starts from
@@ -450,7 +502,7 @@ module cfe_uop_cache
         end
       end else if (s1_to_s2 && (s1_act == ActSplit)) begin
         s1_ic_only_q <= 1'b1;
-        s1_blk_q.pc  <= {s1_blk_q.pc[VaW-1:5], s1_grp_end[4:1], 1'b0};
+        s1_blk_q.pc  <= {s1_blk.pc[VaW-1:5], s1_grp_end[4:1], 1'b0};
       end else if (s1_act == ActIcache) begin
         s1_ic_only_q <= 1'b1;
         s1_blk_q     <= ic_req_blk_o;
@@ -465,12 +517,12 @@ module cfe_uop_cache
       // the delivery point when built
       if (s1_to_s2 && (s1_act == ActStream)) begin
         carry_q       <= (s1_cover_end > WinEnd);
-        prev_taken_q  <= s1_blk_q.taken;
-        prev_window_q <= s1_blk_q.pc[VaW-1:5];
+        prev_taken_q  <= s1_blk.taken;
+        prev_window_q <= s1_blk.pc[VaW-1:5];
       end else if (s1_to_ic) begin
         carry_q       <= 1'b0;
-        prev_taken_q  <= s1_blk_q.taken;
-        prev_window_q <= s1_blk_q.pc[VaW-1:5];
+        prev_taken_q  <= s1_blk.taken;
+        prev_window_q <= s1_blk.pc[VaW-1:5];
       end else if (build_done) begin
         carry_q <= (deliver_i.end_byte > WinEnd);
       end
@@ -478,9 +530,9 @@ module cfe_uop_cache
       // Build-path drain
       if (s1_to_ic) begin
         ic_out_q      <= 1'b1;
-        ic_last_idx_q <= s1_blk_q.ftq_idx;
-        ic_last_end_q <= s1_blk_q.end_slot;
-        ic_last_seq_q <= !s1_blk_q.taken && (s1_blk_q.end_slot == LastSlot);
+        ic_last_idx_q <= s1_blk.ftq_idx;
+        ic_last_end_q <= s1_blk.end_slot;
+        ic_last_seq_q <= !s1_blk.taken && (s1_blk.end_slot == LastSlot);
       end else if (build_done) begin
         ic_out_q <= 1'b0;
       end
@@ -538,8 +590,8 @@ module cfe_uop_cache
       end
       if (s1_to_ic && (!mark_valid_q || mark_done || path_empty)) begin
         mark_valid_q <= 1'b1;
-        mark_idx_q   <= s1_blk_q.ftq_idx;
-        mark_end_q   <= s1_blk_q.end_slot;
+        mark_idx_q   <= s1_blk.ftq_idx;
+        mark_end_q   <= s1_blk.end_slot;
         mark_age_q   <= '0;
       end
     end
@@ -562,7 +614,7 @@ module cfe_uop_cache
       .sel_i           (s1_sel),
       .first_i         (s1_first),
       .count_i         (s1_count),
-      .check_i         (s1_blk_q.taken && s1_covers),
+      .check_i         (s1_blk.taken && s1_covers),
       .wrong_end_i     (!s1_start_at_end),
       .cover_off_i     (s1_cover_off),
       .cover_end_i     (s1_cover_end),
@@ -669,6 +721,9 @@ module cfe_uop_cache
 
   a_groups_disjoint :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_ok |-> s1_disjoint);
+
+  a_first_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_take |-> fetch_blk_i.pc == s1_blk_q.pc);
 
   a_ic_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || kill || halt_q)

@@ -244,6 +244,8 @@ module tb_pred_side
       .fetch_valid_o  (fetch_valid),
       .fetch_blk_o    (fetch_blk),
       .fetch_ready_i  (fetch_ready),
+      .first_valid_o  (),
+      .first_pc_o     (),
       .flush_o        (flush),
       .p2_done_o      (p2_done),
       .events_o       (events),

@@ -77,6 +77,8 @@ module tb_uop_cache;
       .fetch_valid_i (fetch_valid),
       .fetch_blk_i   (fetch_blk),
       .fetch_ready_o (fetch_ready),
+      .first_valid_i (1'b0),
+      .first_pc_i    ('0),
       .ic_req_valid_o(ic_req_valid),
       .ic_req_blk_o  (ic_req_blk),
       .ic_req_extra_o(ic_req_extra),
