@@ -14,6 +14,7 @@ module cfe_predecode
     output cfe_inst_group_t   inst_group_o,
     input  logic              inst_ready_i,
     output cfe_pd_redirect_t  pd_redirect_o,
+    output logic              pd_keep_o,
     output cfe_slot_wb_t      slot_wb_o
 );
 
@@ -95,6 +96,7 @@ module cfe_predecode
 
   logic drop_q;
   cfe_pd_redirect_t redirect_q;
+  logic redirect_keep_q;  // the instructions up to the redirect slot went to decode
   cfe_slot_wb_t slot_wb_q;
 
   logic unused_flush_src;
@@ -310,9 +312,21 @@ module cfe_predecode
 
   assign redirect_now = s1_valid_q && s1_fresh_q && !drop_q
                       && ((sg_valid_q && sg_redir_q) || win_redirect_valid);
+
+  // Instructions before the redirect slot, and the instruction there with the new
+  // prediction, go to decode with the redirect when they fit in one group. The flush
+  // that follows then spares decode. A return's target is not known here, and a
+  // straddler needs the next window, so both redirect the whole block.
+  logic keep;
+
+  assign keep = win_redirect_valid && !sg_valid_q && inst_ready_i
+      && s1_starts_q[win_redirect.slot] && (rank[win_redirect.slot] < CountW'(DecodeW))
+      && !((win_redirect.kind == PdMissedJump) && (win_redirect.br_kind == BrRet))
+      && !((win_redirect.slot == LastSlot) && s1_len32_q[LastSlot]);
+
   // The group goes to decode 1 straight from the align stage. Decode takes it into
   // its skid register when it cannot start on it, so the ready comes from a register.
-  assign can_emit = s1_valid_q && !drop_q && !redirect_now;
+  assign can_emit = s1_valid_q && !drop_q && (!redirect_now || keep);
   assign offer = can_emit && (sg_valid_q || (|remaining));
   assign emit = offer && inst_ready_i;
   always_comb begin
@@ -360,6 +374,20 @@ module cfe_predecode
           group.inst[lane].inst = '0;
         end
       end
+      // Kept part of a redirecting window
+      if (redirect_now) begin
+        for (int lane = 0; lane < DecodeW; lane++) begin
+          if (group.inst[lane].slot > win_redirect.slot) begin
+            group.valid[lane] = 1'b0;
+          end
+          if (group.inst[lane].slot == win_redirect.slot) begin
+            group.inst[lane].pred_taken = (win_redirect.kind == PdMissedJump);
+            group.inst[lane].pred_target = (win_redirect.kind == PdMissedJump)
+                ? win_redirect.target : '0;
+            group.inst[lane].block_last = 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -377,6 +405,7 @@ module cfe_predecode
       carry_valid_q <= 1'b0;
       drop_q <= 1'b0;
       redirect_q <= '0;
+      redirect_keep_q <= 1'b0;
       slot_wb_q <= '0;
     end else if (flush_i.valid) begin
       s1_valid_q <= 1'b0;
@@ -387,15 +416,18 @@ module cfe_predecode
       carry_valid_q <= 1'b0;
       drop_q <= 1'b0;
       redirect_q <= '0;
+      redirect_keep_q <= 1'b0;
       slot_wb_q <= '0;
     end else begin
       redirect_q <= '0;
-      slot_wb_q  <= '0;
+      redirect_keep_q <= 1'b0;
+      slot_wb_q <= '0;
 
       // Redirect and drop until the flush
       if (redirect_now) begin
         redirect_q <= sg_valid_q && sg_redir_q ? sg_redirect_q : win_redirect;
         redirect_q.valid <= 1'b1;
+        redirect_keep_q <= keep;
         drop_q <= 1'b1;
         ph_valid_q <= 1'b0;
         carry_valid_q <= 1'b0;
@@ -533,10 +565,11 @@ module cfe_predecode
     end
   end
 
-  assign inst_valid_o = offer;
-  assign inst_group_o = group;
+  assign inst_valid_o  = offer;
+  assign inst_group_o  = group;
   assign pd_redirect_o = redirect_q;
-  assign slot_wb_o = slot_wb_q;
+  assign pd_keep_o     = redirect_keep_q;
+  assign slot_wb_o     = slot_wb_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

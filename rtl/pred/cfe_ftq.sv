@@ -15,6 +15,7 @@ module cfe_ftq
     input  cfe_redirect_t                          redirect_i,
     input  cfe_commit_t                            commit_i,
     input  cfe_pd_redirect_t                       pd_redirect_i,
+    input  logic                                   pd_keep_i,
     input  cfe_pd_redirect_t                       uc_redirect_i,
     input  cfe_slot_wb_t                           slot_wb_i,
     input  logic                                   patch_restart_i,
@@ -25,6 +26,9 @@ module cfe_ftq
     output logic             [            VaW-1:0] first_pc_o,
     input  logic                                   fetch_ready_i,
     output cfe_flush_t                             flush_o,
+    output logic                                   flush_keep_o,
+    output logic             [        FtqIdxW-1:0] keep_idx_o,
+    output logic             [          SlotW-1:0] keep_slot_o,
     output logic             [Cfg.ftq_entries-1:0] p2_done_o,
     output cfe_pred_events_t                       events_o,
     // Prediction pipeline
@@ -145,8 +149,12 @@ module cfe_ftq
   assign sweep_addr_o = sweep_cnt_q;
 
   // FLUSH REGISTER
-  cfe_flush_t flush_q;
-  cfe_flush_t flush_d;
+  cfe_flush_t               flush_q;
+  cfe_flush_t               flush_d;
+  logic                     keep_q;
+  logic       [FtqIdxW-1:0] keep_idx_q;
+  logic       [  SlotW-1:0] keep_slot_q;
+  logic                     keep_act;  // pre-decode redirect that keeps its block's head
 
   assign flush_o = flush_q;
 
@@ -174,6 +182,7 @@ module cfe_ftq
       .rst_ni         (rst_ni),
       .redirect_i     (redirect_i),
       .pd_redirect_i  (pd_redirect_i),
+      .pd_keep_i      (pd_keep_i),
       .uc_redirect_i  (uc_redirect_i),
       .patch_restart_i(patch_restart_i),
       .deliver_i      (deliver_i),
@@ -206,6 +215,9 @@ module cfe_ftq
       .ckpt_rd_idx_o  (ckpt_rd_idx_o),
       .ckpt_top_i     (ckpt_top_i)
   );
+
+  // A flush already under way drops decode as well, so it ends any keeping
+  assign keep_act = pd_act && rewrite.keep && !flush_q.valid;
 
   // Pipeline writes
   logic p1_write;
@@ -346,7 +358,7 @@ module cfe_ftq
       dp_idx_q   <= be_next.idx;
       dp_end_q   <= '0;
       dp_fresh_q <= 1'b1;
-    end else if (deliver_i.valid && !flush_q.valid) begin
+    end else if (deliver_i.valid && !(flush_q.valid && !keep_q)) begin
       dp_idx_q   <= IdxW'(deliver_i.ftq_idx);
       dp_end_q   <= deliver_i.end_byte;
       dp_fresh_q <= 1'b0;
@@ -414,7 +426,7 @@ module cfe_ftq
       if (be_act) begin
         lead_q   <= restart_valid_o;
         second_q <= 1'b0;
-      end else if (flush_q.valid) begin
+      end else if (flush_q.valid && (flush_q.src != FlushBackend)) begin
         lead_q   <= 1'b0;
         second_q <= 1'b0;
       end else if (fetch_take) begin
@@ -506,7 +518,10 @@ module cfe_ftq
       if (be_act) begin
         fptr_q         <= be_next;
         fstart_valid_q <= 1'b0;
-      end else if (flush_q.valid) begin
+      end else if (keep_act) begin
+        fptr_q         <= rewrite_next;
+        fstart_valid_q <= 1'b0;
+      end else if (flush_q.valid && !keep_q) begin
         fptr_q         <= rewind_ptr;
         fstart_valid_q <= rewind_start_valid;
         fstart_cond_q  <= rewind_start_cond;
@@ -537,13 +552,25 @@ module cfe_ftq
     end
   end
 
+  // A pre-decode flush that keeps stops at the fetch side's front, because decode
+  // and everything after it hold only the block's instructions up to the slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_q <= '0;
+      flush_q     <= '0;
+      keep_q      <= 1'b0;
+      keep_idx_q  <= '0;
+      keep_slot_q <= '0;
     end else begin
-      flush_q <= flush_d;
+      flush_q     <= flush_d;
+      keep_q      <= keep_act;
+      keep_idx_q  <= FtqIdxW'(rewrite.idx);
+      keep_slot_q <= rewrite.slot;
     end
   end
+
+  assign flush_keep_o = keep_q;
+  assign keep_idx_o   = keep_idx_q;
+  assign keep_slot_o  = keep_slot_q;
 
   // COMMIT AND TRAINING
   // An entry is freed in the cycle after its metadata read, once its

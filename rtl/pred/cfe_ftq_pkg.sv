@@ -31,6 +31,7 @@ package cfe_ftq_pkg;
     logic               resume;      // fence.i, sfence.vma or resume: continue at target
     logic               mispredict;
     logic               no_branch;
+    logic               keep;        // decode already holds the block up to the slot
   } cfe_ftq_rewrite_t;
 
   // Distance of an entry from the oldest one in a queue of n entries

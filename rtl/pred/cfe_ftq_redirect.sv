@@ -12,6 +12,7 @@ module cfe_ftq_redirect
     input  logic                                   rst_ni,
     input  cfe_redirect_t                          redirect_i,
     input  cfe_pd_redirect_t                       pd_redirect_i,
+    input  logic                                   pd_keep_i,
     input  cfe_pd_redirect_t                       uc_redirect_i,
     input  logic                                   patch_restart_i,
     input  cfe_deliver_t                           deliver_i,
@@ -67,6 +68,7 @@ module cfe_ftq_redirect
   cfe_pd_redirect_t pd_held_q;
   cfe_pd_redirect_t pd_new;
   cfe_pd_redirect_t pd_cand;
+  logic             pd_cand_keep;
 
   assign be_act    = redirect_i.valid;
   assign patch_act = patch_restart_i && !be_act;
@@ -109,6 +111,11 @@ module cfe_ftq_redirect
     pd_new      = pd_older(pd_in, uc_in);
     pd_cand     = pd_older(pd_held_q, pd_new);
   end
+
+  // A pre-decode redirect spares decode only when it is picked at once. A redirect
+  // that waits could see younger blocks streamed past it, and those need the full flush.
+  assign pd_cand_keep = pd_keep_i && pd_redirect_i.valid && !uc_redirect_i.valid
+      && !pd_held_q.valid;
 
   // Return stack checkpoint read
   // Pre-decode reports a missed return with no target. The target is the top
@@ -162,6 +169,7 @@ module cfe_ftq_redirect
     pd_rw_d.taken     = pd_cand.taken;
     pd_rw_d.target    = (pd_cand.br_kind == BrRet) ? ckpt_top_i : pd_cand.target;
     pd_rw_d.no_branch = (pd_cand.kind == PdNoBranch);
+    pd_rw_d.keep      = pd_cand_keep;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -35,8 +35,13 @@ module cfe_ifu_top
   logic                                    first_valid;
   logic              [            VaW-1:0] first_pc;
   cfe_flush_t                              fetch_flush;
+  cfe_flush_t                              back_flush;
+  logic                                    flush_keep;
+  logic              [        FtqIdxW-1:0] keep_idx;
+  logic              [          SlotW-1:0] keep_slot;
   logic              [Cfg.ftq_entries-1:0] p2_done;
   cfe_pd_redirect_t                        pd_redirect;
+  logic                                    pd_keep;
   cfe_pd_redirect_t                        uc_redirect;
   cfe_slot_wb_t                            slot_wb;
   cfe_deliver_t                            deliver;
@@ -108,6 +113,12 @@ module cfe_ifu_top
     end
   end
 
+  // BACK FLUSH
+  // A pre-decode flush that keeps its block's head stops at pre-decode, so decode,
+  // the sequencer and the queue do not see it.
+  assign back_flush.valid = fetch_flush.valid && !flush_keep;
+  assign back_flush.src   = fetch_flush.src;
+
   // PREDICTION AND FETCH TARGET QUEUE
   localparam int unsigned PredSweepW = $clog2(Cfg.sweep_cycles);
 
@@ -164,6 +175,7 @@ module cfe_ifu_top
       .redirect_i     (redirect_i),
       .commit_i       (commit_i),
       .pd_redirect_i  (pd_redirect),
+      .pd_keep_i      (pd_keep),
       .uc_redirect_i  (uc_redirect),
       .slot_wb_i      (slot_wb),
       .patch_restart_i(patch_swap),
@@ -174,6 +186,9 @@ module cfe_ifu_top
       .first_valid_o  (first_valid),
       .first_pc_o     (first_pc),
       .flush_o        (fetch_flush),
+      .flush_keep_o   (flush_keep),
+      .keep_idx_o     (keep_idx),
+      .keep_slot_o    (keep_slot),
       .p2_done_o      (p2_done),
       .events_o       (pred_events),
       .adv_o          (pred_adv),
@@ -317,6 +332,9 @@ module cfe_ifu_top
       .csr_i         (csr_q),
       .redirect_i    (redirect_i),
       .flush_i       (fetch_flush),
+      .flush_keep_i  (flush_keep),
+      .keep_idx_i    (keep_idx),
+      .keep_slot_i   (keep_slot),
       .patch_swap_i  (patch_swap),
       .fetch_valid_i (fetch_valid),
       .fetch_blk_i   (fetch_blk),
@@ -352,7 +370,7 @@ module cfe_ifu_top
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .redirect_i       (redirect_i),
-      .flush_i          (fetch_flush),
+      .flush_i          (back_flush),
       .p2_done_i        (p2_done),
       .fe_build_i       (uc_fe_build),
       .uc_idle_i        (uc_idle),
@@ -431,6 +449,7 @@ module cfe_ifu_top
       .inst_group_o (pd_group),
       .inst_ready_i (pd_ready),
       .pd_redirect_o(pd_redirect),
+      .pd_keep_o    (pd_keep),
       .slot_wb_o    (slot_wb)
   );
 
@@ -439,7 +458,7 @@ module cfe_ifu_top
   ) u_decode (
       .clk_i        (dec_clk),
       .rst_ni       (rst_ni),
-      .flush_i      (fetch_flush),
+      .flush_i      (back_flush),
       .inst_valid_i (pd_valid),
       .inst_group_i (pd_group),
       .inst_ready_o (pd_ready),
@@ -469,7 +488,7 @@ module cfe_ifu_top
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .redirect_i       (redirect_i),
-      .flush_i          (fetch_flush),
+      .flush_i          (back_flush),
       .dec_start_valid_i(dec_start_valid),
       .dec_start_i      (dec_start),
       .dec_start_ready_o(dec_start_ready),

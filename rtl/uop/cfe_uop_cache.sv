@@ -4,40 +4,43 @@ module cfe_uop_cache
 #(
     parameter cfe_cfg_t Cfg = CfeDefaultCfg
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  cfe_csr_t                      csr_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  cfe_csr_t                       csr_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  cfe_redirect_t                 redirect_i,
-    input  cfe_flush_t                    flush_i,
+    input  cfe_redirect_t                  redirect_i,
+    input  cfe_flush_t                     flush_i,
+    input  logic                           flush_keep_i,
+    input  logic             [FtqIdxW-1:0] keep_idx_i,
+    input  logic             [  SlotW-1:0] keep_slot_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                          patch_swap_i,
-    input  logic                          fetch_valid_i,
-    input  cfe_fetch_block_t              fetch_blk_i,
-    output logic                          fetch_ready_o,
-    input  logic                          first_valid_i,
-    input  logic             [   VaW-1:0] first_pc_i,
-    output logic                          ic_req_valid_o,
-    output cfe_fetch_block_t              ic_req_blk_o,
-    output logic                          ic_req_extra_o,
-    input  logic                          ic_req_ready_i,
-    input  cfe_binv_t                     binv_i,
-    input  logic                          fill_valid_i,
-    input  cfe_uc_fill_t                  fill_i,
-    output logic             [EpochW-1:0] epoch_o,
-    output logic                          uc_valid_o,
-    output cfe_uop_group_t                uc_group_o,
-    input  logic                          uc_ready_i,
-    output logic                          start_valid_o,
-    output cfe_seq_start_t                start_o,
-    input  logic                          start_ready_i,
-    output cfe_pd_redirect_t              uc_redirect_o,
-    input  cfe_deliver_t                  deliver_i,
-    input  logic                          dec_idle_i,
-    input  logic                          stream_i,
-    output logic                          fe_build_o,
-    output logic                          uc_idle_o,
-    output cfe_uc_events_t                events_o
+    input  logic                           patch_swap_i,
+    input  logic                           fetch_valid_i,
+    input  cfe_fetch_block_t               fetch_blk_i,
+    output logic                           fetch_ready_o,
+    input  logic                           first_valid_i,
+    input  logic             [    VaW-1:0] first_pc_i,
+    output logic                           ic_req_valid_o,
+    output cfe_fetch_block_t               ic_req_blk_o,
+    output logic                           ic_req_extra_o,
+    input  logic                           ic_req_ready_i,
+    input  cfe_binv_t                      binv_i,
+    input  logic                           fill_valid_i,
+    input  cfe_uc_fill_t                   fill_i,
+    output logic             [ EpochW-1:0] epoch_o,
+    output logic                           uc_valid_o,
+    output cfe_uop_group_t                 uc_group_o,
+    input  logic                           uc_ready_i,
+    output logic                           start_valid_o,
+    output cfe_seq_start_t                 start_o,
+    input  logic                           start_ready_i,
+    output cfe_pd_redirect_t               uc_redirect_o,
+    input  cfe_deliver_t                   deliver_i,
+    input  logic                           dec_idle_i,
+    input  logic                           stream_i,
+    output logic                           fe_build_o,
+    output logic                           uc_idle_o,
+    output cfe_uc_events_t                 events_o
 );
 
   // SIZES
@@ -88,10 +91,14 @@ module cfe_uop_cache
   // still be in pre-decode or decode, where no buffered fill can see the
   // invalidation, and the epoch check then drops its fill.
   logic kill;
+  logic kill_all;  // also the data stage and the fill buffer
+  logic keep_now;  // pre-decode flush that spares decode and the data stage
   logic flash;
   logic [EpochW-1:0] epoch_q;
 
   assign kill = flush_i.valid || redirect_i.valid;
+  assign keep_now = flush_i.valid && flush_keep_i && !redirect_i.valid;
+  assign kill_all = kill && !keep_now;
   assign flash = patch_swap_i || (redirect_i.valid
       && ((redirect_i.kind == RedirFenceI) || (redirect_i.kind == RedirSfenceVma)));
 
@@ -104,6 +111,34 @@ module cfe_uop_cache
   end
 
   assign epoch_o = epoch_q;
+
+  // LAST DELIVERY
+  // A flush that keeps may come after the kept instructions were delivered.
+  logic               del_valid_q;
+  logic [FtqIdxW-1:0] del_idx_q;
+  logic [        5:0] del_end_q;
+  logic               keep_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      del_valid_q <= 1'b0;
+      del_idx_q   <= '0;
+      del_end_q   <= '0;
+    end else if (deliver_i.valid) begin
+      del_valid_q <= 1'b1;
+      del_idx_q   <= deliver_i.ftq_idx;
+      del_end_q   <= deliver_i.end_byte;
+    end
+  end
+
+  always_comb begin
+    keep_done = del_valid_q && (del_idx_q == keep_idx_i)
+        && (del_end_q >= ({1'b0, keep_slot_i, 1'b0} + 6'd2));
+    if (deliver_i.valid) begin
+      keep_done = (deliver_i.ftq_idx == keep_idx_i)
+          && (deliver_i.end_byte >= ({1'b0, keep_slot_i, 1'b0} + 6'd2));
+    end
+  end
 
   // STORE PORTS
   logic tag_read;
@@ -458,13 +493,20 @@ module cfe_uop_cache
       s1_wait_q     <= first_valid_i && !redirect_i.valid;
       s1_tags_ok_q  <= first_read;
       s1_ic_only_q  <= 1'b0;
-      route_build_q <= 1'b0;
-      halt_q        <= 1'b0;
       carry_q       <= 1'b0;
       prev_taken_q  <= 1'b0;
-      ic_out_q      <= 1'b0;
       ic_last_seq_q <= 1'b0;
       wait_q        <= '0;
+      // The build path still owes the redirected block up to its new end
+      if (keep_now) begin
+        ic_out_q      <= !keep_done;
+        ic_last_idx_q <= keep_idx_i;
+        ic_last_end_q <= keep_slot_i;
+      end else begin
+        route_build_q <= 1'b0;
+        halt_q        <= 1'b0;
+        ic_out_q      <= 1'b0;
+      end
       if (first_valid_i) begin
         s1_blk_q.pc     <= first_pc_i;
         s1_translated_q <= (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
@@ -564,7 +606,7 @@ module cfe_uop_cache
   endfunction
 
   assign epoch_step = flash || binv_i.valid;
-  assign path_empty = flush_i.valid || drained;
+  assign path_empty = (flush_i.valid && !keep_now) || drained;
   assign mark_done = mark_valid_q && deliver_i.valid && (deliver_i.ftq_idx == mark_idx_q)
       && (deliver_i.end_byte >= ({1'b0, mark_end_q, 1'b0} + 6'd2));
 
@@ -606,7 +648,7 @@ module cfe_uop_cache
   ) u_stream (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .kill_i          (kill),
+      .kill_i          (kill_all),
       .load_i          (s1_to_s2),
       .blk_i           (s1_stream_blk),
       .pos_way_i       (s1_pos_way),
@@ -640,7 +682,7 @@ module cfe_uop_cache
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .csr_i           (csr_i),
-      .kill_i          (kill),
+      .kill_i          (kill_all),
       .flash_i         (flash),
       .epoch_i         (epoch_q),
       .age_i           (age_q),

@@ -1759,6 +1759,9 @@ module tb_decode;
     for (int l = 0; l < DecodeW; l++) begin
       cfe_inst_t  in;
       prog_inst_t p;
+      bit         exp_taken;
+      bit         exp_end;
+      logic [VaW-1:0] exp_target;
       idx[l] = -1;
       if (!g.valid[l]) continue;
       if (l > 0 && g.inst[l].ftq_idx != g.inst[0].ftq_idx) fail("pre-decode group spans blocks");
@@ -1801,15 +1804,26 @@ module tb_decode;
              in.pc
              ));
       end
-      if (in.pred_taken != exp_pt[pd_ptr] || (in.pred_taken && in.pred_target != exp_ptgt[pd_ptr]))
+      exp_taken = exp_pt[pd_ptr];
+      exp_target = exp_ptgt[pd_ptr];
+      exp_end = exp_last[pd_ptr];
+      // A redirecting window may send the block on up to the redirect slot, where the
+      // block then ends with the redirect's prediction
+      if (blk[exp_ftq[pd_ptr]].inject != 0 && in.slot == blk[exp_ftq[pd_ptr]].exp_redirect.slot) begin
+        hit("redirect_keep");
+        exp_taken = (blk[exp_ftq[pd_ptr]].exp_redirect.kind == PdMissedJump);
+        exp_target = blk[exp_ftq[pd_ptr]].exp_redirect.target;
+        exp_end = 1;
+      end
+      if (in.pred_taken != exp_taken || (in.pred_taken && in.pred_target != exp_target))
         fail($sformatf("pred_taken at %x", in.pc));
-      if (in.block_first != exp_first[pd_ptr] || in.block_last != exp_last[pd_ptr])
+      if (in.block_first != exp_first[pd_ptr] || in.block_last != exp_end)
         fail($sformatf(
              "block_first/last %0d%0d expected %0d%0d at %x",
              in.block_first,
              in.block_last,
              exp_first[pd_ptr],
-             exp_last[pd_ptr],
+             exp_end,
              in.pc
              ));
       if (!p.rvc && p.pc[4:1] == 4'hF) begin
