@@ -315,13 +315,16 @@ module cfe_predecode
 
   // Instructions before the redirect slot, and the instruction there with the new
   // prediction, go to decode with the redirect when they fit in one group. The flush
-  // that follows then spares decode. A return's target is not known here, and a
-  // straddler needs the next window, so both redirect the whole block.
+  // that follows then spares decode. A return's target is not known here, so a
+  // return stays behind and is fetched again. A straddler needs the next window and
+  // redirects the whole block.
   logic keep;
+  logic keep_ret;
 
+  assign keep_ret = (win_redirect.kind == PdMissedJump) && (win_redirect.br_kind == BrRet);
   assign keep = win_redirect_valid && !sg_valid_q && inst_ready_i
       && s1_starts_q[win_redirect.slot] && (rank[win_redirect.slot] < CountW'(DecodeW))
-      && !((win_redirect.kind == PdMissedJump) && (win_redirect.br_kind == BrRet))
+      && !(keep_ret && (rank[win_redirect.slot] == '0))
       && !((win_redirect.slot == LastSlot) && s1_len32_q[LastSlot]);
 
   // The group goes to decode 1 straight from the align stage. Decode takes it into
@@ -377,7 +380,8 @@ module cfe_predecode
       // Kept part of a redirecting window
       if (redirect_now) begin
         for (int lane = 0; lane < DecodeW; lane++) begin
-          if (group.inst[lane].slot > win_redirect.slot) begin
+          if ((group.inst[lane].slot > win_redirect.slot)
+              || (keep_ret && (group.inst[lane].slot == win_redirect.slot))) begin
             group.valid[lane] = 1'b0;
           end
           if (group.inst[lane].slot == win_redirect.slot) begin

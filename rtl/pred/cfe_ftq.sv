@@ -518,6 +518,11 @@ module cfe_ftq
       if (be_act) begin
         fptr_q         <= be_next;
         fstart_valid_q <= 1'b0;
+      end else if (keep_act && (rewrite.kind == BrRet)) begin
+        fptr_q         <= ptr_of(IdxW'(rewrite.idx), cptr_q);
+        fstart_valid_q <= 1'b1;
+        fstart_cond_q  <= 1'b0;
+        fstart_pc_q    <= {entry_q[IdxW'(rewrite.idx)].pc[VaW-1:5], rewrite.slot, 1'b0};
       end else if (keep_act) begin
         fptr_q         <= rewrite_next;
         fstart_valid_q <= 1'b0;
@@ -564,7 +569,7 @@ module cfe_ftq
       flush_q     <= flush_d;
       keep_q      <= keep_act;
       keep_idx_q  <= FtqIdxW'(rewrite.idx);
-      keep_slot_q <= rewrite.slot;
+      keep_slot_q <= (rewrite.kind == BrRet) ? rewrite.slot - 1'b1 : rewrite.slot;
     end
   end
 

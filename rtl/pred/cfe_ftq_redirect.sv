@@ -112,10 +112,22 @@ module cfe_ftq_redirect
     pd_cand     = pd_older(pd_held_q, pd_new);
   end
 
-  // A pre-decode redirect spares decode only when it is picked at once. A redirect
-  // that waits could see younger blocks streamed past it, and those need the full flush.
-  assign pd_cand_keep = pd_keep_i && pd_redirect_i.valid && !uc_redirect_i.valid
-      && !pd_held_q.valid;
+  // A pre-decode redirect spares decode only when it is picked at once, or a cycle
+  // late for a return's checkpoint read. A redirect that waits longer could see
+  // younger blocks streamed past it, and those need the full flush.
+  logic pd_new_keep;
+  logic pd_held_keep_q;
+
+  assign pd_new_keep  = pd_keep_i && pd_redirect_i.valid && !uc_redirect_i.valid;
+  assign pd_cand_keep = pd_held_q.valid ? (pd_held_keep_q && !pd_new.valid) : pd_new_keep;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pd_held_keep_q <= 1'b0;
+    end else begin
+      pd_held_keep_q <= !pd_held_q.valid && pd_new_keep && (pd_redirect_i.br_kind == BrRet);
+    end
+  end
 
   // Return stack checkpoint read
   // Pre-decode reports a missed return with no target. The target is the top

@@ -764,6 +764,22 @@ module cfe_uop_cache
   a_groups_disjoint :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_ok |-> s1_disjoint);
 
+  // A flush that keeps spares the data stage, so nothing younger than the kept
+  // block may have been streamed since that block went to the build path
+  logic streamed_after_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      streamed_after_q <= 1'b0;
+    end else if (kill_all || s1_to_ic) begin
+      streamed_after_q <= 1'b0;
+    end else if (s1_to_s2 && route_build_q) begin
+      streamed_after_q <= 1'b1;
+    end
+  end
+
+  a_keep_older :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keep_now |-> !streamed_after_q);
+
   a_first_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_take |-> fetch_blk_i.pc == s1_blk_q.pc);
 
