@@ -67,6 +67,7 @@ module cfe_fv_ftq
       .keep_idx_o     (),
       .keep_slot_o    (),
       .first_valid_o  (),
+      .first_blk_o    (),
       .first_pc_o     (),
       .flush_o        (flush),
       .p2_done_o      (p2_done),

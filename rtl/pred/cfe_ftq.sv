@@ -23,6 +23,7 @@ module cfe_ftq
     output logic                                   fetch_valid_o,
     output cfe_fetch_block_t                       fetch_blk_o,
     output logic                                   first_valid_o,
+    output cfe_fetch_block_t                       first_blk_o,
     output logic             [            VaW-1:0] first_pc_o,
     input  logic                                   fetch_ready_i,
     output cfe_flush_t                             flush_o,
@@ -437,7 +438,20 @@ module cfe_ftq
   end
 
   assign first_valid_o = first_q;
-  assign first_pc_o    = first_pc_q;
+
+  // The first block comes from P1 alone, so the micro-op cache's compare in its
+  // arrival cycle does not wait for the entry read
+  always_comb begin
+    first_blk_o            = '0;
+    first_blk_o.ftq_idx    = FtqIdxW'(fptr_q.idx);
+    first_blk_o.pc         = p1_blk_i.pc;
+    first_blk_o.end_slot   = p1_blk_i.end_slot;
+    first_blk_o.taken      = p1_blk_i.taken;
+    first_blk_o.taken_rvc  = p1_blk_i.taken_rvc;
+    first_blk_o.taken_kind = p1_blk_i.taken_kind;
+    first_blk_o.target     = p1_blk_i.target;
+  end
+  assign first_pc_o = first_pc_q;
 
   // FETCH PRESENTATION
   logic                     fstart_valid_q;
@@ -682,6 +696,9 @@ module cfe_ftq
       flush_q.valid || (fetch_valid_o && $stable(
       fetch_blk_o
   )));
+  a_first_bypass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_q ##1 fetch_valid_o |-> fetch_blk_o == first_blk_o);
   // The block after a back-end redirect is offered two cycles later
   a_redirect_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -33,6 +33,7 @@ module cfe_ifu_top
   logic                                    fetch_ready;
   cfe_fetch_block_t                        fetch_blk;
   logic                                    first_valid;
+  cfe_fetch_block_t                        first_blk;
   logic              [            VaW-1:0] first_pc;
   cfe_flush_t                              fetch_flush;
   cfe_flush_t                              back_flush;
@@ -184,6 +185,7 @@ module cfe_ifu_top
       .fetch_blk_o    (fetch_blk),
       .fetch_ready_i  (fetch_ready),
       .first_valid_o  (first_valid),
+      .first_blk_o    (first_blk),
       .first_pc_o     (first_pc),
       .flush_o        (fetch_flush),
       .flush_keep_o   (flush_keep),
@@ -340,6 +342,7 @@ module cfe_ifu_top
       .fetch_blk_i   (fetch_blk),
       .fetch_ready_o (fetch_ready),
       .first_valid_i (first_valid),
+      .first_blk_i   (first_blk),
       .first_pc_i    (first_pc),
       .ic_req_valid_o(ic_req_valid),
       .ic_req_blk_o  (ic_req_blk),

@@ -19,6 +19,7 @@ module cfe_uop_cache
     input  cfe_fetch_block_t               fetch_blk_i,
     output logic                           fetch_ready_o,
     input  logic                           first_valid_i,
+    input  cfe_fetch_block_t               first_blk_i,
     input  logic             [    VaW-1:0] first_pc_i,
     output logic                           ic_req_valid_o,
     output cfe_fetch_block_t               ic_req_blk_o,
@@ -196,11 +197,12 @@ module cfe_uop_cache
 
   // The first block after a redirect is compared in the cycle it arrives, against
   // tags read from the target in the cycle before. Only its address is in S1 then,
-  // and the rest comes from the FTQ.
+  // and the rest comes from P1 through the FTQ. A block that comes later is taken
+  // the usual way, because the FTQ may then offer it from an entry.
   always_comb begin
     s1_blk = s1_blk_q;
     if (s1_wait_q) begin
-      s1_blk    = fetch_blk_i;
+      s1_blk    = first_blk_i;
       s1_blk.pc = s1_blk_q.pc;
     end
   end
@@ -530,6 +532,8 @@ module cfe_uop_cache
             s1_ic_only_q <= 1'b1;
             s1_blk_q     <= ic_req_blk_o;
           end
+        end else begin
+          s1_wait_q <= 1'b0;
         end
       end else if (s1_leave || !s1_valid_q) begin
         s1_valid_q   <= f0_accept;
@@ -781,7 +785,7 @@ module cfe_uop_cache
   assert property (@(posedge clk_i) disable iff (!rst_ni) keep_now |-> !streamed_after_q);
 
   a_first_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_take |-> fetch_blk_i.pc == s1_blk_q.pc);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_take |-> fetch_blk_i == s1_blk);
 
   a_ic_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || kill || halt_q)

@@ -249,6 +249,7 @@ module tb_pred_side
       .keep_idx_o     (),
       .keep_slot_o    (),
       .first_valid_o  (),
+      .first_blk_o    (),
       .first_pc_o     (),
       .flush_o        (flush),
       .p2_done_o      (p2_done),

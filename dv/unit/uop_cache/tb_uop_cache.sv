@@ -81,6 +81,7 @@ module tb_uop_cache;
       .keep_idx_i    ('0),
       .keep_slot_i   ('0),
       .first_valid_i (1'b0),
+      .first_blk_i   ('0),
       .first_pc_i    ('0),
       .ic_req_valid_o(ic_req_valid),
       .ic_req_blk_o  (ic_req_blk),
