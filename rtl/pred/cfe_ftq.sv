@@ -15,14 +15,21 @@ module cfe_ftq
     input  cfe_redirect_t                          redirect_i,
     input  cfe_commit_t                            commit_i,
     input  cfe_pd_redirect_t                       pd_redirect_i,
+    input  logic                                   pd_keep_i,
     input  cfe_pd_redirect_t                       uc_redirect_i,
     input  cfe_slot_wb_t                           slot_wb_i,
     input  logic                                   patch_restart_i,
     input  cfe_deliver_t                           deliver_i,
     output logic                                   fetch_valid_o,
     output cfe_fetch_block_t                       fetch_blk_o,
+    output logic                                   first_valid_o,
+    output cfe_fetch_block_t                       first_blk_o,
+    output logic             [            VaW-1:0] first_pc_o,
     input  logic                                   fetch_ready_i,
     output cfe_flush_t                             flush_o,
+    output logic                                   flush_keep_o,
+    output logic             [        FtqIdxW-1:0] keep_idx_o,
+    output logic             [          SlotW-1:0] keep_slot_o,
     output logic             [Cfg.ftq_entries-1:0] p2_done_o,
     output cfe_pred_events_t                       events_o,
     // Prediction pipeline
@@ -143,8 +150,12 @@ module cfe_ftq
   assign sweep_addr_o = sweep_cnt_q;
 
   // FLUSH REGISTER
-  cfe_flush_t flush_q;
-  cfe_flush_t flush_d;
+  cfe_flush_t               flush_q;
+  cfe_flush_t               flush_d;
+  logic                     keep_q;
+  logic       [FtqIdxW-1:0] keep_idx_q;
+  logic       [  SlotW-1:0] keep_slot_q;
+  logic                     keep_act;  // pre-decode redirect that keeps its block's head
 
   assign flush_o = flush_q;
 
@@ -172,6 +183,7 @@ module cfe_ftq
       .rst_ni         (rst_ni),
       .redirect_i     (redirect_i),
       .pd_redirect_i  (pd_redirect_i),
+      .pd_keep_i      (pd_keep_i),
       .uc_redirect_i  (uc_redirect_i),
       .patch_restart_i(patch_restart_i),
       .deliver_i      (deliver_i),
@@ -204,6 +216,9 @@ module cfe_ftq
       .ckpt_rd_idx_o  (ckpt_rd_idx_o),
       .ckpt_top_i     (ckpt_top_i)
   );
+
+  // A flush already under way drops decode as well, so it ends any keeping
+  assign keep_act = pd_act && rewrite.keep && !flush_q.valid;
 
   // Pipeline writes
   logic p1_write;
@@ -344,7 +359,7 @@ module cfe_ftq
       dp_idx_q   <= be_next.idx;
       dp_end_q   <= '0;
       dp_fresh_q <= 1'b1;
-    end else if (deliver_i.valid && !flush_q.valid) begin
+    end else if (deliver_i.valid && !(flush_q.valid && !keep_q)) begin
       dp_idx_q   <= IdxW'(deliver_i.ftq_idx);
       dp_end_q   <= deliver_i.end_byte;
       dp_fresh_q <= 1'b0;
@@ -390,6 +405,54 @@ module cfe_ftq
     end
   end
 
+  // FIRST BLOCK AFTER A REDIRECT
+  // The restart address is given to the fetch side a cycle ahead of its block, so
+  // that the micro-op cache reads the tags while the block is still in P1. The
+  // second block is held until its P2 has written it, because an override of it
+  // would otherwise flush the first block as well.
+  logic           first_q;
+  logic [VaW-1:0] first_pc_q;
+  logic           lead_q;  // the next block taken is the first after a redirect
+  logic           second_q;  // the next block taken is the second
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q    <= 1'b0;
+      first_pc_q <= '0;
+      lead_q     <= 1'b0;
+      second_q   <= 1'b0;
+    end else begin
+      first_q    <= be_act && restart_valid_o;
+      first_pc_q <= restart_pc_o;
+      if (be_act) begin
+        lead_q   <= restart_valid_o;
+        second_q <= 1'b0;
+      end else if (flush_q.valid && (flush_q.src != FlushBackend)) begin
+        lead_q   <= 1'b0;
+        second_q <= 1'b0;
+      end else if (fetch_take) begin
+        lead_q   <= 1'b0;
+        second_q <= lead_q;
+      end
+    end
+  end
+
+  assign first_valid_o = first_q;
+
+  // The first block comes from P1 alone, so the micro-op cache's compare in its
+  // arrival cycle does not wait for the entry read
+  always_comb begin
+    first_blk_o            = '0;
+    first_blk_o.ftq_idx    = FtqIdxW'(fptr_q.idx);
+    first_blk_o.pc         = p1_blk_i.pc;
+    first_blk_o.end_slot   = p1_blk_i.end_slot;
+    first_blk_o.taken      = p1_blk_i.taken;
+    first_blk_o.taken_rvc  = p1_blk_i.taken_rvc;
+    first_blk_o.taken_kind = p1_blk_i.taken_kind;
+    first_blk_o.target     = p1_blk_i.target;
+  end
+  assign first_pc_o = first_pc_q;
+
   // FETCH PRESENTATION
   logic                     fstart_valid_q;
   logic                     fstart_cond_q;
@@ -422,8 +485,9 @@ module cfe_ftq
     end
   end
 
-  assign fetch_valid_o = !fetch_idle && (!fetch_bypass || (p1_valid_i && adv_o));
-  assign fetch_take    = fetch_valid_o && fetch_ready_i;
+  assign fetch_valid_o = !fetch_idle && (!fetch_bypass || (p1_valid_i && adv_o))
+      && !(second_q && (fetch_bypass || !p2_done_q[fptr_q.idx]));
+  assign fetch_take = fetch_valid_o && fetch_ready_i;
 
   always_comb begin
     fetch_blk_o            = '0;
@@ -468,7 +532,15 @@ module cfe_ftq
       if (be_act) begin
         fptr_q         <= be_next;
         fstart_valid_q <= 1'b0;
-      end else if (flush_q.valid) begin
+      end else if (keep_act && (rewrite.kind == BrRet)) begin
+        fptr_q         <= ptr_of(IdxW'(rewrite.idx), cptr_q);
+        fstart_valid_q <= 1'b1;
+        fstart_cond_q  <= 1'b0;
+        fstart_pc_q    <= {entry_q[IdxW'(rewrite.idx)].pc[VaW-1:5], rewrite.slot, 1'b0};
+      end else if (keep_act) begin
+        fptr_q         <= rewrite_next;
+        fstart_valid_q <= 1'b0;
+      end else if (flush_q.valid && !keep_q) begin
         fptr_q         <= rewind_ptr;
         fstart_valid_q <= rewind_start_valid;
         fstart_cond_q  <= rewind_start_cond;
@@ -499,13 +571,25 @@ module cfe_ftq
     end
   end
 
+  // A pre-decode flush that keeps stops at the fetch side's front, because decode
+  // and everything after it hold only the block's instructions up to the slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_q <= '0;
+      flush_q     <= '0;
+      keep_q      <= 1'b0;
+      keep_idx_q  <= '0;
+      keep_slot_q <= '0;
     end else begin
-      flush_q <= flush_d;
+      flush_q     <= flush_d;
+      keep_q      <= keep_act;
+      keep_idx_q  <= FtqIdxW'(rewrite.idx);
+      keep_slot_q <= (rewrite.kind == BrRet) ? rewrite.slot - 1'b1 : rewrite.slot;
     end
   end
+
+  assign flush_keep_o = keep_q;
+  assign keep_idx_o   = keep_idx_q;
+  assign keep_slot_o  = keep_slot_q;
 
   // COMMIT AND TRAINING
   // An entry is freed in the cycle after its metadata read, once its
@@ -612,6 +696,9 @@ module cfe_ftq
       flush_q.valid || (fetch_valid_o && $stable(
       fetch_blk_o
   )));
+  a_first_bypass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_q ##1 fetch_valid_o |-> fetch_blk_o == first_blk_o);
   // The block after a back-end redirect is offered two cycles later
   a_redirect_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
