@@ -219,8 +219,15 @@ entries, one for each conditional branch position of a block. An entry holds a
 three-bit counter, an 8-bit tag and a two-bit useful counter. Table t uses a
 history of the length below, with the row index and the tag formed as::
 
-    index(t) = pc[5 +: R] ^ pc[5+R +: R] ^ fold_index(t) ^ t        R = log2(rows) = 9
+    index(t) = pc[5 +: R] ^ pc[5+R +: R] ^ fold_index(t) ^ t ^ (pc[4:1] << (R-4))    R = log2(rows) = 9
     tag(t)   = pc[5 +: 8] ^ pc[5+2R +: 8] ^ fold_tag1(t) ^ (fold_tag2(t) << 1)
+
+The block's start slot (``pc[4:1]``) enters the index because P0 does not see
+the history bits of the blocks in P1 and P2. After an override or a redirect the
+next three blocks are looked up under the same history, and without the slot
+the blocks of one window would share one entry. On ``branch_pattern_fast`` (two
+branches on a pattern of period 5 in one window) the shared entry gave 689
+mispredicts after 20,000 instructions, and the slot brings this down to 1.
 
 .. list-table::
    :header-rows: 1

@@ -1165,8 +1165,9 @@ There is a single clock domain and a single reset, so the reset of one domain al
 the reset above.
 
 The last run of every top-level test (161, unit tests left out), through their result
-files with two jobs, passed all but the three known failures below. The tests added for
-this trace gave:
+files with two jobs, passed all but three known failures. The tests added for this
+trace gave the figures below, where ``branch_pattern_fast`` was run again after the
+start slot entered the tagged table index:
 
 .. list-table::
    :header-rows: 1
@@ -1207,11 +1208,10 @@ this trace gave:
      - pass
      - 44 indirect calls predicted to a wrong target of 1,500
    * - ``branch_pattern_fast``
-     - fail (known)
-     - 689 mispredicts after 20,000 instructions, at a steady rate of about one in
-       25 cycles; of the 1,332 of the whole run, 733 are the second patterned branch
-       (``beqz`` at ``0x8000_00d0``) predicted taken where it falls through and 517
-       the loop branch predicted to fall through
+     - pass
+     - 1 mispredict after 20,000 instructions (the loop exit) and 148 in the whole
+       run of 19,189 cycles, where the tagged tables indexed by window alone gave
+       689 and 1,332
    * - every other test of the trace, and the ``random`` and ``redirects`` tests of
        the new programs
      - pass

@@ -149,8 +149,11 @@ module cfe_dirp
 
   assign p0_bim_idx = p0_pc_i[5+:BimRowW] ^ p0_pc_i[5+BimRowW+:BimRowW];
 
+  // The block's start slot enters the index. P0 does not see the history of
+  // the blocks in P1 and P2, so blocks of one window often share a history.
   for (genvar t = 0; t < TageMaxTables; t++) begin : g_index
-    assign p0_idx[t] = p0_pc_i[5+:RowW] ^ p0_pc_i[5+RowW+:RowW] ^ folds[t][0][RowW-1:0] ^ RowW'(t);
+    assign p0_idx[t] = p0_pc_i[5+:RowW] ^ p0_pc_i[5+RowW+:RowW] ^ folds[t][0][RowW-1:0] ^ RowW'(t) ^
+                       (RowW'(p0_pc_i[4:1]) << (RowW - SlotW));
     assign p0_tag[t] = p0_pc_i[5+:TagW] ^ p0_pc_i[5+2*RowW+:TagW] ^ folds[t][1][TagW-1:0] ^
                        TagW'({folds[t][2][TagW-2:0], 1'b0});
   end
@@ -441,6 +444,7 @@ module cfe_dirp
 `ifndef SYNTHESIS
   initial assert (Cfg.tage_tables <= TageMaxTables);
   initial assert (BimRows <= Cfg.sweep_cycles && Rows <= Cfg.sweep_cycles);
+  initial assert (RowW >= SlotW);
   a_repair_not_with_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) repair_q |-> !p2_fire_i);
   a_push_within_conds :
