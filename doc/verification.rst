@@ -305,7 +305,7 @@ Directed programs
      - ``fence.i``, then a jump from far away to byte 32 of the error line of
        ``fetch_error``, so that the fetch is a demand miss with no prefetch before it,
        20 rounds
-   * - ``loop_trip``
+   * - ``trip_count``
      - an inner loop of trip count 300 run 40 times, longer than the global history
    * - ``branch_pattern``
      - two branches that repeat a pattern of period 5 (taken four times in five, and
@@ -847,8 +847,8 @@ state), runs every unit test and every top-level test below with fixed seeds and
    * - ``reset_walk_faults``
      - ``walk_faults``
      - as ``reset_stale_walk_page_split``
-   * - ``loop_trip_fast``
-     - ``loop_trip``
+   * - ``trip_count_fast``
+     - ``trip_count``
      - as ``smoke``, at most 4 mispredicts in the second half of the trace (after
        18,000 instructions, 20 loop exits)
    * - ``indirect_pattern_fast``
@@ -962,7 +962,7 @@ general checks. Measured means the test prints the figure as met or missed (see
        of period 5, and the stream after every mispredict
      - tested
    * - Loop predictor
-     - ``loop_trip_fast``
+     - ``trip_count_fast``
      - at most 4 mispredicts over the last 20 exits of a loop of trip count 300
      - tested
    * - History repaired exactly on every redirect
@@ -1219,7 +1219,7 @@ start slot entered the tagged table index:
    * - ``ftq_hold_loop``, ``ftq_hold_calls``
      - pass
      - 47 blocks delivered with commits held, then no delivery
-   * - ``loop_trip_fast``
+   * - ``trip_count_fast``
      - pass
      - the loop exit mispredicted 5 times, the last at cycle 3,024 of 14,255; 121
        mispredicts fell in the first 1,100 cycles, while the predictor sweeps its

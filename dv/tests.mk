@@ -170,8 +170,8 @@ TEST_ARGS_itlb_capacity_fast += +max_walks=82
 $(eval $(call top_test,reset_walk_faults,reset,$(WALK_PROG),157))
 TEST_ARGS_reset_walk_faults += +reset_in_walk +stale_walk
 
-$(eval $(call top_test,loop_trip_fast,smoke,$(call REVIEW_PROG,loop_trip),163))
-TEST_ARGS_loop_trip_fast += +max_insts=100000 +mispredict_from=18000 +max_mispredicts=4
+$(eval $(call top_test,trip_count_fast,smoke,$(call REVIEW_PROG,trip_count),163))
+TEST_ARGS_trip_count_fast += +max_insts=100000 +mispredict_from=18000 +max_mispredicts=4
 $(eval $(call top_test,branch_pattern_fast,smoke,$(call REVIEW_PROG,branch_pattern),239))
 TEST_ARGS_branch_pattern_fast += +max_insts=100000 +mispredict_from=20000 +max_mispredicts=160
 $(eval $(call top_test,indirect_pattern_fast,smoke,$(call REVIEW_PROG,indirect_pattern),167))
