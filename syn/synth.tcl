@@ -22,18 +22,32 @@ set slang_args {-D SYNTHESIS --keep-hierarchy --ignore-assertions}
 foreach lib $macro_libs {
   lappend slang_args --blackboxed-module [file rootname [file tail $lib]]
 }
-read_slang {*}$slang_args --top $top -f rtl/cfe_ifu.f
+set sources [list -f rtl/cfe_ifu.f]
+if {[file exists syn/$top.sv]} {
+  lappend sources syn/$top.sv
+}
+read_slang {*}$slang_args --top $top {*}$sources
 setattr -unset init
 hierarchy -check -top $top
 
 # UNIT SELECTION
-# Every instance of the top is mapped by a run of its own. Its module gets the
+# Every unit instance is mapped by a run of its own. Its module gets the
 # plain name of its source module in every run, so that the netlists link.
+# A wrapper around a single instance (cfe_ifu_small) is passed through, so
+# that the units are the instances inside it.
+set module_list [split [string trim [tee -q -s result.string select -list-mod *]] "\n"]
+set parent $top
+set path $top
+set direct [lsearch -all -inline -regexp $module_list "^\[^\$\]+\\\$$top\\.\[^.\]+\$"]
+if {[llength $direct] == 1} {
+  set parent [lindex $direct 0]
+  regexp {\$(.*)$} $parent -> path
+}
 set unit_modules [dict create]
-foreach module [split [string trim [tee -q -s result.string select -list-mod *]] "\n"] {
-  if {[regexp "^(\[^\$\]+)\\\$$top\\.(\[^.\]+)\$" $module -> base instance]} {
+foreach module $module_list {
+  if {[regexp "^(\[^\$\]+)\\\$[string map {. \\.} $path]\\.(\[^.\]+)\$" $module -> base instance]} {
     yosys rename $module $base
-    chtype -set $base $top/$instance
+    chtype -set $base $parent/$instance
     dict set unit_modules $instance $base
   }
 }
@@ -59,6 +73,17 @@ hierarchy -top $module
 set extra_map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 yosys proc
 flatten
+
+# Flattening the wrapper prefixes its unit instances with the name of its own
+# instance, so they get their plain names back for the netlists to link.
+if {$unit eq $top && $parent ne $top} {
+  set prefix [string range $path [string length $top.] end]
+  yosys cd $top
+  foreach instance [dict keys $unit_modules] {
+    yosys rename $prefix.$instance $instance
+  }
+  yosys cd ..
+}
 opt_expr
 opt_clean
 opt -nodffe -nosdff
