@@ -118,3 +118,5 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+include dv/gate/gate.mk
