@@ -110,6 +110,7 @@ module cfe_ftq_props
 
 endmodule
 
+`ifndef CFE_GATE
 bind cfe_ftq cfe_ftq_props #(
     .Cfg(Cfg)
 ) u_props (
@@ -132,3 +133,4 @@ bind cfe_ftq cfe_ftq_props #(
     .goal_q         (goal_q),
     .be_held        (be_held)
 );
+`endif

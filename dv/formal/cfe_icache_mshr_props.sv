@@ -157,6 +157,7 @@ module cfe_icache_mshr_props
 
 endmodule
 
+`ifndef CFE_GATE
 bind cfe_icache_mshr cfe_icache_mshr_props #(
     .Cfg     (Cfg),
     .LineOffW(LineOffW),
@@ -180,3 +181,4 @@ bind cfe_icache_mshr cfe_icache_mshr_props #(
     .axi_req_o    (axi_req_o),
     .axi_resp_i   (axi_resp_i)
 );
+`endif

@@ -219,6 +219,7 @@ module cfe_uop_queue_props
 
 endmodule
 
+`ifndef CFE_GATE
 bind cfe_uop_queue cfe_uop_queue_props #(
     .Cfg(Cfg)
 ) u_props (
@@ -239,3 +240,4 @@ bind cfe_uop_queue cfe_uop_queue_props #(
     .uop_ready_i(uop_ready_i),
     .released_q (released_q)
 );
+`endif

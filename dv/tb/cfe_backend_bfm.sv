@@ -3,7 +3,9 @@ module cfe_backend_bfm
   import cfe_pkg::*;
   import cfe_ref_decode_pkg::*;
   import cfe_ref_model_pkg::*;
-(
+#(
+    parameter cfe_cfg_t Cfg = CfeDefaultCfg
+) (
     input  logic           clk_i,
     input  logic           rst_ni,
     input  cfe_uop_group_t uop_i,
@@ -15,7 +17,7 @@ module cfe_backend_bfm
 );
 
   // A swap leaves at most a full queue and one output group of older micro-ops
-  localparam int unsigned StaleBound = 64 + DeliverW;
+  localparam int unsigned StaleBound = Cfg.uop_queue_entries + DeliverW;
   localparam int unsigned MaxCommitLag = 4;
 
   typedef enum int {

@@ -224,6 +224,7 @@ module cfe_tb_cover
 
 endmodule
 
+`ifndef CFE_GATE
 bind cfe_ifu_top cfe_tb_cover #(
     .Cfg(Cfg)
 ) u_cover (
@@ -250,3 +251,4 @@ bind cfe_ifu_top cfe_tb_cover #(
     .train_valid  (pred_train.valid),
     .train_kind   (pred_train.blk.taken ? pred_train.blk.taken_kind : BrNone)
 );
+`endif

@@ -65,6 +65,7 @@ module cfe_tb_cover_apb
 
 endmodule
 
+`ifndef CFE_GATE
 bind cfe_patch_apb cfe_tb_cover_apb u_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -72,3 +73,4 @@ bind cfe_patch_apb cfe_tb_cover_apb u_cover (
     .apb_resp_o(apb_resp_o),
     .pending_o (pending_o)
 );
+`endif

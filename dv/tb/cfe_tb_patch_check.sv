@@ -72,6 +72,7 @@ module cfe_tb_patch_check
 
 endmodule
 
+`ifndef CFE_GATE
 bind cfe_ifu_top cfe_tb_patch_check u_patch_check (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -82,3 +83,4 @@ bind cfe_ifu_top cfe_tb_patch_check u_patch_check (
     .patch_swap     (patch_swap),
     .seq_idle       (seq_idle)
 );
+`endif

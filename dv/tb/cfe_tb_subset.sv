@@ -79,6 +79,7 @@ module cfe_tb_subset
 
 endmodule
 
+`ifndef CFE_GATE
 bind cfe_ifu_top cfe_tb_subset #(
     .Cfg(Cfg)
 ) u_subset (
@@ -98,3 +99,4 @@ bind cfe_ifu_top cfe_tb_subset #(
     .uc_src_valid      (u_uop_cache.u_store.src_valid_q),
     .uc_src            (u_uop_cache.u_store.src_line_q)
 );
+`endif

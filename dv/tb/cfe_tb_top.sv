@@ -61,9 +61,17 @@ module cfe_tb_top;
   always #(ClockHalf) clk = ~clk;
 
   // DESIGN
-  cfe_ifu_top #(
-      .Cfg(CfeDefaultCfg)
-  ) u_dut (
+  // The gate-level build takes the netlist of the reduced-size wrapper, which
+  // has the small sizes built in.
+`ifdef CFE_GATE
+  localparam cfe_cfg_t TbCfg = CfeSmallCfg;
+  `define CFE_TB_DUT cfe_ifu_small
+`else
+  localparam cfe_cfg_t TbCfg = CfeDefaultCfg;
+  `define CFE_TB_DUT cfe_ifu_top #(.Cfg(TbCfg))
+`endif
+
+  `CFE_TB_DUT u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .test_en_i  (1'b0),
@@ -104,7 +112,9 @@ module cfe_tb_top;
       .resp_i(apb_resp)
   );
 
-  cfe_backend_bfm u_backend (
+  cfe_backend_bfm #(
+      .Cfg(TbCfg)
+  ) u_backend (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .uop_i      (uop),
@@ -220,7 +230,7 @@ module cfe_tb_top;
 
   // Clears every staging table entry, so the image written next is the whole image
   task automatic patch_clear_tables();
-    for (int e = 0; e < 32; e++) begin
+    for (int e = 0; e < TbCfg.patch_cam_entries; e++) begin
       patch_write(RegCamBase + 12'(8 * e), 32'h0);
       patch_write(RegCamBase + 12'(8 * e + 4), 32'h0);
     end
