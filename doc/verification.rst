@@ -1137,3 +1137,121 @@ Not proved
   the patch commit checks above and the back-end model.
 - No proof is unbounded. Depths beyond those in the table took more than ten
   minutes on this machine.
+
+Gate-level simulation
+---------------------
+
+The netlist under test is the reduced-size wrapper ``cfe_ifu_small`` (``CfeSmallCfg``),
+the design that ``make pnr`` lays out. ``make gate-netlist`` runs ``make synth`` with
+``TOP=cfe_ifu_small`` into ``build/gate/synth`` and links the glue netlist and the unit
+netlists into ``build/gate/cfe_ifu_small.v``. The wrapper holds a single instance of
+``cfe_ifu_top``, so the synthesis script maps the units inside that instance, each in a
+run of its own, as it does at full size. A negative slack fails ``make synth`` but
+leaves the netlists complete, so the link step accepts a run that reached its timing
+result and fails on a missing unit netlist. Neither the netlist nor any cell model is
+committed. The netlist of the results below comes from such a run, whose timing step
+we stopped to free memory, so it gives no timing figures for this size.
+
+.. list-table:: Netlist of the reduced-size wrapper
+   :header-rows: 1
+
+   * - Standard cells
+     - Flops with reset (``DFFASRHQNx1``)
+     - Flops without reset (``DFFHQx4``)
+     - Latches
+     - Macros
+   * - 649,724
+     - 5,511
+     - 70,120
+     - 1 (clock gate)
+     - 36
+
+Both checks read the platform's Verilog cell models for the RVT cells and its
+``empty.v`` from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and the behavioural
+macro models from ``rtl/common``. Neither check annotates delays, so they test the
+function of the netlist, not its timing.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+``make gate-test`` builds the top-level testbench around the netlist with
+``CFE_GATE`` defined and runs one test (``GATE_TEST``, ``smoke`` by default) with the
+arguments and seed of the RTL test of that name. Under ``CFE_GATE`` the testbench
+instantiates ``cfe_ifu_small`` and takes its sizes from ``CfeSmallCfg``. The bus
+models, the back-end model and the reference model are the same as at RTL. The bound
+checkers (cover points, subset checker, patch commit checks and the formal property
+modules) are left out, because they read RTL signals that the netlist no longer has.
+
+Verilator ran out of memory here on the whole netlist in one run, so every unit is
+Verilated alone into a library (``--lib-create``), two at a time, and the testbench
+build links the libraries through their wrapper modules. The unit C++ is compiled
+without optimization. On this shared machine the unit libraries took 65 minutes
+of Verilator time in all, 23 of them for the micro-op cache (230,460 cells), which
+also needed the most memory (5.1 GB).
+
+Reset from X
+~~~~~~~~~~~~
+
+``make gate-xstart`` runs ``dv/gate/cfe_gate_xstart.sv`` on the linked netlist in Icarus
+Verilog (``-g2012 -gno-specify``). Every flop, latch and macro word starts at X. Reset
+is asserted for 8 cycles, and every input other than the clock and reset is X for the
+first half of them and idle after that (rename ready, no redirect, no commit, no APB
+access, boot address ``0x8000_0000``). A small AXI responder answers each read with
+NOPs after 6 cycles. The check reads these outputs at the end of reset and in each of
+the next 200 cycles, and any X or Z bit fails it:
+
+* ``uop_o.valid``
+* ``axi_req_o.ar_valid`` and ``axi_req_o.r_ready``
+* ``ptw_req_o.req_valid``
+* ``apb_resp_o.pready`` and ``apb_resp_o.pslverr``
+* every bit of ``events_o``
+
+Icarus cannot read the package, so the make fragment passes the port widths from the
+netlist and the AXI field widths from the package as parameters.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Stimulus
+     - Result
+     - Cycles
+   * - ``make gate-xstart``
+     - 8 reset cycles, 200 checked after reset
+     - pass, no unknown control output, micro-ops out in 4 of the 200 cycles
+     - 208
+   * - ``make gate-xstart`` without reset (a copy of the testbench, run once by hand)
+     - reset never asserted
+     - fail as expected, 1,005 unknown outputs
+     - 208
+   * - ``make gate-test``
+     - ``smoke``, ``loop_alu``, seed 1, 20,000 instructions
+     - fail in cycle 139 (below)
+     - 139 of the 3,410 that the RTL of the same configuration needs
+
+The RTL of ``cfe_ifu_small`` passes the same test (``smoke`` with ``CFE_GATE``
+defined and the RTL in place of the netlist) in 3,410 cycles, and the testbench
+changes leave the full-size ``smoke``, ``random_loop_alu`` and ``patch_mid`` tests
+passing.
+
+The gate-level ``smoke`` run delivers 18 correct instructions and then the wrong-path
+instruction at ``0x8000004a`` right behind the ``jal`` at ``0x80000046``, whose target
+is ``0x800000a0``. The result is the same with every initial state we tried
+(``+verilator+rand+reset+0``, ``1`` and ``2``). At RTL of the same size no wrong-path
+instruction is delivered there. We have not found
+whether the netlist or the library wrappers cause the miss. The wrappers evaluate
+each unit as a whole on every input change and every clock edge, and the decode
+unit is clocked by the gated clock of the top, so a race between units on the same
+edge is possible. The run is listed in ``dv/tests/known_failures.txt`` as
+``gate_smoke``.
+
+Not run
+~~~~~~~
+
+* A gate-level test other than ``smoke``, and the full-size netlist.
+* A timing-annotated simulation.
+* The top-level test in a single Verilator build of the whole netlist, which would
+  remove the library wrappers from the question.

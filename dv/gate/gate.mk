@@ -54,7 +54,7 @@ GATE_LIB_FLAGS := --cc --build -j 1 --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wn
 GATE_UNIT_LIBS  = $$(awk '$$2 != "cfe_clock_gate" { printf " $(GATE_LIB_DIR)/%s.log", $$2 }' \
                   $(GATE_SYNTH_DIR)/units.txt)
 GATE_UNIT_FILES = $$(awk '$$2 == "cfe_clock_gate" { printf " $(GATE_UNITS_DIR)/%s.v", $$2; next } \
-                  { printf " $(GATE_LIB_DIR)/%s/%s.sv $(GATE_LIB_DIR)/%s/lib%s.a", $$2, $$2, $$2, $$2 }' \
+                  { printf " $(GATE_LIB_DIR)/%s/%s.sv $(abspath $(GATE_LIB_DIR))/%s/lib%s.a", $$2, $$2, $$2, $$2 }' \
                   $(GATE_SYNTH_DIR)/units.txt)
 
 $(GATE_LIB_DIR)/%.log: $(GATE_UNITS_DIR)/%.v $(GATE_MACROS)
