@@ -1241,7 +1241,10 @@ The gate-level ``smoke`` run delivers 18 correct instructions and then the wrong
 instruction at ``0x8000004a`` right behind the ``jal`` at ``0x80000046``, whose target
 is ``0x800000a0``. The result is the same with every initial state we tried
 (``+verilator+rand+reset+0``, ``1`` and ``2``). At RTL of the same size no wrong-path
-instruction is delivered there. We have not found
+instruction is delivered there. The other two loop programs fail the same way in
+cycle 167, on the wrong path behind the backward ``c.j`` at ``0x80000044``, so the
+first direct jump that the predictors do not know is the common case. The pre-decode
+redirect events are still counted in these runs. We have not found
 whether the netlist or the library wrappers cause the miss. The wrappers evaluate
 each unit as a whole on every input change and every clock edge, and the decode
 unit is clocked by the gated clock of the top, so a race between units on the same
