@@ -129,3 +129,5 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+include dv/gate/gate.mk

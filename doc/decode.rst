@@ -130,10 +130,15 @@ after ``end_slot``), the slot is ``end_slot`` with ``rvc = 1``, so the block
 is cut at that halfword. The return stack supplies the target of a return,
 so its ``target`` field is 0.
 
-No instruction of the offending window is handed over. The exception is a
-straddling jump or return at halfword 15, which is checked when its upper
-half arrives: the instructions of its block before it have been handed over
-by then. After raising the redirect the pre-decode drops every window until
+The instructions of the offending window up to the redirect slot are handed
+over with the redirect when they fit one decode group and decode can take them
+(``pd_keep_o`` is then set with ``pd_redirect_o``). The instruction at the slot
+carries the corrected prediction and ends its block. A missed return is not
+handed over, because its target comes from the return stack, and its block is
+fetched again. Otherwise no instruction of the offending window is handed over.
+A straddling jump or return at halfword 15 is checked when its upper half
+arrives, and the instructions of its block before it have been handed over by
+then. After raising the redirect the pre-decode drops every window until
 ``flush_i.valid``. Instructions handed over before the redirect are on the
 correct path and stay valid.
 
@@ -214,9 +219,13 @@ Port              Dir Use
                       align stage is free or finishes in this cycle
 ``inst_*``        out instruction group, valid prefix, one block, held
                       while ``inst_ready_i`` is low, driven from the
-                      align stage registers (``inst_valid_o`` does not
-                      depend on ``inst_ready_i``)
+                      align stage registers (``inst_valid_o`` depends on
+                      the registered ``inst_ready_i`` only in a redirect
+                      cycle, where a kept head is offered only if decode
+                      takes it)
 ``pd_redirect_o`` out one-cycle pulse, registered
+``pd_keep_o``     out with ``pd_redirect_o``, the head up to the redirect
+                      slot went to decode
 ``slot_wb_o``     out one-cycle pulse per checked block, registered
 ================= === =====================================================
 

@@ -101,14 +101,27 @@ never crosses a 32-byte window. The FTQ hands blocks to the fetch side with the
 first byte to deliver and the last halfword at which an instruction of the block
 may start.
 
-We keep one rule for every flush of the fetch side. Whatever the cause (P2
-override, pre-decode redirect, patch restart, back-end redirect), the fetch side
-drops everything it holds and the FTQ presents blocks again from the delivery
-point, the end of the youngest instruction written into the micro-op queue. The
-queue itself is emptied only by a back-end redirect. This keeps the override and
-patch cases simple at the cost of refetching the few blocks that were in flight
-behind the delivery point. Because a block's micro-ops enter the queue only after
-its P2, an override never has to take back a queued micro-op.
+We keep one rule for nearly every flush of the fetch side. Whatever the cause
+(P2 override, pre-decode redirect, patch restart, back-end redirect), the fetch
+side drops everything it holds and the FTQ presents blocks again from the
+delivery point, the end of the youngest instruction written into the micro-op
+queue. The queue itself is emptied only by a back-end redirect. This keeps the
+override and patch cases simple at the cost of refetching the few blocks that
+were in flight behind the delivery point. Because a block's micro-ops enter the
+queue only after its P2, an override never has to take back a queued micro-op.
+
+One exception saves a refetch on the instruction cache path. When a pre-decode
+redirect is raised in its window's first align cycle and the instructions up to
+the redirecting slot fit one decode group, pre-decode hands them to decode with
+the redirect, the slot carrying the new prediction. The flush that follows then
+reaches only the micro-op cache front end, the instruction cache and pre-decode.
+A missed return is cut before the return, whose block is fetched again from it,
+because its target comes from the return stack. A straddler at halfword 15
+always takes the full flush.
+
+After a back-end redirect the micro-op cache reads its tags in the next cycle
+from the registered restart address and takes the first block's prediction
+straight from P1. The second block waits for its own P2 before it is accepted.
 
 A 32-bit instruction that starts at byte 30 ends 2 bytes into the next window.
 Both paths start the next sequential block after those 2 bytes, and the delivery

@@ -226,6 +226,7 @@ module cfe_uop_queue_props
 
 endmodule
 
+`ifndef CFE_GATE
 bind cfe_uop_queue cfe_uop_queue_props #(
     .Cfg(Cfg)
 ) u_props (
@@ -249,3 +250,4 @@ bind cfe_uop_queue cfe_uop_queue_props #(
     .commit_boundary_o(commit_boundary_o),
     .released_q (released_q)
 );
+`endif
