@@ -1631,7 +1631,7 @@ side. The whole target took 2 min 31 s.
      - unbounded
      - a fill write, a fill with two source lines, a back-invalidation that clears a
        way, an assembling fill at the age bound
-     - 25 s (fails), 23 s
+     - 45 s, 23 s
    * - ``patch``
      - ``a_patch_swap_at_boundary``, ``a_patch_swap_pending``,
        ``a_patch_gen_at_swap``, ``a_seq_no_begin_pending``, ``a_seq_idle_empty``,
@@ -1740,20 +1740,22 @@ followed through the assembling and write entries by the fill buffer's own appen
 hand-over signals, which the ``bind`` connects. Simulation runs the same check with
 the real front end behind ``age_i``.
 
-The proof fails on the current RTL, with a counterexample 5 cycles after reset:
+The first run of the proof failed, with a counterexample 5 cycles after reset:
 
 #. A complete one-group fill arrives with epoch 1 while the epoch is 0 and
    ``age_i`` is 15, so its window was read 15 steps before.
 #. In the next cycle the fill moves to the write entry and a back-invalidation of
    another line steps the epoch to 1. The window has now seen 16 steps, and its
    epoch matches again.
-#. The write entry still holds age 15, because the step of the hand-over cycle is
-   not added and the entry does not age while it waits. The fill passes the epoch
-   check and is written 2 cycles later.
+#. The write entry still held age 15, because the step of the hand-over cycle was
+   not added and the entry did not age while it waited. The fill passed the epoch
+   check and was written 2 cycles later.
 
 Had one of the 15 earlier steps invalidated the fill's own line, a group from the
-replaced line would now be valid. On a scratch copy whose write entry takes the step
-of the hand-over cycle and ages while it waits, the proof passes in 144 s.
+replaced line would have become valid. The write entry now takes the step of the
+hand-over cycle and ages while it waits, and the proof passes. The unit test
+``dir_fill_age`` of ``make unit-uop_cache`` replays the hand-over case in
+simulation.
 
 Patch commit
 ~~~~~~~~~~~~
@@ -1839,15 +1841,6 @@ Not proved
   chain behind ``a_one_generation`` is only as deep as the ``uop_queue`` proof.
 - The bounded proofs go no deeper than the table. Depths beyond those took more than
   ten minutes on this machine.
-
-- The micro-op cache properties (no valid way names a back-invalidated line, and a
-  fill whose source line was invalidated is never written) and the patch commit
-  properties (no routine mixes two generations, the swap waits for a drained
-  boundary) have no proof. Simulation checks the micro-op cache against the
-  instruction cache every cycle with the subset checker, and the patch commit with
-  the patch commit checks above and the back-end model.
-- No proof is unbounded. Depths beyond those in the table took more than ten
-  minutes on this machine.
 
 Gate-level simulation
 ---------------------
