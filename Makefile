@@ -107,10 +107,29 @@ synth-sta:
 	cat $(SYNTH_DIR)/summary.txt
 	grep -qx 'result pass' $(SYNTH_DIR)/summary.txt
 
+# LAYOUT (outside CI)
+PNR_DESIGNS ?= cfe_ifu_small
+PNR_TARGET  ?= finish
+PNR_CORES   ?= 4
+PNR_FLOW    := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+               CFE_ROOT=$(abspath .) WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(PNR_CORES)
+
+# Every design is run before the verdict, so one failure does not hide the others.
 pnr:
 	mkdir -p $(BUILD)/pnr
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  CFE_ROOT=$(abspath .) WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=3
+	status=0; \
+	for design in $(PNR_DESIGNS); do \
+	  $(PNR_FLOW) DESIGN_NAME=$$design $(PNR_TARGET) || status=1; \
+	done; \
+	if [ "$(PNR_TARGET)" = finish ]; then \
+	  for design in $(PNR_DESIGNS); do \
+	    $(PNR_FLOW) DESIGN_NAME=$$design run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
+	      RUN_LOG_NAME_STEM=cfe_report > /dev/null || status=1; \
+	    cat $(BUILD)/pnr/reports/asap7/$$design/base/cfe_summary.txt || \
+	      { status=1; tail -n 20 $(BUILD)/pnr/logs/asap7/$$design/base/cfe_report.log; }; \
+	  done; \
+	fi; \
+	exit $$status
 
 # MODEL CHECKING (outside CI)
 model:

@@ -1,16 +1,32 @@
 # OpenROAD flow configuration, ASAP7
 export PLATFORM            = asap7
 export DESIGN_NAME        ?= cfe_ifu_small
-export DESIGN_NICKNAME     = cfe_ifu
+export DESIGN_NICKNAME     = $(DESIGN_NAME)
 export VERILOG_FILES       = $(shell sed 's|^|$(CFE_ROOT)/|' $(CFE_ROOT)/rtl/cfe_ifu.f) $(CFE_ROOT)/syn/cfe_ifu_small.sv
 export SDC_FILE            = $(CFE_ROOT)/syn/constraints.sdc
+
+# Unit runs at the reduced size
+ifneq ($(DESIGN_NAME),cfe_ifu_small)
+export VERILOG_TOP_PARAMS  = Cfg cfe_pkg::CfeSmallCfg
+endif
+
+# SYNTHESIS
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
+
+# The microcode ROM tables become read-only memories of up to 512 x 38 bits in
+# Yosys and map to logic, so the limit is raised to that size. Writable arrays
+# over 4,096 bits go to macros and still fail the check.
+export SYNTH_MEMORY_MAX_BITS = 19456
+
+# CORNERS
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 export CORE_UTILIZATION   ?= 40
