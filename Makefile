@@ -108,13 +108,14 @@ synth-sta:
 	grep -qx 'result pass' $(SYNTH_DIR)/summary.txt
 
 # LAYOUT (outside CI)
-PNR_DESIGNS ?= cfe_ifu_small
+PNR_DESIGNS ?= cfe_predecode cfe_dirp cfe_useq cfe_rasind cfe_ftq cfe_nfp cfe_patch \
+               cfe_decode cfe_uop_queue cfe_icache cfe_uop_cache
 PNR_TARGET  ?= finish
 PNR_CORES   ?= 4
 PNR_FLOW    := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
                CFE_ROOT=$(abspath .) WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(PNR_CORES)
 
-# Every design is run before the verdict, so one failure does not hide the others.
+# Every design runs before the verdict to avoid one failure hiding the others.
 pnr:
 	mkdir -p $(BUILD)/pnr
 	status=0; \

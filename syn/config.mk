@@ -32,6 +32,11 @@ export GDS_ALLOW_EMPTY     = fake.*
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
 
+# TIMING REPAIR
+export CFE_HOLD_BUFFER_PERCENT ?= 100
+export PRE_CTS_TCL          = $(CFE_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(CFE_ROOT)/syn/pnr_hold.tcl
+
 # RAM macros of the full and reduced sizes
 CFE_MACROS                 = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeregfile_64x64
 export ADDITIONAL_LEFS     = $(foreach m,$(CFE_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
