@@ -16,8 +16,8 @@ export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
 
 # The microcode ROM tables become read-only memories of up to 512 x 38 bits in
-# Yosys and map to logic, so the limit is raised to that size. Writable arrays
-# over 4,096 bits go to macros and still fail the check.
+# Yosys and map to logic, so the limit is raised to that size. The RAM wrappers
+# put every writable array over 4,096 bits in macros.
 export SYNTH_MEMORY_MAX_BITS = 19456
 
 # CORNERS
@@ -34,6 +34,10 @@ export PLACE_DENSITY      ?= 0.60
 
 # TIMING REPAIR
 export CFE_HOLD_BUFFER_PERCENT ?= 100
+
+# Hold is repaired on estimated parasitics, and the detailed routes can take a few
+# picoseconds off the fast-corner hold slack, so the repair leaves 15 ps to spare.
+export HOLD_SLACK_MARGIN  ?= 15
 export PRE_CTS_TCL          = $(CFE_ROOT)/syn/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(CFE_ROOT)/syn/pnr_hold.tcl
 

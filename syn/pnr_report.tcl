@@ -106,7 +106,7 @@ foreach corner $::env(CORNERS) {
     if { ![string is double -strict $wns] || ![string is double -strict $tns] } {
       fail "no $check slack at corner $corner"
     }
-    lappend rows [format "  %-3s %-6s WNS %10.1f ps  TNS %12.1f ps" $corner $check $wns $tns]
+    lappend rows [format "  %-3s %-6s worst %10.1f ps  TNS %12.1f ps" $corner $check $wns $tns]
     if { $wns < 0 } {
       set ok 0
       sta::redirect_file_append_begin $paths_file
