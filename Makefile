@@ -108,25 +108,39 @@ synth-sta:
 	grep -qx 'result pass' $(SYNTH_DIR)/summary.txt
 
 # LAYOUT (outside CI)
-PNR_DESIGNS ?= cfe_predecode cfe_dirp cfe_useq cfe_rasind cfe_ftq cfe_nfp cfe_patch \
-               cfe_decode cfe_uop_queue cfe_icache cfe_uop_cache
-PNR_TARGET  ?= finish
-PNR_CORES   ?= 4
-PNR_FLOW    := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-               CFE_ROOT=$(abspath .) WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(PNR_CORES)
+PNR_DESIGNS   ?= cfe_predecode cfe_useq cfe_rasind cfe_ftq cfe_nfp cfe_patch cfe_decode \
+                 cfe_uop_queue cfe_icache cfe_uop_cache cfe_dirp
+PNR_TARGET    ?= finish
+PNR_CORES     ?= 4
+PNR_MAX_CELLS ?= 40000
+PNR_FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+                 CFE_ROOT=$(abspath .) WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(PNR_CORES)
+PNR_REPORTS   := $(BUILD)/pnr/reports/asap7
 
-# Every design runs before the verdict to avoid one failure hiding the others.
+# A unit over PNR_MAX_CELLS after synthesis is not laid out, because 60,000 cells
+# take about 18 GB in the router. Every design runs before the verdict to avoid
+# one failure hiding the others.
 pnr:
 	mkdir -p $(BUILD)/pnr
-	status=0; \
+	status=0; laid_out=; \
 	for design in $(PNR_DESIGNS); do \
-	  $(PNR_FLOW) DESIGN_NAME=$$design $(PNR_TARGET) || status=1; \
+	  $(PNR_FLOW) DESIGN_NAME=$$design synth || { status=1; continue; }; \
+	  cells=$$(awk '$$NF == "cells" { print $$1 }' $(PNR_REPORTS)/$$design/base/synth_stat.txt); \
+	  if ! [ "$$cells" -gt 0 ] 2>/dev/null; then \
+	    echo "design $$design: no cell count in synth_stat.txt"; status=1; \
+	  elif [ $$cells -gt $(PNR_MAX_CELLS) ]; then \
+	    echo "design $$design: $$cells cells, over $(PNR_MAX_CELLS), not laid out"; status=1; \
+	  elif $(PNR_FLOW) DESIGN_NAME=$$design $(PNR_TARGET); then \
+	    laid_out="$$laid_out $$design"; \
+	  else \
+	    status=1; \
+	  fi; \
 	done; \
 	if [ "$(PNR_TARGET)" = finish ]; then \
-	  for design in $(PNR_DESIGNS); do \
+	  for design in $$laid_out; do \
 	    $(PNR_FLOW) DESIGN_NAME=$$design run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
 	      RUN_LOG_NAME_STEM=cfe_report > /dev/null || status=1; \
-	    cat $(BUILD)/pnr/reports/asap7/$$design/base/cfe_summary.txt || \
+	    cat $(PNR_REPORTS)/$$design/base/cfe_summary.txt || \
 	      { status=1; tail -n 20 $(BUILD)/pnr/logs/asap7/$$design/base/cfe_report.log; }; \
 	  done; \
 	fi; \
