@@ -66,9 +66,8 @@ One unit can still be synthesized alone by naming it as the top, for example
 ``make synth TOP=cfe_nfp BUILD=build/synth/unit_nfp``. Its submodule instances then
 become the units, and its ports get the port budgets of ``syn/constraints.sdc``.
 
-``make pnr`` runs the stock OpenROAD flow on ``syn/config.mk`` with the reduced-size
-wrapper ``cfe_ifu_small`` (``CfeSmallCfg``), with its results under ``build/pnr``. It is
-not part of CI.
+``make pnr`` lays the units out at the reduced size (see Layout below). It is not
+part of CI.
 
 Mapping
 -------
@@ -374,11 +373,116 @@ Failing paths
 * Micro-op cache fill buffer, ``asm_q`` (-34.4 ps, 69 levels), from the FTQ's
   ``cptr_q`` through the micro-op queue's ready and decode.
 
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow (ORFS, platform asap7) from
+``syn/config.mk`` and ``syn/constraints.sdc``. The reduced-size wrapper
+``cfe_ifu_small`` is past 40,000 cells, as its direction predictor alone has 76,154,
+so the units are laid out one by one. Each run takes the unit
+module as ``DESIGN_NAME`` and sets its ``Cfg`` parameter to ``CfeSmallCfg`` through the
+flow's ``VERILOG_TOP_PARAMS``. Every unit port gets the port budgets of the SDC, a
+third of the cycle as the maximum delay and 40 ps as the minimum. Paths that cross
+units are therefore timed by ``make synth`` only.
+
+* ``make pnr`` lays out the units of ``PNR_DESIGNS`` in turn, smallest first. A unit
+  with more than ``PNR_MAX_CELLS`` (40,000) cells after synthesis is not laid out
+  and fails the target, because 60,000 cells take about 18 GB in the router.
+* ``make pnr PNR_DESIGNS=cfe_ftq`` lays out one unit, and ``PNR_DESIGNS=cfe_ifu_small``
+  takes the whole wrapper.
+* ``make pnr PNR_TARGET=synth`` stops every run after the flow's synthesis.
+* ``PNR_CORES`` (default 4) sets the threads of the flow.
+
+The flow writes its logs, reports and results under ``build/pnr/*/asap7/UNIT/base``.
+When every unit has run, ``syn/pnr_report.tcl`` is run in OpenROAD for each of them.
+It loads the final database with its extracted parasitics and writes the cells,
+macros, area, routed nets, router DRC count, and the setup and hold worst slack and
+TNS at the WC and BC corners to ``cfe_summary.txt`` in the unit's report folder,
+which the target prints. The DRC count is read from the router's report and must
+match the last count in the router's log. Only nets with two or more pins count as
+nets to route. The target fails after the last unit on a missing file, a line of
+the DRC report it cannot parse, an unrouted net, a DRC violation or negative slack.
+The worst paths of a failing check are written to ``cfe_failing_paths.rpt``.
+
+Flow settings
+~~~~~~~~~~~~~
+
+Three settings differ from the flow's defaults:
+
+* ``SYNTH_MEMORY_MAX_BITS`` is 19,456. Yosys turns the four case tables of the
+  microcode ROM into read-only memories of up to 512 x 38 bits, which map to logic.
+  The RAM wrappers put every writable array over 4,096 bits in macros.
+* Timing repair may add hold buffers up to the instance count instead of 20 % of it
+  (``syn/pnr_hold.tcl``, run before CTS and global routing). Every data input
+  reaches its flops with the 40 ps minimum delay against a propagated clock tree
+  of 100 to 170 ps, so hold repair puts a chain of buffers on most input bits. The
+  pre-decoder needed 3,605 of them, and the default limit stopped at 2,474.
+* ``HOLD_SLACK_MARGIN`` is 15 ps, because hold is repaired on estimated parasitics
+  and the detailed routes can take a few picoseconds off the fast-corner slack.
+
+Results
+~~~~~~~
+
+Figures are from ``make pnr`` on the RTL as it stands, on a machine shared with other
+jobs. Cells are standard cells after layout, hold buffers included, and the area
+is their own area without the macros. Slack is the worst slack in ps, with the TNS
+after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (synthesis / layout)
+     - Macros
+     - Area (um²)
+     - Routed nets
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Run time
+   * - ``cfe_predecode``, first run
+     - 11,251 / 15,332
+     - 0
+     - 1,665.7
+     - 15,674 of 15,674
+     - 0
+     - +182.7 / 0
+     - +58.5 / 0
+     - +870.6 / 0
+     - -1.4 / -3.1
+     - 82 min
+
+The first run of the pre-decoder repaired hold without a margin and ends 1.4 ps
+short at the fast corner. The failing paths are flop to flop inside the unit, with
+the 60 ps clock uncertainty on the hold check:
+
+* ``s1_cti_q[13]`` to ``slot_wb_o[13]`` through one AND4 gate (-1.4 ps),
+* ``carry_end_q[1]`` to itself through an OA21 and an AO31 gate (-0.7 ps).
+
+These are not RTL faults. We added the 15 ps hold margin for them and laid the
+pre-decoder out again from CTS. That run inserted 4,736 hold buffers at CTS and
+left +15.0 ps of hold slack after global routing, and it was still in detailed
+routing when this table was written. Its figures will be in ``cfe_summary.txt``
+once ``make pnr`` has run the report.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+* ``cfe_dirp`` has 76,154 cells after the flow's synthesis at the reduced size,
+  over ``PNR_MAX_CELLS``. At this size its tagged tables, bimodal table and
+  checkpoint and metadata RAMs are under 4,096 bits and stay in flops.
+* ``cfe_useq``, ``cfe_rasind``, ``cfe_ftq``, ``cfe_nfp``, ``cfe_patch``, ``cfe_decode``,
+  ``cfe_uop_queue``, ``cfe_icache`` and ``cfe_uop_cache`` were not reached in the time.
+  ``PNR_DESIGNS`` lists them by their full-size cell counts from ``make synth``,
+  smallest first, and their reduced-size counts are not known yet.
+* The whole wrapper ``cfe_ifu_small``. Its synthesis in the flow passed the memory
+  check but had not finished ABC mapping after two hours.
+
 What was not run
 ----------------
 
-* Place and route (``make pnr``). The flow's synthesis step accepted the
-  reduced-size design with its macros (no memory over 4,096 bits left), and the
-  run was stopped there.
+* Layout of the units under Units not laid out.
 * The fast corner, hold timing and reset recovery.
 * The flow's complete ABC script at full size.
