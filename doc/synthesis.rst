@@ -453,6 +453,17 @@ after it.
      - +870.6 / 0
      - -1.4 / -3.1
      - 82 min
+   * - ``cfe_predecode``, with the hold margin
+     - 11,251 / 16,461
+     - 0
+     - 1,748.0
+     - 16,803 of 16,803
+     - 0
+     - +166.9 / 0
+     - +92.1 / 0
+     - +846.5 / 0
+     - +13.5 / 0
+     - 39 min
 
 The first run of the pre-decoder repaired hold without a margin and ends 1.4 ps
 short at the fast corner. The failing paths are flop to flop inside the unit, with
@@ -462,10 +473,10 @@ the 60 ps clock uncertainty on the hold check:
 * ``carry_end_q[1]`` to itself through an OA21 and an AO31 gate (-0.7 ps).
 
 These are not RTL faults. We added the 15 ps hold margin for them and laid the
-pre-decoder out again from CTS. That run inserted 4,736 hold buffers at CTS and
-left +15.0 ps of hold slack after global routing, and it was still in detailed
-routing when this table was written. Its figures will be in ``cfe_summary.txt``
-once ``make pnr`` has run the report.
+pre-decoder out again from CTS, with 4,736 hold buffers. That run passes every
+check. Its run time adds the synthesis and placement of the first run (10 min) to
+its own 29 min, and the first run routed while the machine was more heavily
+loaded.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
