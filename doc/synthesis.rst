@@ -377,9 +377,9 @@ Layout
 ------
 
 ``make pnr`` runs the stock OpenROAD flow (ORFS, platform asap7) from
-``syn/config.mk`` and ``syn/constraints.sdc``. The reduced-size wrapper
-``cfe_ifu_small`` is past 40,000 cells, as its direction predictor alone has 76,154,
-so the units are laid out one by one. Each run takes the unit
+``syn/config.mk`` and ``syn/constraints.sdc``. The flow's synthesis of the
+reduced-size wrapper ``cfe_ifu_small`` gives 589,294 cells and 36 macros, far past
+40,000 cells, so the units are laid out one by one. Each run takes the unit
 module as ``DESIGN_NAME`` and sets its ``Cfg`` parameter to ``CfeSmallCfg`` through the
 flow's ``VERILOG_TOP_PARAMS``. Every unit port gets the port budgets of the SDC, a
 third of the cycle as the maximum delay and 40 ps as the minimum. Paths that cross
@@ -484,12 +484,14 @@ Units not laid out
 * ``cfe_dirp`` has 76,154 cells after the flow's synthesis at the reduced size,
   over ``PNR_MAX_CELLS``. At this size its tagged tables, bimodal table and
   checkpoint and metadata RAMs are under 4,096 bits and stay in flops.
-* ``cfe_useq``, ``cfe_rasind``, ``cfe_ftq``, ``cfe_nfp``, ``cfe_patch``, ``cfe_decode``,
+* ``cfe_useq`` (17,413 cells after synthesis) was still being laid out when these
+  notes were written.
+* ``cfe_rasind``, ``cfe_ftq``, ``cfe_nfp``, ``cfe_patch``, ``cfe_decode``,
   ``cfe_uop_queue``, ``cfe_icache`` and ``cfe_uop_cache`` were not reached in the time.
   ``PNR_DESIGNS`` lists them by their full-size cell counts from ``make synth``,
   smallest first, and their reduced-size counts are not known yet.
-* The whole wrapper ``cfe_ifu_small``. Its synthesis in the flow passed the memory
-  check but had not finished ABC mapping after two hours.
+* The whole wrapper ``cfe_ifu_small`` (589,294 cells). Its synthesis in the flow
+  took 113 min, most of it in ABC.
 
 What was not run
 ----------------
