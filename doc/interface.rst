@@ -494,7 +494,8 @@ count what rename took. ``pred`` counts P2 overrides, FTQ-full cycles, pre-decod
 redirects and back-end mispredicts; ``ic`` data-way reads, demand misses,
 prefetches, ITLB misses and way mispredicts; ``uc`` micro-op cache hits, misses,
 fills and back-invalidations; ``uq`` the micro-ops written from each source and the
-stream mode; ``seq`` patch hits and commits.
+stream mode; ``seq`` patch hits and patch swaps. A swap is counted in the cycle the
+images swap, not in the cycle of the ``COMMIT`` write.
 
 Reset
 -----

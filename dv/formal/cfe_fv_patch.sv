@@ -65,6 +65,7 @@ module cfe_fv_patch
       .idle_o           (seq_idle),
       .gen_i            (gen),
       .commit_pending_i (commit_pending),
+      .patch_swap_i     (patch_swap),
       .events_o         (seq_events),
       .cam_addr_o       (cam_addr),
       .cam_result_i     (cam_result),

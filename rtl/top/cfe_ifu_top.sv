@@ -476,6 +476,7 @@ module cfe_ifu_top
       .idle_o           (seq_idle),
       .gen_i            (gen),
       .commit_pending_i (commit_pending),
+      .patch_swap_i     (patch_swap),
       .events_o         (seq_events),
       .cam_addr_o       (ucode_cam_addr),
       .cam_result_i     (ucode_cam_result),

@@ -21,6 +21,7 @@ module cfe_useq
     output logic                                         idle_o,
     input  logic            [   GenW-1:0]                gen_i,
     input  logic                                         commit_pending_i,
+    input  logic                                         patch_swap_i,
     output cfe_seq_events_t                              events_o,
     output logic            [UcBanks-1:0][   UaddrW-1:0] cam_addr_o,
     input  cfe_cam_result_t [UcBanks-1:0]                cam_result_i,
@@ -224,9 +225,11 @@ module cfe_useq
   logic                    q1_advance;
   logic                    q1_free;
 
+  // An empty Q2 is not refilled while a carry waits on the port, because the new
+  // beat would change the group on offer, either its spare lanes or its length.
   assign q2_last_beat = (q2_ptr_q + TotalW'(SeqLanes)) >= q2_total_q;
   assign q2_fire      = seq_valid_o && seq_ready_i && !flush_i.valid && !redirect_i.valid;
-  assign q2_accept    = !q2_valid_q || q2_group_done;
+  assign q2_accept    = q2_group_done || (!q2_valid_q && (seq_ready_i || !seq_valid_o));
   assign q1_advance   = q1_valid_q && q2_accept;
   assign q1_free      = !q1_valid_q || q1_advance;
 
@@ -646,18 +649,8 @@ module cfe_useq
   assign idle_o = !run_q && !q1_valid_q && !q2_valid_q && carry_count_q == '0;
 
   // EVENTS
-  logic [GenW-1:0] gen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_q <= '0;
-    end else begin
-      gen_q <= gen_i;
-    end
-  end
-
   assign events_o.patch_hit = q0_issue && q0_hit;
-  assign events_o.commit    = gen_q != gen_i;
+  assign events_o.commit    = patch_swap_i;
 
   // Only the valid bits and kinds of the redirect and flush are used here
   logic unused_inputs;

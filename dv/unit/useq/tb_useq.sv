@@ -75,6 +75,7 @@ module tb_useq;
       .idle_o           (idle),
       .gen_i            (gen),
       .commit_pending_i (commit_pending),
+      .patch_swap_i     (patch_swap),
       .events_o         (events),
       .cam_addr_o       (cam_addr),
       .cam_result_i     (cam_result),
