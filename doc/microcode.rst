@@ -338,7 +338,9 @@ at 4 per cycle. It packs across group boundaries. Lanes are filled first from a
 carry of up to 3 micro-ops left by the previous beat, then from the current
 beat, and what does not fit 4 lanes stays in the carry. A part-filled group is
 sent only for the routine's last micro-ops, or when a 4-word group waits in Q1
-behind it. Two routines never share a group.
+behind it. Two routines never share a group. While rename holds back a group, an
+empty Q2 is not refilled from Q1, because the new beat would change the group on
+offer.
 
 With rename ready and the next start waiting, routines therefore follow each
 other with no dead cycle, and an unpatched routine of ``n`` micro-ops leaves
@@ -377,6 +379,9 @@ through these ports (types from ``cfe_ucode_pkg``):
    * - ``pram_rdata[4]``
      - patch unit to sequencer, next cycle
      - the rows read, held until the next read of that bank
+   * - ``patch_swap``
+     - patch unit to sequencer, same cycle
+     - the images swap at the end of this cycle, counted as a commit event
 
 Measured cost
 ~~~~~~~~~~~~~
