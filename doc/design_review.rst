@@ -202,3 +202,43 @@ design and has its test.
      - high
      - The carried end applies only to the next FTQ entry.
      - ``redirects_rand_s3``
+   * - A fill 15 epoch steps old moves to the write entry in a cycle with
+       another step. The write entry neither adds that step nor ages while it
+       waits, so the wrapped epoch matches and the fill is written.
+     - high
+     - The write entry takes the step of the hand-over cycle and counts every
+       step while it waits.
+     - ``uop_cache`` proof (``a_uc_no_stale_fill``), ``dir_fill_age`` in
+       ``unit-uop_cache``
+   * - A patch flush after a commit boundary that fell just before an
+       unstarted routine's placeholder leaves the queue waiting for sequencer
+       groups, so nothing is written again.
+     - high
+     - Every fetch-side flush ends the queue's wait for the routine and drops a
+       held start (rule 10 of the pipeline model).
+     - ``unit_uop_cache_routine_flush``
+   * - Rename holds a group of the sequencer that is only the carry of a
+       routine's end. Q1 moves into the empty Q2, and the group on offer
+       changes while it is held.
+     - high
+     - An empty Q2 is refilled only when the offered group is taken.
+     - ``commit_redirect_mix``, ``stall_bursts_detour_mix``; assertion
+       ``a_hold`` in the sequencer
+   * - The commit event of a patch swap reaches ``events_o`` a cycle later than
+       the interface gives.
+     - low
+     - The event is taken from the swap itself and registered once at the top.
+     - ``commit_redirect_swap_cycle``
+   * - After an override, P0 looks up the next blocks of one window under one
+       history, and the tagged tables index by window, so the blocks share one
+       entry and a patterned branch is never learned.
+     - medium
+     - The block's start slot enters the tagged table row index.
+     - ``branch_pattern_fast``
+   * - The history push and the repair shared one fold shift, which put the
+       four-branch walk of P2 in front of the tagged table index and every
+       speculative update (-442 ps at full size).
+     - medium
+     - The push and the repair have shift paths of their own, and the return
+       stack push is written a cycle after P2 with a read bypass.
+     - ``make synth``; ``unit-dirp``, ``ras_overflow_fast``
