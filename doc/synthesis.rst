@@ -217,15 +217,22 @@ in flops.
 Results
 -------
 
-Figures are from ``make synth`` at full size on the RTL as it stands. The run
-shared the machine with other jobs. Its Yosys runs took 19 minutes at
-``SYNTH_JOBS=3``, the micro-op cache ending last, and OpenSTA 5 minutes. The run
-before the predictor and fill buffer changes below gave a worst slack of -442.2 ps,
-a total of -2,757,415.4 ps and 8,993 failing end points. The earlier flow, one
-Yosys process for the whole design, reported a worst slack of -776.2 ps on the RTL
-before this work. The first run of the current flow on that RTL gave -755.1 ps,
-1,825 combinational paths from an input to an output, and a worst path from
-``csr_i`` through the micro-op cache into the FTQ.
+Figures are from ``make synth`` at full size on the RTL as it stands, run on a copy
+of the tree at ``SYNTH_JOBS=3`` on a machine shared with other jobs. The design
+misses the clock by 60.5 ps. Both failing groups of end points lie on one path,
+from the FTQ's write pointer through the micro-op queue's ready and the micro-op
+cache's stream into the FTQ's held pre-decode redirect (``pd_held_q``, -60.5 ps,
+71 levels) and the stream compaction register (``carry_q``, -31.2 ps, 68 levels).
+About 1,100 ps of the path lies inside the queue.
+
+The run before the redirect latency changes (first lookup from the restart
+address, kept head of a pre-decode redirect), the queue store behind the RAM
+wrappers and the tagged table index change met timing with +46.2 ps, no failing
+end point and 794,329 cells. On that run the same path had +106.4 ps at
+``pd_held_q``. The run before the predictor and fill buffer changes below gave
+-442.2 ps, a total of -2,757,415.4 ps and 8,993 failing end points. The earlier
+flow, one Yosys process for the whole design, reported -776.2 ps on the RTL before
+this work.
 
 .. list-table::
    :header-rows: 1
@@ -238,94 +245,94 @@ before this work. The first run of the current flow on that RTL gave -755.1 ps,
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 296,102
-     - 22,291
+     - 297,708
+     - 22,308
      - 48
-     - +127.9
+     - -31.2
+     - -3,556.5
+     - 498
+   * - ``u_ftq``
+     - 74,312
+     - 7,956
      - 0
-     - 0
+     - -60.5
+     - -2,123.8
+     - 64
    * - ``u_uop_queue``
-     - 109,037
-     - 11,593
+     - 121,422
+     - 15,225
      - 0
-     - +711.6
+     - +587.9
      - 0
      - 0
    * - ``u_icache``
      - 82,214
      - 13,021
      - 16
-     - +764.5
-     - 0
-     - 0
-   * - ``u_ftq``
-     - 72,555
-     - 7,892
-     - 0
-     - +106.4
+     - +733.6
      - 0
      - 0
    * - ``u_nfp``
-     - 56,370
+     - 55,287
      - 5,977
      - 21
-     - +459.6
+     - +405.0
      - 0
      - 0
    * - ``u_rasind``
-     - 48,815
+     - 48,816
      - 8,325
      - 4
-     - +418.4
+     - +350.4
      - 0
      - 0
    * - ``u_decode``
-     - 42,765
+     - 42,940
      - 4,622
      - 0
-     - +695.0
+     - +652.3
      - 0
      - 0
    * - ``u_patch``
      - 31,242
      - 4,344
      - 8
-     - +821.8
+     - +878.0
      - 0
      - 0
    * - ``u_dirp``
-     - 27,030
+     - 27,002
      - 2,045
      - 26
-     - +403.6
+     - +277.1
      - 0
      - 0
    * - ``u_useq``
-     - 16,143
+     - 16,154
      - 1,570
      - 0
-     - +624.1
+     - +716.2
      - 0
      - 0
    * - ``u_predecode``
-     - 11,974
-     - 855
+     - 12,703
+     - 856
      - 0
-     - +1,167.5
+     - +1,186.8
      - 0
      - 0
    * - ``u_dec_clk_gate``
      - 3
      - 0
      - 0
-     - +46.2
+     - 0.0
      - 0
      - 0
    * - top-level logic
-     - 79
+     - 81
      - 38
      - 0
-     - +509.5
+     - +484.4
      - 0
      - 0
    * - outputs (``ports``)
@@ -336,20 +343,22 @@ before this work. The first run of the current flow on that RTL gave -755.1 ps,
      - 0
      - 0
    * - whole design
-     - 794,329
-     - 82,573
+     - 809,884
+     - 86,287
      - 123
-     - +46.2
-     - 0
-     - 0
+     - -60.5
+     - -5,680.3
+     - 562
 
 Cells are standard cells only, macros are counted apart. There is no
-combinational path from an input to an output, and no end point fails.
+combinational path from an input to an output.
 
 Against the first run, the micro-op queue went from 181,678 to 109,037 cells and
 from 14,049 to 11,593 flops (banked storage of compact micro-ops, no array over
 1,016 bits), and the micro-op cache from 72 to 48 macros (compact micro-ops in the
-data ways, 123 bits instead of 219).
+data ways, 123 bits instead of 219). Reading the queue store through the RAM
+wrappers a cycle ahead then added the read registers, the write-first copies and
+a copy of the record before the head (121,422 cells and 15,225 flops).
 
 Paths fixed since the first run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -395,15 +404,16 @@ predictor (``smoke``, ``random_*`` and ``redirects_*`` of ``call_heavy``,
 and the ``rate_loop_*`` tests among them) report the same cycle counts and TARGET
 lines as before.
 
-Paths with the least slack
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Failing paths
+~~~~~~~~~~~~~
 
-* Decode clock gate enable (+46.2 ps, 27 levels), from pre-decode's
-  ``s1_starts_q`` through decode and the micro-op queue into the gate's latch.
-* FTQ ``pd_held_q`` (+106.4 ps, 69 levels), from the FTQ's ``wptr_o`` through the
-  micro-op queue and the micro-op cache.
-* Micro-op cache stream compaction ``carry_q`` (+127.9 ps, 67 levels), from the
-  same start through the micro-op queue.
+* FTQ ``pd_held_q`` (-60.5 ps, 71 levels) and micro-op cache stream compaction
+  ``carry_q`` (-31.2 ps, 68 levels), both from the FTQ's ``wptr_o`` through the
+  micro-op queue's ready. The next step is a ready of the queue computed from
+  flops (a registered free count with one cycle of margin), so that the queue adds
+  no logic between the FTQ and the micro-op cache.
+* The decode clock gate's enable latch ends with 0.0 ps, from pre-decode's
+  ``s1_starts_q`` through decode and the queue.
 
 Layout
 ------
