@@ -15,82 +15,91 @@ Missed targets
    * - Target
      - Best figure
      - Reason
-   * - Target 2, micro-op cache hit: at most 9 cycles from redirect to first
-       micro-op
-     - worst 10 on plain, straddler and microcoded targets and 13 on a
-       patched target, mean 6.0 to 9.7 (``make test``, ``latency_*``)
-     - The FTQ offers the first block after a redirect from P1, and the tags
-       are compared a cycle after the block is accepted. A P2 override right
-       after the redirect flushes the first block. Starting the lookup from
-       the redirect target needs the back-end flush in the redirect's own
-       cycle, which changes the flush contract of every fetch-side unit, and
-       keeping an overridden block's micro-ops needs a partial flush. Neither
-       has been attempted.
-   * - Target 2, instruction cache hit: at most 13 cycles
-     - worst 17 to 18 on plain targets and 16 on a microcoded target, mean
-       10.0 to 13.3 (``make test``, ``latency_*``)
-     - The causes above, and a pre-decode redirect on the target block runs the
-       whole path again. Pre-decode and micro-op cache redirects now act from a
-       register, for timing, which added one cycle to this path. The sequencer
-       start now leaves from the decode 2 registers, which adds one cycle to a
-       microcoded target on this path. The testbench groups these samples by
-       the micro-op cache lookup, so an instruction cache miss can fall in this
-       group.
    * - Count loops at 4 micro-ops per cycle
-     - segment load routine 7.1 micro-ops in 3.6 cycles, whole-register move
-       4.9 in 2.0 cycles after the previous instruction, against 2.5 and 1.5
+     - segment load routine 7.1 micro-ops in 3.7 cycles, whole-register move
+       4.9 in 2.9 cycles after the previous instruction, against 2.5 and 1.5
        (``make test``, ``routine_rate_*``)
      - The sequencer hands each routine out in ceil(n/4) consecutive cycles
-       (``make unit-useq``, 200 back-to-back routines). The queue keeps a
-       routine hidden until its last micro-op is written, so that a flush can
-       roll it back, and its output is 8 wide, so a 9-micro-op routine reaches
-       rename one cycle late. The first instances after a loop entry wait on
-       fetch and raise the mean.
+       (``make unit-useq``, and 0 of 50 instances late in both tests). The
+       queue keeps a routine hidden until its last micro-op is written, so
+       that a flush can roll it back, and its output is 8 wide, so a
+       9-micro-op routine reaches rename one cycle late. The first instances
+       after a loop entry wait on fetch and raise the mean. The
+       whole-register move took 2.0 cycles before the redirect latency work
+       (kept head of a pre-decode redirect, early lookup) and 2.9 after it.
+       The cause of that rise has not been found.
    * - Timing at 3,125 ps, slow corner, full size
-     - worst -442.2 ps, total -2,757,415 ps, 8,993 failing end points
+     - worst -60.5 ps, total -5,680.3 ps, 562 failing end points
        (``make synth``)
-     - The return stack (-442.2 ps) and the global history (-340.6 ps) are
-       written at the end of a path from the BTB read at P2 through the walk
-       over a window's four branches, the direction predictor, the final
-       prediction and the FTQ. The walk grew when a second BTB entry per window
-       was added, and no fix of it has been tried. The micro-BTB update
-       (-4.9 ps) lies on the same path, and the micro-op cache fill buffer
-       (-34.4 ps) is reached from the FTQ through the queue's ready and decode.
-       Two rounds of fixes so far took the design from -755.1 ps with 1,825
-       input-to-output paths to the figure here with none, and every other unit
-       passes.
+     - The path runs from the FTQ's write pointer through the micro-op
+       queue's ready and the micro-op cache's stream into the FTQ's held
+       pre-decode redirect (-60.5 ps) and the stream compaction register
+       (-31.2 ps). It grew with the redirect latency work and the queue store
+       behind the RAM wrappers. The run before those changes met timing with
+       +46.2 ps. A ready of the queue from flops has not been tried yet.
+   * - Layout at the slow and fast corners
+     - only ``cfe_predecode`` laid out: every net routed, no DRC, setup +166.9
+       and hold +92.1 ps at WC, setup +846.5 and hold +13.5 ps at BC
+       (``make pnr``)
+     - The reduced-size wrapper synthesizes to 589,294 cells in the flow, so
+       the units are laid out one by one at the reduced size. The direction
+       predictor is 76,154 cells at that size, over the 40,000-cell limit of
+       the target, and the other units were not reached in the time of the
+       run. ``make pnr`` therefore fails.
 
 Failing tests
 -------------
+
+- ``make gate-test`` (outside CI): the gate-level smoke test on the
+  reduced-size netlist delivers the wrong-path instruction behind the first
+  direct jump that the predictors do not know (cycle 139 on ``loop_alu``,
+  where the RTL of the same size passes in 3,410 cycles). Verilator could not
+  build the whole netlist in the memory of this machine, so each unit is a
+  library of its own. The decoder runs on the gated clock, and the cause,
+  the netlist or an ordering race between the libraries, is not isolated.
+- ``commit_redirect`` on seed 102, which is not in the test list, ends with
+  only 4 of 16 fence.i redirects meeting a pending commit. The old and the
+  fixed sequencer give the same counts, so this looks like a limit of that
+  seed's stimulus.
 
 No test in ``make test`` or ``make coverage`` fails.
 
 Features not complete
 ---------------------
 
-- The cover points for a mispredict, a fence.i and an sfence.vma while a patch
-  commit is pending are hit only 2 to 4 times each, on two fixed seeds
-  (``make coverage``), so a change of timing can lose them.
-- ``make formal`` proves the micro-op queue, the FTQ and the instruction cache
-  miss registers. The micro-op cache (no valid way names an invalidated line, no
-  fill from an invalidated line) and the patch commit (no routine from two
-  generations, swap only at a drained boundary) have no proof. They are checked
-  in every top-level test by the bound assertions ``a_uc_subset_of_ic``,
-  ``a_swap_at_boundary``, ``a_boundary_drained`` and ``a_one_generation``.
-- ``make pnr`` and the gate-level checks have not been run.
+- Layout and the gate-level test, above. The reset-from-X check of the
+  netlist passes (``make gate-xstart``).
+- ``make formal`` proves the micro-op queue, the FTQ, the instruction cache
+  miss registers, the micro-op cache arrays and fill buffer, and the patch
+  commit. The lookup side of the micro-op cache has no proof, and the front
+  end's epoch age count is an assumption of the micro-op cache proof. The
+  queue, FTQ and miss register proofs are bounded (7, 12 and 20 cycles).
 
 Weaknesses found
 ----------------
 
-- Four mutants survive their unit test (rows 20, 21, 22 and 34 of
-  ``dv/mutants/mutants.tsv``, ``make mutants``). Each looks equivalent by
-  reading, for the reason given in ``dv/mutants/known_survivors.txt``, but none
-  has been proved equivalent with eqy, and the table's two waivers are already
-  taken. Row 20 was killed by a test of the prediction side before the FTQ
-  redirect was registered, and survives the merged design.
+- Target 2 is met with no margin: worst 9 of 9 cycles on a micro-op cache hit
+  and 13 of 13 for a microcoded target on the instruction cache path. The
+  instruction cache path gets only 1 to 28 samples per test. An override of
+  the first block after a redirect still flushes it, and the second block
+  after a back-end redirect waits for its P2, which costs about 0.4% on
+  ``rate_loop_alu``.
+- In a redirect cycle, pre-decode offers a kept head only if decode takes it,
+  so ``inst_valid_o`` depends on decode's registered ready in that cycle.
+- Rows 21, 22 and 34 of the mutant table are proved equivalent rather than
+  killed, each by a miter of the unit against its faulty copy from the same
+  all-zero start (rows 22 and 34 at the small size). Row 22's proof takes
+  about 28 minutes, so ``make mutants`` and the CI run are well over their
+  half-hour aim.
 - The single-instruction decoder gave one mutant row instead of two, because
   the draw script takes half of each draw from control lines and that file has
   none.
+- Ageing a fill while it waits in the write entry is checked only by the
+  micro-op cache proof and ``a_no_worn_fill``. A fill waits there for one
+  cycle, and any epoch step in that cycle already fails the epoch check, so no
+  stimulus shows that part alone.
+- A sequencer group held by rename could grow when a 4-word group waited in
+  Q1 (found by reading). The fix covers it, but no test reaches that case.
 - The queue holds 16 block records, so a long run of windows with one or two
   micro-ops each keeps it below 64 entries. No test measures this.
 - The FTQ relies on commits moving forward (a rule of the interface) and on
@@ -99,8 +108,11 @@ Weaknesses found
   a run with free inputs breaks the pointer order without them.
 - The return stack checkpoints its top pointer and top entry only, so a wrong
   path that pops twice and pushes can corrupt the entry below the restored top.
-  ``ras_overflow_fast`` counts 13 returns to a wrong target against 19 for a
-  plain 32-entry stack.
+  ``ras_overflow_fast`` stays within the count of a plain 32-entry stack.
+- The loop predictor's P0 lookup takes the matching entry with the lowest
+  entry index, not the lowest slot, so a block in front of two tracked loop
+  branches of one window can follow the later one (found by reading, not seen
+  in a test).
 - ``shared_window`` runs at about 1.4 micro-ops per cycle, because a return
   right behind its call sees a stale return stack top at P0 and is overridden
   at P2 on every pass.
@@ -108,5 +120,6 @@ Weaknesses found
   miss's window leaves only after the whole line has arrived.
 - The reference model cannot see decode group boundaries, so it accepts an
   eligible pair fused or unfused.
-- The queue counterexample of the coherence model (rule 10) has no directed
-  test of its own. The random queue test commits with the patch flush.
+- The 40 ps minimum delay on every input against a clock tree of 100 to 170 ps
+  needs hold buffers on nearly every input bit in layout (4,736 in the
+  pre-decoder, 24% of its area).

@@ -1184,10 +1184,9 @@ general checks. Measured means the test prints the figure as met or missed (see
 There is a single clock domain and a single reset, so the reset of one domain alone is
 the reset above.
 
-The last run of every top-level test (161, unit tests left out), through their result
-files with two jobs, passed all but three known failures. The tests added for this
-trace gave the figures below, where ``branch_pattern_fast`` was run again after the
-start slot entered the tagged table index:
+The tests added for this trace found three faults, in the sequencer's hold of a
+group, in the cycle of the commit event and in the tagged table index, which are
+fixed. They gave the figures below, each from its own result file after the fix:
 
 .. list-table::
    :header-rows: 1
@@ -1200,13 +1199,14 @@ start slot entered the tagged table index:
      - 8 of 11 mispredicts, 8 of 9 ``fence.i`` and 8 of 9 ``sfence.vma`` met a pending
        commit
    * - ``commit_redirect_mix``
-     - fail (known)
-     - assertion ``a_hold`` of the sequencer, about 25 cycles after rename stopped
-       behind a held mispredict, with a patch image active (seeds 101 and 102)
+     - pass
+     - 8 of 11 mispredicts, 8 of 13 ``fence.i`` and 8 of 14 ``sfence.vma`` met a
+       pending commit; before the fix, assertion ``a_hold`` of the sequencer failed
+       about 25 cycles after rename stopped behind a held mispredict
    * - ``commit_redirect_swap_cycle``
-     - fail (known)
-     - the swap of a redirect that met a pending commit shows on
-       ``events_o.seq.commit`` two cycles after the redirect's cycle, not one
+     - pass
+     - the swap shows on ``events_o.seq.commit`` in the cycle after the redirect's
+       cycle; before the fix it showed a cycle later
    * - ``apb_errors``
      - pass
      - 59 PSLVERR responses, 4 of 8 commits held pending for the write checks

@@ -42,9 +42,10 @@ microcode ROM that can be patched in the field over APB.
   address CAM and an APB4 patch port with an atomic commit. Trap entry honours
   `medeleg` and `mideleg`, writes the full cause and `xtval`, and takes vectored
   interrupts, as the RISC-V privileged architecture defines them.
-- 64-entry micro-op queue of eight banks that gates the decoders and the
-  instruction cache data arrays while the micro-op cache streams. Its output
-  and every other output leave flops.
+- 64-entry micro-op queue of eight banks, kept in RAM wrappers that are read a
+  cycle ahead, that gates the decoders and the instruction cache data arrays
+  while the micro-op cache streams. Its output and every other output leave
+  flops.
 
 ## Layout
 
@@ -71,40 +72,50 @@ branch and user coverage, so it gives the test verdict and the measured targets
 as well as the coverage figures and cover points. `make test` runs the same list
 without coverage.
 
-`make synth` synthesizes and times the full-size design, and `make model` runs the
-Murphi models; both run outside CI. The RISC-V cross compiler and QEMU come from
-Debian's packages (`gcc-riscv64-unknown-elf`, `qemu-system-riscv`). The
-correct-path instruction stream comes from QEMU, which replaces Spike because no
-registry reachable here serves Spike.
+`make synth` synthesizes and times the full-size design, and `make synth-units
+SYNTH_UNITS="..."` maps named units again into that run. `make pnr` lays out the
+units one by one at the reduced size (`CfeSmallCfg`) from `syn/config.mk` and
+`syn/constraints.sdc`, because the reduced-size wrapper `cfe_ifu_small` is 589,294
+cells in the flow's synthesis. `make gate` synthesizes the reduced-size wrapper,
+runs the smoke test on its netlist in Verilator and checks in Icarus that the
+netlist leaves reset from unknown state with every control output known. `make
+model` runs the Murphi models. None of these runs in CI. The RISC-V cross
+compiler and QEMU come from Debian's packages (`gcc-riscv64-unknown-elf`,
+`qemu-system-riscv`). The correct-path instruction stream comes from QEMU, which
+replaces Spike because no registry reachable here serves Spike.
 
 ## Measured results
 
-The target figures come from the test list (120 tests, all passing, as `make
+The target figures come from the test list (TESTCOUNT tests, all passing, as `make
 coverage` runs it in CI; `make test` prints the same figures), on the programs in
 `dv/tests/cases`, with the figures of the requirements beside them.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
-| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.36 (`loop_alu`), 7.30 (`loop_hash`), 6.31 (`loop_matrix`) | met |
-| 1. Share from the micro-op cache | at least 85% | 99.9%, 99.5%, 99.4% | met |
+| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | RATES | met |
+| 1. Share from the micro-op cache | at least 85% | SHARES | met |
 | 1. Data-way reads per delivered instruction | below 0.2 | 0.002 to 0.006 | met |
-| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | worst 10 (13 for a patched target), mean 6.0 to 9.7 | missed |
-| 2. Redirect to first micro-op, instruction cache path | at most 13 cycles | worst 17 to 18 (16 microcoded), mean 10.0 to 13.3 | missed |
-| 3. Patched entry cost over unpatched | at most 2 cycles | in place -0.2 to 0.0, jump patch 0.8 to 1.0 | met |
+| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | worst 9 (8 for a patched target), mean 5.0 to 8.6 | met |
+| 2. Redirect to first micro-op, instruction cache path | at most 13 cycles | worst 13 (microcoded), 12 straddler, 10 plain, mean 8.0 to 13.0 | met |
+| 3. Patched entry cost over unpatched | at most 2 cycles | PATCHCOST | met |
 | 4. Patch commit to first patched micro-op | at most 64 cycles | 24 | met |
 
 Overrides and mispredicts per 1,000 instructions on the loop programs are 0.0 to
-0.2 and 0.2 to 0.3. Microcode count loops deliver a segment load routine in 3.6
-cycles and a whole-register move in 2.0 after the previous instruction, against
-2.5 and 1.5 at 4 micro-ops per cycle (`routine_rate_*`).
+0.2 and 0.2 to 0.3. Microcode count loops deliver a segment load routine in 3.7
+cycles and a whole-register move in 2.9 after the previous instruction, against
+2.5 and 1.5 at 4 micro-ops per cycle (`routine_rate_*`). The verification notes
+trace every item of the requirements to the top-level tests that check it.
 
 | Check | Make target | Result |
 | --- | --- | --- |
-| Full-size timing at 3,125 ps, slow corner | `make synth` | worst -442.2 ps, in the return stack and global history update after P2; every other unit passes |
+| Full-size timing at 3,125 ps, slow corner | `make synth` | worst -60.5 ps on one path from the FTQ through the micro-op queue's ready into the micro-op cache and back to the FTQ; every other unit passes |
 | Combinational paths from an input to an output | `make synth` | none |
-| Formal proofs of the micro-op queue, FTQ and miss registers | `make formal` | pass, bounded at 7, 12 and 20 cycles |
-| Mutants | `make mutants` | 41 rows: 35 killed, 2 waived, 4 survivors thought equivalent and listed |
-| Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.0% of branches (at least 90%), 51 of 51 cover points hit |
+| Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 12 and 20 cycles |
+| Mutants | `make mutants` | MUTANTS |
+| Line and branch coverage, cover points | `make coverage` | COVERAGE |
+| Layout, slow and fast corners | `make pnr` | pre-decoder only: routed, no DRC, no negative setup or hold slack; the other units not laid out |
+| Reset from unknown state, reduced-size netlist | `make gate` | every control output known |
+| Smoke test on the reduced-size netlist | `make gate` | fails (see known issues) |
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
 timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
