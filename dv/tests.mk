@@ -210,6 +210,14 @@ $(TB_DIR)/results/unit_uop_cache_routine_flush.result: | $(TB_DIR)/results/unit_
 	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(abspath $(TB_DIR))/logs/unit_uop_cache_routine_flush.log; \
 	  then echo pass > $(abspath $@); else echo fail > $(abspath $@); fi
 
+# KEPT HEAD OF A PRE-DECODE REDIRECT
+KEPT_PROG      = $(call REVIEW_PROG,kept_head)
+$(eval $(call top_test,kept_head_fast,smoke,$(KEPT_PROG),283))
+$(eval $(call top_test,kept_head_stalls,stall_bursts,$(KEPT_PROG),287))
+$(eval $(call top_test,kept_head_detour,stall_bursts,$(KEPT_PROG),293))
+TEST_ARGS_kept_head_fast += +min_pd_redirects=200
+TEST_ARGS_kept_head_detour += +stall_detour
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
