@@ -3,9 +3,11 @@
 /* A chain of cold windows whose jumps, calls and returns the predictors do not
    know yet, so each one is found by pre-decode. The instructions in front of each
    one vary in count, length, fusion, cracking and microcode, around the limit of
-   one decode group. Every add to a6 lies on the wrong path. */
+   one decode group. Some calls go to a window that the micro-op cache already
+   holds. Every add to a6 lies on the wrong path. */
 #define PASSES 3
-#define GROUPS 24
+#define GROUPS 40
+#define WARM_CALLS 8
 
   .macro FILL count
   .rept \count
@@ -21,6 +23,13 @@
   vsetvli t0, zero, e64, m1, ta, ma
   li a6, 0
   li s1, PASSES
+
+  /* HOT WINDOW INTO THE MICRO-OP CACHE */
+  li t6, WARM_CALLS
+warm:
+  jal ra, hot
+  addi t6, t6, -1
+  bnez t6, warm
 
 pass:
   .rept GROUPS
@@ -123,6 +132,24 @@ pass:
 3:
   WRONG_PATH
 
+  /* COLD CALLS INTO THE HOT WINDOW */
+  .p2align 5
+1:
+  c.addi a3, 1
+  .option push
+  .option norvc
+  jal ra, hot
+  .option pop
+  c.addi a1, 1
+  .option push
+  .option norvc
+  lui a4, 0x23
+  addi a4, a4, 0x456
+  jal ra, hot
+  .option pop
+  c.j 1f
+  WRONG_PATH
+
   /* JUMP AT BYTE 30 */
   .p2align 5
 1:
@@ -143,3 +170,9 @@ pass:
 done:
   bnez a6, fail
   MAIN_RETURN
+
+  .p2align 5
+hot:
+  c.addi a1, 1
+  c.addi a1, 1
+  c.jr ra
