@@ -133,9 +133,10 @@ so its ``target`` field is 0.
 The instructions of the offending window up to the redirect slot are handed
 over with the redirect when they fit one decode group and decode can take them
 (``pd_keep_o`` is then set with ``pd_redirect_o``). The instruction at the slot
-carries the corrected prediction and ends its block. A missed return is not
-handed over, because its target comes from the return stack, and its block is
-fetched again. Otherwise no instruction of the offending window is handed over.
+carries the corrected prediction and ends its block. For a missed return the
+instructions before the return are handed over and ``pd_keep_o`` is set, but
+the return is not, because its target comes from the return stack. The FTQ
+fetches the block again from the return. Otherwise no instruction of the offending window is handed over.
 A straddling jump or return at halfword 15 is checked when its upper half
 arrives, and the instructions of its block before it have been handed over by
 then. After raising the redirect the pre-decode drops every window until

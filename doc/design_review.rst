@@ -242,3 +242,59 @@ design and has its test.
      - The push and the repair have shift paths of their own, and the return
        stack push is written a cycle after P2 with a read bypass.
      - ``make synth``; ``unit-dirp``, ``ras_overflow_fast``
+
+Review of the kept head and the early lookup
+--------------------------------------------
+
+The pre-decode redirect that keeps its block's head and the micro-op cache lookup
+from the restart address changed the flush rules, so they were reviewed in the same
+way, from the requirements and the design notes alone. The review found no fault
+that a test could show. It found the notes silent or contradictory in the places
+below, which are now written out as the RTL behaves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The FTQ rewind sets the fetch pointer from the delivery point in every
+       flush cycle, so a kept head and the group before it in decode would be
+       delivered twice.
+     - high as written
+     - A flush that keeps moves the fetch pointer to the entry after the
+       rewritten one and leaves the delivery point running (FTQ notes, Rewind).
+     - ``kept_head_stalls``, ``kept_head_fast``
+   * - The notes return the micro-op cache and queue to stream mode on any
+       flush, while the keeping flush does not reach the queue.
+     - medium
+     - The keeping flush reaches neither the queue nor decode and leaves the mode
+       to the drain check.
+     - ``kept_head_stalls``
+   * - The epoch age count restarts on every flush, but a keeping flush leaves
+       the head in decode, so a fill from it could carry too small an age.
+     - high as written
+     - The count restarts only on a flush that empties decode, as the RTL does.
+     - no directed test; the ``uop_cache`` proof takes the count as given
+   * - The units cannot tell a keeping pre-decode flush from a full one by its
+       source.
+     - medium
+     - The FTQ raises ``flush_keep_o`` with the entry and the last kept slot.
+     - ``kept_head_detour``, ``redirects_kept_head``
+   * - The notes describe the missed-return cut two ways.
+     - low
+     - The head ends before the return, ``pd_keep_o`` is set, and the FTQ
+       fetches the entry again from the return.
+     - ``kept_head_fast``
+   * - A kept block is never checked again, so its slots get no write-back and
+       its other branches miss BTB training.
+     - low
+     - None yet, listed as a weakness. Pulsing ``slot_wb_o`` with the kept head
+       would close it.
+     - none
+   * - The early lookup does not say what an exception does.
+     - low
+     - An exception restarts no prediction and starts no lookup.
+     - ``redirects_kept_head``

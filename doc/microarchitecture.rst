@@ -119,9 +119,10 @@ A missed return is cut before the return, whose block is fetched again from it,
 because its target comes from the return stack. A straddler at halfword 15
 always takes the full flush.
 
-After a back-end redirect the micro-op cache reads its tags in the next cycle
-from the registered restart address and takes the first block's prediction
-straight from P1. The second block waits for its own P2 before it is accepted.
+After a back-end redirect that restarts prediction the micro-op cache reads its
+tags in the next cycle from the registered restart address and takes the first
+block's prediction straight from P1. The second block waits for its own P2
+before it is accepted. An exception restarts no prediction and starts no lookup.
 
 A 32-bit instruction that starts at byte 30 ends 2 bytes into the next window.
 Both paths start the next sequential block after those 2 bytes, and the delivery

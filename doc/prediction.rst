@@ -487,7 +487,7 @@ Rewind
 
 The FTQ records the delivery point from ``deliver_i`` (entry and end byte of the
 youngest instruction written into the queue), except in a flush cycle. In every
-flush cycle the fetch pointer is set from it:
+flush cycle but one that keeps (below) the fetch pointer is set from it:
 
 - if nothing of the entry was delivered yet (after a back-end redirect), the
   entry from its start,
@@ -496,6 +496,18 @@ flush cycle the fetch pointer is set from it:
 - otherwise the next entry, and if the end byte is past 32 and that entry starts
   at the next window, its PC two bytes later (the carried halfword of a
   straddler).
+
+A pre-decode redirect with ``pd_keep_i`` set keeps its block's head, which
+pre-decode has already handed to decode. The FTQ rewrites the entry as for any
+pre-decode redirect and raises ``FlushPredecode`` with ``flush_keep_o``, which
+names the entry and the last kept slot. That flush does not reach decode, the
+sequencer or the queue, and the delivery point goes on from ``deliver_i`` in its
+cycle. The fetch pointer moves to the entry after the rewritten one, whose
+prediction starts at the new target. For a missed return the head ends at the
+slot before the return, and the fetch pointer stays on the rewritten entry with
+its PC at the return, so the return is fetched again and takes its target from
+the return stack. A flush already under way in the pick cycle ends the keeping,
+and the flush is then a full one.
 
 Commit and training
 ~~~~~~~~~~~~~~~~~~~

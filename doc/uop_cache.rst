@@ -270,8 +270,10 @@ and drop the fill when the bound reaches 16.
 * The front end keeps ``age_q``, an upper bound on the epoch steps since the
   oldest window in the build path left the instruction cache. It saturates at
   16.
-* ``age_q`` returns to 0 when the build path is flushed (``flush_i``) or has
-  drained (the same drain check as the delivery mode, below).
+* ``age_q`` returns to 0 when the build path is flushed (``flush_i`` without
+  ``flush_keep_i``) or has drained (the same drain check as the delivery mode,
+  below). A flush that keeps leaves the kept head in decode, so it does not
+  restart the count.
 * Otherwise it is refreshed by a marked block. The first block sent to the
   instruction cache while no mark is pending becomes the mark, and counts the
   steps from the cycle it is sent. When ``deliver_i`` reaches the mark's end,
@@ -333,7 +335,9 @@ mode, which says which source it drains (``stream_o``).
   block sent to the instruction cache ran to the window end and decode has been
   idle for two cycles, because then the missing half of a straddler may only
   come with this very block.
-* Any flush or back-end redirect returns both to stream.
+* Any flush or back-end redirect returns both to stream, except a flush that
+  keeps (``flush_keep_i``), which reaches neither the queue nor decode and leaves
+  the mode to the drain check.
 * ``fe_build_o`` is registered. A block that switches back to stream followed at
   once by a block that misses then still gives the queue one cycle of stream
   mode, in which it turns to the cache source and drains it before it follows
