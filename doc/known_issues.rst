@@ -84,6 +84,9 @@ Weaknesses found
   the first block after a redirect still flushes it, and the second block
   after a back-end redirect waits for its P2, which costs about 0.4% on
   ``rate_loop_alu``.
+- A block whose head is kept on a pre-decode redirect is not checked again, so
+  its slots get no write-back and its other branches miss BTB training until a
+  later pass checks the block.
 - In a redirect cycle, pre-decode offers a kept head only if decode takes it,
   so ``inst_valid_o`` depends on decode's registered ready in that cycle.
 - Rows 21, 22 and 34 of the mutant table are proved equivalent rather than
