@@ -526,8 +526,8 @@ Units not laid out
 * ``cfe_dirp`` has 76,154 cells after the flow's synthesis at the reduced size,
   over ``PNR_MAX_CELLS``. At this size its tagged tables, bimodal table and
   checkpoint and metadata RAMs are under 4,096 bits and stay in flops.
-* ``cfe_useq`` (17,413 cells after synthesis) was still being laid out when these
-  notes were written.
+* ``cfe_useq`` (17,413 cells after synthesis) was stopped in its floorplan step,
+  when the run was ended to free the machine.
 * ``cfe_rasind``, ``cfe_ftq``, ``cfe_nfp``, ``cfe_patch``, ``cfe_decode``,
   ``cfe_uop_queue``, ``cfe_icache`` and ``cfe_uop_cache`` were not reached in the time.
   ``PNR_DESIGNS`` lists them by their full-size cell counts from ``make synth``,
