@@ -44,6 +44,7 @@ module cfe_uop_queue
   localparam int unsigned PtrW = IdxW + 1;  // wrap bit on top
   localparam int unsigned LaneW = $clog2(DeliverW + 1);
   localparam int unsigned FtqN = Cfg.ftq_entries;
+  localparam int unsigned FtqSelW = $clog2(FtqN);
   localparam int unsigned Blocks = 16;  // block records, two rows per bank
   localparam int unsigned BlockW = $clog2(Blocks);
   localparam int unsigned KeyW = VaW;
@@ -105,15 +106,10 @@ module cfe_uop_queue
   assign block_free = (block_used == '0) ? '0 : (BlockW + 1)'(Blocks) - block_used;
 
   // SOURCE GROUPS
+  // Index the done bits directly. A compare loop here maps to a priority chain of
+  // FtqN muxes on the path from the FTQ pointers to uc_ready_o.
   function automatic logic p2_ok(logic [FtqIdxW-1:0] idx, logic [FtqN-1:0] done);
-    logic ok;
-    ok = 1'b0;
-    for (int unsigned e = 0; e < FtqN; e++) begin
-      if (idx == FtqIdxW'(e)) begin
-        ok = done[e];
-      end
-    end
-    return ok;
+    return (idx < FtqIdxW'(FtqN)) && done[FtqSelW'(idx)];
   endfunction
 
   function automatic key_t key_of(logic [VaW-1:1] pc, logic whole_pc);
