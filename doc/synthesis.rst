@@ -217,18 +217,19 @@ in flops.
 Results
 -------
 
-Figures are from ``make synth`` at full size on the RTL as it stands, run on a copy
-of the tree at ``SYNTH_JOBS=3`` on a machine shared with other jobs. The design
-misses the clock by 60.5 ps. Both failing groups of end points lie on one path,
-from the FTQ's write pointer through the micro-op queue's ready and the micro-op
-cache's stream into the FTQ's held pre-decode redirect (``pd_held_q``, -60.5 ps,
-71 levels) and the stream compaction register (``carry_q``, -31.2 ps, 68 levels).
-About 1,100 ps of the path lies inside the queue.
+Figures are from ``make synth`` at full size, run on a copy of the tree at
+``SYNTH_JOBS=3`` on a machine shared with other jobs, after which the micro-op
+queue was mapped again from the RTL as it stands with ``make synth-units
+SYNTH_UNITS=u_uop_queue``. The design meets the clock. The worst flop end point
+is the FTQ's held pre-decode redirect (``pd_held_q``, +270.4 ps, 43 levels),
+reached from the redirect input through the micro-op queue's ready and the
+micro-op cache's stream.
 
-The run before the redirect latency changes (first lookup from the restart
-address, kept head of a pre-decode redirect), the queue store behind the RAM
-wrappers and the tagged table index change met timing with +46.2 ps, no failing
-end point and 794,329 cells. On that run the same path had +106.4 ps at
+Before the queue was mapped again, the full run missed the clock by 60.5 ps, with
+a total of -5,680.3 ps over 562 end points. The run before the redirect latency
+changes (first lookup from the restart address, kept head of a pre-decode
+redirect), the queue store behind the RAM wrappers and the tagged table index
+change met timing with +46.2 ps, no failing end point and 794,329 cells. On that run the same path had +106.4 ps at
 ``pd_held_q``. The run before the predictor and fill buffer changes below gave
 -442.2 ps, a total of -2,757,415.4 ps and 8,993 failing end points. The earlier
 flow, one Yosys process for the whole design, reported -776.2 ps on the RTL before
@@ -248,21 +249,21 @@ this work.
      - 297,708
      - 22,308
      - 48
-     - -31.2
-     - -3,556.5
-     - 498
+     - +299.7
+     - 0
+     - 0
    * - ``u_ftq``
      - 74,312
      - 7,956
      - 0
-     - -60.5
-     - -2,123.8
-     - 64
+     - +270.4
+     - 0
+     - 0
    * - ``u_uop_queue``
-     - 121,422
+     - 121,442
      - 15,225
      - 0
-     - +587.9
+     - +820.6
      - 0
      - 0
    * - ``u_icache``
@@ -297,7 +298,7 @@ this work.
      - 31,242
      - 4,344
      - 8
-     - +878.0
+     - +882.1
      - 0
      - 0
    * - ``u_dirp``
@@ -311,7 +312,7 @@ this work.
      - 16,154
      - 1,570
      - 0
-     - +716.2
+     - +733.8
      - 0
      - 0
    * - ``u_predecode``
@@ -332,7 +333,7 @@ this work.
      - 81
      - 38
      - 0
-     - +484.4
+     - +815.3
      - 0
      - 0
    * - outputs (``ports``)
@@ -343,12 +344,12 @@ this work.
      - 0
      - 0
    * - whole design
-     - 809,884
+     - 809,904
      - 86,287
      - 123
-     - -60.5
-     - -5,680.3
-     - 562
+     - 0.0
+     - 0
+     - 0
 
 Cells are standard cells only, macros are counted apart. There is no
 combinational path from an input to an output.
@@ -394,24 +395,34 @@ Paths fixed since the first run
   valid, which selects one of them last. The unit's worst end point is now a
   register of the stream compaction (+127.9 ps).
 
-The three changes keep the behaviour cycle for cycle. Yosys proves the new history
-and fill buffer equivalent to the previous RTL (``equiv_make``, ``equiv_simple``
-and ``equiv_induct``), and a random simulation of 400,000 cycles compared the
-return stack with its previous version. Neither check is kept in the repository.
-The predictor and micro-op cache unit tests pass, and the top-level tests of the
-predictor (``smoke``, ``random_*`` and ``redirects_*`` of ``call_heavy``,
-``switch_table`` and ``rand_s1``, ``ras_overflow_fast``, ``shared_window_share``
-and the ``rate_loop_*`` tests among them) report the same cycle counts and TARGET
-lines as before.
+* FTQ ``pd_held_q`` and micro-op cache stream compaction ``carry_q`` (were -60.5
+  and -31.2 ps, 71 and 68 levels). The paths started at the FTQ's ``wptr_q``,
+  which masks ``p2_done_o`` with the entries in use, and ran through the queue's
+  P2 check of every micro-op cache lane into ``uc_ready_o``. The check picked a
+  lane's done bit with a compare loop over the 48 FTQ entries, which Yosys mapped
+  to a priority chain of about 1,100 ps. The bit is now indexed directly. The path
+  from ``wptr_o`` now ends in the queue store with +820.6 ps, and the two end
+  points are reached from the redirect input with +270.4 and +299.7 ps. The
+  ``rate_loop_*``, ``routine_rate_*`` and ``latency_*`` tests report the same
+  cycle counts and TARGET lines as before the change.
 
-Failing paths
+The return stack, history and fill buffer changes keep the behaviour cycle for
+cycle. Yosys proves the new history and fill buffer equivalent to the previous RTL
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct``), and a random simulation of
+400,000 cycles compared the return stack with its previous version. Neither check is
+kept in the repository. The predictor and micro-op cache unit tests pass, and the
+top-level tests of the predictor (``smoke``, ``random_*`` and ``redirects_*`` of
+``call_heavy``, ``switch_table`` and ``rand_s1``, ``ras_overflow_fast``,
+``shared_window_share`` and the ``rate_loop_*`` tests among them) report the same
+cycle counts and TARGET lines as before.
+
+Closest paths
 ~~~~~~~~~~~~~
 
-* FTQ ``pd_held_q`` (-60.5 ps, 71 levels) and micro-op cache stream compaction
-  ``carry_q`` (-31.2 ps, 68 levels), both from the FTQ's ``wptr_o`` through the
-  micro-op queue's ready. The next step is a ready of the queue computed from
-  flops (a registered free count with one cycle of margin), so that the queue adds
-  no logic between the FTQ and the micro-op cache.
+* FTQ ``pd_held_q`` (+270.4 ps, 43 levels), from ``redirect_i`` through the
+  micro-op queue's ready and the micro-op cache's stream.
+* Direction predictor ``p2_sweep_q`` (+277.1 ps, 68 levels), from the next-fetch
+  predictor's ``p2_btb_q`` through the FTQ.
 * The decode clock gate's enable latch ends with 0.0 ps, from pre-decode's
   ``s1_starts_q`` through decode and the queue.
 
