@@ -28,15 +28,6 @@ Missed targets
        whole-register move took 2.0 cycles before the redirect latency work
        (kept head of a pre-decode redirect, early lookup) and 2.9 after it.
        The cause of that rise has not been found.
-   * - Timing at 3,125 ps, slow corner, full size
-     - worst -60.5 ps, total -5,680.3 ps, 562 failing end points
-       (``make synth``)
-     - The path runs from the FTQ's write pointer through the micro-op
-       queue's ready and the micro-op cache's stream into the FTQ's held
-       pre-decode redirect (-60.5 ps) and the stream compaction register
-       (-31.2 ps). It grew with the redirect latency work and the queue store
-       behind the RAM wrappers. The run before those changes met timing with
-       +46.2 ps. A ready of the queue from flops has not been tried yet.
    * - Layout at the slow and fast corners
      - only ``cfe_predecode`` laid out: every net routed, no DRC, setup +166.9
        and hold +92.1 ps at WC, setup +846.5 and hold +13.5 ps at BC
@@ -123,6 +114,9 @@ Weaknesses found
   miss's window leaves only after the whole line has arrived.
 - The reference model cannot see decode group boundaries, so it accepts an
   eligible pair fused or unfused.
+- In ``make synth`` the decode clock gate's enable latch ends with 0.0 ps, on a
+  path from pre-decode through decode and the queue. The report was not read
+  for time borrowing, so the margin of that path is not known.
 - The 40 ps minimum delay on every input against a clock tree of 100 to 170 ps
   needs hold buffers on nearly every input bit in layout (4,736 in the
   pre-decoder, 24% of its area).

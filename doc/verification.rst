@@ -1367,7 +1367,9 @@ hit, enable, mode, busy, idle, full, empty, kill, alive, count, redirect, commit
 swap, select, grant or request signal, and draws half of each unit's rows from
 such lines. Later draws only add rows. A row leaves the table only when its line
 is gone or it does not build. A row whose line moved with a later edit follows
-it.
+it. Rows 25 and 28 name lines of the fill buffer, whose assembly step now builds
+its next state in a variable ``next`` instead of ``asm_d``, so their old and new
+texts name that variable, with the same fault on the same statement.
 
 ``make mutants`` copies the tree once per row, applies the fault, builds the
 row's unit test and runs it. The fault is caught when the test fails, including
@@ -1420,7 +1422,7 @@ in ``unit-dirp``, which requires ``restart_valid_o`` only in a cycle with
 ``make mutants MUTANT_UNITS=pred MUTANT_JOBS=2`` killed rows 19, 20, 23, 24, 33, 35
 and 36 and proved rows 21, 22 and 34, with no survivor, in 36 minutes. Run alone,
 the proofs took 5 minutes (row 21), 28 minutes (row 22) and 9 minutes (row 34).
-The other units were not run again.
+Row 22's proof sets the length of ``make mutants`` in CI. MUTANTSRESULT
 
 Coverage
 --------
