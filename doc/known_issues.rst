@@ -41,6 +41,17 @@ Missed targets
 Failing tests
 -------------
 
+- ``fence_mix_fill`` fails in ``make coverage`` (and in ``make test`` on seeds 1, 4,
+  16 and 23, which are not in the list): after the compressed ``beqz`` at
+  0x80002898 of ``redirect_fill`` falls through, the jump at 0x8000289a is not
+  delivered and a fault micro-op for 0x8000289c is, so delivery leaves the
+  correct path. This is data corruption. The fault is older than this list's
+  other entries: the design before the tagged table index change passes these
+  seeds, and the same design with only that change fails seed 4, so the new
+  predictions expose it. The restart 4 bytes behind a 2-byte branch points at a
+  wrong instruction length on the restart path, but the cause has not been
+  traced. It passed in every earlier run of the test list.
+
 - ``make gate-test`` (outside CI): the gate-level smoke test on the
   reduced-size netlist delivers the wrong-path instruction behind the first
   direct jump that the predictors do not know (cycle 139 on ``loop_alu``,
@@ -53,7 +64,7 @@ Failing tests
   fixed sequencer give the same counts, so this looks like a limit of that
   seed's stimulus.
 
-No test in ``make test`` or ``make coverage`` fails.
+No other test in ``make test`` or ``make coverage`` fails.
 
 Features not complete
 ---------------------

@@ -1422,7 +1422,10 @@ in ``unit-dirp``, which requires ``restart_valid_o`` only in a cycle with
 ``make mutants MUTANT_UNITS=pred MUTANT_JOBS=2`` killed rows 19, 20, 23, 24, 33, 35
 and 36 and proved rows 21, 22 and 34, with no survivor, in 36 minutes. Run alone,
 the proofs took 5 minutes (row 21), 28 minutes (row 22) and 9 minutes (row 34).
-Row 22's proof sets the length of ``make mutants`` in CI. MUTANTSRESULT
+Row 22's proof sets the length of ``make mutants`` in CI. The last full run, as
+``.ci/run`` runs it (``MUTANT_JOBS=8``), killed 36 rows, proved 3 equivalent and
+waived 2, with no survivor, in about 36 minutes, because row 22's proof starts
+with the 22nd row and runs alone at the end.
 
 Coverage
 --------

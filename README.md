@@ -111,7 +111,7 @@ trace every item of the requirements to the top-level tests that check it.
 | Full-size timing at 3,125 ps, slow corner | `make synth`, then `make synth-units SYNTH_UNITS=u_uop_queue` | met, worst flop end point +270.4 ps; the decode clock gate's enable latch ends at 0.0 ps |
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 12 and 20 cycles |
-| Mutants | `make mutants` | MUTANTS |
+| Mutants | `make mutants` | 41 rows: 36 killed, 3 proved equivalent by miters (rows 21, 22, 34), 2 waived, no survivor |
 | Line and branch coverage, cover points | `make coverage` | COVERAGE |
 | Layout, slow and fast corners | `make pnr` | pre-decoder only: routed, no DRC, no negative setup or hold slack; the other units not laid out |
 | Reset from unknown state, reduced-size netlist | `make gate` | every control output known |
