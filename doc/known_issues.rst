@@ -45,12 +45,18 @@ Failing tests
   16 and 23, which are not in the list): after the compressed ``beqz`` at
   0x80002898 of ``redirect_fill`` falls through, the jump at 0x8000289a is not
   delivered and a fault micro-op for 0x8000289c is, so delivery leaves the
-  correct path. This is data corruption. The fault is older than this list's
-  other entries: the design before the tagged table index change passes these
-  seeds, and the same design with only that change fails seed 4, so the new
-  predictions expose it. The restart 4 bytes behind a 2-byte branch points at a
-  wrong instruction length on the restart path, but the cause has not been
-  traced. It passed in every earlier run of the test list.
+  correct path. This is data corruption. A trace of the FTQ shows the cause. The
+  BTB learns conditional branches from pre-decode and from commit with their
+  length unknown, and stores them as 32-bit. A block that ends at such a branch
+  (its second conditional branch) and falls through makes the next block start
+  4 bytes after the branch, inside the jump behind it, and nothing on the fetch
+  side caught the 2-byte gap. The fault is older than the other entries here:
+  the design before the tagged table index change passes these seeds, and the
+  same design with only that change fails seed 4, because the new predictions
+  end more blocks at such a branch. The test passed in every earlier run of the
+  list. The fix is to carry each conditional branch's length from pre-decode
+  into the BTB, or to end a block at a branch of unknown length only when it is
+  predicted taken.
 
 - ``make gate-test`` (outside CI): the gate-level smoke test on the
   reduced-size netlist delivers the wrong-path instruction behind the first
