@@ -242,6 +242,14 @@ design and has its test.
      - The push and the repair have shift paths of their own, and the return
        stack push is written a cycle after P2 with a read bypass.
      - ``make synth``; ``unit-dirp``, ``ras_overflow_fast``
+   * - A block ends at its second conditional branch, a compressed one that the
+       BTB learnt with its length unknown and stored as 32-bit, and falls
+       through. The next block starts 4 bytes after the branch, inside the
+       instruction behind it, and a fault micro-op is delivered.
+     - high
+     - None yet (see the known issues). The branch's length must come from
+       pre-decode into the BTB.
+     - ``fence_mix_fill`` (fails, listed)
 
 Review of the kept head and the early lookup
 --------------------------------------------

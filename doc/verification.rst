@@ -1517,8 +1517,9 @@ lists the names that the report must find hit.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` passed all 120 tests and gave the figures
-below. Coverage builds split Verilator's generated functions
+The last run of ``make coverage``, as ``.ci/run`` runs it, passed 174 of the 175
+tests, with ``fence_mix_fill`` failing as listed in the known issues, and gave the
+figures below. Coverage builds split Verilator's generated functions
 (``--output-split-cfuncs 2000``), because the sequencer unit test otherwise
 produces one C++ function that gcc does not compile in reasonable time.
 
@@ -1530,11 +1531,11 @@ produces one C++ function that gcc does not compile in reasonable time.
      - Requirement
      - Status
    * - Lines of the RTL
-     - 772 of 788 points, 98.0%
+     - 789 of 804 points, 98.1%
      - 90%
      - met
    * - Branches of the RTL
-     - 1,247 of 1,260 points, 99.0%
+     - 1,300 of 1,312 points, 99.1%
      - 90%
      - met
    * - Cover points
@@ -1542,15 +1543,12 @@ produces one C++ function that gcc does not compile in reasonable time.
      - all
      - met
 
-Files below 90% on their own are ``cfe_ghist`` (lines, 88.9%), ``cfe_useq`` (lines,
-88.1%) and ``cfe_uop_queue_store`` (branches, 83.3%). The points for a mispredict,
-a fence.i and an sfence.vma while a patch commit is pending are each hit 2 to 4
-times, on the fixed seeds of ``fence_mix_commit`` and ``fence_mix_commit_b``, so a
-change of timing can lose them. ``commit_redirect_mid`` and ``commit_redirect_mix``
-create each of the three on purpose and fail unless each kind arrives 8 times with the
-commit pending. ``back_inval_set_fast`` evicts instruction cache
-lines that the micro-op cache holds (five loops 16 KiB apart share one set), which
-reaches the back-invalidation of a live way.
+The only file below 90% on its own is ``cfe_useq`` (lines, 87.9%).
+``commit_redirect_mid`` and ``commit_redirect_mix`` create a mispredict, a fence.i
+and an sfence.vma while a patch commit is pending on purpose and fail unless each
+kind arrives 8 times with the commit pending. ``back_inval_set_fast`` evicts
+instruction cache lines that the micro-op cache holds (five loops 16 KiB apart
+share one set), which reaches the back-invalidation of a live way.
 
 Subset checker
 ~~~~~~~~~~~~~~
