@@ -1264,8 +1264,8 @@ Each figure is measured with rename always ready and printed by ``make test`` as
    with ``from_patch`` set, for an in-place patch of a routine that runs in a loop, at
    most 64 cycles.
 
-The last full run of the test list (``make coverage``, 120 tests, all passed)
-measured:
+The last full run of the test list (``make test``, 175 tests, all passed but
+``fence_mix_fill``, which the known issues list) measured:
 
 .. list-table::
    :header-rows: 1
@@ -1277,12 +1277,12 @@ measured:
      - Status
    * - 1, rate
      - ``loop_alu``, ``loop_hash``, ``loop_matrix``
-     - 7.36, 7.30, 6.31 micro-ops per cycle
+     - 7.33, 7.29, 6.32 micro-ops per cycle
      - at least 5.5
      - met
    * - 1, micro-op cache share
      - ``loop_alu``, ``loop_hash``, ``loop_matrix``
-     - 99.9%, 99.5%, 99.4%
+     - 99.8%, 99.5%, 99.4%
      - at least 85%
      - met
    * - 1, data-way reads per instruction
@@ -1291,40 +1291,35 @@ measured:
      - below 0.2
      - met
    * - 2, micro-op cache hit
-     - plain targets in ``loop_alu`` and ``patch_midflight``, straddler targets
-       in ``vector_seg`` and ``patch_midflight``
-     - worst 6 to 7 cycles (mean 6.0)
+     - plain and straddler targets
+     - worst 5 to 9 cycles (mean 5.0 to 5.1)
      - at most 9
      - met
    * - 2, micro-op cache hit
-     - plain targets in ``vector_seg`` and ``straddle``, straddler targets in
-       ``straddle``, microcoded targets
-     - worst 10 cycles (mean 6.1 to 9.7)
+     - microcoded targets in ``vector_seg`` and ``patch_midflight``, patched
+       targets in ``patch_midflight``
+     - worst 9 and 8 cycles (mean 7.4 to 8.6)
      - at most 9
-     - missed
-   * - 2, micro-op cache hit
-     - patched targets in ``patch_midflight``
-     - worst 13 cycles (mean 8.5)
-     - at most 9
-     - missed
+     - met
    * - 2, micro-op cache miss
      - plain targets
-     - worst 17 to 18 cycles (mean 10.1 to 11.1)
+     - worst 8 to 10 cycles (mean 8.0 to 8.2, 8 to 28 samples per test)
      - at most 13
-     - missed
+     - met
    * - 2, micro-op cache miss
-     - microcoded target in ``vector_seg``, straddler target in ``straddle``
-     - worst 16 and 10 cycles
+     - microcoded target in ``vector_seg``, patched target in
+       ``patch_midflight``, straddler target in ``straddle``
+     - worst 13, 11 and 12 cycles (1 to 2 samples each)
      - at most 13
-     - missed and met
+     - met
    * - 3, patched entry
      - routine 0x140, in place and one word added after w0
-     - -0.2 and 0.8 cycles more than 2.7
+     - -1.0 and 0.0 cycles more than 3.5
      - at most 2
      - met
    * - 3, patched entry
      - routine 0x040, in place and one word added after w1
-     - 0.0 and 1.0 cycles more than 4.0
+     - -0.6 and 0.4 cycles more than 4.6
      - at most 2
      - met
    * - 4, commit to first patched micro-op
@@ -1339,7 +1334,7 @@ measured:
      - met
    * - routine rate after the previous instruction
      - routine 0x040 (7.1 micro-ops), routine 0x140 (4.9 micro-ops)
-     - 3.6 and 2.0 cycles
+     - 3.7 and 2.9 cycles
      - 2.5 and 1.5 cycles at 4 per cycle
      - missed
    * - micro-op cache share of two functions in one window

@@ -86,18 +86,21 @@ replaces Spike because no registry reachable here serves Spike.
 
 ## Measured results
 
-The target figures come from the test list (TESTCOUNT tests, all passing, as `make
-coverage` runs it in CI; `make test` prints the same figures), on the programs in
-`dv/tests/cases`, with the figures of the requirements beside them.
+The target figures come from `make test` on the programs in `dv/tests/cases`,
+with the figures of the requirements beside them. The test list holds 175 tests.
+In the last CI run (`make coverage`) 174 passed and `fence_mix_fill` failed: a
+block that ends at a compressed conditional branch the BTB learnt without its
+length starts the next block 2 bytes late, and delivery leaves the correct path
+(see `doc/known_issues.rst`). This is data corruption and is not fixed yet.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
-| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | RATES | met |
-| 1. Share from the micro-op cache | at least 85% | SHARES | met |
+| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.33 (`loop_alu`), 7.29 (`loop_hash`), 6.32 (`loop_matrix`) | met |
+| 1. Share from the micro-op cache | at least 85% | 99.8%, 99.5%, 99.4% | met |
 | 1. Data-way reads per delivered instruction | below 0.2 | 0.002 to 0.006 | met |
 | 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | worst 9 (8 for a patched target), mean 5.0 to 8.6 | met |
 | 2. Redirect to first micro-op, instruction cache path | at most 13 cycles | worst 13 (microcoded), 12 straddler, 10 plain, mean 8.0 to 13.0 | met |
-| 3. Patched entry cost over unpatched | at most 2 cycles | PATCHCOST | met |
+| 3. Patched entry cost over unpatched | at most 2 cycles | in place -1.0 to -0.6, jump patch 0.0 to 0.4 | met |
 | 4. Patch commit to first patched micro-op | at most 64 cycles | 24 | met |
 
 Overrides and mispredicts per 1,000 instructions on the loop programs are 0.0 to
@@ -112,7 +115,7 @@ trace every item of the requirements to the top-level tests that check it.
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 12 and 20 cycles |
 | Mutants | `make mutants` | 41 rows: 36 killed, 3 proved equivalent by miters (rows 21, 22, 34), 2 waived, no survivor |
-| Line and branch coverage, cover points | `make coverage` | COVERAGE |
+| Line and branch coverage, cover points | `make coverage` | 98.1% of lines, 99.1% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | pre-decoder only: routed, no DRC, no negative setup or hold slack; the other units not laid out |
 | Reset from unknown state, reduced-size netlist | `make gate` | every control output known |
 | Smoke test on the reduced-size netlist | `make gate` | fails (see known issues) |
