@@ -41,6 +41,7 @@ module cfe_backend_bfm
 
   // KNOBS
   int unsigned stall_pct = 0;  // rename not ready, percent of cycles
+  int unsigned stall_run_max = 0;  // a stall lasts 1 to this many cycles, 0 for single cycles
   int unsigned mispredict_delay_min = 1;
   int unsigned mispredict_delay_max = 1;
   int unsigned serial_delay_max = 3;
@@ -88,6 +89,7 @@ module cfe_backend_bfm
   bit swapped;
   cfe_uop_group_t prev_group;
   bit prev_held;
+  int unsigned stall_left;
 
   store_t store_q[$];
   int unsigned start_q[$];
@@ -123,6 +125,7 @@ module cfe_backend_bfm
   int unsigned live_blocks;  // correct-path blocks started after the last reported one
   int unsigned max_live_blocks;
   longint unsigned n_wrong_path_redirects;
+  longint unsigned n_blocks;  // correct-path blocks delivered
 
   // Redirect-to-first-micro-op samples
   bit lat_open;
@@ -159,6 +162,7 @@ module cfe_backend_bfm
     stale_after_swap = 0;
     swapped = 0;
     prev_held = 0;
+    stall_left = 0;
     discard_prev = 0;
     lat_open = 0;
     last_progress = cycle;
@@ -308,6 +312,7 @@ module cfe_backend_bfm
 
     // Block accounting
     if (!have_blk || cur_blk != last_uop.ftq_idx) begin
+      n_blocks++;
       live_blocks++;
       if (live_blocks > max_live_blocks) max_live_blocks = live_blocks;
     end
@@ -744,7 +749,15 @@ module cfe_backend_bfm
       end
 
       // Rename backpressure for the next cycle
-      uop_ready_o <= ($urandom % 100) >= stall_pct;
+      if (stall_left != 0) begin
+        stall_left--;
+        uop_ready_o <= 1'b0;
+      end else if (($urandom % 100) >= stall_pct) begin
+        uop_ready_o <= 1'b1;
+      end else begin
+        if (stall_run_max > 1) stall_left = rand_range(1, stall_run_max) - 1;
+        uop_ready_o <= 1'b0;
+      end
 
       // Watchdog
       if (!done && !failed && cycle - last_progress > watchdog_cycles)

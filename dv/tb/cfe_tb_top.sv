@@ -655,6 +655,8 @@ module cfe_tb_top;
     if ($value$plusargs("inject_sfence=%d", rate)) u_backend.inject_sfence_pm = rate;
     if ($value$plusargs("inject_resume=%d", rate)) u_backend.inject_resume_pm = rate;
     if ($value$plusargs("wrong_path=%d", rate)) u_backend.wrong_path_pct = rate;
+    if ($value$plusargs("stall_pct=%d", rate)) u_backend.stall_pct = rate;
+    if ($value$plusargs("stall_run=%d", rate)) u_backend.stall_run_max = rate;
     u_backend.start_test();
   endtask
 
@@ -1705,6 +1707,155 @@ module cfe_tb_top;
     if (fence_in_walk && fences_in_walk == 0) fail("no fence arrived with a walk in flight");
   endtask
 
+  // QUEUE FILL
+  // Micro-ops written to the queue and not yet taken by rename, from the events port.
+  // The count starts again a few cycles after every back-end redirect, once the queue
+  // has emptied and before the first micro-op of the new path can be written.
+  localparam int unsigned QueueSettle = 3;
+  localparam int unsigned QueueStall = 300;
+  localparam int unsigned QueueReady = 1000;
+  localparam int unsigned QueueDrain = 150;
+
+  // A routine that a fetch-side flush rolls back stays in the count until the next
+  // back-end redirect, so the count is exact only where no routine was rolled back.
+  localparam int unsigned QueueNearFull = TbCfg.uop_queue_entries - DeliverW + 1;
+
+  longint queue_written;
+  longint queue_taken;
+  int unsigned queue_settle;
+  longint unsigned queue_redirect_cycle;
+  longint queue_peak;
+  longint unsigned queue_full_cycles;  // cycles with QueueNearFull or more held
+  longint unsigned queue_full_seq_cycles;  // of those, cycles with a sequencer write
+
+  always @(posedge clk) begin
+    if (!rst_n || redirect.valid) begin
+      queue_settle = QueueSettle;
+      queue_redirect_cycle = u_backend.cycle;
+    end else if (queue_settle != 0) begin
+      queue_settle--;
+      queue_written = 0;
+      queue_taken = 0;
+    end else begin
+      queue_written += events.uq.from_uc + events.uq.from_decode + events.uq.from_seq;
+      queue_taken += events.uops_out;
+      if (queue_written - queue_taken > queue_peak) queue_peak = queue_written - queue_taken;
+      if (queue_written - queue_taken >= QueueNearFull) begin
+        queue_full_cycles++;
+        if (events.uq.from_seq != 0) queue_full_seq_cycles++;
+      end
+    end
+  end
+
+  // Micro-ops that a stalled queue must hold: those of the next blocks on the correct
+  // path, as many blocks as the FTQ can hold beside the ones in flight, and at most a
+  // full queue less one write group. Blocks end at a taken transfer or a window end.
+  function automatic int unsigned queue_fill_bound(int unsigned blocks);
+    int unsigned uops = 0;
+    int unsigned count = 1;
+    int unsigned limit = QueueNearFull;
+    for (int unsigned i = u_backend.ptr; i < u_backend.model.trace.size(); i++) begin
+      cfe_uop_t q[$];
+      string why;
+      trace_entry_t t = u_backend.model.trace[i];
+      if (t.len == 0 || t.cause != NoTrap) break;
+      void'(u_backend.model.expand_inst(i, u_backend.model.gen, q, why));
+      uops += q.size();
+      if (uops >= limit) return limit;
+      if (t.next != u_backend.model.fallthrough(i) || t.next[63:5] != t.pc[63:5]) count++;
+      if (count > blocks) break;
+    end
+    return uops;
+  endfunction
+
+  // Rename alternates between ready periods, in which the fetch rate is measured once
+  // the backlog has drained, and long stalls, after which the queue must be nearly full
+  task automatic test_queue_fill();
+    int unsigned samples = 0;
+    int unsigned short_samples = 0;
+    int lowest_margin = 1 << 30;
+    longint unsigned lowest_held = 0;
+    int unsigned lowest_bound = 0;
+    longint unsigned ready_uops = 0;
+    longint unsigned ready_blocks = 0;
+    longint unsigned ready_cycles = 0;
+    configure_fast();
+    limit_insts();
+    start_backend();
+    while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
+    begin
+      longint unsigned cycle0;
+      longint unsigned uops0;
+      longint unsigned blocks0;
+      longint unsigned redirects0;
+
+      // Ready period
+      u_backend.stall_pct = 0;
+      wait_cycles(QueueDrain);
+      cycle0 = u_backend.cycle;
+      uops0 = u_backend.n_uops;
+      blocks0 = u_backend.n_blocks;
+      redirects0 = u_backend.n_redirects;
+      wait_cycles(QueueReady - QueueDrain);
+      if (u_backend.done || u_backend.failed) break;
+      if (u_backend.n_redirects == redirects0) begin
+        longint unsigned uops = u_backend.n_uops - uops0;
+        longint unsigned blocks = u_backend.n_blocks - blocks0;
+        longint unsigned cycles = u_backend.cycle - cycle0;
+        $display(
+            "[tb] ready from cycle %0d: %0d micro-ops in %0d blocks over %0d cycles, %0.2f per cycle, %0.2f per block",
+            cycle0, uops, blocks, cycles, real'(uops) / real'(cycles),
+            (blocks == 0) ? 0.0 : real'(uops) / real'(blocks));
+        ready_uops += uops;
+        ready_blocks += blocks;
+        ready_cycles += cycles;
+      end
+
+      // Stall
+      u_backend.stall_pct = 100;
+      wait_cycles(QueueStall);
+      if (u_backend.done || u_backend.failed) break;
+      if (u_backend.cycle - queue_redirect_cycle > QueueStall + QueueDrain && !u_backend.pend.valid)
+      begin
+        longint held = queue_written - queue_taken;
+        int unsigned bound = queue_fill_bound(TbCfg.ftq_entries - 8);
+        samples++;
+        if (held < 0)
+          fail($sformatf("queue count below zero (%0d) at cycle %0d", held, u_backend.cycle));
+        if (held < longint'(bound)) begin
+          if (short_samples < 5)
+            $display("[tb] stall ending at cycle %0d: %0d micro-ops held, at least %0d expected",
+                     u_backend.cycle, held, bound);
+          short_samples++;
+        end
+        if (int'(held) - int'(bound) < lowest_margin) begin
+          lowest_margin = int'(held) - int'(bound);
+          lowest_held = held;
+          lowest_bound = bound;
+        end
+      end
+    end
+    u_backend.stall_pct = 0;
+    run_to_end();
+    if (ready_cycles != 0)
+      $display(
+          "[tb] queue fill %s: %0.2f micro-ops per cycle and %0.2f per block over %0d ready cycles",
+          label, real'(ready_uops) / real'(ready_cycles),
+          (ready_blocks == 0) ? 0.0 : real'(ready_uops) / real'(ready_blocks), ready_cycles);
+    $display(
+        "[tb] queue fill %s: %0d of %0d stalls ended with fewer micro-ops held than expected, lowest %0d held against %0d",
+        label, short_samples, samples, lowest_held, lowest_bound);
+    if (samples == 0) fail("no stall ended clear of a redirect");
+    else if (short_samples != 0)
+      fail($sformatf(
+           "%0d of %0d stalls ended with fewer micro-ops held than expected, lowest %0d against %0d",
+           short_samples,
+           samples,
+           lowest_held,
+           lowest_bound
+           ));
+  endtask
+
   // Expected micro-ops of every distinct instruction in the trace, for reading
   // against the disassembly
   task automatic decode_dump();
@@ -1823,6 +1974,7 @@ module cfe_tb_top;
         "reset_patch": test_reset_patch();
         "ftq_hold": test_ftq_hold();
         "stall_bursts": test_stall_bursts();
+        "queue_fill": test_queue_fill();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
@@ -1876,6 +2028,9 @@ module cfe_tb_top;
           u_backend.n_ret_unpredicted, u_backend.n_ind_mispredicts, u_l2.error_count);
     end
 
+    $display(
+        "[tb] queue: at most %0d micro-ops written and not taken, %0d cycles with %0d or more (%0d with a sequencer write)",
+        queue_peak, queue_full_cycles, QueueNearFull, queue_full_seq_cycles);
     if (check_ports)
       $display("[tb] port checks: %0d AR requests, %0d walk requests, %0d reset cycles",
                ar_checked, walks_checked, reset_cycles_checked);
