@@ -313,6 +313,24 @@ Directed programs
    * - ``indirect_pattern``
      - an indirect call through a table of four leaves, selected by ``i mod 4``, after
        two branches on bits 0 and 1 of ``i``, 1,500 rounds
+   * - ``rvc_windows``
+     - compressed branches and jumps (``c.beqz``, ``c.bnez``, ``c.j``, ``c.jr``,
+       ``c.jalr``) as first, second, third and fourth branch of a window, at its last
+       halfword, beside 32-bit branches and in front of straddlers, on outcomes from a
+       rotating 64-bit pattern that changes every 64 passes (10 patterns); RV64 has no
+       ``c.jal``
+   * - ``seq_back_to_back``
+     - loop of 19 microcoded instructions back to back with routines of 1 to 9
+       micro-ops, a ``fence`` among them, and a serializing ``csrs mstatus`` every
+       eighth pass
+   * - ``jump_chain``
+     - chains of 40 windows, each holding two micro-ops, then one, then one and two in
+       turn, entered at a different halfword in every window and left by a jump to the
+       next, 220 passes each, self-checking
+   * - ``ras_wrong_path``
+     - a random branch three calls deep; on a mispredict the wrong path returns twice
+       and calls a long leaf, so the correct path then returns through an entry that
+       the wrong path overwrote, 600 passes, self-checking
 
 The paging programs share ``lib/page_split.inc``. The page tables map:
 
@@ -556,6 +574,10 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - ``+max_mispredicts`` counts only the mispredicts after N retired instructions
    * - ``+max_walks=N``
      - the run fails with more than N accepted walk requests
+   * - ``+stall_pct=N``
+     - percent chance that rename starts a stall in a cycle, over the test's own value
+   * - ``+stall_run=N``
+     - each stall lasts 1 to N cycles at random (``stall_run_max``) rather than one
    * - ``+trace_swap``
      - print every redirect, swap and commit event with its cycle, for debugging
 
@@ -877,6 +899,28 @@ state), runs every unit test and every top-level test below with fixed seeds and
    * - ``ports_page_split_sv48``, ``reset_ports_loop``
      - ``page_split_sv48``, first loop program
      - as ``random`` and ``reset_NAME``, with the port checks below
+   * - ``rvc_windows_fast``, ``rvc_windows_random``, ``rvc_windows_redirects``,
+       ``rvc_windows_redirects_b``
+     - ``rvc_windows``
+     - as ``smoke``, ``random`` and ``redirects`` (two seeds) over the whole trace
+   * - ``seq_stall_runs``, ``seq_stall_runs_b``, ``seq_stall_runs_vector``,
+       ``seq_stall_runs_redirects``
+     - ``seq_back_to_back``, vector program
+     - as ``random`` and ``redirects``, with rename stalls of 1 to 10 cycles
+       (``+stall_run=10``)
+   * - ``seq_stall_runs_heavy``
+     - ``seq_back_to_back``
+     - as ``seq_stall_runs``, with a stall starting in half of the ready cycles
+   * - ``seq_stall_runs_detour``
+     - ``seq_back_to_back``
+     - as ``stall_bursts_detour``, with stalls of 1 to 10 cycles between the bursts
+   * - ``queue_fill_chain``
+     - ``jump_chain``
+     - the queue fill test below
+   * - ``ras_wrong_path_fast``, ``ras_wrong_path_random``
+     - ``ras_wrong_path``
+     - as ``smoke`` with no more returns predicted to a wrong target than the
+       reference model's 32-entry stack gets wrong, and as ``random``
 
 Tests of the new programs also run as ``random_NAME`` and ``redirects_NAME``, and those
 of ``fetch_error_jump`` with its error range.
@@ -912,6 +956,17 @@ test fails when:
 
 There is no commit in the first cycle after reset, because the interface lets the back
 end report a block only after it has received the block's micro-ops.
+
+The ``queue_fill`` test keeps rename ready for 1,000 cycles and then stops it for 300,
+in turn, with rename otherwise as in ``smoke``. Over each ready period but its first 150
+cycles it measures micro-ops per cycle and per block. The testbench counts the
+micro-ops written to the queue (``events_o.uq``) less those taken
+(``events_o.uops_out``), from the third cycle after every back-end redirect. At the
+end of a stall with no redirect in the last 450 cycles the count must reach the
+micro-ops of the next 40 blocks of the trace, capped at 57, because a refused write
+group of 8 can leave 7 of the 64 entries free. A block ends at a taken transfer or a window end, and 40 blocks leave
+8 FTQ entries for blocks in flight. Every test prints the highest count and the cycles
+at 57 or more, which show how often the sequencer met a full queue.
 
 ``unit_uop_cache_routine_flush`` runs the micro-op cache unit binary with
 ``+routine_flush_only``, which runs only the directed queue test of the routine wait

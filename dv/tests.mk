@@ -218,6 +218,42 @@ $(eval $(call top_test,kept_head_detour,stall_bursts,$(KEPT_PROG),293))
 TEST_ARGS_kept_head_fast += +min_pd_redirects=200
 TEST_ARGS_kept_head_detour += +stall_detour
 
+# DIRECTED WINDOWS, ROUTINES AND RETURNS
+# Compressed transfers in every window position, routines under rename stalls of 1 to
+# 10 cycles, chains of one- and two-micro-op windows, and a return stack wrong path.
+# Each program also runs in the random and redirects tests above.
+RVC_PROG       = $(call REVIEW_PROG,rvc_windows)
+SEQ_PROG       = $(call REVIEW_PROG,seq_back_to_back)
+CHAIN_PROG     = $(call REVIEW_PROG,jump_chain)
+RAS_WP_PROG    = $(call REVIEW_PROG,ras_wrong_path)
+STALL_RUN_ARGS := +stall_run=10
+
+$(eval $(call top_test,rvc_windows_fast,smoke,$(RVC_PROG),301))
+$(eval $(call top_test,rvc_windows_random,random,$(RVC_PROG),307))
+$(eval $(call top_test,rvc_windows_redirects,redirects,$(RVC_PROG),311))
+$(eval $(call top_test,rvc_windows_redirects_b,redirects,$(RVC_PROG),313))
+$(foreach t,rvc_windows_fast rvc_windows_random rvc_windows_redirects rvc_windows_redirects_b,\
+  $(eval TEST_ARGS_$(t) += +max_insts=100000))
+
+$(eval $(call top_test,seq_stall_runs,random,$(SEQ_PROG),317))
+$(eval $(call top_test,seq_stall_runs_b,random,$(SEQ_PROG),319))
+$(eval $(call top_test,seq_stall_runs_heavy,random,$(SEQ_PROG),331))
+$(eval $(call top_test,seq_stall_runs_vector,random,$(VECTOR_PROG),337))
+$(eval $(call top_test,seq_stall_runs_detour,stall_bursts,$(SEQ_PROG),347))
+$(eval $(call top_test,seq_stall_runs_redirects,redirects,$(SEQ_PROG),349))
+$(foreach t,seq_stall_runs seq_stall_runs_b seq_stall_runs_heavy seq_stall_runs_vector \
+  seq_stall_runs_detour seq_stall_runs_redirects,$(eval TEST_ARGS_$(t) += $(STALL_RUN_ARGS)))
+TEST_ARGS_seq_stall_runs_heavy += +stall_pct=50
+TEST_ARGS_seq_stall_runs_detour += +stall_detour
+
+$(eval $(call top_test,queue_fill_chain,queue_fill,$(CHAIN_PROG),353))
+TEST_ARGS_queue_fill_chain += +max_insts=100000
+
+$(eval $(call top_test,ras_wrong_path_fast,smoke,$(RAS_WP_PROG),359))
+$(eval $(call top_test,ras_wrong_path_random,random,$(RAS_WP_PROG),367))
+TEST_ARGS_ras_wrong_path_fast += +max_insts=100000 +max_ret_excess=0
+TEST_ARGS_ras_wrong_path_random += +max_insts=100000
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
