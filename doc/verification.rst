@@ -570,6 +570,9 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        the run fails when none was sent
    * - ``+stall_detour``
      - in the ``stall_bursts`` test, commit a detour patch of the hot routine first
+   * - ``+detour_words=N``, ``+detour_entry=H``
+     - with ``+stall_detour``, the entry word keeps its copies and jumps to N added
+       words in the patch RAM, on the routine at entry H (hexadecimal) if given
    * - ``+mispredict_from=N``
      - ``+max_mispredicts`` counts only the mispredicts after N retired instructions
    * - ``+max_walks=N``
@@ -914,6 +917,11 @@ state), runs every unit test and every top-level test below with fixed seeds and
    * - ``seq_stall_runs_detour``
      - ``seq_back_to_back``
      - as ``stall_bursts_detour``, with stalls of 1 to 10 cycles between the bursts
+   * - ``seq_stall_runs_copies``, ``seq_stall_runs_copies_b``
+     - ``seq_back_to_back``
+     - as ``seq_stall_runs_detour``, with the ``vmv<nr>r.v`` routine patched to its
+       copies followed by 5 or 6 added words, so that a part-filled group of 1 or 2
+       copies waits ahead of a 4-word group
    * - ``queue_fill_chain``
      - ``jump_chain``
      - the queue fill test below

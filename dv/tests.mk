@@ -243,8 +243,12 @@ $(eval $(call top_test,seq_stall_runs_detour,stall_bursts,$(SEQ_PROG),347))
 $(eval $(call top_test,seq_stall_runs_redirects,redirects,$(SEQ_PROG),349))
 $(foreach t,seq_stall_runs seq_stall_runs_b seq_stall_runs_heavy seq_stall_runs_vector \
   seq_stall_runs_detour seq_stall_runs_redirects,$(eval TEST_ARGS_$(t) += $(STALL_RUN_ARGS)))
+$(eval $(call top_test,seq_stall_runs_copies,stall_bursts,$(SEQ_PROG),373))
+$(eval $(call top_test,seq_stall_runs_copies_b,stall_bursts,$(SEQ_PROG),379))
 TEST_ARGS_seq_stall_runs_heavy += +stall_pct=50
 TEST_ARGS_seq_stall_runs_detour += +stall_detour
+TEST_ARGS_seq_stall_runs_copies += $(STALL_RUN_ARGS) +stall_detour +detour_entry=140 +detour_words=5
+TEST_ARGS_seq_stall_runs_copies_b += $(STALL_RUN_ARGS) +stall_detour +detour_entry=140 +detour_words=6
 
 $(eval $(call top_test,queue_fill_chain,queue_fill,$(CHAIN_PROG),353))
 TEST_ARGS_queue_fill_chain += +max_insts=100000

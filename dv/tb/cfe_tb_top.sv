@@ -384,6 +384,22 @@ module cfe_tb_top;
     patch_write(RegCamBase + 12'd4, {7'b0, p, 16'h0000});
   endtask
 
+  // Long detour: the entry word keeps its copies and jumps to added single words in the
+  // patch RAM, the last of which ends as the entry word did. With a copy count that is
+  // not a multiple of 4, a part-filled sequencer group waits ahead of 4 words in Q1.
+  task automatic stage_long_detour(logic [11:0] entry, int unsigned added);
+    logic [8:0] p = {7'd32, entry[1:0]};
+    logic [63:0] w0 = u_backend.model.rom[entry[10:0]];
+    logic [63:0] words[$];
+    patch_clear_tables();
+    words.push_back(word_with_seq(w0, 2'd1, 12'h800 + 12'(p) + 12'd1));
+    for (int unsigned k = 1; k < added; k++) words.push_back(filler_word(2'd0, 12'h0));
+    words.push_back(filler_word(w0[19:18], 12'h0));
+    patch_ram(int'(p), words);
+    patch_write(RegCamBase, {1'b1, 19'b0, entry});
+    patch_write(RegCamBase + 12'd4, {7'b0, p, 16'h0000});
+  endtask
+
   // Encoding match: inst becomes a one-word routine in the patch RAM. With +enc_mask
   // only the bits of the mask take part in the match.
   task automatic stage_enc_patch(logic [31:0] inst);
@@ -1441,15 +1457,21 @@ module cfe_tb_top;
     start_backend();
 
     // With +stall_detour the stalls run under a detour patch of the hot routine
+    // With +detour_words=N the detour holds N added words, on the routine of
+    // +detour_entry if given
     if ($test$plusargs("stall_detour")) begin
       int entry = hot_routine();
       int unsigned polls;
+      int unsigned added = 0;
+      void'($value$plusargs("detour_entry=%h", entry));
       if (entry < 0) begin
         fail("program has no microcoded instruction to patch");
         return;
       end
       wait_cycles(500);
-      stage_jump_patch(12'(entry));
+      if ($value$plusargs("detour_words=%d", added) && added != 0)
+        stage_long_detour(12'(entry), added);
+      else stage_jump_patch(12'(entry));
       patch_commit_and_wait(polls);
     end
     while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
