@@ -578,7 +578,8 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+max_walks=N``
      - the run fails with more than N accepted walk requests
    * - ``+stall_pct=N``
-     - percent chance that rename starts a stall in a cycle, over the test's own value
+     - percent chance that rename starts a stall in a cycle, in place of the test's own
+       value (``stall_bursts`` sets its own between the bursts)
    * - ``+stall_run=N``
      - each stall lasts 1 to N cycles at random (``stall_run_max``) rather than one
    * - ``+trace_swap``
