@@ -120,6 +120,11 @@ PdWrongEnd     predicted taken, or ``end_slot`` below  ``slot`` and ``rvc`` as b
 PdWrongEnd     predicted taken at halfword 15 as a     ``slot = 15``, ``rvc = 0``, ``taken = 0``,
                16-bit instruction, but the             BrNone, ``target = pc + 4``
                instruction there is 32-bit
+PdWrongEnd     not predicted taken, ending at a        ``slot = end_slot``, ``rvc`` of that
+               branch (``end_slot`` below 15 or        instruction, ``taken = 0``, the block's
+               ``taken_kind`` not BrNone), and         ``taken_kind``, ``target`` the end of that
+               ``taken_rvc`` does not match the        instruction
+               instruction at ``end_slot``
 ============== ======================================= ===========================================
 
 A return is ``jalr`` with ``rs1`` x1 or x5 and ``rd`` neither x1 nor x5, or
@@ -145,8 +150,9 @@ correct path and stay valid.
 
 ``slot_wb_o`` pulses once for every block whose window was checked without a
 redirect (not for extra windows or faulting windows), with the conditional
-branches (``cond_mask``) and other control transfers (``other_mask``) among
-the block's instruction starts. A straddler at halfword 15 is classified by
+branches (``cond_mask``), the compressed ones among them (``cond_rvc``) and
+the other control transfers (``other_mask``) among the block's instruction
+starts. A straddler at halfword 15 is classified by
 its lower half, which holds the opcode.
 
 Decode

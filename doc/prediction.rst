@@ -207,6 +207,14 @@ the write buffer of its way) only if it changed. A second entry that loses its
 last branch is written invalid. The chained merge and the compare did not fit
 in one cycle together.
 
+A conditional branch takes its length from pre-decode (``cond_rvc``) when
+pre-decode checked the block, and otherwise keeps the length already stored,
+so every branch is learned with its own length. A stored length can still be
+wrong for a window that aliases another or whose code changed. Pre-decode and
+the micro-op cache therefore compare the length of a not-taken end with the
+instruction there and redirect to its real fall-through. The redirect keeps
+the branch kind, so the rewritten entry trains the right length.
+
 Direction predictor
 -------------------
 

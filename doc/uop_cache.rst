@@ -197,6 +197,11 @@ instruction starts at ``end_slot`` it raises ``uc_redirect_o`` with
 ``PdNoBranch``. The redirect names the instruction that covers ``end_slot``
 (slot, length, fall-through target) with ``taken`` = 0. The block streams up to
 that instruction, and the front end then takes no block until ``flush_i``.
+A not-taken block that ends at a branch (``end_slot`` below 15 or
+``taken_kind`` not BrNone) is checked too. If the instruction covering
+``end_slot`` does not end where ``taken_rvc`` says, S2 raises ``PdWrongEnd``
+with the block's ``taken_kind``, so the next block never starts inside or
+behind that instruction.
 
 ``ic_req_extra_o`` is set for a block predicted taken at a 32-bit instruction at
 halfword 15.
@@ -624,7 +629,8 @@ and context, and the checks are:
   two at the end of the streamed part, exactly once, and a block sent whole goes
   at its ``pc`` or its carried start;
 * a stream redirect comes exactly for a wrong predicted-taken end, of the right
-  kind;
+  kind (the not-taken length check is not reached, because the testbench ends
+  not-taken blocks at the window end only);
 * every microcode start matches its streamed placeholder, in order;
 * with the cache output taken only in the delivery mode the queue would be in,
   no block streams while an older block is still in the build path.

@@ -54,6 +54,7 @@ module cfe_predecode
   logic [SlotW-1:0] s1_end_q;
   logic s1_taken_q;
   logic s1_taken_rvc_q;
+  cfe_br_e s1_taken_kind_q;
   logic [VaW-1:0] s1_target_q;
   cfe_fault_e s1_fault_q;
   cfe_line_id_t s1_line_q;
@@ -262,12 +263,16 @@ module cfe_predecode
     logic wrong_end;
     logic no_branch;
     logic len_mismatch;
+    logic fall_by_len;
+    logic len_fall;
     win_redirect = '0;
     win_redirect_valid = 1'b0;
     jumps = s1_starts_q & s1_jump_q & ~((s1_taken_q ? slot_mask_t'(1) : '0) << s1_end_q);
     wrong_end = (s1_taken_q || (s1_end_q != LastSlot)) && !s1_starts_q[s1_end_q];
     no_branch = s1_taken_q && s1_starts_q[s1_end_q] && !s1_cti_q[s1_end_q];
     len_mismatch = s1_taken_q && (s1_end_q == LastSlot) && s1_strad_q && s1_taken_rvc_q;
+    fall_by_len = !s1_taken_q && !((s1_end_q == LastSlot) && (s1_taken_kind_q == BrNone));
+    len_fall = fall_by_len && s1_starts_q[s1_end_q] && (s1_len32_q[s1_end_q] == s1_taken_rvc_q);
     sel = s1_end_q;
     win_redirect.kind = PdNoBranch;
     for (int k = WinSlots - 1; k >= 0; k--) begin
@@ -280,10 +285,11 @@ module cfe_predecode
       if ((s1_end_q != '0) && s1_starts_q[s1_end_q-1'b1] && s1_len32_q[s1_end_q-1'b1]) begin
         sel = s1_end_q - 1'b1;
       end
-    end else if (len_mismatch) begin
+    end else if (len_mismatch || len_fall) begin
       win_redirect.kind = PdWrongEnd;
     end
-    win_redirect_valid = s1_check_q && ((|jumps) || wrong_end || no_branch || len_mismatch);
+    win_redirect_valid = s1_check_q && ((|jumps) || wrong_end || no_branch || len_mismatch ||
+                                        len_fall);
 
     bits = {s1_data_q[(32'(sel)+1)*HalfW%AxiDataW+:HalfW], s1_data_q[32'(sel)*HalfW+:HalfW]};
     if (sel == LastSlot) bits[31:16] = '0;
@@ -304,8 +310,10 @@ module cfe_predecode
         win_redirect.target  = '0;
       end
     end else begin
+      // A not-taken end of the wrong length keeps its branch kind, so that the
+      // rewritten entry trains the BTB with the right length.
       win_redirect.taken   = 1'b0;
-      win_redirect.br_kind = BrNone;
+      win_redirect.br_kind = (len_fall && !wrong_end) ? s1_taken_kind_q : BrNone;
       win_redirect.target  = pc + (win_redirect.rvc ? VaW'(2) : VaW'(4));
     end
   end
@@ -439,6 +447,7 @@ module cfe_predecode
         slot_wb_q.valid <= 1'b1;
         slot_wb_q.ftq_idx <= s1_ftq_q;
         slot_wb_q.cond_mask <= s1_starts_q & s1_cond_q;
+        slot_wb_q.cond_rvc <= s1_starts_q & s1_cond_q & ~s1_len32_q;
         slot_wb_q.other_mask <= s1_starts_q & s1_cti_q & ~s1_cond_q;
       end
 
@@ -488,6 +497,7 @@ module cfe_predecode
       s1_end_q <= win_i.blk.end_slot;
       s1_taken_q <= win_i.blk.taken && !win_i.extra;
       s1_taken_rvc_q <= win_i.blk.taken_rvc;
+      s1_taken_kind_q <= win_i.blk.taken_kind;
       s1_target_q <= win_i.blk.target;
       s1_fault_q <= win_i.fault;
       s1_line_q <= win_i.line;

@@ -399,6 +399,7 @@ package cfe_pkg;
     logic                valid;
     logic [FtqIdxW-1:0]  ftq_idx;
     logic [WinSlots-1:0] cond_mask;   // conditional branches starting at each halfword
+    logic [WinSlots-1:0] cond_rvc;    // the compressed ones among them
     logic [WinSlots-1:0] other_mask;  // other control transfers
   } cfe_slot_wb_t;
 

@@ -84,6 +84,7 @@ module cfe_ftq
   cfe_ftq_entry_t                entry_q                                          [N];
   logic           [     VaW-1:1] target_q                                         [N];
   logic           [WinSlots-1:0] pd_cond_q                                        [N];
+  logic           [WinSlots-1:0] pd_cond_rvc_q                                    [N];
   logic           [WinSlots-1:0] pd_other_q                                       [N];
   logic           [       N-1:0] p2_done_q;
   ptr_t                          wptr_q;
@@ -291,6 +292,7 @@ module cfe_ftq
       entry_q[wptr_q.idx].exit_override <= 1'b0;
       target_q[wptr_q.idx]              <= p1_blk_i.target[VaW-1:1];
       pd_cond_q[wptr_q.idx]             <= '0;
+      pd_cond_rvc_q[wptr_q.idx]         <= '0;
       pd_other_q[wptr_q.idx]            <= '0;
     end
     if (p2_write) begin
@@ -322,6 +324,8 @@ module cfe_ftq
     if (slot_wb_i.valid && slot_wb_i.ftq_idx < FtqIdxW'(N)) begin
       pd_cond_q[IdxW'(slot_wb_i.ftq_idx)]  <= pd_cond_q[IdxW'(slot_wb_i.ftq_idx)] |
                                               slot_wb_i.cond_mask;
+      pd_cond_rvc_q[IdxW'(slot_wb_i.ftq_idx)] <= pd_cond_rvc_q[IdxW'(slot_wb_i.ftq_idx)] |
+                                                 slot_wb_i.cond_rvc;
       pd_other_q[IdxW'(slot_wb_i.ftq_idx)] <= pd_other_q[IdxW'(slot_wb_i.ftq_idx)] |
                                               slot_wb_i.other_mask;
     end
@@ -656,6 +660,7 @@ module cfe_ftq
     train_o.exit_override  = ent.exit_override;
     train_o.exit_slot      = ent.exit_slot;
     train_o.pd_cond_mask   = pd_cond_q[train_idx_q];
+    train_o.pd_cond_rvc    = pd_cond_rvc_q[train_idx_q];
     train_o.pd_other_mask  = pd_other_q[train_idx_q];
   end
 

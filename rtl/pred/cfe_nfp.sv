@@ -548,6 +548,7 @@ module cfe_nfp
     cfe_pred_blk_t blk;
     logic [SlotW-1:0] pd_slot;
     logic pd_found;
+    logic end_rvc;
     btb_br_t [BtbBrs-1:0] second_kept;
     logic [SlotW-1:0] first_last;
     blk = train_req_q.blk;
@@ -581,14 +582,27 @@ module cfe_nfp
     if (train_req_q.no_branch) begin
       train_new = btb_remove(train_new, train_req_q.no_branch_slot);
     end
+    // Conditional branch lengths come from pre-decode, when it checked the block
     for (int k = 0; k < PushMax; k++) begin
       if (blk.cond_valid[k] && !(blk.taken_kind == BrCond && blk.cond_slot[k] == blk.end_slot)) begin
-        train_new = btb_insert(train_new, blk.cond_slot[k], BrCond, 1'b0, 1'b0, '0, 1'b0);
+        train_new = btb_insert(
+          train_new,
+          blk.cond_slot[k],
+          BrCond,
+          train_req_q.pd_cond_rvc[blk.cond_slot[k]],
+          train_req_q.pd_cond_mask[blk.cond_slot[k]],
+          '0,
+          1'b0
+        );
       end
     end
+    end_rvc = blk.taken_rvc;
+    if (blk.taken_kind == BrCond && train_req_q.pd_cond_mask[blk.end_slot]) begin
+      end_rvc = train_req_q.pd_cond_rvc[blk.end_slot];
+    end
     if (blk.taken_kind != BrNone) begin
-      train_new = btb_insert(train_new, blk.end_slot, blk.taken_kind, blk.taken_rvc, 1'b1,
-                             blk.target, blk.taken);
+      train_new =
+          btb_insert(train_new, blk.end_slot, blk.taken_kind, end_rvc, 1'b1, blk.target, blk.taken);
     end
     pd_found = 1'b0;
     pd_slot  = '0;
@@ -599,7 +613,8 @@ module cfe_nfp
       end
     end
     if (pd_found && !train_new[WinBrs-1].valid) begin
-      train_new = btb_insert(train_new, pd_slot, BrCond, 1'b0, 1'b0, '0, 1'b0);
+      train_new =
+          btb_insert(train_new, pd_slot, BrCond, train_req_q.pd_cond_rvc[pd_slot], 1'b1, '0, 1'b0);
     end
 
     // Split

@@ -96,6 +96,7 @@ package cfe_pred_pkg;
     logic exit_override;  // P2 found the micro-BTB's taken conditional branch not taken
     logic [SlotW-1:0] exit_slot;
     logic [WinSlots-1:0] pd_cond_mask;
+    logic [WinSlots-1:0] pd_cond_rvc;
     logic [WinSlots-1:0] pd_other_mask;
   } cfe_train_t;
 

@@ -18,6 +18,7 @@ module cfe_uc_stream
     input  logic             [$clog2(GroupWays*LineSlots+1)-1:0]                count_i,
     input  logic                                                                check_i,
     input  logic                                                                wrong_end_i,
+    input  logic                                                                len_wrong_i,
     input  logic             [                        SlotW-1:0]                cover_off_i,
     input  logic             [                              5:0]                cover_end_i,
     input  cfe_uop_store_t   [                         Ways-1:0][LineSlots-1:0] data_rdata_i,
@@ -50,8 +51,9 @@ module cfe_uc_stream
   logic             [    Slots-1:0]            s2_sel_q;
   logic             [     IdxW-1:0]            s2_first_q;
   logic             [     CntW-1:0]            s2_count_q;
-  logic                                        s2_check_q;  // predicted-taken end to be checked
+  logic                                        s2_check_q;  // block end to be checked
   logic                                        s2_wrong_end_q;
+  logic                                        s2_len_wrong_q;
   logic             [    SlotW-1:0]            s2_cover_off_q;
   logic             [          5:0]            s2_cover_end_q;
   logic             [    Slots-1:0]            s2_started_q;
@@ -123,20 +125,20 @@ module cfe_uc_stream
   end
   assign start_valid_o = s2_valid_q && !kill_i && (s2_ph != '0);
 
-  // STREAM CHECK OF THE PREDICTED-TAKEN END
+  // STREAM CHECK OF THE BLOCK END
   cfe_pd_redirect_t uc_redirect_d;
   cfe_pd_redirect_t uc_redirect_q;
 
   always_comb begin
     uc_redirect_d = '0;
     if (s2_valid_q && s2_check_q && !s2_checked_q && !kill_i
-        && (s2_wrong_end_q || !s2_branch_at_end)) begin
+        && (s2_wrong_end_q || s2_len_wrong_q || !s2_branch_at_end)) begin
       uc_redirect_d.valid   = 1'b1;
-      uc_redirect_d.kind    = s2_wrong_end_q ? PdWrongEnd : PdNoBranch;
+      uc_redirect_d.kind    = (s2_wrong_end_q || s2_len_wrong_q) ? PdWrongEnd : PdNoBranch;
       uc_redirect_d.ftq_idx = s2_blk_q.ftq_idx;
       uc_redirect_d.slot    = s2_cover_off_q;
       uc_redirect_d.rvc     = (s2_cover_end_q - {1'b0, s2_cover_off_q, 1'b0}) == 6'd2;
-      uc_redirect_d.br_kind = BrNone;
+      uc_redirect_d.br_kind = (s2_len_wrong_q && !s2_wrong_end_q) ? s2_blk_q.taken_kind : BrNone;
       uc_redirect_d.taken   = 1'b0;
       uc_redirect_d.target  = {s2_blk_q.pc[VaW-1:5], 5'd0} + VaW'(s2_cover_end_q);
     end
@@ -192,6 +194,7 @@ module cfe_uc_stream
       s2_count_q     <= '0;
       s2_check_q     <= 1'b0;
       s2_wrong_end_q <= 1'b0;
+      s2_len_wrong_q <= 1'b0;
       s2_cover_off_q <= '0;
       s2_cover_end_q <= '0;
       s2_started_q   <= '0;
@@ -209,6 +212,7 @@ module cfe_uc_stream
         s2_count_q     <= count_i;
         s2_check_q     <= check_i;
         s2_wrong_end_q <= wrong_end_i;
+        s2_len_wrong_q <= len_wrong_i;
         s2_cover_off_q <= cover_off_i;
         s2_cover_end_q <= cover_end_i;
         s2_started_q   <= '0;

@@ -292,6 +292,13 @@ module cfe_uop_cache
     end
   end
 
+  // A not-taken end whose fall-through misses the end of its instruction
+  logic s1_len_wrong;
+
+  assign s1_len_wrong = !s1_blk.taken && !((s1_blk.end_slot == LastSlot) &&
+                                           (s1_blk.taken_kind == BrNone)) &&
+      (s1_cover_end != ({1'b0, s1_blk.end_slot, 1'b0} + (s1_blk.taken_rvc ? 6'd2 : 6'd4)));
+
   assign s1_hit_start = (s1_match & way_hit_start) != '0;
   assign s1_start_at_end = (s1_match & way_at_end) != '0;
   assign s1_mid_any = (s1_match & way_mid_end) != '0;
@@ -660,8 +667,9 @@ module cfe_uop_cache
       .sel_i           (s1_sel),
       .first_i         (s1_first),
       .count_i         (s1_count),
-      .check_i         (s1_blk.taken && s1_covers),
+      .check_i         ((s1_blk.taken || s1_len_wrong) && s1_covers),
       .wrong_end_i     (!s1_start_at_end),
+      .len_wrong_i     (s1_len_wrong),
       .cover_off_i     (s1_cover_off),
       .cover_end_i     (s1_cover_end),
       .data_rdata_i    (data_rdata),

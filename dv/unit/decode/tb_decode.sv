@@ -1355,12 +1355,13 @@ module tb_decode;
     int first;
     int last;
     bit taken;
-    int inject;  // 0 none, 1 missed jump, 2 no branch, 3 wrong end, 4 length
+    int inject;  // 0 none, 1 missed jump, 2 no branch, 3 wrong end, 4 length, 5 branch length
     cfe_pd_redirect_t exp_redirect;
     bit redirected;
     bit fault;
     bit next_fault;  // the window after this block's window faulted
     logic [WinSlots-1:0] cond_mask;
+    logic [WinSlots-1:0] cond_rvc;
     logic [WinSlots-1:0] other_mask;
     cfe_line_id_t line;
     bit installed;
@@ -1462,8 +1463,10 @@ module tb_decode;
     for (int k = first; k <= last; k++) begin
       int s;
       s = prog[k].pc[4:1];
-      if (is_cond(prog[k].bits, prog[k].rvc)) blk[ftq].cond_mask[s] = 1;
-      else if (is_cti(prog[k].bits, prog[k].rvc)) blk[ftq].other_mask[s] = 1;
+      if (is_cond(prog[k].bits, prog[k].rvc)) begin
+        blk[ftq].cond_mask[s] = 1;
+        blk[ftq].cond_rvc[s]  = prog[k].rvc;
+      end else if (is_cti(prog[k].bits, prog[k].rvc)) blk[ftq].other_mask[s] = 1;
     end
     if (prog[last].seg_end) begin
       b.taken = 1;
@@ -1489,6 +1492,17 @@ module tb_decode;
         end
         if (cands.size() == 0) choice = 0;
         else pick = cands[$urandom_range(cands.size()-1)];
+      end
+    end
+    // Block cut at a conditional branch, not taken, with the wrong length
+    if (choice == 0 && $urandom_range(99) < inject_pct) begin
+      for (int k = first; k <= last; k++) begin
+        if (is_cond(prog[k].bits, prog[k].rvc) && !prog[k].seg_end) cands.push_back(k);
+      end
+      if (cands.size() != 0) begin
+        choice = 5;
+        pick = cands[$urandom_range(cands.size()-1)];
+        if (prog[cands[$]].pc[4:1] == 4'hF && $urandom_range(1)) pick = cands[$];
       end
     end
     blk[ftq].inject = choice;
@@ -1527,6 +1541,24 @@ module tb_decode;
         last = pick;
         wrong_mode = 1;
         wrong_pc = b.target;
+      end
+      5: begin
+        hit("inject_branch_length");
+        if (prog[pick].pc[4:1] == 4'hF) hit("inject_branch_length_last");
+        blk[ftq].exp_redirect.kind = PdWrongEnd;
+        blk[ftq].exp_redirect.slot = prog[pick].pc[4:1];
+        blk[ftq].exp_redirect.rvc = prog[pick].rvc;
+        blk[ftq].exp_redirect.br_kind = BrCond;
+        blk[ftq].exp_redirect.taken = 0;
+        blk[ftq].exp_redirect.target = prog[pick].pc + (prog[pick].rvc ? 2 : 4);
+        b.taken = 0;
+        b.end_slot = prog[pick].pc[4:1];
+        b.taken_rvc = !prog[pick].rvc;
+        b.taken_kind = BrCond;
+        b.target = '0;
+        last = pick;
+        wrong_mode = 1;
+        wrong_pc = prog[pick].pc + (prog[pick].rvc ? 4 : 2);
       end
       4: begin
         hit("inject_length");
@@ -2120,12 +2152,15 @@ module tb_decode;
                 || !(blk[f].inject == 0 || (blk[f].inject == 1 && blk[f].exp_redirect.slot == 4'hF
                                            && !blk[f].exp_redirect.rvc))) begin
               fail($sformatf("unexpected slot write-back for block %0d", f));
-            end else if (slot_wb.cond_mask != blk[f].cond_mask || slot_wb.other_mask != blk[f].other_mask) begin
+            end else if (slot_wb.cond_mask != blk[f].cond_mask || slot_wb.other_mask != blk[f].other_mask
+                         || slot_wb.cond_rvc != blk[f].cond_rvc) begin
               fail($sformatf(
-                   "slot write-back %04x/%04x expected %04x/%04x",
+                   "slot write-back %04x/%04x/%04x expected %04x/%04x/%04x",
                    slot_wb.cond_mask,
+                   slot_wb.cond_rvc,
                    slot_wb.other_mask,
                    blk[f].cond_mask,
+                   blk[f].cond_rvc,
                    blk[f].other_mask
                    ));
             end
@@ -2185,6 +2220,8 @@ module tb_decode;
           "inject_no_branch",
           "inject_wrong_end",
           "inject_length",
+          "inject_branch_length",
+          "inject_branch_length_last",
           "redirect",
           "slot_wb",
           "random_flush",

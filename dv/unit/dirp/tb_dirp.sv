@@ -9,6 +9,7 @@ module tb_dirp;
   localparam int unsigned Tables = 6;
   localparam int unsigned Cycles = 40000;
   localparam int unsigned LoopCycles = 12000;
+  localparam int unsigned LenCycles = 20000;
 
   // History lengths and fold widths of the specification
   localparam int HistLen[Tables] = '{5, 10, 22, 48, 110, 256};
@@ -103,6 +104,9 @@ module tb_dirp;
   int   side_mispredicts;
   int   loop_runs;
   int   loop_exit_overrides;
+  logic len_done;
+  int   len_errors;
+  int   len_retired;
 
   tb_pred_side #(
       .Cfg(CfeDefaultCfg)
@@ -127,6 +131,23 @@ module tb_dirp;
       .retired_o       (small_retired),
       .blocks_o        (small_blocks),
       .overrides_o     (small_overrides),
+      .mispredicts_o   (),
+      .exit_runs_o     (),
+      .exit_overrides_o()
+  );
+
+  // Pre-decode slot write-back, with the length check of each block end
+  tb_pred_side #(
+      .Cfg   (CfeDefaultCfg),
+      .Cycles(LenCycles),
+      .SlotWb(1'b1)
+  ) u_len (
+      .clk_i           (clk),
+      .done_o          (len_done),
+      .errors_o        (len_errors),
+      .retired_o       (len_retired),
+      .blocks_o        (),
+      .overrides_o     (),
       .mispredicts_o   (),
       .exit_runs_o     (),
       .exit_overrides_o()
@@ -525,7 +546,7 @@ module tb_dirp;
     loop_directed_errors = 0;
     loop_directed();
     $display("loop predictor directed: errors %0d", loop_directed_errors);
-    wait (side_done && small_done && loop_done && parts_done);
+    wait (side_done && small_done && loop_done && parts_done && len_done);
     $display("overrides per thousand blocks: synthetic %0d, small %0d, loop kernel %0d",
              per_thousand(side_overrides, side_blocks), per_thousand(small_overrides, small_blocks
              ), per_thousand(loop_overrides, loop_blocks));
@@ -535,6 +556,7 @@ module tb_dirp;
              side_mispredicts, side_retired), per_thousand(loop_mispredicts, loop_retired));
     if (errors == 0 && n_repair > 1000 && n_fire > 10000 && side_errors == 0 &&
         side_retired > 10000 && small_errors == 0 && small_retired > 10000 &&
+        len_errors == 0 && len_retired > 10000 &&
         loop_errors == 0 && loop_runs >= 50 && loop_exit_overrides == 0 &&
         loop_directed_errors == 0 && parts_errors == 0 &&
         per_thousand(

@@ -4,7 +4,8 @@ module tb_pred_side
 #(
     parameter cfe_cfg_t    Cfg      = CfeDefaultCfg,
     parameter int unsigned Cycles   = 30000,
-    parameter bit          LoopProg = 1'b0            // loop kernel program
+    parameter bit          LoopProg = 1'b0,           // loop kernel program
+    parameter bit          SlotWb   = 1'b0            // pre-decode writes back branch slots
 ) (
     input  logic clk_i,
     output logic done_o,
@@ -175,6 +176,7 @@ module tb_pred_side
   cfe_redirect_t                                     redirect;
   cfe_commit_t                                       commit;
   cfe_pd_redirect_t                                  pd_redirect;
+  cfe_slot_wb_t                                      slot_wb;
   logic                                              patch_restart;
   cfe_deliver_t                                      deliver;
   logic                                              fetch_valid;
@@ -238,7 +240,7 @@ module tb_pred_side
       .commit_i       (commit),
       .pd_redirect_i  (pd_redirect),
       .uc_redirect_i  ('0),
-      .slot_wb_i      ('0),
+      .slot_wb_i      (slot_wb),
       .patch_restart_i(patch_restart),
       .deliver_i      (deliver),
       .fetch_valid_o  (fetch_valid),
@@ -405,14 +407,23 @@ module tb_pred_side
   logic [VaW-1:0] carry_pc;  // sequential start after a straddler
   int now;
 
+  // Slot write-backs of blocks that pre-decode passed, due after its latency
+  typedef struct {
+    cfe_slot_wb_t wb;
+    int           due;
+  } wb_sched_t;
+
+  wb_sched_t wb_sched[$];
+
   // Instructions a block delivers, with the pre-decode check of its end
   task automatic take_block(cfe_fetch_block_t blk);
-    logic   [VaW-1:0] pc;
-    logic   [VaW-1:0] win;
-    int               slot;
-    finst_t           fi;
-    int               idx;
-    bit               stop;
+    logic      [VaW-1:0] pc;
+    logic      [VaW-1:0] win;
+    int                  slot;
+    finst_t              fi;
+    int                  idx;
+    bit                  stop;
+    wb_sched_t           ws;
     pc  = blk.pc;
     win = {blk.pc[VaW-1:5], 5'd0};
     if (pc == {carry_pc[VaW-1:5], 5'd0} && carry_pc[4:0] != 5'd0) begin
@@ -420,6 +431,7 @@ module tb_pred_side
     end
     carry_pc = '0;
     stop = 1'b0;
+    ws = '{wb: '0, due: now + PdLatency};
     while (!stop && pc < win + 32 && int'(pc[4:1]) <= int'(blk.end_slot)) begin
       slot           = int'(pc[4:1]);
       idx            = addr_index.exists(pc) ? addr_index[pc] : -1;
@@ -478,8 +490,33 @@ module tb_pred_side
         pd_sched.br_kind = BrNone;
         pd_when          = now + PdLatency;
         stop             = 1'b1;
+      end else if (SlotWb && !pd_sched.valid && !blk.taken && slot == int'(blk.end_slot) &&
+                   !(blk.end_slot == 4'hF && blk.taken_kind == BrNone) &&
+                   blk.taken_rvc != (fi.len == 2)) begin
+        // A not-taken end of the wrong length would start the next block inside
+        // or behind the next instruction
+        pd_sched         = '0;
+        pd_sched.valid   = 1'b1;
+        pd_sched.kind    = PdWrongEnd;
+        pd_sched.ftq_idx = blk.ftq_idx;
+        pd_sched.slot    = SlotW'(slot);
+        pd_sched.rvc     = (fi.len == 2);
+        pd_sched.br_kind = blk.taken_kind;
+        pd_sched.target  = pc + VaW'(fi.len);
+        pd_when          = now + PdLatency;
+        stop             = 1'b1;
+        len_redirects++;
+      end
+      if (idx >= 0 && prog[idx].kind == KCond) begin
+        ws.wb.cond_mask[slot] = 1'b1;
+        ws.wb.cond_rvc[slot]  = (fi.len == 2);
       end
       pc = pc + VaW'(fi.len);
+    end
+    if (SlotWb && !stop && !pd_sched.valid) begin
+      ws.wb.valid   = 1'b1;
+      ws.wb.ftq_idx = blk.ftq_idx;
+      wb_sched.push_back(ws);
     end
     if (!stop && !blk.taken && pc > win + 32) begin
       carry_pc = pc;
@@ -514,6 +551,8 @@ module tb_pred_side
   int     mispredicts;
   int     exceptions;
   int     pd_count;
+  int     len_redirects;
+  int     len_checks;
   int     overrides;
   int     blocks;
   int     exit_overrides;
@@ -871,6 +910,29 @@ module tb_pred_side
     return 1'b0;
   endfunction
 
+  // LENGTH OF THE BLOCK END
+  // Pre-decode hands the BTB the length of every conditional branch, so a block
+  // that P2 ends at one of the program's conditional branches carries its length.
+  task automatic check_end_length();
+    logic [VaW-1:0] end_pc;
+    int             idx;
+    end_pc = {p2_blk.pc[VaW-1:5], p2_blk.end_slot, 1'b0};
+    idx    = addr_index.exists(end_pc) ? addr_index[end_pc] : -1;
+    if (p2_blk.taken_kind != BrCond || idx < 0 || prog[idx].kind != KCond) begin
+      return;
+    end
+    if (prog[idx].len == 2) begin
+      len_checks++;
+    end
+    if (p2_blk.taken_rvc != (prog[idx].len == 2)) begin
+      errors++;
+      if (errors < 10) begin
+        $display("ERROR pred side cycle %0d: block ends at the %0d-byte branch at %h as %0d bytes",
+                 now, prog[idx].len, end_pc, p2_blk.taken_rvc ? 2 : 4);
+      end
+    end
+  endtask
+
   // MAIN LOOP
   initial begin
     finst_t fi;
@@ -889,6 +951,8 @@ module tb_pred_side
     mispredicts    = 0;
     exceptions     = 0;
     pd_count       = 0;
+    len_redirects  = 0;
+    len_checks     = 0;
     overrides      = 0;
     blocks         = 0;
     exit_overrides = 0;
@@ -916,6 +980,7 @@ module tb_pred_side
     redirect       = '0;
     commit         = '0;
     pd_redirect    = '0;
+    slot_wb        = '0;
     patch_restart  = 1'b0;
     deliver        = '0;
     fetch_ready    = 1'b0;
@@ -938,12 +1003,14 @@ module tb_pred_side
       redirect      = '0;
       commit        = '0;
       pd_redirect   = '0;
+      slot_wb       = '0;
       patch_restart = 1'b0;
       deliver       = '0;
 
       // The fetch side drops all its work in a flush cycle
       if (flush.valid) begin
         pend.delete();
+        wb_sched.delete();
         pd_sched = '0;
         pd_drop  = 1'b0;
         carry_pc = '0;
@@ -979,10 +1046,15 @@ module tb_pred_side
 
       if (redirect.valid) begin
         pend.delete();
+        wb_sched.delete();
         pd_sched = '0;
         pd_drop  = 1'b0;
       end else if (!flush.valid && !LoopProg && stim_range(0, 99) == 0) begin
         patch_restart = 1'b1;
+      end
+
+      if (wb_sched.size() > 0 && now >= wb_sched[0].due && !redirect.valid && !flush.valid) begin
+        slot_wb = wb_sched.pop_front().wb;
       end
 
       // Pre-decode redirect after its latency
@@ -1066,6 +1138,9 @@ module tb_pred_side
       end
       if (p2_fire && !pred_sweep) begin
         blocks++;
+        if (SlotWb) begin
+          check_end_length();
+        end
       end
       observe_ras();
       observe_history();
@@ -1083,6 +1158,14 @@ module tb_pred_side
     $display("pred side: resumes on held blocks %0d, on freed blocks %0d, after reset %0d",
              held_resumes, freed_resumes, reset_resumes);
     $display("pred side: missed returns checked %0d", ret_checks);
+    if (SlotWb) begin
+      $display("pred side: block ends at a compressed branch checked %0d, length redirects %0d",
+               len_checks, len_redirects);
+      if (len_checks == 0) begin
+        errors++;
+        $display("ERROR pred side: no block ended at a compressed conditional branch");
+      end
+    end
     $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
     $display("pred side: restarts checked %0d", restart_checks);
     if (!LoopProg && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
