@@ -218,6 +218,14 @@ $(eval $(call top_test,kept_head_detour,stall_bursts,$(KEPT_PROG),293))
 TEST_ARGS_kept_head_fast += +min_pd_redirects=200
 TEST_ARGS_kept_head_detour += +stall_detour
 
+# COMPRESSED BRANCH FALL-THROUGH
+# Blocks that end at a compressed conditional branch, the second of their window,
+# and fall through it.
+CFALL_PROG     = $(call REVIEW_PROG,cond_fall)
+$(eval $(call top_test,cond_fall_redirects,redirects,$(CFALL_PROG),1))
+$(eval $(call top_test,cond_fall_fence,redirects,$(CFALL_PROG),89))
+TEST_ARGS_cond_fall_fence += $(FENCE_MIX_ARGS)
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
