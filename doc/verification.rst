@@ -965,6 +965,13 @@ general checks. Measured means the test prints the figure as met or missed (see
      - ``trip_count_fast``
      - at most 4 mispredicts over the last 20 exits of a loop of trip count 300
      - tested
+   * - Block that ends at a compressed conditional branch and falls through
+     - ``cond_fall_redirects``, ``cond_fall_fence``, ``fence_mix_fill``,
+       ``unit-dirp``, ``unit-decode``
+     - stream; in ``unit-dirp`` every P2 block that ends at a conditional branch
+       carries that branch's length, and ``unit-decode`` cuts blocks at a branch
+       with the wrong length and expects the redirect to its fall-through
+     - tested
    * - History repaired exactly on every redirect
      - ``redirects_NAME``, ``fence_mix_fill``, ``commit_redirect_mid``
      - stream only; an inexact repair costs accuracy, which no test bounds
@@ -1394,11 +1401,6 @@ proof that fails, is undecided or runs past 60 minutes fails the row.
      - ``ubtb``, default size, every input free
      - the two extra passes read match bits past the top, which are unknown, and
        an unknown condition takes no branch
-   * - 22
-     - ``rvc`` argument of the BTB insert of a pre-decode branch set
-     - ``nfp``, small size, every input free
-     - ``btb_insert`` reads ``rvc`` only when ``rvc_known`` is set, and that call
-       passes it clear
    * - 34
      - reset value of the indirect table's P1 sweep flag cleared
      - ``rasind_env``, small size, driven by ``cfe_nfp`` with the P0 address free
@@ -1414,13 +1416,21 @@ Row 20 (the FTQ's restart flag forced high) is killed by the pred side testbench
 in ``unit-dirp``, which requires ``restart_valid_o`` only in a cycle with
 ``kill_o`` as the FTQ's internal ports say.
 
+Row 22 names the BTB insert of the lowest conditional branch found by
+pre-decode, which now passes the branch's length from pre-decode. Its fault
+puts back the unknown length, which stores a compressed branch as 32-bit. The
+pred side run with slot write-back in ``unit-dirp`` then sees a P2 block end at
+such a branch with the wrong length, so the row is killed (``dv/mutants/run.sh``
+on a table holding row 22 alone). No row uses the ``nfp`` miter any more.
+
 ``make mutants MUTANT_UNITS=pred MUTANT_JOBS=2`` killed rows 19, 20, 23, 24, 33, 35
 and 36 and proved rows 21, 22 and 34, with no survivor, in 36 minutes. Run alone,
 the proofs took 5 minutes (row 21), 28 minutes (row 22) and 9 minutes (row 34).
-Row 22's proof sets the length of ``make mutants`` in CI. The last full run, as
-``.ci/run`` runs it (``MUTANT_JOBS=8``), killed 36 rows, proved 3 equivalent and
-waived 2, with no survivor, in about 36 minutes, because row 22's proof starts
-with the 22nd row and runs alone at the end.
+The last full run, as ``.ci/run`` runs it (``MUTANT_JOBS=8``), killed 36 rows,
+proved 3 equivalent and waived 2, with no survivor, in about 36 minutes,
+because row 22's proof started with the 22nd row and ran alone at the end. Both
+runs predate the retarget of row 22 above, and the full table has not been run
+since.
 
 Coverage
 --------
