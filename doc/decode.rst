@@ -152,7 +152,9 @@ correct path and stay valid.
 redirect (not for extra windows or faulting windows), with the conditional
 branches (``cond_mask``), the compressed ones among them (``cond_rvc``) and
 the other control transfers (``other_mask``) among the block's instruction
-starts. A straddler at halfword 15 is classified by
+starts. It also pulses with a redirect whose head is kept (``pd_keep_o``),
+covering the slots up to the redirect slot, because that block is not fetched
+again. A straddler at halfword 15 is classified by
 its lower half, which holds the opcode.
 
 Decode

@@ -328,12 +328,14 @@ module cfe_predecode
   // redirects the whole block.
   logic keep;
   logic keep_ret;
+  slot_mask_t keep_mask;
 
   assign keep_ret = (win_redirect.kind == PdMissedJump) && (win_redirect.br_kind == BrRet);
   assign keep = win_redirect_valid && !sg_valid_q && inst_ready_i
       && s1_starts_q[win_redirect.slot] && (rank[win_redirect.slot] < CountW'(DecodeW))
       && !(keep_ret && (rank[win_redirect.slot] == '0))
       && !((win_redirect.slot == LastSlot) && s1_len32_q[LastSlot]);
+  assign keep_mask = ~((slot_mask_t'('1) << win_redirect.slot) << 1);
 
   // The group goes to decode 1 straight from the align stage. Decode takes it into
   // its skid register when it cannot start on it, so the ready comes from a register.
@@ -443,6 +445,14 @@ module cfe_predecode
         drop_q <= 1'b1;
         ph_valid_q <= 1'b0;
         carry_valid_q <= 1'b0;
+        // A kept head is not fetched again, so its slots are written back now
+        if (keep) begin
+          slot_wb_q.valid <= 1'b1;
+          slot_wb_q.ftq_idx <= s1_ftq_q;
+          slot_wb_q.cond_mask <= s1_starts_q & s1_cond_q & keep_mask;
+          slot_wb_q.cond_rvc <= s1_starts_q & s1_cond_q & ~s1_len32_q & keep_mask;
+          slot_wb_q.other_mask <= s1_starts_q & s1_cti_q & ~s1_cond_q & keep_mask;
+        end
       end else if (s1_valid_q && s1_fresh_q && s1_check_q && !drop_q) begin
         slot_wb_q.valid <= 1'b1;
         slot_wb_q.ftq_idx <= s1_ftq_q;

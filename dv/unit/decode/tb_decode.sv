@@ -22,6 +22,7 @@ module tb_decode;
   logic                              pd_ready;
   cfe_inst_group_t                   pd_group;
   cfe_pd_redirect_t                  pd_redirect;
+  logic                              pd_keep;
   cfe_slot_wb_t                      slot_wb;
   cfe_enc_match_t    [EncMatchN-1:0] enc_match;
   logic              [     GenW-1:0] gen;
@@ -46,6 +47,7 @@ module tb_decode;
       .inst_group_o (pd_group),
       .inst_ready_i (pd_ready),
       .pd_redirect_o(pd_redirect),
+      .pd_keep_o    (pd_keep),
       .slot_wb_o    (slot_wb)
   );
 
@@ -2144,24 +2146,32 @@ module tb_decode;
               flush_delay = $urandom_range(2);
             end
           end
+          // A kept head writes back its slots up to the redirect slot
+          if (pd_redirect.valid && pd_keep && !(slot_wb.valid && slot_wb.ftq_idx == pd_redirect.ftq_idx))
+            fail($sformatf("kept head of block %0d without slot write-back", pd_redirect.ftq_idx));
           if (slot_wb.valid) begin
             int f;
+            bit kept;
+            logic [WinSlots-1:0] upto;
             f = int'(slot_wb.ftq_idx);
-            hit("slot_wb");
+            kept = pd_redirect.valid && pd_keep && (pd_redirect.ftq_idx == slot_wb.ftq_idx);
+            upto = kept ? ~(16'hffff << pd_redirect.slot << 1) : 16'hffff;
+            hit(kept ? "slot_wb_kept" : "slot_wb");
             if (!blk[f].used || blk[f].wrong || blk[f].fault
-                || !(blk[f].inject == 0 || (blk[f].inject == 1 && blk[f].exp_redirect.slot == 4'hF
+                || !(blk[f].inject == 0 || kept || (blk[f].inject == 1 && blk[f].exp_redirect.slot == 4'hF
                                            && !blk[f].exp_redirect.rvc))) begin
               fail($sformatf("unexpected slot write-back for block %0d", f));
-            end else if (slot_wb.cond_mask != blk[f].cond_mask || slot_wb.other_mask != blk[f].other_mask
-                         || slot_wb.cond_rvc != blk[f].cond_rvc) begin
+            end else if (slot_wb.cond_mask != (blk[f].cond_mask & upto)
+                         || slot_wb.other_mask != (blk[f].other_mask & upto)
+                         || slot_wb.cond_rvc != (blk[f].cond_rvc & upto)) begin
               fail($sformatf(
                    "slot write-back %04x/%04x/%04x expected %04x/%04x/%04x",
                    slot_wb.cond_mask,
                    slot_wb.cond_rvc,
                    slot_wb.other_mask,
-                   blk[f].cond_mask,
-                   blk[f].cond_rvc,
-                   blk[f].other_mask
+                   blk[f].cond_mask & upto,
+                   blk[f].cond_rvc & upto,
+                   blk[f].other_mask & upto
                    ));
             end
           end
@@ -2224,6 +2234,7 @@ module tb_decode;
           "inject_branch_length_last",
           "redirect",
           "slot_wb",
+          "slot_wb_kept",
           "random_flush",
           "decode_group_full",
           "pred_taken_branch",
