@@ -258,6 +258,14 @@ $(eval $(call top_test,ras_wrong_path_random,random,$(RAS_WP_PROG),367))
 TEST_ARGS_ras_wrong_path_fast += +max_insts=100000 +max_ret_excess=0
 TEST_ARGS_ras_wrong_path_random += +max_insts=100000
 
+# COMPRESSED BRANCH FALL-THROUGH
+# Blocks that end at a compressed conditional branch, the second of their window,
+# and fall through it.
+CFALL_PROG     = $(call REVIEW_PROG,cond_fall)
+$(eval $(call top_test,cond_fall_redirects,redirects,$(CFALL_PROG),1))
+$(eval $(call top_test,cond_fall_fence,redirects,$(CFALL_PROG),89))
+TEST_ARGS_cond_fall_fence += $(FENCE_MIX_ARGS)
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
