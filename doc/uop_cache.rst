@@ -296,10 +296,11 @@ Order of colliding requests
    * - Case
      - Outcome
    * - Fill and lookup in one cycle
-     - The fill wins the tag port (W0 and W1). A block accepted in those cycles
-       reads its tags again, and a block whose set W1 writes reads them again
-       after the write. In build mode a block that found the port busy goes to
-       the instruction cache.
+     - The fill wins the tag port (W0 and W1). A block accepted in W0 at the
+       set that W0 reads takes that read. Any other block accepted in those
+       cycles reads its tags again, and a block whose set W1 writes reads them
+       again after the write. In build mode a block that found the port busy
+       goes to the instruction cache.
    * - Fill write and data read in one cycle
      - The data read waits, S1 holds.
    * - Back-invalidation and lookup in one cycle
@@ -331,10 +332,12 @@ mode, which says which source it drains (``stream_o``).
   path has drained when ``deliver_i`` has reached that block's end and decode
   is idle. An aligner that holds the first half of a straddler has not
   delivered the straddler, so this also covers the partial instruction.
-* A hit waits up to 24 cycles for the drain, and does not wait when the last
-  block sent to the instruction cache ran to the window end and decode has been
-  idle for two cycles, because then the missing half of a straddler may only
-  come with this very block.
+* A hit waits for the drain until 24 cycles in a row pass without a delivery,
+  and does not wait when the last block sent to the instruction cache ran to the
+  window end and decode has been idle for two cycles, because then the missing
+  half of a straddler may only come with this very block. A loop of microcoded
+  instructions can hold several iterations in the build path, which take longer
+  than 24 cycles to drain while they still deliver.
 * Any flush or back-end redirect returns both to stream, except a flush that
   keeps (``flush_keep_i``), which reaches neither the queue nor decode and leaves
   the mode to the drain check.

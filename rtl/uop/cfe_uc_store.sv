@@ -27,6 +27,7 @@ module cfe_uc_store
     output logic                                                       port_busy_o,
     output logic                                                       data_busy_o,
     output logic                                                       tags_lost_o,
+    output logic                                                       tag_shared_o,
     output logic                                                       fill_write_o,
     output logic                                                       binv_hit_o
 );
@@ -258,6 +259,11 @@ module cfe_uc_store
   assign tags_lost_o = w0 || (w1_write && (fill_set == lookup_set_i));
   assign tag_rdata_o = tag_rdata;
   assign lookup_valid_o = valid_q[lookup_set_i];
+
+  // A lookup of the set that W0 reads takes the same read. In a loop built from
+  // decode, the fill of each window is read in the cycle its block is looked up
+  // again, and the lookup would otherwise never see the hit.
+  assign tag_shared_o = w0 && (fill_set == tag_read_set_i);
 
   always_comb begin
     tag_addr  = tag_read_set_i;

@@ -56,7 +56,7 @@ module cfe_uop_cache
   localparam int unsigned LineCntW = $clog2(LineSlots + 1);
   localparam int unsigned PosW = $clog2(GroupWays + 1);
   localparam int unsigned TagVaW = VaW - 5 - SetW;
-  localparam int unsigned DrainWait = 24;  // cycles a hit waits in build mode for the build path
+  localparam int unsigned DrainWait = 24;  // cycles in a row without a delivery
   localparam int unsigned WaitW = $clog2(DrainWait + 1);
   localparam logic [5:0] WinEnd = 6'd32;
   localparam logic [SlotW-1:0] LastSlot = SlotW'(WinSlots - 1);
@@ -150,6 +150,7 @@ module cfe_uop_cache
   logic port_busy;
   logic data_busy;
   logic tags_lost;
+  logic tag_shared;  // a fill reads the tags of the fetched block's set
   logic fill_write;
   logic binv_hit;
 
@@ -432,7 +433,7 @@ module cfe_uop_cache
   assign f0_accept = fetch_valid_i && fetch_ready_o;
   assign s1_take = s1_wait_q && f0_accept;
   assign s1_reread = s1_here && !s1_tags_ok_q && !s1_ic_only_q && !port_busy && !halt_q;
-  assign f0_read = f0_accept && !port_busy && !s1_wait_q;
+  assign f0_read = f0_accept && (!port_busy || tag_shared) && !s1_wait_q;
   assign first_read = first_valid_i && !port_busy;
 
   assign tag_read = s1_reread || f0_read || first_read;
@@ -586,7 +587,14 @@ module cfe_uop_cache
       if (s1_to_ic || s1_to_s2) begin
         wait_q <= '0;
       end else if (route_build_q && (full_hit || (wait_q != '0)) && (s1_act == ActStall)) begin
-        wait_q <= wait_q + 1'b1;
+        // A delivery starts the count again, so a hit waits as long as the build path
+        // moves. A loop of microcoded instructions can hold several iterations there,
+        // and a hit that gave up would leave the loop in build mode.
+        if (deliver_i.valid && (wait_q != '0)) begin
+          wait_q <= WaitW'(1);
+        end else begin
+          wait_q <= wait_q + 1'b1;
+        end
       end
     end
   end
@@ -705,6 +713,7 @@ module cfe_uop_cache
       .port_busy_o     (port_busy),
       .data_busy_o     (data_busy),
       .tags_lost_o     (tags_lost),
+      .tag_shared_o    (tag_shared),
       .fill_write_o    (fill_write),
       .binv_hit_o      (binv_hit)
   );
