@@ -813,6 +813,19 @@ raised by the first instances after the loop is entered (12, 1, 8, 1 and 6
 cycles), which wait on fetch. ``vlseg8e32.v`` has 9 micro-ops and takes 4 cycles
 instead of 3, because of the two output groups after its last write.
 
+A count loop that falls into build mode during warm-up used to stay there. Each
+lookup of the loop's first block was accepted in the W0 cycle of the fill that
+the iteration before had made of the same window, so it had no tags and went to
+the instruction cache. A hit that
+was found gave up after 24 cycles, while the build path held five iterations (ten
+blocks) and needed about 80 cycles to drain. The lookup now takes the W0 read when
+it is at the same set, and the wait counts only cycles in a row without a delivery.
+``routine_rate_patch`` dropped from 2.9 to 2.3 cycles and ``routine_rate_vector``
+from 3.7 to 3.0. After the switch to stream, the pair of routines in each loop
+meets the target on average (1.5 and 2.5 cycles). The rest is warm-up: the first
+instances after loop entry, and the loop iterations in build mode until the build
+path has drained.
+
 A miss costs one cycle more than the plan assumes, because the tags are read in
 the cycle the block is accepted and compared in the next, before the request
 goes to the instruction cache. The reduced configuration is only linted.
