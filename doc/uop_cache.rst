@@ -301,10 +301,11 @@ Order of colliding requests
    * - Case
      - Outcome
    * - Fill and lookup in one cycle
-     - The fill wins the tag port (W0 and W1). A block accepted in those cycles
-       reads its tags again, and a block whose set W1 writes reads them again
-       after the write. In build mode a block that found the port busy goes to
-       the instruction cache.
+     - The fill wins the tag port (W0 and W1). A block accepted in W0 at the
+       set that W0 reads takes that read. Any other block accepted in those
+       cycles reads its tags again, and a block whose set W1 writes reads them
+       again after the write. In build mode a block that found the port busy
+       goes to the instruction cache.
    * - Fill write and data read in one cycle
      - The data read waits, S1 holds.
    * - Back-invalidation and lookup in one cycle
@@ -336,10 +337,12 @@ mode, which says which source it drains (``stream_o``).
   path has drained when ``deliver_i`` has reached that block's end and decode
   is idle. An aligner that holds the first half of a straddler has not
   delivered the straddler, so this also covers the partial instruction.
-* A hit waits up to 24 cycles for the drain, and does not wait when the last
-  block sent to the instruction cache ran to the window end and decode has been
-  idle for two cycles, because then the missing half of a straddler may only
-  come with this very block.
+* A hit waits for the drain until 24 cycles in a row pass without a delivery,
+  and does not wait when the last block sent to the instruction cache ran to the
+  window end and decode has been idle for two cycles, because then the missing
+  half of a straddler may only come with this very block. A loop of microcoded
+  instructions can hold several iterations in the build path, which take longer
+  than 24 cycles to drain while they still deliver.
 * Any flush or back-end redirect returns both to stream, except a flush that
   keeps (``flush_keep_i``), which reaches neither the queue nor decode and leaves
   the mode to the drain check.
@@ -815,6 +818,19 @@ routine 0x140 (``vmv8r.v`` with 8 micro-ops in 2 cycles, ``vmv2r.v`` with 2 in
 raised by the first instances after the loop is entered (12, 1, 8, 1 and 6
 cycles), which wait on fetch. ``vlseg8e32.v`` has 9 micro-ops and takes 4 cycles
 instead of 3, because of the two output groups after its last write.
+
+A count loop that falls into build mode during warm-up used to stay there. Each
+lookup of the loop's first block was accepted in the W0 cycle of the fill that
+the iteration before had made of the same window, so it had no tags and went to
+the instruction cache. A hit that
+was found gave up after 24 cycles, while the build path held five iterations (ten
+blocks) and needed about 80 cycles to drain. The lookup now takes the W0 read when
+it is at the same set, and the wait counts only cycles in a row without a delivery.
+``routine_rate_patch`` dropped from 2.9 to 2.3 cycles and ``routine_rate_vector``
+from 3.7 to 3.0. After the switch to stream, the pair of routines in each loop
+meets the target on average (1.5 and 2.5 cycles). The rest is warm-up: the first
+instances after loop entry, and the loop iterations in build mode until the build
+path has drained.
 
 A miss costs one cycle more than the plan assumes, because the tags are read in
 the cycle the block is accepted and compared in the next, before the request
