@@ -87,6 +87,12 @@ module cfe_uop_cache
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Delivery of FTQ entry idx has reached slot
+  function automatic logic slot_passed(logic [FtqIdxW-1:0] got_idx, logic [5:0] got_end,
+                                       logic [FtqIdxW-1:0] idx, logic [SlotW-1:0] slot);
+    return (got_idx == idx) && (got_end >= ({1'b0, slot, 1'b0} + 6'd2));
+  endfunction
+
   // FLUSH AND FLASH
   // A back-invalidation also steps the epoch. A window read from the old line may
   // still be in pre-decode or decode, where no buffered fill can see the
@@ -133,11 +139,9 @@ module cfe_uop_cache
   end
 
   always_comb begin
-    keep_done = del_valid_q && (del_idx_q == keep_idx_i)
-        && (del_end_q >= ({1'b0, keep_slot_i, 1'b0} + 6'd2));
+    keep_done = del_valid_q && slot_passed(del_idx_q, del_end_q, keep_idx_i, keep_slot_i);
     if (deliver_i.valid) begin
-      keep_done = (deliver_i.ftq_idx == keep_idx_i)
-          && (deliver_i.end_byte >= ({1'b0, keep_slot_i, 1'b0} + 6'd2));
+      keep_done = slot_passed(deliver_i.ftq_idx, deliver_i.end_byte, keep_idx_i, keep_slot_i);
     end
   end
 
@@ -356,8 +360,9 @@ module cfe_uop_cache
   assign full_hit = lookup_ok && s1_hit_start && s1_covers && !s1_mid_any;
   assign part_hit = lookup_ok && s1_hit_start && !s1_covers && !s1_mid_any;
   assign drained = !ic_out_q && dec_idle_i;
-  assign build_done = ic_out_q && deliver_i.valid && (deliver_i.ftq_idx == ic_last_idx_q)
-      && (deliver_i.end_byte >= ({1'b0, ic_last_end_q, 1'b0} + 6'd2));
+  assign build_done = ic_out_q && deliver_i.valid && slot_passed(
+      deliver_i.ftq_idx, deliver_i.end_byte, ic_last_idx_q, ic_last_end_q
+  );
 
   // A build-mode hit waits for the build path to drain, but not when the build path
   // may hold the first half of a straddler into this block, because that half is
@@ -611,8 +616,9 @@ module cfe_uop_cache
 
   assign epoch_step = flash || binv_i.valid;
   assign path_empty = (flush_i.valid && !keep_now) || drained;
-  assign mark_done = mark_valid_q && deliver_i.valid && (deliver_i.ftq_idx == mark_idx_q)
-      && (deliver_i.end_byte >= ({1'b0, mark_end_q, 1'b0} + 6'd2));
+  assign mark_done = mark_valid_q && deliver_i.valid && slot_passed(
+      deliver_i.ftq_idx, deliver_i.end_byte, mark_idx_q, mark_end_q
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
