@@ -1,2 +1,3 @@
++incdir+dv/unit/uop_cache
 dv/unit/uop_cache/tb_uq_check.sv
 dv/unit/uop_cache/tb_uq_routine_flush.sv
