@@ -33,18 +33,28 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # UNIT TESTS
-# Each folder dv/unit/NAME holds tb_NAME.sv and an optional files.f.
-$(BUILD)/unit/%/Vtb_%: $(shell cat $(RTL_F)) $(wildcard dv/unit/*/*.sv) $(wildcard dv/unit/*/*.f)
-	mkdir -p $(BUILD)/unit/$*
-	$(VL_SIM) --Mdir $(BUILD)/unit/$* -o Vtb_$* --top-module tb_$* \
-	  -f $(RTL_F) $(if $(wildcard dv/unit/$*/files.f),-f dv/unit/$*/files.f) dv/unit/$*/tb_$*.sv
+# Each folder dv/unit/NAME holds tb_NAME.sv and an optional files.f. The model rules
+# are made per unit, since a pattern rule replaces only the first % of a name and a
+# target of unit/%/Vtb_% built the model again on every call.
+UNIT_SRC    := $(shell cat $(RTL_F)) $(wildcard dv/unit/*/*.sv dv/unit/*/*.svh dv/unit/*/*.f) \
+               $(filter-out +%,$(shell cat $(wildcard dv/unit/*/files.f)))
 
-unit-%: $(BUILD)/unit/%/Vtb_%
+define unit_model
+$(BUILD)/unit/$(1)/Vtb_$(1): $(UNIT_SRC)
+	mkdir -p $(BUILD)/unit/$(1)
+	$$(VL_SIM) --Mdir $(BUILD)/unit/$(1) -o Vtb_$(1) --top-module tb_$(1) \
+	  -f $(RTL_F) $(if $(wildcard dv/unit/$(1)/files.f),-f dv/unit/$(1)/files.f) dv/unit/$(1)/tb_$(1).sv
+
+unit-$(1) build-unit-$(1): $(BUILD)/unit/$(1)/Vtb_$(1)
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_model,$(u))))
+
+unit-%:
 	cd $(BUILD)/unit/$* && ./Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1; \
 	  rc=$$?; tail -n 5 run.log; grep -q '^PASS' run.log && [ $$rc -eq 0 ]
 
-build-unit-%: $(BUILD)/unit/%/Vtb_%
-	@true
+build-unit-%:
+	@test -x $(BUILD)/unit/$*/Vtb_$*
 
 unit: $(addprefix unit-,$(UNITS))
 
