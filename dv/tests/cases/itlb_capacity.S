@@ -1,4 +1,5 @@
 #include "test.h"
+#include "paging.h"
 
 /* Sv39 in S mode. A loop calls a leaf on each of 40 consecutive 4 KiB pages, 20 rounds
    with no sfence.vma. Together with the 1 GiB page of the loop itself that is 41 pages,
@@ -8,13 +9,6 @@
 #define ROUNDS 20
 #define PAGES 40
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_W 0x04
-#define PTE_X 0x08
-#define PTE_A 0x40
-#define PTE_D 0x80
-
 #define CODE_FLAGS (PTE_V | PTE_R | PTE_X | PTE_A)
 #define GIGA_FLAGS (CODE_FLAGS | PTE_W | PTE_D)
 #define ROOT_PA 0x80100000
@@ -22,14 +16,7 @@
 #define LEAF_PA 0x80200000
 #define LEAF_VA 0x40000000
 
-#define MSTATUS_MPP 0x1800
-#define MSTATUS_MPP_S 0x0800
 #define CAUSE_ECALL_S 9
-
-  .macro PTE table, index, pa, flags
-  .org \table * 0x1000 + \index * 8
-  .dword ((\pa >> 12) << 10) | \flags
-  .endm
 
 /* PAGE TABLES */
   .section .pagetables, "a"
@@ -50,15 +37,7 @@
 main:
   la t0, m_handler
   csrw mtvec, t0
-  li t0, SATP_VALUE
-  csrw satp, t0
-  sfence.vma
-  li t0, MSTATUS_MPP
-  csrc mstatus, t0
-  li t0, MSTATUS_MPP_S
-  csrs mstatus, t0
-  la t0, s_entry
-  csrw mepc, t0
+  ENTER_S SATP_VALUE, s_entry
   mret
 
   .p2align 2

@@ -1,4 +1,5 @@
 #include "test.h"
+#include "paging.h"
 
 /* Sv39 in S mode, instructions at the ends of 2 MiB pages. A 32-bit instruction crosses
    from one 2 MiB page into the next, a 16-bit instruction ends a 2 MiB page and the
@@ -12,20 +13,11 @@
    VA 0x4080_0000  invalid */
 #define ROUNDS 30
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_W 0x04
-#define PTE_X 0x08
-#define PTE_A 0x40
-#define PTE_D 0x80
-
 #define CODE_FLAGS (PTE_V | PTE_R | PTE_X | PTE_A)
 #define GIGA_FLAGS (CODE_FLAGS | PTE_W | PTE_D)
 #define ROOT_PA 0x80100000
 #define SATP_VALUE ((8 << 60) | (ROOT_PA >> 12))
 
-#define MSTATUS_MPP 0x1800
-#define MSTATUS_MPP_S 0x0800
 #define CAUSE_ECALL_S 9
 #define CAUSE_FETCH_PAGE 12
 #define FAULT_VA 0x40800000
@@ -33,11 +25,6 @@
 /* add a3, a3, a1, written as two halfwords so that it can cross a page */
 #define SPLIT_LO 0x86b3
 #define SPLIT_HI 0x00b6
-
-  .macro PTE table, index, pa, flags
-  .org \table * 0x1000 + \index * 8
-  .dword ((\pa >> 12) << 10) | \flags
-  .endm
 
   .macro FILL count
   .rept \count
@@ -70,15 +57,7 @@
 main:
   la t0, m_handler
   csrw mtvec, t0
-  li t0, SATP_VALUE
-  csrw satp, t0
-  sfence.vma
-  li t0, MSTATUS_MPP
-  csrc mstatus, t0
-  li t0, MSTATUS_MPP_S
-  csrs mstatus, t0
-  la t0, s_entry
-  csrw mepc, t0
+  ENTER_S SATP_VALUE, s_entry
   li s2, 0
   mret
 

@@ -1,4 +1,5 @@
 #include "test.h"
+#include "paging.h"
 
 /* A 1 GiB leaf maps VA 0x4000_0000 to a physical page beyond the 48-bit physical
    address, so the walk that a jump there starts ends in an access fault (no memory
@@ -6,21 +7,12 @@
    page. Odd rounds flush the TLB first, so the walk repeats. */
 #define ROUNDS 30
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_W 0x04
-#define PTE_X 0x08
-#define PTE_A 0x40
-#define PTE_D 0x80
-
 #define CODE_FLAGS (PTE_V | PTE_R | PTE_X | PTE_A)
 #define GIGA_FLAGS (CODE_FLAGS | PTE_W | PTE_D)
 #define ROOT_PA 0x80100000
 #define SATP_VALUE ((8 << 60) | (ROOT_PA >> 12))
 #define FAR_PPN (1 << 43)
 
-#define MSTATUS_MPP 0x1800
-#define MSTATUS_MPP_S 0x0800
 #define CAUSE_FETCH_ACCESS 1
 #define CAUSE_ECALL_S 9
 #define FAULT_VA 0x40000000
@@ -28,7 +20,7 @@
   .section .pagetables, "a"
   .org 1 * 8
   .dword (FAR_PPN << 10) | CODE_FLAGS
-  .dword ((0x80000000 >> 12) << 10) | GIGA_FLAGS
+  PTE 0, 2, 0x80000000, GIGA_FLAGS
   .org 0x1000
 
   .text
@@ -36,15 +28,7 @@
 main:
   la t0, m_handler
   csrw mtvec, t0
-  li t0, SATP_VALUE
-  csrw satp, t0
-  sfence.vma
-  li t0, MSTATUS_MPP
-  csrc mstatus, t0
-  li t0, MSTATUS_MPP_S
-  csrs mstatus, t0
-  la t0, s_entry
-  csrw mepc, t0
+  ENTER_S SATP_VALUE, s_entry
   li s2, 0
   mret
 

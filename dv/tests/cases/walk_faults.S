@@ -1,4 +1,5 @@
 #include "test.h"
+#include "paging.h"
 
 /* Sv39 in S mode. Each round calls into pages of every size that must fault: a leaf
    without X, without A or with U set, a misaligned superpage, an invalid entry and a
@@ -10,14 +11,6 @@
 #define ROUNDS 8
 #define FAULTS_PER_ROUND 20
 
-#define PTE_V 0x01
-#define PTE_R 0x02
-#define PTE_W 0x04
-#define PTE_X 0x08
-#define PTE_U 0x10
-#define PTE_A 0x40
-#define PTE_D 0x80
-
 #define CODE_FLAGS (PTE_V | PTE_R | PTE_X | PTE_A)
 #define GIGA_FLAGS (CODE_FLAGS | PTE_W | PTE_D)
 #define NO_X_FLAGS (PTE_V | PTE_R | PTE_A)
@@ -28,17 +21,10 @@
 #define SATP_VALUE ((8 << 60) | (ROOT_PA >> 12))
 #define FAR_PPN (1 << 43)
 
-#define MSTATUS_MPP 0x1800
-#define MSTATUS_MPP_S 0x0800
 #define MENVCFG 0x30a
 #define CAUSE_FETCH_ACCESS 1
 #define CAUSE_ECALL_S 9
 #define CAUSE_FETCH_PAGE 12
-
-  .macro PTE table, index, pa, flags
-  .org \table * 0x1000 + \index * 8
-  .dword ((\pa >> 12) << 10) | \flags
-  .endm
 
   .macro FAR_PTE table, index
   .org \table * 0x1000 + \index * 8
@@ -87,15 +73,7 @@ main:
   li t0, 1
   slli t0, t0, 61
   csrc MENVCFG, t0
-  li t0, SATP_VALUE
-  csrw satp, t0
-  sfence.vma
-  li t0, MSTATUS_MPP
-  csrc mstatus, t0
-  li t0, MSTATUS_MPP_S
-  csrs mstatus, t0
-  la t0, s_entry
-  csrw mepc, t0
+  ENTER_S SATP_VALUE, s_entry
   li s2, 0
   mret
 

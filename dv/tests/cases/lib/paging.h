@@ -19,4 +19,17 @@
   .dword ((\pa >> 12) << 10) | \flags
 .endm
 
+/* Translation on, and the next mret enters S mode at entry */
+.macro ENTER_S satp, entry
+  li t0, \satp
+  csrw satp, t0
+  sfence.vma
+  li t0, MSTATUS_MPP
+  csrc mstatus, t0
+  li t0, MSTATUS_MPP_S
+  csrs mstatus, t0
+  la t0, \entry
+  csrw mepc, t0
+.endm
+
 #endif
