@@ -3,7 +3,9 @@
 # time-out or an undecided result, fails the target.
 FORMAL_DIR   := $(BUILD)/formal
 FORMAL_JOBS  ?= 3
-FORMAL_RUNS  := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# The longest proof starts first
+FORMAL_ALL   := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_RUNS  := $(filter uop_cache,$(FORMAL_ALL)) $(filter-out uop_cache,$(FORMAL_ALL))
 FORMAL_SRC   := $(wildcard dv/formal/*.sv) $(shell cat $(RTL_F))
 
 .PHONY: formal
