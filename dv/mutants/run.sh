@@ -60,6 +60,18 @@ PY
   fi
   rm -rf "$copy/build"
 }
+# LONGEST FIRST
+# Proofs start first and then the rows of the units whose tests take longest to
+# build, so that no long job starts late and runs alone at the end.
+slow_first=(equiv: unit-decode unit-uop_cache unit-dirp unit-useq unit-icache)
+rank() {
+  local i
+  for i in "${!slow_first[@]}"; do
+    [[ $1 == "${slow_first[$i]}"* ]] && { echo "$i"; return; }
+  done
+  echo "${#slow_first[@]}"
+}
+
 running=0
 : > "$results"
 while IFS=$'\t' read -r id unit file line class old new test waiver; do
@@ -71,7 +83,9 @@ while IFS=$'\t' read -r id unit file line class old new test waiver; do
     wait -n
     running=$((running - 1))
   fi
-done < <(tr -d '\r' < "$table")
+done < <(tr -d '\r' < "$table" | while IFS= read -r row; do
+  printf '%s\t%s\n' "$(rank "$(cut -f8 <<< "$row")")" "$row"
+done | sort -s -t$'\t' -k1,1n | cut -f2-)
 wait
 
 sort -n -k2 "$results"
