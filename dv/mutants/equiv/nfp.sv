@@ -46,47 +46,6 @@ module cfe_eqv_nfp
     input  cfe_train_t                             train_i
 );
 
-  cfe_nfp #(
-      .Cfg(Cfg)
-  ) u_nfp (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .adv_i          (adv_i),
-      .kill_i         (kill_i),
-      .restart_valid_i(restart_valid_i),
-      .restart_pc_i   (restart_pc_i),
-      .override_i     (override_i),
-      .wptr_i         (wptr_i),
-      .sweep_i        (sweep_i),
-      .sweep_addr_i   (sweep_addr_i),
-      .stall_o        (stall_o),
-      .p1_valid_o     (p1_valid_o),
-      .p1_blk_o       (p1_blk_o),
-      .p2_valid_o     (p2_valid_o),
-      .p2_idx_o       (p2_idx_o),
-      .p2_blk_o       (p2_blk_o),
-      .p2_override_o  (p2_override_o),
-      .p2_fire_o      (p2_fire_o),
-      .p0_go_o        (p0_go_o),
-      .p1_go_o        (p1_go_o),
-      .p0_pc_o        (p0_pc_o),
-      .p0_req_o       (p0_req_o),
-      .p0_en_o        (p0_en_o),
-      .p0_loop_exit_i (p0_loop_exit_i),
-      .p0_loop_slot_i (p0_loop_slot_i),
-      .p0_loop_reach_o(p0_loop_reach_o),
-      .p2_cond_valid_o(p2_cond_valid_o),
-      .p2_cond_slot_o (p2_cond_slot_o),
-      .p2_cond_taken_i(p2_cond_taken_i),
-      .p2_cond_loop_i (p2_cond_loop_i),
-      .p2_push_cnt_o  (p2_push_cnt_o),
-      .p2_push_bits_o (p2_push_bits_o),
-      .ras_top_i      (ras_top_i),
-      .itt_hit_i      (itt_hit_i),
-      .itt_target_i   (itt_target_i),
-      .train_rd_i     (train_rd_i),
-      .train_rd_idx_i (train_rd_idx_i),
-      .train_i        (train_i)
-  );
+  cfe_nfp #(.Cfg(Cfg)) u_nfp (.*);
 
 endmodule

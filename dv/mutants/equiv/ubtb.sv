@@ -1,8 +1,10 @@
-// Micro-BTB at the default size with every input free.
+// Micro-BTB at the small size with every input free.
 module cfe_eqv_ubtb
   import cfe_pkg::*;
   import cfe_pred_pkg::*;
-(
+#(
+    parameter cfe_cfg_t Cfg = CfeSmallCfg
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic          [  VaW-1:0] lookup_pc_i,
@@ -18,22 +20,6 @@ module cfe_eqv_ubtb
     input  cfe_pred_blk_t             update_blk_i
 );
 
-  cfe_ubtb #(
-      .Cfg(CfeDefaultCfg)
-  ) u_ubtb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lookup_pc_i (lookup_pc_i),
-      .ras_top_i   (ras_top_i),
-      .lookup_go_i (lookup_go_i),
-      .pred_o      (pred_o),
-      .next_pc_o   (next_pc_o),
-      .exit_i      (exit_i),
-      .exit_slot_i (exit_slot_i),
-      .exit_reach_o(exit_reach_o),
-      .update_i    (update_i),
-      .update_fix_i(update_fix_i),
-      .update_blk_i(update_blk_i)
-  );
+  cfe_ubtb #(.Cfg(Cfg)) u_ubtb (.*);
 
 endmodule
