@@ -244,14 +244,15 @@ $(TB_DIR)/results/unit_%.result:
 	@if $(MAKE) --no-print-directory JOBS=1 unit-$* > $(TB_DIR)/logs/unit_$*.log 2>&1; \
 	  then echo pass > $@; else echo fail > $@; fi
 
-$(TB_DIR)/results/%.result:
+$(TB_DIR)/results/%.result: | $(TB_BIN) $(TB_ROM)
 	@mkdir -p $(@D) $(TB_DIR)/logs
 	@timeout $(TB_TIMEOUT) $(TB_BIN) $(TEST_ARGS_$*) +rom=$(TB_ROM) +max_insts=$(TB_INSTS) \
 	  +verilator+rand+reset+2 > $(TB_DIR)/logs/$*.log 2>&1; rc=$$?; \
 	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(TB_DIR)/logs/$*.log; \
 	  then echo pass > $@; else echo fail > $@; fi
 
-test: tb programs
+# The testbench builds inside the parallel run, beside the unit models
+test: programs
 	@rm -rf $(TB_DIR)/results
 	@$(MAKE) --no-print-directory -k -j$(TB_JOBS) \
 	  $(foreach t,$(ALL_TESTS),$(TB_DIR)/results/$(t).result) || true
