@@ -671,7 +671,10 @@ state), runs every unit test and every top-level test below with fixed seeds and
 ``+verilator+rand+reset+2``, prints the measured targets, and closes with
 ``test: N passed, N failed``. It fails when a test that is not in
 ``dv/tests/known_failures.txt`` fails. Known failures still run and are reported.
-``make test-list`` prints the names. Logs are in ``build/tb/logs``.
+``make test-list`` prints the names. Logs are in ``build/tb/logs``. The testbench
+and the unit models are built inside the parallel run, so the unit models compile
+while the testbench does, and each model is built only when a source is newer.
+A failed testbench build fails every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -1367,20 +1370,25 @@ its next state in a variable ``next`` instead of ``asm_d``, so their old and new
 texts name that variable, with the same fault on the same statement.
 
 ``make mutants`` copies the tree once per row, applies the fault, builds the
-row's unit test and runs it. The fault is caught when the test fails, including
-by an assertion or the testbench's cycle watchdog. A build failure or a time-out
+row's unit test once and runs it. The fault is caught when the test fails,
+including by an assertion or the testbench's cycle watchdog. A build failure or a time-out
 is not a catch. Two rows are waived, each with its reason in the table. A row
 listed in ``dv/mutants/known_survivors.txt`` survives and is reported as known;
-any other survivor fails the target.
+any other survivor fails the target. The proofs start first and then the rows of
+the units whose models take longest to build (decode, micro-op cache, direction
+predictor, sequencer, instruction cache), so that no long job starts late.
 
 A row whose test column reads ``equiv:NAME`` is proved equivalent instead of
 tested. ``dv/mutants/equiv.sh`` builds the harness ``dv/mutants/equiv/NAME.sv``
-once from the original tree and once from the faulty copy, joins the two in a
-miter that asserts equal outputs for equal inputs, and proves it with SymbiYosys
-(ABC signal correspondence, then PDR, which is unbounded). Every flop starts at
-zero in both copies and reset is a free input, so the two share their first
-state and the inputs can run them for any number of cycles before a reset. A
-proof that fails, is undecided or runs past 60 minutes fails the row.
+once from the original tree and once from the faulty copy, in two Yosys runs side
+by side. When the two netlists are the same text after ``opt``, the fault was
+folded away in synthesis and the row is proved without an engine. Otherwise the
+script joins the two in a miter that asserts equal outputs for equal inputs, and
+proves it with SymbiYosys (ABC signal correspondence, then PDR, which is
+unbounded). Every flop starts at zero in both copies and reset is a free input,
+so the two share their first state and the inputs can run them for any number of
+cycles before a reset. A proof that fails, is undecided or runs past 60 minutes
+fails the row.
 
 .. list-table::
    :header-rows: 1
@@ -1391,14 +1399,14 @@ proof that fails, is undecided or runs past 60 minutes fails the row.
      - Why the outputs cannot differ
    * - 21
      - micro-BTB update loop bound ``Entries + 1``
-     - ``ubtb``, default size, every input free
+     - ``ubtb``, small size, every input free
      - the two extra passes read match bits past the top, which are unknown, and
        an unknown condition takes no branch
    * - 22
      - ``rvc`` argument of the BTB insert of a pre-decode branch set
      - ``nfp``, small size, every input free
      - ``btb_insert`` reads ``rvc`` only when ``rvc_known`` is set, and that call
-       passes it clear
+       passes it clear, so the netlists are the same
    * - 34
      - reset value of the indirect table's P1 sweep flag cleared
      - ``rasind_env``, small size, driven by ``cfe_nfp`` with the P0 address free
@@ -1408,19 +1416,24 @@ proof that fails, is undecided or runs past 60 minutes fails the row.
 The harness of row 34 takes the P0 and P1 handshake from the next-fetch
 predictor, because with a free ``p1_go_i`` P1 could read the reset value. As a
 check that the miter can fail, row 33's fault in the same harness gives a
-counterexample in 4 steps.
+counterexample (at step 10 in the last run, which PDR does not keep short).
 
 Row 20 (the FTQ's restart flag forced high) is killed by the pred side testbench
 in ``unit-dirp``, which requires ``restart_valid_o`` only in a cycle with
 ``kill_o`` as the FTQ's internal ports say.
 
-``make mutants MUTANT_UNITS=pred MUTANT_JOBS=2`` killed rows 19, 20, 23, 24, 33, 35
-and 36 and proved rows 21, 22 and 34, with no survivor, in 36 minutes. Run alone,
-the proofs took 5 minutes (row 21), 28 minutes (row 22) and 9 minutes (row 34).
-Row 22's proof sets the length of ``make mutants`` in CI. The last full run, as
-``.ci/run`` runs it (``MUTANT_JOBS=8``), killed 36 rows, proved 3 equivalent and
-waived 2, with no survivor, in about 36 minutes, because row 22's proof starts
-with the 22nd row and runs alone at the end.
+The last full ``make mutants MUTANT_JOBS=3`` on this shared machine, under a load
+of about 24 on 8 cores, killed 36 rows, proved 3 equivalent and waived 2, with no
+survivor, in 68 minutes. The three job slots stayed full to the end. Row 22's
+netlists were the same, so it was proved in 82 s, and the miters of rows 21 and 34
+took 34 s and 32 minutes. Each unit model was built once per row.
+
+In the last CI run before the netlist compare and the single build
+(``MUTANT_JOBS=8``) the target took 29 minutes, of which 24 went to row 22's
+miter, which started with the 22nd row. The same run's logs give about 7 minutes
+for the rows without that miter and without the second build, so ``make mutants``
+in CI is expected to take about 8 minutes. This is an estimate, not a measured CI
+run.
 
 Coverage
 --------
@@ -1570,8 +1583,8 @@ Formal proofs
 -------------
 
 ``make formal`` runs every ``.sby`` file in ``dv/formal`` with SymbiYosys, up to three
-at a time (``FORMAL_JOBS``), and prints one ``FORMAL`` line per proof. The target fails
-when any task of a proof ends in anything but a pass, so a failed assertion, an
+at a time (``FORMAL_JOBS``) with the ``uop_cache`` proof, the longest, first, and
+prints one ``FORMAL`` line per proof. The target fails when any task of a proof ends in anything but a pass, so a failed assertion, an
 unreached cover statement, a time-out or an error all fail it. The logs and
 counterexample traces are in ``build/formal``.
 
