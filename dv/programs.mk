@@ -48,6 +48,21 @@ $(PROG_DIR)/rand_s%.S: dv/scripts/gen_random.py
 $(PROG_DIR)/rand_s%.elf: $(PROG_DIR)/rand_s%.S $(PROG_DEPS)
 	$(PROG_CC) $(PROG_CFLAGS) $(PROG_LIB)/crt0.S $< -o $@
 
+# Compressed branches and loops (rand_c), and runs of dense branches on top (rand_d)
+$(PROG_DIR)/rand_c%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --compressed-branches --output $@
+
+$(PROG_DIR)/rand_d%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --compressed-branches --dense-branches --output $@
+
+$(PROG_DIR)/rand_c%.elf: $(PROG_DIR)/rand_c%.S $(PROG_DEPS)
+	$(PROG_CC) $(PROG_CFLAGS) $(PROG_LIB)/crt0.S $< -o $@
+
+$(PROG_DIR)/rand_d%.elf: $(PROG_DIR)/rand_d%.S $(PROG_DEPS)
+	$(PROG_CC) $(PROG_CFLAGS) $(PROG_LIB)/crt0.S $< -o $@
+
 $(PROG_DIR)/%.hex: $(PROG_DIR)/%.elf
 	$(PROG_OBJCOPY) -O verilog --verilog-data-width=1 $< $@
 	$(PROG_OBJDUMP) -d $< > $(PROG_DIR)/$*.dis
@@ -61,4 +76,4 @@ $(PROG_DIR)/%.trace: $(PROG_DIR)/%.elf dv/scripts/qemu_trace.py
 	mv $@.tmp $@
 	rm -f $(PROG_DIR)/$*.qemu.log
 
-.PRECIOUS: $(PROG_DIR)/%.elf $(PROG_DIR)/rand_s%.S
+.PRECIOUS: $(PROG_DIR)/%.elf $(PROG_DIR)/rand_s%.S $(PROG_DIR)/rand_c%.S $(PROG_DIR)/rand_d%.S

@@ -4,15 +4,18 @@
 import argparse
 import random
 
-# s0 holds the LFSR, s1 the pass count, t0 and t1 loop counts, t2 scratch
+# s0 holds the LFSR, s1 the pass count, t0 and t1 loop counts, t2 scratch, a0 the
+# count of compressed loops and a5 the condition of compressed branches
 DATA_REGS = ["a1", "a2", "a3", "a4", "a5", "s2", "s3", "s4", "s5", "t3", "t4", "t5", "t6"]
 RVC_REGS = ["a1", "a2", "a3", "a4", "a5", "s0", "s1"]  # x8 to x15 for CA-format ops
 LFSR_TAPS = 0x80200003
 
 
 class Generator:
-    def __init__(self, seed):
+    def __init__(self, seed, compressed=False, dense=False):
         self.rng = random.Random(seed)
+        self.compressed = compressed
+        self.dense = dense
         self.lines = []
         self.label_count = 0
         self.leaves = []
@@ -26,6 +29,8 @@ class Generator:
         return f"{prefix}_{self.label_count}"
 
     def reg(self):
+        if self.compressed:
+            return self.rng.choice([r for r in DATA_REGS if r != "a5"])
         return self.rng.choice(DATA_REGS)
 
     def alu(self):
@@ -43,7 +48,8 @@ class Generator:
             self.emit(f"{op} {rd}, {rs1}, {rng.randrange(1, 64)}")
         elif kind < 11:
             # forms the assembler turns into 16-bit instructions
-            creg = rng.choice(["a1", "a2", "a3", "a4", "a5"])
+            creg_choices = ["a1", "a2", "a3", "a4"] if self.compressed else ["a1", "a2", "a3", "a4", "a5"]
+            creg = rng.choice(creg_choices)
             form = rng.randrange(4)
             if form == 0:
                 self.emit(f"c.addi {rd}, {rng.choice([-7, -1, 1, 3, 9])}")
@@ -52,7 +58,7 @@ class Generator:
             elif form == 2:
                 self.emit(f"c.add {rd}, {rs1}")
             else:
-                self.emit(f"c.xor {creg}, {rng.choice(['a1', 'a2', 'a3', 'a4', 'a5'])}")
+                self.emit(f"c.xor {creg}, {rng.choice(creg_choices)}")
         else:
             self.emit(f"lui {rd}, {rng.randrange(1, 1 << 20)}")
 
@@ -75,6 +81,50 @@ class Generator:
         self.emit(f"{self.rng.choice(['beqz', 'bnez'])} t2, {skip}")
         self.straight(self.rng.randrange(1, 8))
         self.lines.append(f"{skip}:")
+
+    # Compressed branches skip at most a few short instructions, so they stay in reach
+    def compressed_branch(self):
+        skip = self.label("skip")
+        self.lfsr_step()
+        self.emit(f"andi a5, s0, {self.rng.choice([1, 2, 3, 4, 7])}")
+        self.emit(f"{self.rng.choice(['c.beqz', 'c.bnez'])} a5, {skip}")
+        self.straight(self.rng.randrange(0, 4))
+        self.lines.append(f"{skip}:")
+
+    # Runs of branches a few bytes apart, 16 and 32 bits mixed, taken or not on LFSR bits
+    def branch_run(self):
+        self.lfsr_step()
+        self.emit("mv a5, s0")
+        for _ in range(self.rng.randrange(2, 7)):
+            skip = self.label("skip")
+            self.emit("srli a5, a5, 1" if self.rng.random() < 0.5 else "c.srli a5, 1")
+            self.emit(f"andi t2, a5, {1 << self.rng.randrange(3)}")
+            form = self.rng.randrange(4) if self.compressed else self.rng.randrange(2)
+            if form == 0:
+                self.emit(f"beqz t2, {skip}")
+            elif form == 1:
+                self.emit(f"bnez t2, {skip}")
+            elif form == 2:
+                self.emit(f"c.andi a5, {self.rng.choice([1, 3, 5])}")
+                self.emit(f"c.beqz a5, {skip}")
+            else:
+                self.emit(f"c.bnez a5, {skip}")
+            body = self.rng.randrange(0, 3)
+            for _ in range(body):
+                self.emit(self.rng.choice(["c.addi a1, 1", "c.mv a2, a3", "addi a4, a4, 5",
+                                           "c.nop", "xor a3, a3, a1"]))
+            self.lines.append(f"{skip}:")
+
+    # Loop closed by a compressed branch on a0
+    def compressed_loop(self):
+        top = self.label("loop")
+        self.emit(f"li a0, {self.rng.randrange(2, 12)}")
+        self.lines.append(f"{top}:")
+        self.straight(self.rng.randrange(1, 10))
+        if self.rng.random() < 0.5:
+            self.compressed_branch()
+        self.emit("c.addi a0, -1")
+        self.emit(f"c.bnez a0, {top}")
 
     def inner_loop(self):
         top = self.label("loop")
@@ -135,6 +185,10 @@ class Generator:
             (self.straight, 30), (self.random_branch, 20), (self.inner_loop, 10),
             (self.call, 12), (self.indirect, 6), (self.microcoded, 6), (self.alignment, 8),
         ]
+        if self.compressed:
+            actions += [(self.compressed_branch, 20), (self.compressed_loop, 8)]
+        if self.dense:
+            actions += [(self.branch_run, 30)]
         weights = [weight for _, weight in actions]
         for _ in range(segments):
             action = self.rng.choices([a for a, _ in actions], weights)[0]
@@ -190,8 +244,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--output", required=True)
+    parser.add_argument("--compressed-branches", action="store_true",
+                        help="add compressed conditional branches and loops")
+    parser.add_argument("--dense-branches", action="store_true",
+                        help="add runs of branches a few bytes apart")
     args = parser.parse_args()
-    text = Generator(args.seed).program(args.seed)
+    text = Generator(args.seed, args.compressed_branches, args.dense_branches).program(args.seed)
     with open(args.output, "w", encoding="ascii") as out:
         out.write(text)
 
