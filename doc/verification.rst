@@ -106,6 +106,10 @@ one 4 KiB page. It counts AR handshakes (``ar_count``), beats (``beat_count``) a
 beats (``error_count``). Its own reset drops every burst. To model an L2 that runs through
 a reset of the fetch unit alone, its ``rst_ni`` is tied high.
 
+Every test sets its own latency and stall figures in the L2 and walker models when it
+starts. The plusargs of both models are applied again after that, so they override the
+test's figures.
+
 Page walker model
 ~~~~~~~~~~~~~~~~~
 
@@ -364,6 +368,15 @@ by a halfword or to a window start. The seeds are fixed in ``RANDOM_SEEDS``
 (``dv/programs.mk``), 1 to 8, and the generator draws only from Python's seeded
 ``random.Random``, so every build gives the same programs.
 
+Two options add branch-heavy code. With ``--compressed-branches`` the program also holds
+forward ``c.beqz`` and ``c.bnez`` on LFSR bits and short loops closed by ``c.bnez``, and
+with ``--dense-branches`` it also holds runs of two to six forward branches, 16- and
+32-bit mixed, with zero to two instructions between them. ``a0`` and ``a5`` then serve as
+loop count and branch condition and leave the data registers. The rules for
+``rand_cN`` (compressed branches) and ``rand_dN`` (both options) build these programs
+for any seed N. The options draw from the seeded generator only when given, so the
+programs without them do not change.
+
 Program statistics
 ~~~~~~~~~~~~~~~~~~
 
@@ -558,6 +571,10 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - the run fails with more than N accepted walk requests
    * - ``+trace_swap``
      - print every redirect, swap and commit event with its cycle, for debugging
+   * - ``+uop_stall=N``
+     - percent of cycles with ``uop_ready_i`` low, in place of the test's own figure
+   * - ``+mispredict_delay_max=N``, ``+serial_delay_max=N``
+     - longest delay in cycles of a mispredict redirect and of a serializing redirect
 
 Back-end model
 --------------

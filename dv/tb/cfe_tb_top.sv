@@ -655,7 +655,32 @@ module cfe_tb_top;
     if ($value$plusargs("inject_sfence=%d", rate)) u_backend.inject_sfence_pm = rate;
     if ($value$plusargs("inject_resume=%d", rate)) u_backend.inject_resume_pm = rate;
     if ($value$plusargs("wrong_path=%d", rate)) u_backend.wrong_path_pct = rate;
+    apply_stress_args();
     u_backend.start_test();
+  endtask
+
+  // The bus models read their latency and stall options at time 0, and the test's own
+  // settings overwrite them, so they are applied again here.
+  task automatic apply_stress_args();
+    int unsigned value;
+    if ($value$plusargs("uop_stall=%d", value)) u_backend.stall_pct = value;
+    if ($value$plusargs("mispredict_delay_max=%d", value)) begin
+      u_backend.mispredict_delay_max = value;
+      if (u_backend.mispredict_delay_min > value) u_backend.mispredict_delay_min = value;
+    end
+    if ($value$plusargs("serial_delay_max=%d", value)) u_backend.serial_delay_max = value;
+
+    if ($value$plusargs("l2_lat_min=%d", value)) u_l2.lat_min = value;
+    if ($value$plusargs("l2_lat_max=%d", value)) u_l2.lat_max = value;
+    if (u_l2.lat_max < u_l2.lat_min) u_l2.lat_max = u_l2.lat_min;
+    if ($value$plusargs("l2_r_stall=%d", value)) u_l2.set_r_stall(value);
+    if ($value$plusargs("l2_ar_stall=%d", value)) u_l2.set_ar_stall(value);
+    if ($test$plusargs("l2_in_order")) u_l2.set_order(0, 0);
+
+    if ($value$plusargs("ptw_lat_min=%d", value)) u_ptw.lat_min = value;
+    if ($value$plusargs("ptw_lat_max=%d", value)) u_ptw.lat_max = value;
+    if (u_ptw.lat_max < u_ptw.lat_min) u_ptw.lat_max = u_ptw.lat_min;
+    if ($value$plusargs("ptw_stall=%d", value)) u_ptw.set_ready_stall(value);
   endtask
 
   // Random tests may stop before the end of a long trace
