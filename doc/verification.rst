@@ -371,11 +371,13 @@ by a halfword or to a window start. The seeds are fixed in ``RANDOM_SEEDS``
 Two options add branch-heavy code. With ``--compressed-branches`` the program also holds
 forward ``c.beqz`` and ``c.bnez`` on LFSR bits and short loops closed by ``c.bnez``, and
 with ``--dense-branches`` it also holds runs of two to six forward branches, 16- and
-32-bit mixed, with zero to two instructions between them. ``a0`` and ``a5`` then serve as
-loop count and branch condition and leave the data registers. The rules for
-``rand_cN`` (compressed branches) and ``rand_dN`` (both options) build these programs
-for any seed N. The options draw from the seeded generator only when given, so the
-programs without them do not change.
+32-bit mixed, with zero to two instructions between them (32-bit only without the first
+option). With compressed branches ``a0`` and ``a5`` serve as loop count and branch
+condition and leave the data registers. The rules for ``rand_bN`` (dense branches),
+``rand_cN`` (compressed branches) and ``rand_dN`` (both options) build these programs for
+any seed N, and ``make programs`` builds ``rand_b101`` and ``rand_d101`` (``BRANCH_PROGS``)
+for the tests that use them. The options draw from the seeded generator only when given,
+so the programs without them do not change.
 
 Program statistics
 ~~~~~~~~~~~~~~~~~~
@@ -894,6 +896,32 @@ state), runs every unit test and every top-level test below with fixed seeds and
    * - ``ports_page_split_sv48``, ``reset_ports_loop``
      - ``page_split_sv48``, first loop program
      - as ``random`` and ``reset_NAME``, with the port checks below
+   * - ``sweep_rvc_fall``
+     - ``rand_d101``
+     - as ``random``, on a program whose blocks end at compressed branches that fall
+       through
+   * - ``sweep_dense_fence_mix``
+     - ``rand_b101``
+     - as ``fence_mix_fill``
+   * - ``sweep_rename_stall``
+     - ``switch_table``
+     - as ``random``, with ``uop_ready_i`` low in 95% of cycles
+   * - ``sweep_l2_slow``
+     - ``rand_s3``
+     - as ``random``, with an L2 latency of 300 to 500 cycles, for 8,000 instructions
+   * - ``sweep_bus_stalls``
+     - ``page_split_sv48``
+     - as ``random``, with ``ARREADY``, the R beats and the walker's ``req_ready`` low in
+       90% of cycles
+   * - ``sweep_l2_in_order``
+     - ``rand_s3``
+     - as ``redirects``, with an L2 latency of 1 to 2 cycles, no stall cycles and bursts
+       returned in order
+   * - ``sweep_heavy_injection``
+     - ``call_heavy``
+     - as ``redirects``, with 100 interrupts, 100 resumes, 20 ``fence.i`` and 20
+       ``sfence.vma`` per thousand instructions and ``+wrong_path=100``, for 8,000
+       instructions
 
 Tests of the new programs also run as ``random_NAME`` and ``redirects_NAME``, and those
 of ``fetch_error_jump`` with its error range.

@@ -30,8 +30,11 @@ FULL_TRACE    := smc_fencei page_split_sv39 page_split_sv48 user_kernel_window a
 CASE_PROGS    := $(sort $(basename $(notdir $(wildcard $(PROG_SRC)/*.c $(PROG_SRC)/*.S))))
 PROGRAMS      := $(CASE_PROGS) $(RANDOM_PROGS)
 
+# Branch-heavy random programs, built for their own tests only
+BRANCH_PROGS  := rand_b101 rand_d101
+
 .PHONY: programs
-programs: $(foreach p,$(PROGRAMS),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
+programs: $(foreach p,$(PROGRAMS) $(BRANCH_PROGS),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
 
 $(PROG_DIR)/%.elf: $(PROG_SRC)/%.c $(PROG_DEPS)
 	@mkdir -p $(@D)
@@ -48,7 +51,12 @@ $(PROG_DIR)/rand_s%.S: dv/scripts/gen_random.py
 $(PROG_DIR)/rand_s%.elf: $(PROG_DIR)/rand_s%.S $(PROG_DEPS)
 	$(PROG_CC) $(PROG_CFLAGS) $(PROG_LIB)/crt0.S $< -o $@
 
-# Compressed branches and loops (rand_c), and runs of dense branches on top (rand_d)
+# Runs of dense 32-bit branches (rand_b), compressed branches and loops (rand_c), and both
+# (rand_d)
+$(PROG_DIR)/rand_b%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --seed $* --dense-branches --output $@
+
 $(PROG_DIR)/rand_c%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/scripts/gen_random.py --seed $* --compressed-branches --output $@
@@ -56,6 +64,9 @@ $(PROG_DIR)/rand_c%.S: dv/scripts/gen_random.py
 $(PROG_DIR)/rand_d%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/scripts/gen_random.py --seed $* --compressed-branches --dense-branches --output $@
+
+$(PROG_DIR)/rand_b%.elf: $(PROG_DIR)/rand_b%.S $(PROG_DEPS)
+	$(PROG_CC) $(PROG_CFLAGS) $(PROG_LIB)/crt0.S $< -o $@
 
 $(PROG_DIR)/rand_c%.elf: $(PROG_DIR)/rand_c%.S $(PROG_DEPS)
 	$(PROG_CC) $(PROG_CFLAGS) $(PROG_LIB)/crt0.S $< -o $@
@@ -76,4 +87,5 @@ $(PROG_DIR)/%.trace: $(PROG_DIR)/%.elf dv/scripts/qemu_trace.py
 	mv $@.tmp $@
 	rm -f $(PROG_DIR)/$*.qemu.log
 
-.PRECIOUS: $(PROG_DIR)/%.elf $(PROG_DIR)/rand_s%.S $(PROG_DIR)/rand_c%.S $(PROG_DIR)/rand_d%.S
+.PRECIOUS: $(PROG_DIR)/%.elf $(PROG_DIR)/rand_s%.S $(PROG_DIR)/rand_b%.S $(PROG_DIR)/rand_c%.S \
+            $(PROG_DIR)/rand_d%.S

@@ -218,6 +218,24 @@ $(eval $(call top_test,kept_head_detour,stall_bursts,$(KEPT_PROG),293))
 TEST_ARGS_kept_head_fast += +min_pd_redirects=200
 TEST_ARGS_kept_head_detour += +stall_detour
 
+# SEED SWEEP
+# Bus, walker and rename stress past the random test's figures, and branch-heavy random
+# programs. rand_d101 ends blocks at compressed branches that fall through.
+$(eval $(call top_test,sweep_rvc_fall,random,rand_d101,11))
+$(eval $(call top_test,sweep_dense_fence_mix,redirects,rand_b101,1))
+TEST_ARGS_sweep_dense_fence_mix += $(FENCE_MIX_ARGS)
+$(eval $(call top_test,sweep_rename_stall,random,$(call REVIEW_PROG,switch_table),51))
+TEST_ARGS_sweep_rename_stall += +uop_stall=95
+$(eval $(call top_test,sweep_l2_slow,random,rand_s3,53))
+TEST_ARGS_sweep_l2_slow += +l2_lat_min=300 +l2_lat_max=500 +max_insts=8000
+$(eval $(call top_test,sweep_bus_stalls,random,$(call REVIEW_PROG,page_split_sv48),55))
+TEST_ARGS_sweep_bus_stalls += +l2_ar_stall=90 +l2_r_stall=90 +ptw_stall=90
+$(eval $(call top_test,sweep_l2_in_order,redirects,rand_s3,35))
+TEST_ARGS_sweep_l2_in_order += +l2_lat_min=1 +l2_lat_max=2 +l2_r_stall=0 +l2_ar_stall=0 +l2_in_order
+$(eval $(call top_test,sweep_heavy_injection,redirects,$(call REVIEW_PROG,call_heavy),57))
+TEST_ARGS_sweep_heavy_injection += +inject_interrupt=100 +inject_resume=100 +inject_fencei=20 \
+  +inject_sfence=20 +wrong_path=100 +max_insts=8000
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
