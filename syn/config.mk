@@ -6,7 +6,11 @@ export VERILOG_FILES       = $(shell sed 's|^|$(CFE_ROOT)/|' $(CFE_ROOT)/rtl/cfe
 export SDC_FILE            = $(CFE_ROOT)/syn/constraints.sdc
 
 # Unit runs at the reduced size
-ifneq ($(DESIGN_NAME),cfe_ifu_small)
+# The direction predictor is laid out at full size instead. At the reduced size
+# its tables and checkpoint RAMs fall under the macro threshold, and the flop
+# arrays take it to 76,154 cells, while at full size they are macros.
+CFE_FULL_SIZE_UNITS        = cfe_dirp
+ifeq ($(filter $(DESIGN_NAME),cfe_ifu_small $(CFE_FULL_SIZE_UNITS)),)
 export VERILOG_TOP_PARAMS  = Cfg cfe_pkg::CfeSmallCfg
 endif
 
