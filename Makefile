@@ -70,7 +70,8 @@ $(BUILD)/ucode/rom.hex: ucode/cfe_microcode.uasm ucode/ucasm.py
 # SYNTHESIS
 # synth: full size, one Yosys run per unit instance of the top and one for the
 # logic between them, then OpenSTA on the linked netlists at the slow corner.
-# pnr: the OpenROAD flow on syn/config.mk at reduced size (outside CI).
+# pnr: the OpenROAD flow on syn/config.mk at reduced size, the direction
+# predictor at full size (outside CI).
 SYNTH_DIR      := $(BUILD)/synth
 SYNTH_JOBS     ?= 5
 SYNTH_FIRST    := u_uop_cache u_uop_queue u_icache u_ftq u_rasind u_nfp u_decode
@@ -153,6 +154,7 @@ pnr:
 	      RUN_LOG_NAME_STEM=cfe_report > /dev/null || status=1; \
 	    cat $(PNR_REPORTS)/$$design/base/cfe_summary.txt || \
 	      { status=1; tail -n 20 $(BUILD)/pnr/logs/asap7/$$design/base/cfe_report.log; }; \
+	    grep -qx '  result PASS' $(PNR_REPORTS)/$$design/base/cfe_summary.txt || status=1; \
 	  done; \
 	fi; \
 	exit $$status

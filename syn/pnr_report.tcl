@@ -29,6 +29,9 @@ need_file $::env(RESULTS_DIR)/6_final.odb
 need_file $::env(RESULTS_DIR)/6_final.sdc
 load_design 6_final.odb 6_final.sdc
 read_spef [need_file $::env(RESULTS_DIR)/6_final.spef]
+if { [llength [all_clocks]] == 0 } {
+  fail "no clock in 6_final.sdc"
+}
 set_propagated_clock [all_clocks]
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -105,6 +108,10 @@ foreach corner $::env(CORNERS) {
     set tns [total_negative_slack -corner $corner $min_max]
     if { ![string is double -strict $wns] || ![string is double -strict $tns] } {
       fail "no $check slack at corner $corner"
+    }
+    # An unconstrained design reports an infinite worst slack
+    if { $wns > 1e20 } {
+      fail "no constrained $check path at corner $corner"
     }
     lappend rows [format "  %-3s %-6s worst %10.1f ps  TNS %12.1f ps" $corner $check $wns $tns]
     if { $wns < 0 } {
