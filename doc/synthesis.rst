@@ -423,8 +423,13 @@ Closest paths
   micro-op queue's ready and the micro-op cache's stream.
 * Direction predictor ``p2_sweep_q`` (+277.1 ps, 68 levels), from the next-fetch
   predictor's ``p2_btb_q`` through the FTQ.
-* The decode clock gate's enable latch ends with 0.0 ps, from pre-decode's
-  ``s1_starts_q`` through decode and the queue.
+* The decode clock gate's enable latch (``DLLx1``, open while the clock is low).
+  OpenSTA checks its D pin against the opening edge, 1,502.5 ps after the 60 ps
+  uncertainty, and the enable from pre-decode's ``s1_end_q`` arrives at 1,498 ps,
+  which shows as +4.7 ps with no time borrowed. The latch may borrow up to
+  1,551.4 ps (half the period less its 11.1 ps setup time), so the latest arrival
+  it accepts is 3,053.9 ps and the real margin is about 1,556 ps. OpenSTA infers no
+  clock gating check on the AND gate behind the latch.
 
 Layout
 ------
@@ -437,6 +442,15 @@ module as ``DESIGN_NAME`` and sets its ``Cfg`` parameter to ``CfeSmallCfg`` thro
 flow's ``VERILOG_TOP_PARAMS``. Every unit port gets the port budgets of the SDC, a
 third of the cycle as the maximum delay and 40 ps as the minimum. Paths that cross
 units are therefore timed by ``make synth`` only.
+
+The direction predictor is laid out at full size instead (``CFE_FULL_SIZE_UNITS``
+in ``syn/config.mk``). At the reduced size its twelve tagged table banks, two
+bimodal banks and the checkpoint and metadata RAMs are all under 4,096 bits, so
+they stay in flops. The flow's synthesis then gives 76,154 cells, 12,538 of them
+flops. A Yosys run that keeps the hierarchy puts 58 % of the unit's logic in these
+arrays and 25 % in the global history, which has the same size in both
+configurations. At full size the arrays are 26 macros and the unit has 27,481
+cells, under the limit, and the layout covers the design as it is built.
 
 * ``make pnr`` lays out the units of ``PNR_DESIGNS`` in turn, smallest first. A unit
   with more than ``PNR_MAX_CELLS`` (40,000) cells after synthesis is not laid out
