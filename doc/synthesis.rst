@@ -545,24 +545,56 @@ check. Its run time adds the synthesis and placement of the first run (10 min) t
 its own 29 min, and the first run routed while the machine was more heavily
 loaded.
 
-Units not laid out
-~~~~~~~~~~~~~~~~~~
+Units without a complete layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``cfe_dirp`` has 76,154 cells after the flow's synthesis at the reduced size,
-  over ``PNR_MAX_CELLS``. At this size its tagged tables, bimodal table and
-  checkpoint and metadata RAMs are under 4,096 bits and stay in flops.
-* ``cfe_useq`` (17,413 cells after synthesis) was stopped in its floorplan step,
-  when the run was ended to free the machine.
-* ``cfe_rasind``, ``cfe_ftq``, ``cfe_nfp``, ``cfe_patch``, ``cfe_decode``,
-  ``cfe_uop_queue``, ``cfe_icache`` and ``cfe_uop_cache`` were not reached in the time.
-  ``PNR_DESIGNS`` lists them by their full-size cell counts from ``make synth``,
-  smallest first, and their reduced-size counts are not known yet.
+Figures after global routing are the flow's own (``5_global_route.rpt``), with
+parasitics estimated from the global routes.
+
+* ``cfe_dirp`` at full size (27,481 cells and 26 macros after synthesis) reached
+  detailed routing. The router had grown to 9.1 GB in its first pass, with two
+  other layouts on the machine, and the run was stopped there. After global routing
+  the unit had 39,736 cells, hold was met with +13.4 ps and setup missed by 11.9 ps
+  (TNS -24.4 ps) at the slow corner. The two failing end points are the outputs
+  ``stall_o`` and ``p0_loop_exit_o``.
+* ``cfe_useq`` (16,816 cells after synthesis) was killed by the kernel's
+  out-of-memory handler at 6.6 GB in the first pass of detailed routing. After global
+  routing it met setup with +5.9 ps and hold with +15.1 ps.
+* ``cfe_rasind``, ``cfe_nfp``, ``cfe_patch``, ``cfe_decode``, ``cfe_uop_queue``,
+  ``cfe_icache`` and ``cfe_uop_cache`` were not reached in the time.
 * The whole wrapper ``cfe_ifu_small`` (589,294 cells). Its synthesis in the flow
   took 113 min, most of it in ABC.
+
+Direction predictor timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both failing outputs are combinational from ``p0_pc_i``. The table read stall
+compares the bank of each P0 table index with the head of a full training write
+buffer, and the loop predictor's exit mark follows its P0 tag match. With a third
+of the cycle as the port budget on each side, these paths have 1,002 ps for their
+logic, and after CTS the worst of them had 1.4 ps left.
+
+The clock reaches the macros and registers up to 517 ps after the clock pin at the
+slow corner and about 320 ps at the fast corner, against 183 to 224 ps at the slow
+corner in the sequencer. The macro clock tree has sink wires of 288 um on average,
+and CTS delays the register tree to match it. An input bit then needs about 350 ps
+of hold buffers at the fast corner against the 40 ps minimum input delay. Repair placed some of them on ``p0_pc_i`` ahead of
+its branches, and that took the two outputs below zero. Smaller macro clusters
+(``-macro_clustering_size 2``, a diameter of 30 um) made the skew worse, and
+``-delay_buffer_derate 0`` did not change the tree.
+
+In the full design the same paths run from the next-fetch predictor's P0 logic
+back into it, and ``make synth`` times them end to end with positive slack. We see
+two ways to pass the unit layout without touching the budgets:
+
+* stall a read on a full write buffer whatever its bank, which takes ``p0_pc_i``
+  out of ``stall_o`` and costs a cycle on some reads,
+* keep a setup margin in hold repair, so that hold buffers go on the branches to
+  the registers and not on the shared input nets.
 
 What was not run
 ----------------
 
-* Layout of the units under Units not laid out.
+* Layout of the units under Units without a complete layout.
 * The fast corner, hold timing and reset recovery.
 * The flow's complete ABC script at full size.
