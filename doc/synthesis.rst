@@ -531,6 +531,22 @@ after it.
      - +846.5 / 0
      - +13.5 / 0
      - 39 min
+   * - ``cfe_ftq``
+     - 13,861 / 22,147
+     - 0
+     - 2,351.4
+     - 22,605 of 22,605
+     - 0
+     - +20.9 / 0
+     - +62.6 / 0
+     - +534.4 / 0
+     - +12.2 / 0
+     - 148 min
+
+The FTQ ran with three threads next to two other layouts and several simulation
+builds, and its detailed routing alone took 134 min. After global routing its
+closest path was the combinational path from ``redirect_i`` to ``restart_pc_o``
+with +0.4 ps, which ended at +20.9 ps after detailed routing.
 
 The first run of the pre-decoder repaired hold without a margin and ends 1.4 ps
 short at the fast corner. The failing paths are flop to flop inside the unit, with
