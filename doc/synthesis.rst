@@ -423,8 +423,13 @@ Closest paths
   micro-op queue's ready and the micro-op cache's stream.
 * Direction predictor ``p2_sweep_q`` (+277.1 ps, 68 levels), from the next-fetch
   predictor's ``p2_btb_q`` through the FTQ.
-* The decode clock gate's enable latch ends with 0.0 ps, from pre-decode's
-  ``s1_starts_q`` through decode and the queue.
+* The decode clock gate's enable latch (``DLLx1``, open while the clock is low).
+  OpenSTA checks its D pin against the opening edge, 1,502.5 ps after the 60 ps
+  uncertainty, and the enable from pre-decode's ``s1_end_q`` arrives at 1,498 ps,
+  which shows as +4.7 ps with no time borrowed. The latch may borrow up to
+  1,551.4 ps (half the period less its 11.1 ps setup time), so the latest arrival
+  it accepts is 3,053.9 ps and the real margin is about 1,556 ps. OpenSTA infers no
+  clock gating check on the AND gate behind the latch.
 
 Layout
 ------
@@ -437,6 +442,15 @@ module as ``DESIGN_NAME`` and sets its ``Cfg`` parameter to ``CfeSmallCfg`` thro
 flow's ``VERILOG_TOP_PARAMS``. Every unit port gets the port budgets of the SDC, a
 third of the cycle as the maximum delay and 40 ps as the minimum. Paths that cross
 units are therefore timed by ``make synth`` only.
+
+The direction predictor is laid out at full size instead (``CFE_FULL_SIZE_UNITS``
+in ``syn/config.mk``). At the reduced size its twelve tagged table banks, two
+bimodal banks and the checkpoint and metadata RAMs are all under 4,096 bits, so
+they stay in flops. The flow's synthesis then gives 76,154 cells, 12,538 of them
+flops. A Yosys run that keeps the hierarchy puts 58 % of the unit's logic in these
+arrays and 25 % in the global history, which has the same size in both
+configurations. At full size the arrays are 26 macros and the unit has 27,481
+cells, under the limit, and the layout covers the design as it is built.
 
 * ``make pnr`` lays out the units of ``PNR_DESIGNS`` in turn, smallest first. A unit
   with more than ``PNR_MAX_CELLS`` (40,000) cells after synthesis is not laid out
@@ -517,6 +531,22 @@ after it.
      - +846.5 / 0
      - +13.5 / 0
      - 39 min
+   * - ``cfe_ftq``
+     - 13,861 / 22,147
+     - 0
+     - 2,351.4
+     - 22,605 of 22,605
+     - 0
+     - +20.9 / 0
+     - +62.6 / 0
+     - +534.4 / 0
+     - +12.2 / 0
+     - 148 min
+
+The FTQ ran with three threads next to two other layouts and several simulation
+builds, and its detailed routing alone took 134 min. After global routing its
+closest path was the combinational path from ``redirect_i`` to ``restart_pc_o``
+with +0.4 ps, which ended at +20.9 ps after detailed routing.
 
 The first run of the pre-decoder repaired hold without a margin and ends 1.4 ps
 short at the fast corner. The failing paths are flop to flop inside the unit, with
@@ -531,24 +561,56 @@ check. Its run time adds the synthesis and placement of the first run (10 min) t
 its own 29 min, and the first run routed while the machine was more heavily
 loaded.
 
-Units not laid out
-~~~~~~~~~~~~~~~~~~
+Units without a complete layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``cfe_dirp`` has 76,154 cells after the flow's synthesis at the reduced size,
-  over ``PNR_MAX_CELLS``. At this size its tagged tables, bimodal table and
-  checkpoint and metadata RAMs are under 4,096 bits and stay in flops.
-* ``cfe_useq`` (17,413 cells after synthesis) was stopped in its floorplan step,
-  when the run was ended to free the machine.
-* ``cfe_rasind``, ``cfe_ftq``, ``cfe_nfp``, ``cfe_patch``, ``cfe_decode``,
-  ``cfe_uop_queue``, ``cfe_icache`` and ``cfe_uop_cache`` were not reached in the time.
-  ``PNR_DESIGNS`` lists them by their full-size cell counts from ``make synth``,
-  smallest first, and their reduced-size counts are not known yet.
+Figures after global routing are the flow's own (``5_global_route.rpt``), with
+parasitics estimated from the global routes.
+
+* ``cfe_dirp`` at full size (27,481 cells and 26 macros after synthesis) reached
+  detailed routing. The router had grown to 9.1 GB in its first pass, with two
+  other layouts on the machine, and the run was stopped there. After global routing
+  the unit had 39,736 cells, hold was met with +13.4 ps and setup missed by 11.9 ps
+  (TNS -24.4 ps) at the slow corner. The two failing end points are the outputs
+  ``stall_o`` and ``p0_loop_exit_o``.
+* ``cfe_useq`` (16,816 cells after synthesis) was killed by the kernel's
+  out-of-memory handler at 6.6 GB in the first pass of detailed routing. After global
+  routing it met setup with +5.9 ps and hold with +15.1 ps.
+* ``cfe_rasind``, ``cfe_nfp``, ``cfe_patch``, ``cfe_decode``, ``cfe_uop_queue``,
+  ``cfe_icache`` and ``cfe_uop_cache`` were not reached in the time.
 * The whole wrapper ``cfe_ifu_small`` (589,294 cells). Its synthesis in the flow
   took 113 min, most of it in ABC.
+
+Direction predictor timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both failing outputs are combinational from ``p0_pc_i``. The table read stall
+compares the bank of each P0 table index with the head of a full training write
+buffer, and the loop predictor's exit mark follows its P0 tag match. With a third
+of the cycle as the port budget on each side, these paths have 1,002 ps for their
+logic, and after CTS the worst of them had 1.4 ps left.
+
+The clock reaches the macros and registers up to 517 ps after the clock pin at the
+slow corner and about 320 ps at the fast corner, against 183 to 224 ps at the slow
+corner in the sequencer. The macro clock tree has sink wires of 288 um on average,
+and CTS delays the register tree to match it. An input bit then needs about 350 ps
+of hold buffers at the fast corner against the 40 ps minimum input delay. Repair placed some of them on ``p0_pc_i`` ahead of
+its branches, and that took the two outputs below zero. Smaller macro clusters
+(``-macro_clustering_size 2``, a diameter of 30 um) made the skew worse, and
+``-delay_buffer_derate 0`` did not change the tree.
+
+In the full design the same paths run from the next-fetch predictor's P0 logic
+back into it, and ``make synth`` times them end to end with positive slack. We see
+two ways to pass the unit layout without touching the budgets:
+
+* stall a read on a full write buffer whatever its bank, which takes ``p0_pc_i``
+  out of ``stall_o`` and costs a cycle on some reads,
+* keep a setup margin in hold repair, so that hold buffers go on the branches to
+  the registers and not on the shared input nets.
 
 What was not run
 ----------------
 
-* Layout of the units under Units not laid out.
+* Layout of the units under Units without a complete layout.
 * The fast corner, hold timing and reset recovery.
 * The flow's complete ABC script at full size.
