@@ -98,6 +98,7 @@ module cfe_useq_props
 
 endmodule
 
+`ifndef CFE_GATE
 bind cfe_useq cfe_useq_props u_props (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -116,3 +117,4 @@ bind cfe_useq cfe_useq_props u_props (
     .q2_valid_q      (q2_valid_q),
     .carry_count_q   (carry_count_q)
 );
+`endif

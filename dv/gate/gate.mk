@@ -40,46 +40,63 @@ $(GATE_NETLIST): $(shell cat $(RTL_F)) syn/$(GATE_TOP).sv syn/synth.tcl
 	mv $@.tmp $@
 
 # TOP-LEVEL TEST
-# The testbench's checkers and bound property modules are left out under
-# CFE_GATE, because they reach into RTL signals the netlist no longer has.
-# Every unit is Verilated alone into a library with a wrapper module of its
-# name, because the whole netlist in one Verilator run ran out of memory on
-# this machine. The C++ is compiled without optimization, which takes a fifth
-# of the time. The clock gate stays in the top build with the glue logic.
-GATE_LIB_DIR   := $(GATE_DIR)/lib
-GATE_LIB_JOBS  ?= 2
-GATE_LIB_FLAGS := --cc --build -j 1 --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
-                  -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
-                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-GATE_UNIT_LIBS  = $$(awk '$$2 != "cfe_clock_gate" { printf " $(GATE_LIB_DIR)/%s.log", $$2 }' \
-                  $(GATE_SYNTH_DIR)/units.txt)
-GATE_UNIT_FILES = $$(awk '$$2 == "cfe_clock_gate" { printf " $(GATE_UNITS_DIR)/%s.v", $$2; next } \
-                  { printf " $(GATE_LIB_DIR)/%s/%s.sv $(abspath $(GATE_LIB_DIR))/%s/lib%s.a", $$2, $$2, $$2, $$2 }' \
-                  $(GATE_SYNTH_DIR)/units.txt)
+# Verilator runs out of memory on the whole netlist on this machine, so the test
+# runs once per unit, with that unit's netlist in place of its RTL and the rest of
+# the design in RTL. The decoder build also takes the netlist of its clock gate.
+# A unit with a laid-out netlist (6_final.v under one of GATE_PNR_DIRS) runs that
+# netlist, and any other unit its synthesis netlist. The checkers and bound
+# property modules are left out under CFE_GATE, because they reach into RTL
+# signals that a netlist no longer has. Every unit runs before the verdict.
+#
+# The PDK flop and latch models are replaced by dv/gate/cfe_gate_seq_cells.sv. Verilator
+# updates the table primitives of the PDK models ahead of every always_ff block, so a
+# netlist flop would change before the RTL flops and the macro models that sample it.
+# The C++ is compiled without optimization, which takes a fifth of the time.
+GATE_PNR_DIRS  ?= $(BUILD)/pnr/results/asap7
+GATE_TOP_DIR   := $(GATE_DIR)/top
+GATE_SEQ_CELLS := dv/gate/cfe_gate_seq_cells.sv
+GATE_VL_CELLS  := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(GATE_SEQ_CELLS)
+GATE_RTL       := $(shell cat $(RTL_F))
+GATE_MODULES    = $$(awk '$$2 != "cfe_clock_gate" { print $$2 }' $(GATE_SYNTH_DIR)/units.txt)
+GATE_VL_FLAGS  := -DCFE_GATE --timescale 1ps/1ps -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+                  -Wno-PINNOTFOUND -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-$(GATE_LIB_DIR)/%.log: $(GATE_UNITS_DIR)/%.v $(GATE_MACROS)
-	rm -rf $(GATE_LIB_DIR)/$*
-	mkdir -p $(GATE_LIB_DIR)
-	$(VERILATOR) $(GATE_LIB_FLAGS) --lib-create $* --top-module $* --Mdir $(GATE_LIB_DIR)/$* \
-	  $(GATE_CELLS) $(GATE_MACROS) $< > $@.tmp 2>&1 || { tail -n 30 $@.tmp; false; }
-	mv $@.tmp $@
+gate_pnr_netlist = $(firstword $(wildcard $(addsuffix /$(1)/base/6_final.v,$(GATE_PNR_DIRS))))
+gate_netlist     = $(or $(call gate_pnr_netlist,$(1)),$(GATE_UNITS_DIR)/$(1).v)
+gate_swapped     = $(1) $(if $(filter cfe_decode,$(1)),cfe_clock_gate)
 
-$(GATE_TB_BIN): $(GATE_NETLIST) $(shell cat $(TB_FILES)) $(TB_FILES) $(GATE_MACROS)
-	$(MAKE) --no-print-directory -j $(GATE_LIB_JOBS) $(GATE_UNIT_LIBS)
-	rm -rf $(GATE_TB_DIR)
-	mkdir -p $(GATE_TB_DIR)
-	$(VL_SIM) -DCFE_GATE --timescale 1ps/1ps -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  --Mdir $(GATE_TB_DIR) -o Vcfe_tb_top --top-module cfe_tb_top \
-	  $(GATE_PKGS) $(GATE_CELLS) $(GATE_SYNTH_DIR)/netlist/$(GATE_TOP).v $(GATE_UNIT_FILES) \
-	  -f $(TB_FILES) > $(GATE_TB_DIR)/build.log 2>&1 || (tail -n 30 $(GATE_TB_DIR)/build.log; false)
+.SECONDEXPANSION:
+$(GATE_TOP_DIR)/%/Vcfe_tb_top: $(GATE_NETLIST) $$(foreach m,$$(call gate_swapped,$$*),$$(call gate_netlist,$$(m))) \
+                                $(GATE_RTL) syn/cfe_ifu_small.sv \
+                                $(shell cat $(TB_FILES)) $(TB_FILES) $(GATE_SEQ_CELLS) $(GATE_MACROS)
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	echo "$(foreach m,$(call gate_swapped,$*),$(call gate_netlist,$(m)))" > $(@D)/netlists.txt
+	$(VL_SIM) $(GATE_VL_FLAGS) --Mdir $(@D) -o Vcfe_tb_top --top-module cfe_tb_top \
+	  $(filter-out $(addprefix %/,$(addsuffix .sv,$(call gate_swapped,$*))),$(GATE_RTL)) \
+	  syn/cfe_ifu_small.sv $(GATE_VL_CELLS) $(GATE_MACROS) $$(cat $(@D)/netlists.txt) \
+	  -f $(TB_FILES) > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; false)
 
-gate-test: $(GATE_TB_BIN) $(TB_ROM) $(PROG_DIR)/$(firstword $(LOOP_PROGS)).hex \
-           $(PROG_DIR)/$(firstword $(LOOP_PROGS)).trace
-	@mkdir -p $(GATE_DIR)/logs
-	timeout $(TB_TIMEOUT) $(GATE_TB_BIN) $(TEST_ARGS_$(GATE_TEST)) +rom=$(TB_ROM) \
-	  +max_insts=$(TB_INSTS) +verilator+rand+reset+2 > $(GATE_DIR)/logs/$(GATE_TEST).log 2>&1; \
-	  rc=$$?; tail -n 4 $(GATE_DIR)/logs/$(GATE_TEST).log; \
-	  [ $$rc -eq 0 ] && grep -q '^PASS' $(GATE_DIR)/logs/$(GATE_TEST).log
+$(GATE_TOP_DIR)/%/$(GATE_TEST).result: $(GATE_TOP_DIR)/%/Vcfe_tb_top $(TB_ROM) \
+                                        $(PROG_DIR)/$(firstword $(LOOP_PROGS)).hex \
+                                        $(PROG_DIR)/$(firstword $(LOOP_PROGS)).trace
+	timeout $(TB_TIMEOUT) $< $(TEST_ARGS_$(GATE_TEST)) +rom=$(TB_ROM) +max_insts=$(TB_INSTS) \
+	  +verilator+rand+reset+2 > $(@D)/$(GATE_TEST).log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(@D)/$(GATE_TEST).log; \
+	  then echo pass > $@; else echo fail > $@; fi
+
+gate-test: $(GATE_NETLIST)
+	rm -f $(GATE_TOP_DIR)/*/$(GATE_TEST).result
+	$(MAKE) --no-print-directory -k -j 1 \
+	  $$(for m in $(GATE_MODULES); do printf ' $(GATE_TOP_DIR)/%s/$(GATE_TEST).result' $$m; done) || true
+	@fail=0; \
+	for m in $(GATE_MODULES); do \
+	  r=$$(cat $(GATE_TOP_DIR)/$$m/$(GATE_TEST).result 2>/dev/null || echo fail); \
+	  [ "$$r" = pass ] || fail=1; \
+	  printf '%-14s %-4s %s\n' $$m $$r "$$(cat $(GATE_TOP_DIR)/$$m/netlists.txt 2>/dev/null)"; \
+	  grep -h 'cycles,\|^FAIL' $(GATE_TOP_DIR)/$$m/$(GATE_TEST).log 2>/dev/null | head -n 2; \
+	done; \
+	[ $$fail -eq 0 ]
 
 # RESET FROM X
 # Port widths are read from the netlist header, as -P options named after the

@@ -1343,6 +1343,7 @@ module cfe_tb_top;
 
   initial check_ports = $test$plusargs("check_ports");
 
+`ifndef CFE_GATE
   bit trace_swap = 0;
   initial trace_swap = $test$plusargs("trace_swap");
   always @(negedge clk)
@@ -1350,6 +1351,7 @@ module cfe_tb_top;
       $display("[swap] cycle %0d redirect %0d kind %0d patch_swap %0d commit_pending %0d event %0d",
                u_backend.cycle, redirect.valid, redirect.kind, u_dut.patch_swap,
                u_dut.commit_pending, events.seq.commit);
+`endif
 
   always @(posedge clk) begin
     if (csr != csr_seen) csr_stable = 0;
