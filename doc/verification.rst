@@ -1851,8 +1851,8 @@ netlists into ``build/gate/cfe_ifu_small.v``. The wrapper holds a single instanc
 run of its own, as it does at full size. A negative slack fails ``make synth`` but
 leaves the netlists complete, so the link step accepts a run that reached its timing
 result and fails on a missing unit netlist. Neither the netlist nor any cell model is
-committed. The netlist of the results below comes from such a run, whose timing step
-we stopped to free memory, so it gives no timing figures for this size.
+committed. The timing step of the run behind the results below reports no failing
+path at 3,125 ps and the slow corner.
 
 .. list-table:: Netlist of the reduced-size wrapper
    :header-rows: 1
@@ -1862,13 +1862,13 @@ we stopped to free memory, so it gives no timing figures for this size.
      - Flops without reset (``DFFHQx4``)
      - Latches
      - Macros
-   * - 649,724
-     - 5,511
-     - 70,120
+   * - 662,199
+     - 5,586
+     - 73,802
      - 1 (clock gate)
      - 36
 
-Both checks read the platform's Verilog cell models for the RVT cells and its
+Both checks read the platform's Verilog models of the combinational RVT cells and its
 ``empty.v`` from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and the behavioural
 macro models from ``rtl/common``. Neither check annotates delays, so they test the
 function of the netlist, not its timing.
@@ -1876,20 +1876,41 @@ function of the netlist, not its timing.
 Top-level test
 ~~~~~~~~~~~~~~
 
-``make gate-test`` builds the top-level testbench around the netlist with
-``CFE_GATE`` defined and runs one test (``GATE_TEST``, ``smoke`` by default) with the
-arguments and seed of the RTL test of that name. Under ``CFE_GATE`` the testbench
-instantiates ``cfe_ifu_small`` and takes its sizes from ``CfeSmallCfg``. The bus
-models, the back-end model and the reference model are the same as at RTL. The bound
-checkers (cover points, subset checker, patch commit checks and the formal property
-modules) are left out, because they read RTL signals that the netlist no longer has.
+``make gate-test`` runs one top-level test (``GATE_TEST``, ``smoke`` by default) once
+per unit, each time with the netlist of that unit in place of its RTL and the rest of
+``cfe_ifu_small`` in RTL. The decoder run also takes the netlist of its clock gate, so
+eleven runs cover the twelve unit netlists. A unit with a laid-out netlist
+(``<unit>/base/6_final.v`` under one of the folders in ``GATE_PNR_DIRS``) runs that
+netlist, and every other unit runs its synthesis netlist from ``build/gate/units``.
+Every unit runs before the verdict, and the summary gives each unit's result, netlist
+and cycle count.
 
-Verilator ran out of memory here on the whole netlist in one run, so every unit is
-Verilated alone into a library (``--lib-create``), two at a time, and the testbench
-build links the libraries through their wrapper modules. The unit C++ is compiled
-without optimization. On this shared machine the unit libraries took 65 minutes
-of Verilator time in all, 23 of them for the micro-op cache (230,460 cells), which
-also needed the most memory (5.1 GB).
+The test takes the arguments and seed of the RTL test of the same name. Under
+``CFE_GATE`` the testbench instantiates ``cfe_ifu_small`` and takes its sizes from
+``CfeSmallCfg``. The bus models, the back-end model and the reference model are the
+same as at RTL. The bound checkers that read RTL signals inside a unit (cover points,
+subset checker, patch commit checks and the property modules of the FTQ, micro-op
+queue, sequencer and miss handler) are left out. The assertions of the RTL units stay
+in, so each run also checks the netlist unit against the handshakes of its RTL
+neighbours.
+
+A single Verilator build of the whole netlist ran out of memory on this machine, and
+a build with one unit netlist needs no more than the RTL build plus that unit. The C++
+is compiled without optimization, which takes a fifth of the time. The Verilator run
+itself grows faster than the netlist: the module inlining step counts the instances of
+a cell type once for every instance of it, which took most of the run on the
+instruction cache and micro-op cache netlists (``perf`` on the Verilator process).
+
+The Verilator builds do not use the platform's models of the flops, latches and clock
+gates. Those models build every cell from a table primitive, and Verilator 5.052 runs
+these primitives as blocking updates on the clock edge, so whether another flop or a
+macro model sees the old or the new value of a netlist flop depends on the order of
+evaluation. In the generated code of a pre-decode build, the primitive flops were
+updated before the ``always_ff`` processes of the RTL sampled them.
+``dv/gate/cfe_gate_seq_cells.sv`` models every sequential cell of the platform file
+with the same ports and function, with nonblocking updates and no timing checks.
+``make gate-xstart`` keeps the platform models, because Icarus evaluates the tables
+event by event and the check depends on their X handling.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -1909,7 +1930,8 @@ the next 200 cycles, and any X or Z bit fails it:
 * every bit of ``events_o``
 
 Icarus cannot read the package, so the make fragment passes the port widths from the
-netlist and the AXI field widths from the package as parameters.
+netlist and the AXI field widths from the package as parameters. The Icarus compile of
+the whole netlist peaks at 6.6 GB.
 
 Results
 ~~~~~~~
@@ -1925,38 +1947,147 @@ Results
      - 8 reset cycles, 200 checked after reset
      - pass, no unknown control output, micro-ops out in 4 of the 200 cycles
      - 208
-   * - ``make gate-xstart`` without reset (a copy of the testbench, run once by hand)
+   * - ``make gate-xstart`` without reset (a copy of the testbench, run once by hand
+       on the previous netlist)
      - reset never asserted
      - fail as expected, 1,005 unknown outputs
      - 208
    * - ``make gate-test``
-     - ``smoke``, ``loop_alu``, seed 1, 20,000 instructions
-     - fail in cycle 139 (below)
-     - 139 of the 3,410 that the RTL of the same configuration needs
+     - ``smoke``, ``loop_alu``, seed 1, 20,000 instructions, once per unit
+     - pass in every run that finished, with 20,001 instructions, no run failed
+       (table below)
+     - 3,413 in every run that finished
 
-The RTL of ``cfe_ifu_small`` passes the same test (``smoke`` with ``CFE_GATE``
-defined and the RTL in place of the netlist) in 3,410 cycles, and the testbench
-changes leave the full-size ``smoke``, ``random_loop_alu`` and ``patch_mid`` tests
-passing.
+The RTL of ``cfe_ifu_small`` passes the same test (``smoke`` with ``CFE_GATE`` defined
+and no netlist) in 3,413 cycles with 20,001 instructions.
 
-The gate-level ``smoke`` run delivers 18 correct instructions and then the wrong-path
-instruction at ``0x8000004a`` right behind the ``jal`` at ``0x80000046``, whose target
-is ``0x800000a0``. The result is the same with every initial state we tried
-(``+verilator+rand+reset+0``, ``1`` and ``2``). At RTL of the same size no wrong-path
-instruction is delivered there. The other two loop programs fail the same way in
-cycle 167, on the wrong path behind the backward ``c.j`` at ``0x80000044``, so the
-first direct jump that the predictors do not know is the common case. The pre-decode
-redirect events are still counted in these runs. We have not found
-whether the netlist or the library wrappers cause the miss. The wrappers evaluate
-each unit as a whole on every input change and every clock edge, and the decode
-unit is clocked by the gated clock of the top, so a race between units on the same
-edge is possible. The run is listed in ``dv/tests/known_failures.txt`` as
-``gate_smoke``.
+.. list-table:: ``make gate-test``, one run per unit netlist
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Cells
+     - Result
+     - Cycles
+   * - Patch unit (``cfe_patch``)
+     - synthesis
+     - 13,214
+     - pass
+     - 3,413
+   * - Sequencer (``cfe_useq``)
+     - synthesis
+     - 15,862
+     - pass
+     - 3,413
+   * - Decoder and its clock gate (``cfe_decode``)
+     - synthesis
+     - 42,231 and 3
+     - pass
+     - 3,413
+   * - Pre-decode (``cfe_predecode``)
+     - synthesis
+     - 12,519
+     - pass
+     - 3,413
+   * - Instruction cache (``cfe_icache``)
+     - synthesis
+     - 113,567
+     - not run
+     - -
+   * - Micro-op queue (``cfe_uop_queue``)
+     - synthesis
+     - 88,408
+     - not run
+     - -
+   * - Micro-op cache (``cfe_uop_cache``)
+     - synthesis
+     - 230,510
+     - not run
+     - -
+   * - Return stack and indirect predictor (``cfe_rasind``)
+     - synthesis
+     - 20,262
+     - pass
+     - 3,413
+   * - Direction predictor (``cfe_dirp``)
+     - synthesis
+     - 79,321
+     - pass
+     - 3,413
+   * - Next fetch predictor (``cfe_nfp``)
+     - synthesis
+     - 32,109
+     - pass
+     - 3,413
+   * - FTQ (``cfe_ftq``)
+     - synthesis
+     - 14,112
+     - pass
+     - 3,413
+
+Library build failure
+~~~~~~~~~~~~~~~~~~~~~
+
+The first version of ``make gate-test`` Verilated every unit netlist with the
+platform's cell models into a library of its own (``--lib-create``) and linked the
+eleven libraries into one testbench build. That build delivered the wrong-path
+instruction at ``0x8000004a`` behind the ``jal`` at ``0x80000046`` in cycle 139 of
+``smoke``. We traced it on the netlists and libraries of that run, with the RTL they
+were synthesized from and the current testbench. That RTL passes ``smoke`` at the
+reduced size in 3,410 cycles.
+
+.. list-table:: Trace of the library build failure, rest of the design in RTL
+   :header-rows: 1
+
+   * - Netlist in the build
+     - Cell models
+     - Result
+   * - all eleven libraries, glue logic and clock gate netlist
+     - platform
+     - fail in cycle 139, ``0x8000004a`` delivered
+   * - all eleven libraries, glue logic and clock gate netlist
+     - platform in the libraries, nonblocking in the glue
+     - fail in cycle 139, ``0x8000004a`` delivered
+   * - pre-decode and decode libraries
+     - platform
+     - fail in cycle 131, ``0x8000004a`` delivered
+   * - FTQ and pre-decode libraries
+     - platform
+     - fail in cycle 139, ``0x8000004a`` delivered
+   * - pre-decode library
+     - platform
+     - fail in cycle 131, ``0x8000004a`` delivered
+   * - pre-decode netlist
+     - nonblocking
+     - pass, 3,410 cycles
+   * - next fetch predictor library
+     - platform
+     - pass, 3,410 cycles
+   * - next fetch predictor netlist
+     - nonblocking
+     - pass, 3,410 cycles
+   * - micro-op cache library
+     - platform
+     - pass, 3,410 cycles
+
+The failure follows the pre-decode netlist alone, without the decoder and its gated
+clock, and only while its flops are the platform's table primitives. With the
+nonblocking models the same netlist runs cycle for cycle like the RTL. The netlist and
+the RTL therefore agree, and the miss came from the way Verilator evaluates the
+platform models: their flops update with blocking assignments at the clock edge, so
+the result depends on the order in which the flops of the edge are evaluated. We did
+not trace which pre-decode flop took its value early. No RTL change was made for it.
 
 Not run
 ~~~~~~~
 
 * A gate-level test other than ``smoke``, and the full-size netlist.
 * A timing-annotated simulation.
-* The top-level test in a single Verilator build of the whole netlist, which would
-  remove the library wrappers from the question.
+* The top-level test with every unit netlist in one build, which ran out of memory
+  here. The runs above check each netlist against RTL neighbours, not against the
+  netlists of the other units.
+* The gate-level test on the laid-out netlists, which were not finished when these
+  results were taken.
+* The runs with the instruction cache, micro-op queue and micro-op cache netlists,
+  whose Verilator builds did not finish on this shared machine before these results
+  were taken. ``gate_smoke`` stays in ``dv/tests/known_failures.txt`` until they pass.
