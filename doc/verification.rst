@@ -1868,8 +1868,8 @@ path at 3,125 ps and the slow corner.
      - 1 (clock gate)
      - 36
 
-Both checks read the platform's Verilog models of the combinational RVT cells and its
-``empty.v`` from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and the behavioural
+Both checks read the platform's Verilog models of the RVT cells (the top-level test
+only the combinational ones, see below) and its ``empty.v`` from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, and the behavioural
 macro models from ``rtl/common``. Neither check annotates delays, so they test the
 function of the netlist, not its timing.
 
@@ -1894,12 +1894,14 @@ queue, sequencer and miss handler) are left out. The assertions of the RTL units
 in, so each run also checks the netlist unit against the handshakes of its RTL
 neighbours.
 
-A single Verilator build of the whole netlist ran out of memory on this machine, and
-a build with one unit netlist needs no more than the RTL build plus that unit. The C++
-is compiled without optimization, which takes a fifth of the time. The Verilator run
-itself grows faster than the netlist: the module inlining step counts the instances of
-a cell type once for every instance of it, which took most of the run on the
-instruction cache and micro-op cache netlists (``perf`` on the Verilator process).
+A single Verilator build of the whole netlist ran out of memory on this machine, while
+a build with one unit netlist needs little more than the RTL build. The C++ is
+compiled without optimization, which takes a fifth of the time. The Verilator run
+grows faster than the netlist, because its module inlining step counts the instances
+of a cell type once for every instance of that type. The instruction cache build was
+still in that step after 15 minutes of processor time (``perf`` on the Verilator
+process). With inlining turned off (``-fno-inline``) the time moved to the scope step
+instead.
 
 The Verilator builds do not use the platform's models of the flops, latches and clock
 gates. Those models build every cell from a table primitive, and Verilator 5.052 runs
@@ -1997,8 +1999,8 @@ and no netlist) in 3,413 cycles with 20,001 instructions.
    * - Micro-op queue (``cfe_uop_queue``)
      - synthesis
      - 88,408
-     - not run
-     - -
+     - pass
+     - 3,413
    * - Micro-op cache (``cfe_uop_cache``)
      - synthesis
      - 230,510
@@ -2088,6 +2090,7 @@ Not run
   netlists of the other units.
 * The gate-level test on the laid-out netlists, which were not finished when these
   results were taken.
-* The runs with the instruction cache, micro-op queue and micro-op cache netlists,
-  whose Verilator builds did not finish on this shared machine before these results
-  were taken. ``gate_smoke`` stays in ``dv/tests/known_failures.txt`` until they pass.
+* The runs with the instruction cache and micro-op cache netlists, whose Verilator
+  builds did not get past the inlining step on this shared machine before these
+  results were taken. ``gate_smoke`` stays in ``dv/tests/known_failures.txt`` until
+  they pass.

@@ -65,6 +65,7 @@ gate_pnr_netlist = $(firstword $(wildcard $(addsuffix /$(1)/base/6_final.v,$(GAT
 gate_netlist     = $(or $(call gate_pnr_netlist,$(1)),$(GATE_UNITS_DIR)/$(1).v)
 gate_swapped     = $(1) $(if $(filter cfe_decode,$(1)),cfe_clock_gate)
 
+.PRECIOUS: $(GATE_TOP_DIR)/%/Vcfe_tb_top
 .SECONDEXPANSION:
 $(GATE_TOP_DIR)/%/Vcfe_tb_top: $(GATE_NETLIST) $$(foreach m,$$(call gate_swapped,$$*),$$(call gate_netlist,$$(m))) \
                                 $(GATE_RTL) syn/cfe_ifu_small.sv \
