@@ -1961,7 +1961,8 @@ Results
      - 3,413 in every run that finished
 
 The RTL of ``cfe_ifu_small`` passes the same test (``smoke`` with ``CFE_GATE`` defined
-and no netlist) in 3,413 cycles with 20,001 instructions.
+and no netlist) in 3,413 cycles with 20,001 instructions. Every gate-level run that
+finished gives the same counts of cycles, micro-ops, mispredicts and redirects.
 
 .. list-table:: ``make gate-test``, one run per unit netlist
    :header-rows: 1
