@@ -1,10 +1,9 @@
 // Cycle models of the ASAP7 sequential cells for the Verilator gate-level builds.
-// The PDK models build every flop from a table primitive that Verilator runs with
-// blocking updates in its trigger region, ahead of the always_ff blocks. A netlist
-// flop then changes before the RTL flops that read it have sampled, so these models
-// update with nonblocking assignments instead. Timing checks are not modelled.
 
 // FLOPS
+// Every flop updates with a nonblocking assignment. Verilator runs the table
+// primitives of the PDK models as blocking updates, so a netlist flop could change
+// before the RTL flops and macro models that read it have sampled it.
 module DFFHQNx1_ASAP7_75t_R (
     output logic QN,
     input  logic D,
