@@ -1960,6 +1960,10 @@ Results
        (table below)
      - 3,413 in every run that finished
 
+The laid-out FTQ netlist (``6_final.v`` of the layout run at reduced size, with its
+buffers and hold cells) ran in a build of its own, with ``GATE_PNR_DIRS`` pointing at
+the layout results and ``GATE_TOP_DIR`` at a separate folder.
+
 The RTL of ``cfe_ifu_small`` passes the same test (``smoke`` with ``CFE_GATE`` defined
 and no netlist) in 3,413 cycles with 20,001 instructions. Every gate-level run that
 finished gives the same counts of cycles, micro-ops, mispredicts and redirects.
@@ -2027,6 +2031,11 @@ finished gives the same counts of cycles, micro-ops, mispredicts and redirects.
      - 14,112
      - pass
      - 3,413
+   * - FTQ (``cfe_ftq``)
+     - laid out
+     - 22,147
+     - pass
+     - 3,413
 
 Library build failure
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2089,8 +2098,8 @@ Not run
 * The top-level test with every unit netlist in one build, which ran out of memory
   here. The runs above check each netlist against RTL neighbours, not against the
   netlists of the other units.
-* The gate-level test on the laid-out netlists, which were not finished when these
-  results were taken.
+* The gate-level test on the laid-out netlists other than the FTQ's, which were not
+  finished when these results were taken.
 * The runs with the instruction cache and micro-op cache netlists, whose Verilator
   builds did not get past the inlining step on this shared machine before these
   results were taken. ``gate_smoke`` stays in ``dv/tests/known_failures.txt`` until
