@@ -1960,9 +1960,9 @@ Results
        (table below)
      - 3,413 in every run that finished
 
-The laid-out FTQ netlist (``6_final.v`` of the layout run at reduced size, with its
-buffers and hold cells) ran in a build of its own, with ``GATE_PNR_DIRS`` pointing at
-the layout results and ``GATE_TOP_DIR`` at a separate folder.
+The laid-out FTQ netlist (``6_final.v`` of the layout run at reduced size, with 9,073
+buffers against 1,428 in synthesis) ran in a build of its own, with ``GATE_PNR_DIRS``
+pointing at the layout results and ``GATE_TOP_DIR`` at a separate folder.
 
 The RTL of ``cfe_ifu_small`` passes the same test (``smoke`` with ``CFE_GATE`` defined
 and no netlist) in 3,413 cycles with 20,001 instructions. Every gate-level run that
