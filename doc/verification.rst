@@ -1898,10 +1898,10 @@ A single Verilator build of the whole netlist ran out of memory on this machine,
 a build with one unit netlist needs little more than the RTL build. The C++ is
 compiled without optimization, which takes a fifth of the time. The Verilator run
 grows faster than the netlist, because its module inlining step counts the instances
-of a cell type once for every instance of that type. The instruction cache build was
-still in that step after 15 minutes of processor time (``perf`` on the Verilator
-process). With inlining turned off (``-fno-inline``) the time moved to the scope step
-instead.
+of a cell type once for every instance of that type (``perf`` on the Verilator process).
+The instruction cache build took 16 minutes of Verilator time, almost all of it in
+that step, and the micro-op cache netlist has 1.6 times as many such counts. With
+inlining turned off (``-fno-inline``) the time moved to the scope step instead.
 
 The Verilator builds do not use the platform's models of the flops, latches and clock
 gates. Those models build every cell from a table primitive, and Verilator 5.052 runs
@@ -1999,8 +1999,8 @@ finished gives the same counts of cycles, micro-ops, mispredicts and redirects.
    * - Instruction cache (``cfe_icache``)
      - synthesis
      - 113,567
-     - not run
-     - -
+     - pass
+     - 3,413
    * - Micro-op queue (``cfe_uop_queue``)
      - synthesis
      - 88,408
@@ -2100,7 +2100,6 @@ Not run
   netlists of the other units.
 * The gate-level test on the laid-out netlists other than the FTQ's, which were not
   finished when these results were taken.
-* The runs with the instruction cache and micro-op cache netlists, whose Verilator
-  builds did not get past the inlining step on this shared machine before these
-  results were taken. ``gate_smoke`` stays in ``dv/tests/known_failures.txt`` until
-  they pass.
+* The run with the micro-op cache netlist, whose Verilator build did not get past
+  the inlining step on this shared machine before these results were taken.
+  ``gate_smoke`` stays in ``dv/tests/known_failures.txt`` until it passes.
