@@ -247,9 +247,12 @@ design and has its test.
        through. The next block starts 4 bytes after the branch, inside the
        instruction behind it, and a fault micro-op is delivered.
      - high
-     - None yet (see the known issues). The branch's length must come from
-       pre-decode into the BTB.
-     - ``fence_mix_fill`` (fails, listed)
+     - Pre-decode hands each conditional branch's length to BTB training
+       through the slot write-back and the FTQ. Pre-decode and the micro-op
+       cache also redirect a not-taken block end of the wrong length to the
+       right fall-through address.
+     - ``cond_fall_redirects``, ``cond_fall_fence``, ``fence_mix_fill``,
+       ``rvc_windows_*``, ``sweep_rvc_fall``, ``unit-dirp``, ``unit-decode``
 
 Review of the kept head and the early lookup
 --------------------------------------------
@@ -299,9 +302,9 @@ below, which are now written out as the RTL behaves.
    * - A kept block is never checked again, so its slots get no write-back and
        its other branches miss BTB training.
      - low
-     - None yet, listed as a weakness. Pulsing ``slot_wb_o`` with the kept head
-       would close it.
-     - none
+     - Pre-decode pulses ``slot_wb_o`` with the kept head, for the slots up to
+       the redirect slot.
+     - ``unit-decode`` (kept head write-back check)
    * - The early lookup does not say what an exception does.
      - low
      - An exception restarts no prediction and starts no lookup.
