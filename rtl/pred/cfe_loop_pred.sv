@@ -63,15 +63,18 @@ module cfe_loop_pred
   // verilator lint_on UNUSEDSIGNAL
 
   // STORAGE
-  logic   [Entries-1:0]             valid_q;
-  entry_t                           entry_q  [Entries];
-  logic   [Entries-1:0][CountW-1:0] spec_q;
-  logic   [   IdxW-1:0]             victim_q;
+  logic   [Entries-1:0]              valid_q;
+  entry_t                            entry_q  [Entries];
+  logic   [Entries-1:0][ CountW-1:0] spec_q;
+  logic   [   IdxW-1:0]              victim_q;
 
   // P0 LOOKUP
-  logic   [Entries-1:0]             p0_match;
-  logic                             p0_hit;
-  logic   [   IdxW-1:0]             p0_idx;
+  logic   [Entries-1:0]              p0_match;
+  logic                              p0_hit;
+  logic   [   IdxW-1:0]              p0_idx;
+
+  logic   [Entries-1:0][Entries-1:0] ahead;
+  logic   [Entries-1:0]              p0_first;
 
   for (genvar i = 0; i < Entries; i++) begin : g_p0_match
     assign p0_match[i] = valid_q[i] && entry_q[i].tag == tag_of(
@@ -79,10 +82,24 @@ module cfe_loop_pred
     ) && entry_q[i].slot >= p0_pc_i[4:1];
   end
 
+  // Slot order of the entries
+  // Bit j of ahead[i] is set when entry j lies before entry i. The order comes
+  // from registers alone, so that the match only masks it, and equal slots fall
+  // back to the entry index to keep the choice one-hot.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      for (int j = 0; j < Entries; j++) begin
+        ahead[i][j] = entry_q[j].slot < entry_q[i].slot ||
+                      (entry_q[j].slot == entry_q[i].slot && j < i);
+      end
+    end
+  end
+
   always_comb begin
     p0_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (p0_match[i]) begin
+    for (int i = 0; i < Entries; i++) begin
+      p0_first[i] = p0_match[i] && !(|(p0_match & ahead[i]));
+      if (p0_first[i]) begin
         p0_idx = IdxW'(i);
       end
     end
@@ -107,7 +124,6 @@ module cfe_loop_pred
   // count first and comparing after the match failed timing.
   logic [Entries-1:0][CountW-1:0] estimate;
   logic [Entries-1:0]             exit_ready;
-  logic [Entries-1:0]             p0_first;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
@@ -131,12 +147,8 @@ module cfe_loop_pred
   end
 
   always_comb begin
-    p0_first  = '0;
     p0_exit_o = 1'b0;
     p0_slot_o = '0;
-    for (int i = 0; i < Entries; i++) begin
-      p0_first[i] = p0_match[i] && !(|(p0_match & ((Entries'(1) << i) - 1'b1)));
-    end
     for (int i = 0; i < Entries; i++) begin
       p0_exit_o = p0_exit_o | (p0_first[i] && exit_ready[i]);
       p0_slot_o = p0_slot_o | (p0_first[i] ? entry_q[i].slot : '0);
@@ -225,10 +237,11 @@ module cfe_loop_pred
     ) && entry_q[i].slot >= train_i.blk.pc[4:1];
   end
 
+  // Training follows the same first entry as P0
   always_comb begin
     train_idx = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (train_match[i]) begin
+    for (int i = 0; i < Entries; i++) begin
+      if (train_match[i] && !(|(train_match & ahead[i]))) begin
         train_idx = IdxW'(i);
       end
     end
@@ -338,6 +351,10 @@ module cfe_loop_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni) |p2_use_o |-> p2_hit_q);
   a_exit_needs_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p0_exit_o |-> p0_hit);
+  a_one_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      p0_first
+  ) && (p0_hit == |p0_first));
   a_no_fire_in_repair :
   assert property (@(posedge clk_i) disable iff (!rst_ni) repair_i |-> !p2_fire_i);
 `endif

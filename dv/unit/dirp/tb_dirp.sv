@@ -383,18 +383,22 @@ module tb_dirp;
   localparam int LoopCountMax = 1023;
   int loop_directed_errors;
 
-  task automatic loop_train(logic mispredict, logic taken);
+  task automatic loop_train_at(logic [VaW-1:0] pc, int slot, logic mispredict, logic taken);
     train                  = '0;
     train.valid            = 1'b1;
-    train.blk.pc           = LoopPc;
+    train.blk.pc           = pc;
     train.blk.cond_valid   = 2'b01;
-    train.blk.cond_slot[0] = SlotW'(LoopSlot);
-    train.blk.end_slot     = SlotW'(LoopSlot);
+    train.blk.cond_slot[0] = SlotW'(slot);
+    train.blk.end_slot     = SlotW'(slot);
     train.blk.taken_kind   = BrCond;
     train.blk.taken        = taken;
     train.mispredict       = mispredict;
     @(negedge clk);
     train = '0;
+  endtask
+
+  task automatic loop_train(logic mispredict, logic taken);
+    loop_train_at(LoopPc, LoopSlot, mispredict, taken);
   endtask
 
   task automatic loop_expect_exit(logic expect_exit, string what);
@@ -406,6 +410,47 @@ module tb_dirp;
                p0_loop_exit, p0_loop_slot, expect_exit, LoopSlot);
     end
     @(negedge clk);
+  endtask
+
+  task automatic loop_expect_at(logic [VaW-1:0] pc, logic expect_exit, int expect_slot,
+                                string what);
+    p0_pc = pc;
+    #1;
+    if (p0_loop_exit !== expect_exit || (expect_exit && p0_loop_slot !== SlotW'(expect_slot))) begin
+      loop_directed_errors++;
+      $display("ERROR loop predictor %s: exit mark %b slot %0d, expected %b slot %0d", what,
+               p0_loop_exit, p0_loop_slot, expect_exit, expect_slot);
+    end
+    @(negedge clk);
+  endtask
+
+  // Two loop branches of one window
+  // The far branch takes entry 0 and the near one entry 1, so that entry
+  // order and slot order disagree. Both reach full confidence with a trip
+  // count of zero, and a block must follow the first branch it reaches.
+  localparam int NearSlot = 3;
+  localparam int FarSlot = 10;
+
+  task automatic loop_two_in_window();
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    loop_train_at(LoopPc, FarSlot, 1'b1, 1'b0);
+    loop_train_at(LoopPc, NearSlot, 1'b1, 1'b0);
+    for (int i = 0; i < 3; i++) begin
+      loop_train_at(LoopPc + VaW'(2 * (NearSlot + 1)), FarSlot, 1'b0, 1'b0);
+    end
+    for (int i = 0; i < 3; i++) begin
+      loop_train_at(LoopPc, NearSlot, 1'b0, 1'b0);
+    end
+
+    loop_expect_at(LoopPc, 1'b1, NearSlot, "from the window start");
+    loop_expect_at(LoopPc + VaW'(2 * NearSlot), 1'b1, NearSlot, "from the near branch");
+    loop_expect_at(LoopPc + VaW'(2 * (NearSlot + 1)), 1'b1, FarSlot, "past the near branch");
+    loop_expect_at(LoopPc + VaW'(2 * (FarSlot + 1)), 1'b0, 0, "past both branches");
   endtask
 
   task automatic loop_directed();
@@ -524,6 +569,7 @@ module tb_dirp;
              n_repair, n_override, n_commit, checks, errors);
     loop_directed_errors = 0;
     loop_directed();
+    loop_two_in_window();
     $display("loop predictor directed: errors %0d", loop_directed_errors);
     wait (side_done && small_done && loop_done && parts_done);
     $display("overrides per thousand blocks: synthetic %0d, small %0d, loop kernel %0d",
