@@ -66,11 +66,12 @@ module cfe_rasind
 
   // RETURN STACK
   // Overflow wraps onto the oldest entry. A checkpoint holds the top pointer
-  // and the top value only, so a wrong path that pops twice and then pushes
-  // leaves the entry below the restored top overwritten.
+  // and the top two values, so a repair restores both, and entries further
+  // down stay as the wrong path left them.
   logic        [    VaW-1:1] stack_q       [RasN];
   logic        [RasPtrW-1:0] ptr_q;
   ras_ckpt_t                 ras_ckpt_rd;
+  logic        [    VaW-1:1] below_ckpt_rd;
   logic                      repair_q;
   // verilator lint_off UNUSEDSIGNAL
   cfe_repair_t               repair_info_q;
@@ -82,8 +83,11 @@ module cfe_rasind
   logic        [RasPtrW-1:0] push_ptr_q;
   logic        [    VaW-1:1] push_addr_q;
   logic        [    VaW-1:1] top;
+  logic        [    VaW-1:1] below;
 
+  // A pending push always lands on the top, so the entry below needs no bypass
   assign top       = (push_wr_q && push_ptr_q == ptr_q) ? push_addr_q : stack_q[ptr_q];
+  assign below     = stack_q[RasPtrW'(ptr_q-1'b1)];
   assign ras_top_o = {top, 1'b0};
 
   logic           p2_push;
@@ -141,6 +145,7 @@ module cfe_rasind
         stack_q[push_ptr_q] <= push_addr_q;
       end
       if (repair_q) begin
+        stack_q[RasPtrW'(ras_ckpt_rd.ptr-1'b1)] <= below_ckpt_rd;
         stack_q[ras_ckpt_rd.ptr] <= ras_ckpt_rd.top;
         if (repair_info_q.ras_push) begin
           stack_q[RasPtrW'(ras_ckpt_rd.ptr+1'b1)] <= repair_info_q.ras_addr[VaW-1:1];
@@ -171,6 +176,21 @@ module cfe_rasind
       .we_i   (p2_fire_i),
       .waddr_i(p2_idx_i[FtqW-1:0]),
       .wdata_i(ras_ckpt_wr)
+  );
+
+  // The entry below the top has an array of its own, so that both arrays stay
+  // small enough for flops and the top keeps its read timing
+  cfe_ram_1r1w #(
+      .Depth(Cfg.ftq_entries),
+      .Width(VaW - 1)
+  ) u_ras_below (
+      .clk_i  (clk_i),
+      .re_i   (repair_i.valid),
+      .raddr_i(repair_i.ftq_idx[FtqW-1:0]),
+      .rdata_o(below_ckpt_rd),
+      .we_i   (p2_fire_i),
+      .waddr_i(p2_idx_i[FtqW-1:0]),
+      .wdata_i(below)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,6 +315,8 @@ module cfe_rasind
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(p2_push && p2_pop));
   a_no_fire_in_repair :
   assert property (@(posedge clk_i) disable iff (!rst_ni) repair_q |-> !p2_fire_i);
+  a_push_on_top :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_wr_q |-> push_ptr_q == ptr_q);
   a_repair_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       repair_i.valid |-> !(repair_i.ras_push && repair_i.ras_pop));

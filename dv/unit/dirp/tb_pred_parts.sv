@@ -40,6 +40,8 @@ module tb_pred_parts
   logic                        train_rd;
   logic          [FtqIdxW-1:0] train_rd_idx;
   cfe_train_t                  train;
+  logic          [    VaW-1:0] ras_top;
+  cfe_repair_t                 repair;
 
   cfe_rasind #(
       .Cfg(Cfg)
@@ -55,13 +57,13 @@ module tb_pred_parts
       .p0_go_i       (p0_go),
       .p1_go_i       (p1_go),
       .itt_fold_i    (fold),
-      .ras_top_o     (),
+      .ras_top_o     (ras_top),
       .p2_fire_i     (p2_fire),
       .p2_idx_i      (p2_idx),
       .p2_blk_i      (p2_blk),
       .itt_hit_o     (itt_hit),
       .itt_target_o  (itt_target),
-      .repair_i      ('0),
+      .repair_i      (repair),
       .ckpt_rd_i     (1'b0),
       .ckpt_rd_idx_i ('0),
       .ckpt_top_o    (),
@@ -78,6 +80,7 @@ module tb_pred_parts
     p2_fire  = 1'b0;
     train_rd = 1'b0;
     train    = '0;
+    repair   = '0;
   endtask
 
   // One block through P0 to P2, with the P2 result checked before it leaves
@@ -130,6 +133,72 @@ module tb_pred_parts
     @(negedge clk_i);
     rasind_idle();
     repeat (4) @(negedge clk_i);
+  endtask
+
+  // RETURN STACK REPAIR
+  // Two calls, a block that is later redirected, and a wrong path after it
+  // that returns twice and calls again. The repair must bring back both
+  // entries that the wrong path touched.
+  localparam logic [VaW-1:0] OuterCall = 48'h0000_8006_0000;
+  localparam logic [VaW-1:0] InnerCall = 48'h0000_8006_1000;
+  localparam logic [VaW-1:0] WrongCall = 48'h0000_8006_2000;
+  localparam logic [VaW-1:0] PlainPc = 48'h0000_8006_3000;
+  localparam int CallSlot = 5;
+  localparam int RedirectIdx = 12;
+
+  int ras_checks;
+
+  // The return address of a 4-byte call at CallSlot
+  function automatic logic [VaW-1:0] return_of(logic [VaW-1:0] pc);
+    return pc + VaW'(2 * CallSlot + 4);
+  endfunction
+
+  task automatic ras_block(input int idx, input logic [VaW-1:0] pc, input cfe_br_e kind);
+    rasind_idle();
+    p2_fire           = 1'b1;
+    p2_idx            = FtqIdxW'(idx);
+    p2_blk            = '0;
+    p2_blk.pc         = pc;
+    p2_blk.end_slot   = (kind == BrNone) ? SlotW'(WinSlots - 1) : SlotW'(CallSlot);
+    p2_blk.taken      = (kind != BrNone);
+    p2_blk.taken_kind = kind;
+    @(negedge clk_i);
+    rasind_idle();
+  endtask
+
+  task automatic ras_expect(input logic [VaW-1:0] top, input string what);
+    ras_checks++;
+    if (ras_top !== top) begin
+      errors++;
+      $display("ERROR return stack %s: top %h, expected %h", what, ras_top, top);
+    end
+  endtask
+
+  task automatic ras_wrong_path_repair();
+    ras_block(RedirectIdx - 2, OuterCall, BrCall);
+    ras_block(RedirectIdx - 1, InnerCall, BrCall);
+    ras_expect(return_of(InnerCall), "after two calls");
+    ras_block(RedirectIdx, PlainPc, BrNone);
+
+    // Wrong path
+    ras_block(RedirectIdx + 1, InnerCall + 48'h40, BrRet);
+    ras_block(RedirectIdx + 2, OuterCall + 48'h40, BrRet);
+    ras_block(RedirectIdx + 3, WrongCall, BrCall);
+    ras_expect(return_of(WrongCall), "on the wrong path");
+
+    // Redirect on the plain block, which holds no call or return
+    rasind_idle();
+    repair.valid   = 1'b1;
+    repair.ftq_idx = FtqIdxW'(RedirectIdx);
+    repair.slot    = SlotW'(CallSlot);
+    @(negedge clk_i);
+    rasind_idle();
+    @(negedge clk_i);
+    ras_expect(return_of(InnerCall), "after the repair");
+
+    // The correct path returns
+    ras_block(RedirectIdx + 1, InnerCall + 48'h40, BrRet);
+    ras_expect(return_of(OuterCall), "after the first return");
   endtask
 
   // BANKED TABLE
@@ -223,6 +292,7 @@ module tb_pred_parts
     p2_idx = '0;
     p2_blk = '0;
     train_rd_idx = '0;
+    repair = '0;
     rasind_idle();
     tbl_sweep = 1'b1;
     tbl_sweep_addr = '0;
@@ -251,13 +321,16 @@ module tb_pred_parts
     indirect_train();
     indirect_lookup(IndirFold, 1'b1, "after training");
     indirect_lookup(IndirFold ^ 10'h155, 1'b0, "with another history");
+    ras_checks = 0;
+    ras_wrong_path_repair();
 
     for (int r = 0; r < int'(TableRounds); r++) begin
       table_round();
     end
 
-    $display("pred parts: indirect table lookups 3, banked table rows checked %0d, errors %0d",
-             tbl_checks, errors);
+    $display(
+        "pred parts: indirect table lookups 3, return stack checks %0d, banked table rows checked %0d, errors %0d",
+        ras_checks, tbl_checks, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end

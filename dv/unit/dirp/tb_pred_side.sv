@@ -735,18 +735,25 @@ module tb_pred_side
 
   // RETURN STACK MODEL
   // Follows the P2 blocks and the repairs with the documented checkpoint of
-  // top pointer and top value. A pre-decode redirect for a missed return must
-  // restart at the top of its block's checkpoint.
+  // top pointer and the top two values. A pre-decode redirect for a missed
+  // return must restart at the top of its block's checkpoint, and a return at
+  // P2 must take the model's top.
   typedef struct {
     int             ptr;
     logic [VaW-1:0] top;
+    logic [VaW-1:0] below;
     logic [VaW-1:0] pc;
   } ras_ckpt_t;
 
-  logic      [VaW-1:0] ras_model  [Cfg.ras_entries];
+  logic      [VaW-1:0] ras_model   [Cfg.ras_entries];
   int                  ras_ptr;
-  ras_ckpt_t           ras_ckpts  [int];
+  ras_ckpt_t           ras_ckpts   [int];
   int                  ret_checks;
+  int                  ret_targets;
+
+  function automatic int ras_below_ptr(int ptr);
+    return (ptr + int'(Cfg.ras_entries) - 1) % int'(Cfg.ras_entries);
+  endfunction
 
   task automatic ras_reset();
     ras_ptr = 0;
@@ -777,6 +784,7 @@ module tb_pred_side
       end
       ras_ptr = ckpt.ptr;
       ras_model[ras_ptr] = ckpt.top;
+      ras_model[ras_below_ptr(ras_ptr)] = ckpt.below;
       if (u_ftq.rewrite.kind == BrCall) begin
         ret_addr = {ckpt.pc[VaW-1:5], u_ftq.rewrite.slot, 1'b0} +
                    (u_ftq.rewrite.rvc ? VaW'(2) : VaW'(4));
@@ -788,7 +796,18 @@ module tb_pred_side
     end else if (p2_fire) begin
       ckpt.ptr = ras_ptr;
       ckpt.top = ras_model[ras_ptr];
+      ckpt.below = ras_model[ras_below_ptr(ras_ptr)];
       ckpt.pc = p2_blk.pc;
+      if (p2_blk.taken && p2_blk.taken_kind == BrRet) begin
+        ret_targets++;
+        if (p2_blk.target !== ckpt.top) begin
+          errors++;
+          if (errors < 10) begin
+            $display("ERROR pred side cycle %0d: return in entry %0d predicted to %h, stack top %h",
+                     now, p2_idx, p2_blk.target, ckpt.top);
+          end
+        end
+      end
       ras_ckpts[int'(p2_idx)] = ckpt;
       if (p2_blk.taken && p2_blk.taken_kind == BrCall) begin
         ret_addr = {p2_blk.pc[VaW-1:5], p2_blk.end_slot, 1'b0} +
@@ -903,6 +922,7 @@ module tb_pred_side
     restart_checks = 0;
     idle_from      = 0;
     ret_checks     = 0;
+    ret_targets    = 0;
     held_resumes   = 0;
     freed_resumes  = 0;
     reset_resumes  = 0;
@@ -1082,7 +1102,8 @@ module tb_pred_side
     end
     $display("pred side: resumes on held blocks %0d, on freed blocks %0d, after reset %0d",
              held_resumes, freed_resumes, reset_resumes);
-    $display("pred side: missed returns checked %0d", ret_checks);
+    $display("pred side: missed returns checked %0d, return targets checked %0d", ret_checks,
+             ret_targets);
     $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
     $display("pred side: restarts checked %0d", restart_checks);
     if (!LoopProg && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
