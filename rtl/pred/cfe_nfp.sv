@@ -45,6 +45,7 @@ module cfe_nfp
     output logic          [PushMax-1:0]            p2_push_bits_o,
     // Return stack and indirect table
     input  logic          [    VaW-1:0]            ras_top_i,
+    input  logic          [    VaW-1:0]            ras_below_i,
     input  logic                                   itt_hit_i,
     input  logic          [    VaW-1:0]            itt_target_i,
     // Training
@@ -176,6 +177,7 @@ module cfe_nfp
   logic                    ubtb_update_q;
   logic                    ubtb_fix_q;
   cfe_pred_blk_t           ubtb_update_blk_q;
+  logic          [VaW-1:0] p0_ras_top;
 
   cfe_ubtb #(
       .Cfg(Cfg)
@@ -183,7 +185,7 @@ module cfe_nfp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .lookup_pc_i (p0_pc_q),
-      .ras_top_i   (ras_top_i),
+      .ras_top_i   (p0_ras_top),
       .lookup_go_i (p0_go),
       .exit_i      (p0_loop_exit_i),
       .exit_slot_i (p0_loop_slot_i),
@@ -228,6 +230,41 @@ module cfe_nfp
   assign p2_idx_o   = p2_idx_q;
   assign p2_blk_o   = p2_final;
   assign p2_fire_o  = p2_valid_q && adv_i && !kill_i;
+
+  // P0 RETURN STACK TOP
+  // The stack moves when a block leaves P2, so P0 applies the calls and
+  // returns that the micro-BTB gave the blocks in P1 and P2. If P2 changes one
+  // of them, the P0 block is dropped by the override. Two returns in flight
+  // would need the third entry, and that case is left to the override.
+  logic           p1_call;
+  logic           p1_return;
+  logic           p2_call;
+  logic           p2_return;
+  logic [VaW-1:0] p1_return_addr;
+  logic [VaW-1:0] p2_return_addr;
+
+  assign p1_call = p1_valid_q && p1_blk_q.taken && p1_blk_q.taken_kind == BrCall;
+  assign p1_return = p1_valid_q && p1_blk_q.taken && p1_blk_q.taken_kind == BrRet;
+  assign p2_call = p2_valid_q && p2_ubtb_q.taken && p2_ubtb_q.taken_kind == BrCall;
+  assign p2_return = p2_valid_q && p2_ubtb_q.taken && p2_ubtb_q.taken_kind == BrRet;
+  assign p1_return_addr = {p1_blk_q.pc[VaW-1:5], p1_blk_q.end_slot, 1'b0} +
+                          (p1_blk_q.taken_rvc ? VaW'(2) : VaW'(4));
+  assign p2_return_addr = {p2_ubtb_q.pc[VaW-1:5], p2_ubtb_q.end_slot, 1'b0} +
+                          (p2_ubtb_q.taken_rvc ? VaW'(2) : VaW'(4));
+
+  always_comb begin
+    if (p1_call) begin
+      p0_ras_top = p1_return_addr;
+    end else if (p1_return) begin
+      p0_ras_top = p2_call ? ras_top_i : ras_below_i;
+    end else if (p2_call) begin
+      p0_ras_top = p2_return_addr;
+    end else if (p2_return) begin
+      p0_ras_top = ras_below_i;
+    end else begin
+      p0_ras_top = ras_top_i;
+    end
+  end
 
   // PIPELINE REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin

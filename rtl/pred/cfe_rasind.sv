@@ -21,6 +21,7 @@ module cfe_rasind
     input  logic                        p1_go_i,
     input  cfe_fold_t                   itt_fold_i,
     output logic          [    VaW-1:0] ras_top_o,
+    output logic          [    VaW-1:0] ras_below_o,
     // P2
     input  logic                        p2_fire_i,
     input  logic          [FtqIdxW-1:0] p2_idx_i,
@@ -86,9 +87,10 @@ module cfe_rasind
   logic        [    VaW-1:1] below;
 
   // A pending push always lands on the top, so the entry below needs no bypass
-  assign top       = (push_wr_q && push_ptr_q == ptr_q) ? push_addr_q : stack_q[ptr_q];
-  assign below     = stack_q[RasPtrW'(ptr_q-1'b1)];
-  assign ras_top_o = {top, 1'b0};
+  assign top         = (push_wr_q && push_ptr_q == ptr_q) ? push_addr_q : stack_q[ptr_q];
+  assign below       = stack_q[RasPtrW'(ptr_q-1'b1)];
+  assign ras_top_o   = {top, 1'b0};
+  assign ras_below_o = {below, 1'b0};
 
   logic           p2_push;
   logic           p2_pop;

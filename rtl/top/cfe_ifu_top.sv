@@ -157,6 +157,7 @@ module cfe_ifu_top
   logic                        [                      1:0]            p2_push_cnt;
   logic                        [cfe_pred_pkg::PushMax-1:0]            p2_push_bits;
   logic                        [                  VaW-1:0]            ras_top;
+  logic                        [                  VaW-1:0]            ras_below;
   logic                                                               itt_hit;
   logic                        [                  VaW-1:0]            itt_target;
   cfe_pred_pkg::cfe_repair_t                                          pred_repair;
@@ -253,6 +254,7 @@ module cfe_ifu_top
       .p2_push_cnt_o  (p2_push_cnt),
       .p2_push_bits_o (p2_push_bits),
       .ras_top_i      (ras_top),
+      .ras_below_i    (ras_below),
       .itt_hit_i      (itt_hit),
       .itt_target_i   (itt_target),
       .train_rd_i     (train_rd),
@@ -307,6 +309,7 @@ module cfe_ifu_top
       .p1_go_i       (p1_go),
       .itt_fold_i    (itt_fold),
       .ras_top_o     (ras_top),
+      .ras_below_o   (ras_below),
       .p2_fire_i     (p2_fire),
       .p2_idx_i      (p2_idx),
       .p2_blk_i      (p2_blk),

@@ -9,6 +9,7 @@ module tb_dirp;
   localparam int unsigned Tables = 6;
   localparam int unsigned Cycles = 40000;
   localparam int unsigned LoopCycles = 12000;
+  localparam int unsigned CallCycles = 8000;
 
   // History lengths and fold widths of the specification
   localparam int HistLen[Tables] = '{5, 10, 22, 48, 110, 256};
@@ -115,7 +116,8 @@ module tb_dirp;
       .overrides_o     (side_overrides),
       .mispredicts_o   (side_mispredicts),
       .exit_runs_o     (),
-      .exit_overrides_o()
+      .exit_overrides_o(),
+      .ret_overrides_o ()
   );
 
   tb_pred_side #(
@@ -129,7 +131,8 @@ module tb_dirp;
       .overrides_o     (small_overrides),
       .mispredicts_o   (),
       .exit_runs_o     (),
-      .exit_overrides_o()
+      .exit_overrides_o(),
+      .ret_overrides_o ()
   );
 
   // Loop kernel: counted loop exits must cost no override after warm-up
@@ -146,7 +149,32 @@ module tb_dirp;
       .overrides_o     (loop_overrides),
       .mispredicts_o   (loop_mispredicts),
       .exit_runs_o     (loop_runs),
-      .exit_overrides_o(loop_exit_overrides)
+      .exit_overrides_o(loop_exit_overrides),
+      .ret_overrides_o ()
+  );
+
+  // Call kernel: a return right behind its call must cost no override
+  logic call_done;
+  int   call_errors;
+  int   call_retired;
+  int   call_mispredicts;
+  int   call_ret_overrides;
+
+  tb_pred_side #(
+      .Cfg     (CfeDefaultCfg),
+      .Cycles  (CallCycles),
+      .CallProg(1'b1)
+  ) u_call (
+      .clk_i           (clk),
+      .done_o          (call_done),
+      .errors_o        (call_errors),
+      .retired_o       (call_retired),
+      .blocks_o        (),
+      .overrides_o     (),
+      .mispredicts_o   (call_mispredicts),
+      .exit_runs_o     (),
+      .exit_overrides_o(),
+      .ret_overrides_o (call_ret_overrides)
   );
 
   // INDIRECT TABLE AND BANKED TABLE
@@ -571,7 +599,7 @@ module tb_dirp;
     loop_directed();
     loop_two_in_window();
     $display("loop predictor directed: errors %0d", loop_directed_errors);
-    wait (side_done && small_done && loop_done && parts_done);
+    wait (side_done && small_done && loop_done && call_done && parts_done);
     $display("overrides per thousand blocks: synthetic %0d, small %0d, loop kernel %0d",
              per_thousand(side_overrides, side_blocks), per_thousand(small_overrides, small_blocks
              ), per_thousand(loop_overrides, loop_blocks));
@@ -579,10 +607,13 @@ module tb_dirp;
              loop_exit_overrides);
     $display("mispredicts per thousand instructions: synthetic %0d, loop kernel %0d", per_thousand(
              side_mispredicts, side_retired), per_thousand(loop_mispredicts, loop_retired));
+    $display("call kernel: retired %0d, mispredicts %0d, return overrides after warm-up %0d",
+             call_retired, call_mispredicts, call_ret_overrides);
     if (errors == 0 && n_repair > 1000 && n_fire > 10000 && side_errors == 0 &&
         side_retired > 10000 && small_errors == 0 && small_retired > 10000 &&
         loop_errors == 0 && loop_runs >= 50 && loop_exit_overrides == 0 &&
         loop_directed_errors == 0 && parts_errors == 0 &&
+        call_errors == 0 && call_retired > 5000 && call_ret_overrides == 0 &&
         per_thousand(
             loop_overrides, loop_blocks
         ) <= LoopOverrideLimit && per_thousand(

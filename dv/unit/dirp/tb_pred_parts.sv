@@ -58,6 +58,7 @@ module tb_pred_parts
       .p1_go_i       (p1_go),
       .itt_fold_i    (fold),
       .ras_top_o     (ras_top),
+      .ras_below_o   (),
       .p2_fire_i     (p2_fire),
       .p2_idx_i      (p2_idx),
       .p2_blk_i      (p2_blk),

@@ -4,7 +4,8 @@ module tb_pred_side
 #(
     parameter cfe_cfg_t    Cfg      = CfeDefaultCfg,
     parameter int unsigned Cycles   = 30000,
-    parameter bit          LoopProg = 1'b0            // loop kernel program
+    parameter bit          LoopProg = 1'b0,           // loop kernel program
+    parameter bit          CallProg = 1'b0            // call kernel program
 ) (
     input  logic clk_i,
     output logic done_o,
@@ -14,7 +15,8 @@ module tb_pred_side
     output int   overrides_o,
     output int   mispredicts_o,
     output int   exit_runs_o,
-    output int   exit_overrides_o
+    output int   exit_overrides_o,
+    output int   ret_overrides_o
 );
   import cfe_pred_pkg::*;
 
@@ -34,6 +36,8 @@ module tb_pred_side
   localparam int CheckRuns = 50;
   localparam int PdLatency = 2;
   localparam int ResumeIdx = 40;  // resume target in the first cycle after the mid-run reset
+  localparam int WarmCycles = 2000;  // return overrides are counted after this cycle
+  localparam bit Kernel = LoopProg || CallProg;  // no exceptions, patch restarts or mid-run reset
 
   // PROGRAM
   typedef enum int {
@@ -159,6 +163,47 @@ module tb_pred_side
     prog[19].target         = 0;
   endtask
 
+  // Call kernel: a loop that calls short functions, so every return follows
+  // its call closely. The return of f comes with its call in P1, that of g
+  // with its call in P2, and h returns right behind the return of its leaf.
+  // The functions lie 16 instructions apart to keep each window within the
+  // BTB's four branches.
+  localparam int FuncF = 16;
+  localparam int FuncG = 32;
+  localparam int FuncH = 48;
+  localparam int FuncLeaf = 64;
+
+  task automatic build_call_program();
+    logic [VaW-1:0] addr;
+    seed_state = 13;
+    addr = Base;
+    for (int i = 0; i < NInst; i++) begin
+      prog[i].addr   = addr;
+      prog[i].len    = (rnd(0, 2) == 0) ? 2 : 4;
+      prog[i].kind   = KPlain;
+      prog[i].target = i + 1;
+      prog[i].period = 1;
+      addr = addr + VaW'(prog[i].len);
+      addr_index[prog[i].addr] = i;
+    end
+    prog[1].kind          = KCall;
+    prog[1].target        = FuncF;
+    prog[2].kind          = KCall;
+    prog[2].target        = FuncG;
+    prog[3].kind          = KCall;
+    prog[3].target        = FuncH;
+    prog[4].kind          = KJump;
+    prog[4].target        = 1;
+    prog[FuncF+3].kind    = KRet;
+    prog[FuncG+1].kind    = KJump;
+    prog[FuncG+1].target  = FuncG + 3;
+    prog[FuncG+3].kind    = KRet;
+    prog[FuncH].kind      = KCall;
+    prog[FuncH].target    = FuncLeaf;
+    prog[FuncH+1].kind    = KRet;
+    prog[FuncLeaf+1].kind = KRet;
+  endtask
+
   function automatic cfe_br_e br_kind_of(kind_e kind);
     case (kind)
       KCond:   return BrCond;
@@ -218,6 +263,7 @@ module tb_pred_side
   logic             [                1:0]            p2_push_cnt;
   logic             [        PushMax-1:0]            p2_push_bits;
   logic             [            VaW-1:0]            ras_top;
+  logic             [            VaW-1:0]            ras_below;
   logic                                              itt_hit;
   logic             [            VaW-1:0]            itt_target;
   cfe_repair_t                                       pred_repair;
@@ -314,6 +360,7 @@ module tb_pred_side
       .p2_push_cnt_o  (p2_push_cnt),
       .p2_push_bits_o (p2_push_bits),
       .ras_top_i      (ras_top),
+      .ras_below_i    (ras_below),
       .itt_hit_i      (itt_hit),
       .itt_target_i   (itt_target),
       .train_rd_i     (train_rd),
@@ -368,6 +415,7 @@ module tb_pred_side
       .p1_go_i       (p1_go),
       .itt_fold_i    (itt_fold),
       .ras_top_o     (ras_top),
+      .ras_below_o   (ras_below),
       .p2_fire_i     (p2_fire),
       .p2_idx_i      (p2_idx),
       .p2_blk_i      (p2_blk),
@@ -517,6 +565,7 @@ module tb_pred_side
   int     overrides;
   int     blocks;
   int     exit_overrides;
+  int     ret_overrides;  // return targets P2 changed after warm-up
   int     sweep_exits;  // loop exits retired before the sweep ended
   logic   swept;
   int     last_ftq;
@@ -580,7 +629,7 @@ module tb_pred_side
       last_ftq = fi.ftq_idx;
 
       // Occasional exception: the entry ends here and fetch idles until resumed
-      if (!LoopProg && stim_range(0, 399) == 0) begin
+      if (!Kernel && stim_range(0, 399) == 0) begin
         redirect         = '0;
         redirect.valid   = 1'b1;
         redirect.kind    = RedirException;
@@ -898,6 +947,8 @@ module tb_pred_side
     stim_state = $urandom() | 32'h1;
     if (LoopProg) begin
       build_loop_program();
+    end else if (CallProg) begin
+      build_call_program();
     end else begin
       build_program();
     end
@@ -911,6 +962,7 @@ module tb_pred_side
     overrides      = 0;
     blocks         = 0;
     exit_overrides = 0;
+    ret_overrides  = 0;
     sweep_exits    = 0;
     swept          = 1'b0;
     expect_idx     = 0;
@@ -948,7 +1000,7 @@ module tb_pred_side
 
     for (now = 0; now < int'(Cycles); now++) begin
       @(negedge clk_i);
-      if (now == int'(Cycles) / 2 && !LoopProg) begin
+      if (now == int'(Cycles) / 2 && !Kernel) begin
         mid_reset();
       end
       if (!repair_seen && !pred_sweep) begin
@@ -1001,7 +1053,7 @@ module tb_pred_side
         pend.delete();
         pd_sched = '0;
         pd_drop  = 1'b0;
-      end else if (!flush.valid && !LoopProg && stim_range(0, 99) == 0) begin
+      end else if (!flush.valid && !Kernel && stim_range(0, 99) == 0) begin
         patch_restart = 1'b1;
       end
 
@@ -1079,6 +1131,11 @@ module tb_pred_side
         if (exit_override()) begin
           exit_overrides++;
         end
+        if (now >= WarmCycles && p2_blk.taken && p2_blk.taken_kind == BrRet &&
+            u_nfp.p2_ubtb_q.taken && u_nfp.p2_ubtb_q.taken_kind == BrRet &&
+            u_nfp.p2_ubtb_q.end_slot == p2_blk.end_slot) begin
+          ret_overrides++;
+        end
       end
       if (!swept && !pred_sweep) begin
         swept       = 1'b1;
@@ -1104,9 +1161,10 @@ module tb_pred_side
              held_resumes, freed_resumes, reset_resumes);
     $display("pred side: missed returns checked %0d, return targets checked %0d", ret_checks,
              ret_targets);
+    $display("pred side: return overrides after cycle %0d: %0d", WarmCycles, ret_overrides);
     $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
     $display("pred side: restarts checked %0d", restart_checks);
-    if (!LoopProg && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
+    if (!Kernel && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
                       ret_checks == 0 || idle_checks == 0 || restart_checks == 0)) begin
       errors++;
       $display("ERROR pred side: a redirect case was never exercised");
@@ -1120,6 +1178,7 @@ module tb_pred_side
     mispredicts_o    = mispredicts;
     exit_runs_o      = exits_after_sweep();
     exit_overrides_o = exit_overrides;
+    ret_overrides_o  = ret_overrides;
     done_o           = 1'b1;
     @(negedge clk_i);
     rst_n = 1'b0;
