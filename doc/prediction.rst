@@ -285,6 +285,13 @@ and the entry's slot. The mark then adds the loop tag match, the first-match
 select and the late select of the micro-BTB (above) to the next-PC path. The
 speculative counts are updated at P2 and checkpointed per block.
 
+A window can hold two tracked loop branches. Among the matching entries, P0
+takes the one with the lowest slot at or after the block start, which is the
+first loop branch the block reaches, and training at commit takes the same
+entry. The slot order of the entries is compared from registers, so the
+first-match select is an AND-OR of the tag matches as before. Equal slots fall
+back to the lower entry index.
+
 Global history and checkpoints
 ------------------------------
 
@@ -305,7 +312,7 @@ block into the entry of that block:
 
 - history: pointer and the 18 folds,
 - loop predictor: all speculative counts, and the entry and slot the block hit,
-- return stack: top pointer and top value.
+- return stack: top pointer and the top two values.
 
 Repair
 ~~~~~~
@@ -335,27 +342,45 @@ Return stack and indirect targets
 ---------------------------------
 
 The return stack has 32 entries in flops and a top pointer. A call pushes at P2
-(overflow wraps and overwrites the oldest entry), a return pops. Known limits:
+(overflow wraps and overwrites the oldest entry), a return pops. The push is
+written one cycle after P2 from a register, and the top read bypasses it.
+
+The blocks in P1 and P2 have not reached the stack when P0 reads the top for a
+return. P0 therefore applies the calls and returns that the micro-BTB gave those
+blocks, the P1 block last:
+
+- a call in P1 gives its return address,
+- a return in P1 gives the entry below the top, or the top itself when P2 holds
+  a call,
+- otherwise a call in P2 gives its return address and a return in P2 the entry
+  below the top,
+- with neither, P0 takes the top.
+
+When P2 changes a call or return of the micro-BTB, the override drops the P0
+block, so these micro-BTB operations are exact for every P0 block that stays.
+All inputs come from pipeline registers and the stack read, so the P2 walk does
+not reach the P0 top.
+
+The checkpoint holds the top pointer, the top value and the entry below it. The
+entry below sits in an array of its own, so that both arrays stay under 4,096
+bits and in flops. A repair writes both values back and then replays the push or
+pop of the redirected block. Known limits:
 
 - returns more than 32 levels deep mispredict,
-- the checkpoint holds only the top pointer and top value, so a wrong path that
-  pops two entries and then pushes overwrites the entry below the restored top,
-  and the return after the next one mispredicts,
-- P0 uses the top as of the last P2 update, so a return right behind a call or
-  return still in P1 or P2 costs an override.
+- entries further down than the one below the checkpoint top are not restored,
+  so a wrong path that returns three times and then calls overwrites one of them
+  (two returns and a call, when the replay pops),
+- a return right behind two returns still in P1 and P2 would need the third
+  entry and costs an override,
+- P0 of the first block after a redirect runs in the repair cycle, before the
+  stack is restored, so a return in that block costs an override.
 
-The top-value checkpoint only loses returns when wrong paths are frequent. On
-``ras_overflow_fast`` (recursion 40 to 47 deep, with data-dependent branches and
-leaf calls on the way back up) the stack used to predict 27 returns to a wrong
-target against 19 for a plain 32-entry stack on the correct path. The windows of
-the recursive function hold three or more control transfers, and with two
-branches per BTB entry the others were missed on every pass. Each miss started
-a wrong path, and a wrong path that returns twice and then calls again
-overwrites the entry below the restored top. With the second BTB entry the
-count fell to 13. With the start slot also in the indirect table hash it is 18,
-and a simulation-only copy of the design that checkpoints the whole stack gives
-19, so on this program the top-value checkpoint no longer loses returns against
-an exact repair.
+On ``ras_overflow_fast`` (recursion 40 to 47 deep, with data-dependent branches
+and leaf calls on the way back up) a plain 32-entry stack on the correct path
+predicts 19 returns to a wrong target. With the top value alone in the
+checkpoint the design predicted 18, and with the entry below it 16. The second
+entry matters where wrong paths are frequent: ``random_ras_overflow`` fell from
+50 to 21 and ``random_call_heavy`` from 38 to 0.
 
 The indirect target table has 512 entries (a ``cfe_pred_table``), each with a
 valid bit, a 10-bit tag, a two-bit confidence and a 47-bit target. Index and tag

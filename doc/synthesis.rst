@@ -211,8 +211,8 @@ Full-size mapping
      - 5
 
 That is 123 macros, as the netlist of the last run counts them. The indirect-predictor metadata (``u_rasind.u_meta``, 48 x 80) and
-the RAS checkpoints (``u_rasind.u_ras_ckpt``, 48 x 52) are under 4,096 bits and stay
-in flops.
+the RAS checkpoints (``u_rasind.u_ras_ckpt``, 48 x 52, and ``u_rasind.u_ras_below``,
+48 x 47) are under 4,096 bits and stay in flops.
 
 Results
 -------

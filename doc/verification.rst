@@ -962,16 +962,19 @@ general checks. Measured means the test prints the figure as met or missed (see
        of period 5, and the stream after every mispredict
      - tested
    * - Loop predictor
-     - ``trip_count_fast``
-     - at most 4 mispredicts over the last 20 exits of a loop of trip count 300
+     - ``trip_count_fast``, ``unit_dirp``
+     - at most 4 mispredicts over the last 20 exits of a loop of trip count 300, and
+       the exit mark of the first of two loop branches in a window (unit test)
      - tested
    * - History repaired exactly on every redirect
      - ``redirects_NAME``, ``fence_mix_fill``, ``commit_redirect_mid``
      - stream only; an inexact repair costs accuracy, which no test bounds
      - exercised
    * - Return stack of 32 entries, checkpointed per block
-     - ``ras_overflow_fast``, ``ras_nested_leaf_fast``
-     - no more returns to a wrong target than a 32-entry stack on the correct path
+     - ``ras_overflow_fast``, ``ras_nested_leaf_fast``, ``unit_dirp``
+     - no more returns to a wrong target than a 32-entry stack on the correct path,
+       both checkpointed entries restored after a wrong path that returns twice and
+       calls, and no override for a return right behind its call (unit test)
      - tested
    * - Indirect target table
      - ``indirect_pattern_fast``, ``switch_table`` and ``call_heavy`` tests
