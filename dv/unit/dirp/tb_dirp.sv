@@ -10,6 +10,7 @@ module tb_dirp;
   localparam int unsigned Cycles = 40000;
   localparam int unsigned LoopCycles = 12000;
   localparam int unsigned LenCycles = 20000;
+  localparam int unsigned CallCycles = 8000;
 
   // History lengths and fold widths of the specification
   localparam int HistLen[Tables] = '{5, 10, 22, 48, 110, 256};
@@ -119,7 +120,8 @@ module tb_dirp;
       .overrides_o     (side_overrides),
       .mispredicts_o   (side_mispredicts),
       .exit_runs_o     (),
-      .exit_overrides_o()
+      .exit_overrides_o(),
+      .ret_overrides_o ()
   );
 
   tb_pred_side #(
@@ -133,7 +135,8 @@ module tb_dirp;
       .overrides_o     (small_overrides),
       .mispredicts_o   (),
       .exit_runs_o     (),
-      .exit_overrides_o()
+      .exit_overrides_o(),
+      .ret_overrides_o ()
   );
 
   // Pre-decode slot write-back, with the length check of each block end
@@ -150,7 +153,8 @@ module tb_dirp;
       .overrides_o     (),
       .mispredicts_o   (),
       .exit_runs_o     (),
-      .exit_overrides_o()
+      .exit_overrides_o(),
+      .ret_overrides_o ()
   );
 
   // Loop kernel: counted loop exits must cost no override after warm-up
@@ -167,7 +171,32 @@ module tb_dirp;
       .overrides_o     (loop_overrides),
       .mispredicts_o   (loop_mispredicts),
       .exit_runs_o     (loop_runs),
-      .exit_overrides_o(loop_exit_overrides)
+      .exit_overrides_o(loop_exit_overrides),
+      .ret_overrides_o ()
+  );
+
+  // Call kernel: a return right behind its call must cost no override
+  logic call_done;
+  int   call_errors;
+  int   call_retired;
+  int   call_mispredicts;
+  int   call_ret_overrides;
+
+  tb_pred_side #(
+      .Cfg     (CfeDefaultCfg),
+      .Cycles  (CallCycles),
+      .CallProg(1'b1)
+  ) u_call (
+      .clk_i           (clk),
+      .done_o          (call_done),
+      .errors_o        (call_errors),
+      .retired_o       (call_retired),
+      .blocks_o        (),
+      .overrides_o     (),
+      .mispredicts_o   (call_mispredicts),
+      .exit_runs_o     (),
+      .exit_overrides_o(),
+      .ret_overrides_o (call_ret_overrides)
   );
 
   // INDIRECT TABLE AND BANKED TABLE
@@ -404,18 +433,22 @@ module tb_dirp;
   localparam int LoopCountMax = 1023;
   int loop_directed_errors;
 
-  task automatic loop_train(logic mispredict, logic taken);
+  task automatic loop_train_at(logic [VaW-1:0] pc, int slot, logic mispredict, logic taken);
     train                  = '0;
     train.valid            = 1'b1;
-    train.blk.pc           = LoopPc;
+    train.blk.pc           = pc;
     train.blk.cond_valid   = 2'b01;
-    train.blk.cond_slot[0] = SlotW'(LoopSlot);
-    train.blk.end_slot     = SlotW'(LoopSlot);
+    train.blk.cond_slot[0] = SlotW'(slot);
+    train.blk.end_slot     = SlotW'(slot);
     train.blk.taken_kind   = BrCond;
     train.blk.taken        = taken;
     train.mispredict       = mispredict;
     @(negedge clk);
     train = '0;
+  endtask
+
+  task automatic loop_train(logic mispredict, logic taken);
+    loop_train_at(LoopPc, LoopSlot, mispredict, taken);
   endtask
 
   task automatic loop_expect_exit(logic expect_exit, string what);
@@ -427,6 +460,47 @@ module tb_dirp;
                p0_loop_exit, p0_loop_slot, expect_exit, LoopSlot);
     end
     @(negedge clk);
+  endtask
+
+  task automatic loop_expect_at(logic [VaW-1:0] pc, logic expect_exit, int expect_slot,
+                                string what);
+    p0_pc = pc;
+    #1;
+    if (p0_loop_exit !== expect_exit || (expect_exit && p0_loop_slot !== SlotW'(expect_slot))) begin
+      loop_directed_errors++;
+      $display("ERROR loop predictor %s: exit mark %b slot %0d, expected %b slot %0d", what,
+               p0_loop_exit, p0_loop_slot, expect_exit, expect_slot);
+    end
+    @(negedge clk);
+  endtask
+
+  // Two loop branches of one window
+  // The far branch takes entry 0 and the near one entry 1, so that entry
+  // order and slot order disagree. Both reach full confidence with a trip
+  // count of zero, and a block must follow the first branch it reaches.
+  localparam int NearSlot = 3;
+  localparam int FarSlot = 10;
+
+  task automatic loop_two_in_window();
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    loop_train_at(LoopPc, FarSlot, 1'b1, 1'b0);
+    loop_train_at(LoopPc, NearSlot, 1'b1, 1'b0);
+    for (int i = 0; i < 3; i++) begin
+      loop_train_at(LoopPc + VaW'(2 * (NearSlot + 1)), FarSlot, 1'b0, 1'b0);
+    end
+    for (int i = 0; i < 3; i++) begin
+      loop_train_at(LoopPc, NearSlot, 1'b0, 1'b0);
+    end
+
+    loop_expect_at(LoopPc, 1'b1, NearSlot, "from the window start");
+    loop_expect_at(LoopPc + VaW'(2 * NearSlot), 1'b1, NearSlot, "from the near branch");
+    loop_expect_at(LoopPc + VaW'(2 * (NearSlot + 1)), 1'b1, FarSlot, "past the near branch");
+    loop_expect_at(LoopPc + VaW'(2 * (FarSlot + 1)), 1'b0, 0, "past both branches");
   endtask
 
   task automatic loop_directed();
@@ -545,8 +619,9 @@ module tb_dirp;
              n_repair, n_override, n_commit, checks, errors);
     loop_directed_errors = 0;
     loop_directed();
+    loop_two_in_window();
     $display("loop predictor directed: errors %0d", loop_directed_errors);
-    wait (side_done && small_done && loop_done && parts_done && len_done);
+    wait (side_done && small_done && loop_done && call_done && parts_done && len_done);
     $display("overrides per thousand blocks: synthetic %0d, small %0d, loop kernel %0d",
              per_thousand(side_overrides, side_blocks), per_thousand(small_overrides, small_blocks
              ), per_thousand(loop_overrides, loop_blocks));
@@ -554,11 +629,14 @@ module tb_dirp;
              loop_exit_overrides);
     $display("mispredicts per thousand instructions: synthetic %0d, loop kernel %0d", per_thousand(
              side_mispredicts, side_retired), per_thousand(loop_mispredicts, loop_retired));
+    $display("call kernel: retired %0d, mispredicts %0d, return overrides after warm-up %0d",
+             call_retired, call_mispredicts, call_ret_overrides);
     if (errors == 0 && n_repair > 1000 && n_fire > 10000 && side_errors == 0 &&
         side_retired > 10000 && small_errors == 0 && small_retired > 10000 &&
         len_errors == 0 && len_retired > 10000 &&
         loop_errors == 0 && loop_runs >= 50 && loop_exit_overrides == 0 &&
         loop_directed_errors == 0 && parts_errors == 0 &&
+        call_errors == 0 && call_retired > 5000 && call_ret_overrides == 0 &&
         per_thousand(
             loop_overrides, loop_blocks
         ) <= LoopOverrideLimit && per_thousand(

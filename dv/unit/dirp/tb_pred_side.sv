@@ -5,6 +5,7 @@ module tb_pred_side
     parameter cfe_cfg_t    Cfg      = CfeDefaultCfg,
     parameter int unsigned Cycles   = 30000,
     parameter bit          LoopProg = 1'b0,           // loop kernel program
+    parameter bit          CallProg = 1'b0,           // call kernel program
     parameter bit          SlotWb   = 1'b0            // pre-decode writes back branch slots
 ) (
     input  logic clk_i,
@@ -15,7 +16,8 @@ module tb_pred_side
     output int   overrides_o,
     output int   mispredicts_o,
     output int   exit_runs_o,
-    output int   exit_overrides_o
+    output int   exit_overrides_o,
+    output int   ret_overrides_o
 );
   import cfe_pred_pkg::*;
 
@@ -35,6 +37,8 @@ module tb_pred_side
   localparam int CheckRuns = 50;
   localparam int PdLatency = 2;
   localparam int ResumeIdx = 40;  // resume target in the first cycle after the mid-run reset
+  localparam int WarmCycles = 2000;  // return overrides are counted after this cycle
+  localparam bit Kernel = LoopProg || CallProg;  // no exceptions, patch restarts or mid-run reset
 
   // PROGRAM
   typedef enum int {
@@ -160,6 +164,47 @@ module tb_pred_side
     prog[19].target         = 0;
   endtask
 
+  // Call kernel: a loop that calls short functions, so every return follows
+  // its call closely. The return of f comes with its call in P1, that of g
+  // with its call in P2, and h returns right behind the return of its leaf.
+  // The functions lie 16 instructions apart to keep each window within the
+  // BTB's four branches.
+  localparam int FuncF = 16;
+  localparam int FuncG = 32;
+  localparam int FuncH = 48;
+  localparam int FuncLeaf = 64;
+
+  task automatic build_call_program();
+    logic [VaW-1:0] addr;
+    seed_state = 13;
+    addr = Base;
+    for (int i = 0; i < NInst; i++) begin
+      prog[i].addr   = addr;
+      prog[i].len    = (rnd(0, 2) == 0) ? 2 : 4;
+      prog[i].kind   = KPlain;
+      prog[i].target = i + 1;
+      prog[i].period = 1;
+      addr = addr + VaW'(prog[i].len);
+      addr_index[prog[i].addr] = i;
+    end
+    prog[1].kind          = KCall;
+    prog[1].target        = FuncF;
+    prog[2].kind          = KCall;
+    prog[2].target        = FuncG;
+    prog[3].kind          = KCall;
+    prog[3].target        = FuncH;
+    prog[4].kind          = KJump;
+    prog[4].target        = 1;
+    prog[FuncF+3].kind    = KRet;
+    prog[FuncG+1].kind    = KJump;
+    prog[FuncG+1].target  = FuncG + 3;
+    prog[FuncG+3].kind    = KRet;
+    prog[FuncH].kind      = KCall;
+    prog[FuncH].target    = FuncLeaf;
+    prog[FuncH+1].kind    = KRet;
+    prog[FuncLeaf+1].kind = KRet;
+  endtask
+
   function automatic cfe_br_e br_kind_of(kind_e kind);
     case (kind)
       KCond:   return BrCond;
@@ -220,6 +265,7 @@ module tb_pred_side
   logic             [                1:0]            p2_push_cnt;
   logic             [        PushMax-1:0]            p2_push_bits;
   logic             [            VaW-1:0]            ras_top;
+  logic             [            VaW-1:0]            ras_below;
   logic                                              itt_hit;
   logic             [            VaW-1:0]            itt_target;
   cfe_repair_t                                       pred_repair;
@@ -316,6 +362,7 @@ module tb_pred_side
       .p2_push_cnt_o  (p2_push_cnt),
       .p2_push_bits_o (p2_push_bits),
       .ras_top_i      (ras_top),
+      .ras_below_i    (ras_below),
       .itt_hit_i      (itt_hit),
       .itt_target_i   (itt_target),
       .train_rd_i     (train_rd),
@@ -370,6 +417,7 @@ module tb_pred_side
       .p1_go_i       (p1_go),
       .itt_fold_i    (itt_fold),
       .ras_top_o     (ras_top),
+      .ras_below_o   (ras_below),
       .p2_fire_i     (p2_fire),
       .p2_idx_i      (p2_idx),
       .p2_blk_i      (p2_blk),
@@ -556,6 +604,7 @@ module tb_pred_side
   int     overrides;
   int     blocks;
   int     exit_overrides;
+  int     ret_overrides;  // return targets P2 changed after warm-up
   int     sweep_exits;  // loop exits retired before the sweep ended
   logic   swept;
   int     last_ftq;
@@ -619,7 +668,7 @@ module tb_pred_side
       last_ftq = fi.ftq_idx;
 
       // Occasional exception: the entry ends here and fetch idles until resumed
-      if (!LoopProg && stim_range(0, 399) == 0) begin
+      if (!Kernel && stim_range(0, 399) == 0) begin
         redirect         = '0;
         redirect.valid   = 1'b1;
         redirect.kind    = RedirException;
@@ -774,18 +823,25 @@ module tb_pred_side
 
   // RETURN STACK MODEL
   // Follows the P2 blocks and the repairs with the documented checkpoint of
-  // top pointer and top value. A pre-decode redirect for a missed return must
-  // restart at the top of its block's checkpoint.
+  // top pointer and the top two values. A pre-decode redirect for a missed
+  // return must restart at the top of its block's checkpoint, and a return at
+  // P2 must take the model's top.
   typedef struct {
     int             ptr;
     logic [VaW-1:0] top;
+    logic [VaW-1:0] below;
     logic [VaW-1:0] pc;
   } ras_ckpt_t;
 
-  logic      [VaW-1:0] ras_model  [Cfg.ras_entries];
+  logic      [VaW-1:0] ras_model   [Cfg.ras_entries];
   int                  ras_ptr;
-  ras_ckpt_t           ras_ckpts  [int];
+  ras_ckpt_t           ras_ckpts   [int];
   int                  ret_checks;
+  int                  ret_targets;
+
+  function automatic int ras_below_ptr(int ptr);
+    return (ptr + int'(Cfg.ras_entries) - 1) % int'(Cfg.ras_entries);
+  endfunction
 
   task automatic ras_reset();
     ras_ptr = 0;
@@ -816,6 +872,7 @@ module tb_pred_side
       end
       ras_ptr = ckpt.ptr;
       ras_model[ras_ptr] = ckpt.top;
+      ras_model[ras_below_ptr(ras_ptr)] = ckpt.below;
       if (u_ftq.rewrite.kind == BrCall) begin
         ret_addr = {ckpt.pc[VaW-1:5], u_ftq.rewrite.slot, 1'b0} +
                    (u_ftq.rewrite.rvc ? VaW'(2) : VaW'(4));
@@ -827,7 +884,18 @@ module tb_pred_side
     end else if (p2_fire) begin
       ckpt.ptr = ras_ptr;
       ckpt.top = ras_model[ras_ptr];
+      ckpt.below = ras_model[ras_below_ptr(ras_ptr)];
       ckpt.pc = p2_blk.pc;
+      if (p2_blk.taken && p2_blk.taken_kind == BrRet) begin
+        ret_targets++;
+        if (p2_blk.target !== ckpt.top) begin
+          errors++;
+          if (errors < 10) begin
+            $display("ERROR pred side cycle %0d: return in entry %0d predicted to %h, stack top %h",
+                     now, p2_idx, p2_blk.target, ckpt.top);
+          end
+        end
+      end
       ras_ckpts[int'(p2_idx)] = ckpt;
       if (p2_blk.taken && p2_blk.taken_kind == BrCall) begin
         ret_addr = {p2_blk.pc[VaW-1:5], p2_blk.end_slot, 1'b0} +
@@ -941,6 +1009,8 @@ module tb_pred_side
     stim_state = $urandom() | 32'h1;
     if (LoopProg) begin
       build_loop_program();
+    end else if (CallProg) begin
+      build_call_program();
     end else begin
       build_program();
     end
@@ -956,6 +1026,7 @@ module tb_pred_side
     overrides      = 0;
     blocks         = 0;
     exit_overrides = 0;
+    ret_overrides  = 0;
     sweep_exits    = 0;
     swept          = 1'b0;
     expect_idx     = 0;
@@ -967,6 +1038,7 @@ module tb_pred_side
     restart_checks = 0;
     idle_from      = 0;
     ret_checks     = 0;
+    ret_targets    = 0;
     held_resumes   = 0;
     freed_resumes  = 0;
     reset_resumes  = 0;
@@ -993,7 +1065,7 @@ module tb_pred_side
 
     for (now = 0; now < int'(Cycles); now++) begin
       @(negedge clk_i);
-      if (now == int'(Cycles) / 2 && !LoopProg) begin
+      if (now == int'(Cycles) / 2 && !Kernel) begin
         mid_reset();
       end
       if (!repair_seen && !pred_sweep) begin
@@ -1049,7 +1121,7 @@ module tb_pred_side
         wb_sched.delete();
         pd_sched = '0;
         pd_drop  = 1'b0;
-      end else if (!flush.valid && !LoopProg && stim_range(0, 99) == 0) begin
+      end else if (!flush.valid && !Kernel && stim_range(0, 99) == 0) begin
         patch_restart = 1'b1;
       end
 
@@ -1131,6 +1203,11 @@ module tb_pred_side
         if (exit_override()) begin
           exit_overrides++;
         end
+        if (now >= WarmCycles && p2_blk.taken && p2_blk.taken_kind == BrRet &&
+            u_nfp.p2_ubtb_q.taken && u_nfp.p2_ubtb_q.taken_kind == BrRet &&
+            u_nfp.p2_ubtb_q.end_slot == p2_blk.end_slot) begin
+          ret_overrides++;
+        end
       end
       if (!swept && !pred_sweep) begin
         swept       = 1'b1;
@@ -1157,7 +1234,9 @@ module tb_pred_side
     end
     $display("pred side: resumes on held blocks %0d, on freed blocks %0d, after reset %0d",
              held_resumes, freed_resumes, reset_resumes);
-    $display("pred side: missed returns checked %0d", ret_checks);
+    $display("pred side: missed returns checked %0d, return targets checked %0d", ret_checks,
+             ret_targets);
+    $display("pred side: return overrides after cycle %0d: %0d", WarmCycles, ret_overrides);
     if (SlotWb) begin
       $display("pred side: block ends at a compressed branch checked %0d, length redirects %0d",
                len_checks, len_redirects);
@@ -1168,7 +1247,7 @@ module tb_pred_side
     end
     $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
     $display("pred side: restarts checked %0d", restart_checks);
-    if (!LoopProg && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
+    if (!Kernel && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
                       ret_checks == 0 || idle_checks == 0 || restart_checks == 0)) begin
       errors++;
       $display("ERROR pred side: a redirect case was never exercised");
@@ -1182,6 +1261,7 @@ module tb_pred_side
     mispredicts_o    = mispredicts;
     exit_runs_o      = exits_after_sweep();
     exit_overrides_o = exit_overrides;
+    ret_overrides_o  = ret_overrides;
     done_o           = 1'b1;
     @(negedge clk_i);
     rst_n = 1'b0;
