@@ -548,6 +548,7 @@ module cfe_nfp
     cfe_pred_blk_t blk;
     logic [SlotW-1:0] pd_slot;
     logic pd_found;
+    logic [WinSlots-1:0] held;
     logic end_rvc;
     btb_br_t [BtbBrs-1:0] second_kept;
     logic [SlotW-1:0] first_last;
@@ -604,10 +605,35 @@ module cfe_nfp
       train_new =
           btb_insert(train_new, blk.end_slot, blk.taken_kind, end_rvc, 1'b1, blk.target, blk.taken);
     end
+
+    // Slots held after the merge
+    // The mask is built from the old list and the block's own slots, beside the
+    // insert chain, so the pick does not wait for the chain. It matches the merged
+    // list unless the list overflowed, and a full list takes no insert.
+    held = '0;
+    for (int b = 0; b < WinBrs; b++) begin
+      if (train_old[b].valid) begin
+        held[train_old[b].slot] = 1'b1;
+      end
+    end
+    if (train_req_q.no_branch) begin
+      held[train_req_q.no_branch_slot] = 1'b0;
+    end
+    for (int k = 0; k < PushMax; k++) begin
+      if (blk.cond_valid[k]) begin
+        held[blk.cond_slot[k]] = 1'b1;
+      end
+    end
+    if (blk.taken_kind != BrNone) begin
+      held[blk.end_slot] = 1'b1;
+    end
+
+    // Lowest pre-decode branch not held
     pd_found = 1'b0;
     pd_slot  = '0;
     for (int s = WinSlots - 1; s >= 0; s--) begin
-      if (train_req_q.pd_cond_mask[s] && SlotW'(s) >= blk.pc[4:1] && SlotW'(s) < blk.end_slot) begin
+      if (train_req_q.pd_cond_mask[s] && !held[s] && SlotW'(s) >= blk.pc[4:1] &&
+          SlotW'(s) < blk.end_slot) begin
         pd_found = 1'b1;
         pd_slot  = SlotW'(s);
       end

@@ -10,6 +10,7 @@ module tb_dirp;
   localparam int unsigned Cycles = 40000;
   localparam int unsigned LoopCycles = 12000;
   localparam int unsigned LenCycles = 20000;
+  localparam int unsigned PairCycles = 4000;
 
   // History lengths and fold widths of the specification
   localparam int HistLen[Tables] = '{5, 10, 22, 48, 110, 256};
@@ -107,6 +108,9 @@ module tb_dirp;
   logic len_done;
   int   len_errors;
   int   len_retired;
+  logic pair_done;
+  int   pair_errors;
+  int   pair_retired;
 
   tb_pred_side #(
       .Cfg(CfeDefaultCfg)
@@ -146,6 +150,24 @@ module tb_dirp;
       .done_o          (len_done),
       .errors_o        (len_errors),
       .retired_o       (len_retired),
+      .blocks_o        (),
+      .overrides_o     (),
+      .mispredicts_o   (),
+      .exit_runs_o     (),
+      .exit_overrides_o()
+  );
+
+  // Two never-taken branches in one window, both learned from pre-decode
+  tb_pred_side #(
+      .Cfg     (CfeDefaultCfg),
+      .Cycles  (PairCycles),
+      .PairProg(1'b1),
+      .SlotWb  (1'b1)
+  ) u_pair (
+      .clk_i           (clk),
+      .done_o          (pair_done),
+      .errors_o        (pair_errors),
+      .retired_o       (pair_retired),
       .blocks_o        (),
       .overrides_o     (),
       .mispredicts_o   (),
@@ -546,7 +568,7 @@ module tb_dirp;
     loop_directed_errors = 0;
     loop_directed();
     $display("loop predictor directed: errors %0d", loop_directed_errors);
-    wait (side_done && small_done && loop_done && parts_done && len_done);
+    wait (side_done && small_done && loop_done && parts_done && len_done && pair_done);
     $display("overrides per thousand blocks: synthetic %0d, small %0d, loop kernel %0d",
              per_thousand(side_overrides, side_blocks), per_thousand(small_overrides, small_blocks
              ), per_thousand(loop_overrides, loop_blocks));
@@ -557,6 +579,7 @@ module tb_dirp;
     if (errors == 0 && n_repair > 1000 && n_fire > 10000 && side_errors == 0 &&
         side_retired > 10000 && small_errors == 0 && small_retired > 10000 &&
         len_errors == 0 && len_retired > 10000 &&
+        pair_errors == 0 && pair_retired > 1000 &&
         loop_errors == 0 && loop_runs >= 50 && loop_exit_overrides == 0 &&
         loop_directed_errors == 0 && parts_errors == 0 &&
         per_thousand(

@@ -5,6 +5,7 @@ module tb_pred_side
     parameter cfe_cfg_t    Cfg      = CfeDefaultCfg,
     parameter int unsigned Cycles   = 30000,
     parameter bit          LoopProg = 1'b0,           // loop kernel program
+    parameter bit          PairProg = 1'b0,           // two never-taken branches in one window
     parameter bit          SlotWb   = 1'b0            // pre-decode writes back branch slots
 ) (
     input  logic clk_i,
@@ -35,6 +36,10 @@ module tb_pred_side
   localparam int CheckRuns = 50;
   localparam int PdLatency = 2;
   localparam int ResumeIdx = 40;  // resume target in the first cycle after the mid-run reset
+  localparam bit Directed = LoopProg || PairProg;  // no exceptions, patches or mid-run reset
+  localparam int PairFirst = 1;
+  localparam int PairSecond = 3;
+  localparam int PairWarm = 20;  // passes after the sweep before both branches must be held
 
   // PROGRAM
   typedef enum int {
@@ -158,6 +163,31 @@ module tb_pred_side
     prog[17].period         = 3;
     prog[19].kind           = KJump;
     prog[19].target         = 0;
+  endtask
+
+  // Window of 4-byte instructions with never-taken branches at slots 2 and 6
+  // and no block start between them, closed by a compressed loop branch.
+  task automatic build_pair_program();
+    logic [VaW-1:0] addr;
+    addr = Base;
+    for (int i = 0; i < NInst; i++) begin
+      prog[i].addr   = addr;
+      prog[i].len    = (i == 10) ? 2 : 4;
+      prog[i].kind   = KPlain;
+      prog[i].target = i + 1;
+      prog[i].period = 1;
+      addr = addr + VaW'(prog[i].len);
+      addr_index[prog[i].addr] = i;
+    end
+    prog[PairFirst].kind    = KCond;
+    prog[PairFirst].target  = 5;
+    prog[PairSecond].kind   = KCond;
+    prog[PairSecond].target = 6;
+    prog[10].kind           = KCond;
+    prog[10].target         = 0;
+    prog[10].period         = 50;
+    prog[11].kind           = KJump;
+    prog[11].target         = 0;
   endtask
 
   function automatic cfe_br_e br_kind_of(kind_e kind);
@@ -619,7 +649,7 @@ module tb_pred_side
       last_ftq = fi.ftq_idx;
 
       // Occasional exception: the entry ends here and fetch idles until resumed
-      if (!LoopProg && stim_range(0, 399) == 0) begin
+      if (!Directed && stim_range(0, 399) == 0) begin
         redirect         = '0;
         redirect.valid   = 1'b1;
         redirect.kind    = RedirException;
@@ -933,6 +963,37 @@ module tb_pred_side
     end
   endtask
 
+  // SECOND NEVER-TAKEN BRANCH
+  // Training adds the lowest pre-decode branch not yet held, so after the warm-up
+  // passes the window's not-taken blocks carry both branches.
+  int pair_checks;
+  int pair_sweep_runs;  // passes retired before the sweep ended
+
+  task automatic check_pair();
+    logic [1:0] seen;
+    if (!swept || p2_blk.pc != prog[0].addr || p2_blk.taken ||
+        exec_count[PairSecond] - pair_sweep_runs < PairWarm) begin
+      return;
+    end
+    seen = '0;
+    for (int k = 0; k < PushMax; k++) begin
+      if (p2_blk.cond_valid[k] && p2_blk.cond_slot[k] == prog[PairFirst].addr[4:1]) begin
+        seen[0] = 1'b1;
+      end
+      if (p2_blk.cond_valid[k] && p2_blk.cond_slot[k] == prog[PairSecond].addr[4:1]) begin
+        seen[1] = 1'b1;
+      end
+    end
+    pair_checks++;
+    if (seen != 2'b11) begin
+      errors++;
+      if (errors < 10) begin
+        $display("ERROR pred side cycle %0d: block at %h holds the never-taken branches %b", now,
+                 p2_blk.pc, seen);
+      end
+    end
+  endtask
+
   // MAIN LOOP
   initial begin
     finst_t fi;
@@ -941,49 +1002,53 @@ module tb_pred_side
     stim_state = $urandom() | 32'h1;
     if (LoopProg) begin
       build_loop_program();
+    end else if (PairProg) begin
+      build_pair_program();
     end else begin
       build_program();
     end
-    rst_n          = 1'b0;
-    done_o         = 1'b0;
-    errors         = 0;
-    retired        = 0;
-    mispredicts    = 0;
-    exceptions     = 0;
-    pd_count       = 0;
-    len_redirects  = 0;
-    len_checks     = 0;
-    overrides      = 0;
-    blocks         = 0;
-    exit_overrides = 0;
-    sweep_exits    = 0;
-    swept          = 1'b0;
-    expect_idx     = 0;
-    last_ftq       = -1;
-    idle_wait      = 1'b0;
-    repair_seen    = 1'b0;
-    hist_checks    = 0;
-    idle_checks    = 0;
-    restart_checks = 0;
-    idle_from      = 0;
-    ret_checks     = 0;
-    held_resumes   = 0;
-    freed_resumes  = 0;
-    reset_resumes  = 0;
-    trap_free      = 1'b0;
-    trap_commit    = 1'b0;
-    reset_resume   = 1'b0;
-    carry_pc       = '0;
-    pd_sched       = '0;
-    pd_drop        = 1'b0;
-    pd_when        = 0;
-    redirect       = '0;
-    commit         = '0;
-    pd_redirect    = '0;
-    slot_wb        = '0;
-    patch_restart  = 1'b0;
-    deliver        = '0;
-    fetch_ready    = 1'b0;
+    rst_n           = 1'b0;
+    done_o          = 1'b0;
+    errors          = 0;
+    retired         = 0;
+    mispredicts     = 0;
+    exceptions      = 0;
+    pd_count        = 0;
+    len_redirects   = 0;
+    len_checks      = 0;
+    pair_checks     = 0;
+    pair_sweep_runs = 0;
+    overrides       = 0;
+    blocks          = 0;
+    exit_overrides  = 0;
+    sweep_exits     = 0;
+    swept           = 1'b0;
+    expect_idx      = 0;
+    last_ftq        = -1;
+    idle_wait       = 1'b0;
+    repair_seen     = 1'b0;
+    hist_checks     = 0;
+    idle_checks     = 0;
+    restart_checks  = 0;
+    idle_from       = 0;
+    ret_checks      = 0;
+    held_resumes    = 0;
+    freed_resumes   = 0;
+    reset_resumes   = 0;
+    trap_free       = 1'b0;
+    trap_commit     = 1'b0;
+    reset_resume    = 1'b0;
+    carry_pc        = '0;
+    pd_sched        = '0;
+    pd_drop         = 1'b0;
+    pd_when         = 0;
+    redirect        = '0;
+    commit          = '0;
+    pd_redirect     = '0;
+    slot_wb         = '0;
+    patch_restart   = 1'b0;
+    deliver         = '0;
+    fetch_ready     = 1'b0;
     for (int i = 0; i < NInst; i++) begin
       exec_count[i] = 0;
     end
@@ -993,7 +1058,7 @@ module tb_pred_side
 
     for (now = 0; now < int'(Cycles); now++) begin
       @(negedge clk_i);
-      if (now == int'(Cycles) / 2 && !LoopProg) begin
+      if (now == int'(Cycles) / 2 && !Directed) begin
         mid_reset();
       end
       if (!repair_seen && !pred_sweep) begin
@@ -1049,7 +1114,7 @@ module tb_pred_side
         wb_sched.delete();
         pd_sched = '0;
         pd_drop  = 1'b0;
-      end else if (!flush.valid && !LoopProg && stim_range(0, 99) == 0) begin
+      end else if (!flush.valid && !Directed && stim_range(0, 99) == 0) begin
         patch_restart = 1'b1;
       end
 
@@ -1133,13 +1198,17 @@ module tb_pred_side
         end
       end
       if (!swept && !pred_sweep) begin
-        swept       = 1'b1;
-        sweep_exits = exec_count[LoopBranch] / LoopTrip;
+        swept           = 1'b1;
+        sweep_exits     = exec_count[LoopBranch] / LoopTrip;
+        pair_sweep_runs = exec_count[PairSecond];
       end
       if (p2_fire && !pred_sweep) begin
         blocks++;
         if (SlotWb) begin
           check_end_length();
+        end
+        if (PairProg) begin
+          check_pair();
         end
       end
       observe_ras();
@@ -1166,9 +1235,16 @@ module tb_pred_side
         $display("ERROR pred side: no block ended at a compressed conditional branch");
       end
     end
+    if (PairProg) begin
+      $display("pred side: blocks checked for both never-taken branches %0d", pair_checks);
+      if (pair_checks == 0) begin
+        errors++;
+        $display("ERROR pred side: no block of the two-branch window was checked");
+      end
+    end
     $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
     $display("pred side: restarts checked %0d", restart_checks);
-    if (!LoopProg && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
+    if (!Directed && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
                       ret_checks == 0 || idle_checks == 0 || restart_checks == 0)) begin
       errors++;
       $display("ERROR pred side: a redirect case was never exercised");
