@@ -629,8 +629,8 @@ and context, and the checks are:
   two at the end of the streamed part, exactly once, and a block sent whole goes
   at its ``pc`` or its carried start;
 * a stream redirect comes exactly for a wrong predicted-taken end, of the right
-  kind (the not-taken length check is not reached, because the testbench ends
-  not-taken blocks at the window end only);
+  kind (the random run ends not-taken blocks at the window end only, so the
+  not-taken length check is left to a directed test);
 * every microcode start matches its streamed placeholder, in order;
 * with the cache output taken only in the delivery mode the queue would be in,
   no block streams while an older block is still in the build path.
@@ -683,6 +683,12 @@ that drive the ports and check the fill and lookup events.
    * - Branch at the block end
      - A hit that ends on its branch.
      - The block streams and raises no redirect.
+   * - Not-taken end length
+     - A hit that ends not taken (``BrCond``) at a 16-bit branch at slot 2,
+       predicted as 16 bits and then as 32 bits.
+     - No redirect for 16 bits. For 32 bits one ``PdWrongEnd`` redirect at
+       slot 2 with ``rvc`` set, ``br_kind`` ``BrCond``, ``taken`` clear and the
+       target at byte 6 of the window.
    * - Flush with an empty front end
      - A flush after a streamed block has left.
      - No micro-op after the flush.

@@ -976,6 +976,14 @@ module tb_uop_cache;
     end
   end
 
+  cfe_pd_redirect_t dir_last_redirect;  // latest stream redirect
+
+  always @(posedge clk) begin
+    if (rst_n && dir_active && uc_redirect.valid) begin
+      dir_last_redirect <= uc_redirect;
+    end
+  end
+
   // Fill buffer probes, to place the steps of the epoch-age tests
   always @(posedge clk) begin
     if (rst_n && dir_active) begin
@@ -1351,6 +1359,61 @@ module tb_uop_cache;
     dir_flush();
   endtask
 
+  // Not-taken block end at a conditional branch
+  // The 16-bit branch at slot 2 is predicted as 16 or 32 bits. The wrong length
+  // must redirect to the fall-through of the real instruction, at byte 6, with
+  // the block's kind and taken clear. The right length raises nothing.
+  task automatic dir_not_taken_length(logic wrong);
+    int w;
+    int redirects;
+    int hits;
+    cfe_fetch_block_t blk;
+    cfe_pd_redirect_t seen;
+    string name;
+    name = wrong ? "not-taken end of the wrong length" : "not-taken end of the right length";
+    dir_reset();
+    w = wrong ? 48 : 49;
+    dir_fill_window(w, 2, dir_line(line_of(w) % IcSets, 3));
+    dir_flush();
+    redirects = dir_redirects;
+    hits = dir_hits;
+    blk = dir_block(w, 0, 2);
+    blk.taken_kind = BrCond;
+    blk.taken_rvc = !wrong;
+    dir_fetch(blk);
+    dir_step(12);
+    if (dir_hits == hits) begin
+      fail($sformatf("%s: the block did not hit", name));
+    end
+    if (!wrong) begin
+      if (dir_redirects != redirects) begin
+        fail($sformatf("%s: stream redirect for a block of the right length", name));
+      end
+    end else if (dir_redirects != redirects + 1) begin
+      fail($sformatf("%s: %0d stream redirects, expected 1", name, dir_redirects - redirects));
+    end else begin
+      seen = dir_last_redirect;
+      if (seen.kind != PdWrongEnd || seen.ftq_idx != blk.ftq_idx || seen.slot != SlotW'(2) ||
+          !seen.rvc || seen.br_kind != BrCond || seen.taken ||
+          seen.target != win_base(
+              w
+          ) + VaW'(6)) begin
+        fail($sformatf(
+             "%s: redirect kind %s ftq %0d slot %0d rvc %b br_kind %s taken %b target %h",
+             name,
+             seen.kind.name(),
+             seen.ftq_idx,
+             seen.slot,
+             seen.rvc,
+             seen.br_kind.name(),
+             seen.taken,
+             seen.target
+             ));
+      end
+    end
+    dir_flush();
+  endtask
+
   // Nothing leaves the data stage after a flush when nothing was fetched
   task automatic dir_quiet_after_flush();
     int w;
@@ -1542,6 +1605,8 @@ module tb_uop_cache;
     end
     dir_halt_after_redirect();
     dir_branch_at_end();
+    dir_not_taken_length(1'b0);
+    dir_not_taken_length(1'b1);
     dir_quiet_after_flush();
     dir_fused_head(1'b0);
     dir_fused_head(1'b1);
