@@ -207,6 +207,13 @@ the write buffer of its way) only if it changed. A second entry that loses its
 last branch is written invalid. The chained merge and the compare did not fit
 in one cycle together.
 
+The slots that count as held are taken from the entries read and the block's
+own branches, not from the end of the insert chain, so the pre-decode pick runs
+beside the chain. The two agree unless the list overflowed, and a full list
+takes no pre-decode branch. A window with two never-taken conditional branches
+and no block start between them learns the first on one pass and the second on
+the next.
+
 A conditional branch takes its length from pre-decode (``cond_rvc``) when
 pre-decode checked the block, and otherwise keeps the length already stored,
 so every branch is learned with its own length. A stored length can still be
@@ -657,7 +664,7 @@ read the arbiter's candidate in the cycle the rewrite acts, and it now uses the
 Verification
 ------------
 
-``make unit-dirp`` runs ``dv/unit/dirp/tb_dirp.sv``. It has five parts, all
+``make unit-dirp`` runs ``dv/unit/dirp/tb_dirp.sv``. It has six parts, all
 checked against models written from this document:
 
 - ``cfe_dirp`` alone, 40,000 cycles after the sweep: random blocks of up to two
@@ -699,6 +706,13 @@ checked against models written from this document:
   if any override hits its exit block between the 11th and the 50th of those
   exits. Exits during the sweep are not counted, because every block is then
   predicted fall-through and no exit can allocate a loop entry.
+- The whole prediction side at full size for 4,000 cycles with pre-decode slot
+  write-back, on a window of 4-byte instructions with never-taken conditional
+  branches at slots 2 and 6, closed by a 16-bit loop branch in the next window
+  (no exceptions, patch restarts or reset). From the 20th pass after the sweep,
+  every not-taken block that starts at the window must carry both branches. A
+  pick of the lowest pre-decode branch, held or not, fails this check (714
+  errors with seed 1), because the first branch is picked again on every pass.
 - Directed checks (``tb_pred_parts.sv`` and the end of ``tb_dirp.sv``). A loop
   entry trained to a trip count of zero right after a reset that left an
   iteration in P2 must mark its exit in P0, and the same entry must be dropped
@@ -716,7 +730,7 @@ checked against models written from this document:
   passing over the loop branch, the exit mark only on a loop predictor hit.
 
 The testbench counts the blocks that leave P2 after the sweep and prints the
-overrides per thousand blocks of each program. With seeds 1 to 10 all four
+overrides per thousand blocks of each program. With seeds 1 to 10 all six
 parts pass.
 
 Seed 8 used to fail the loop kernel with overrides at its 11th and 12th exits.
