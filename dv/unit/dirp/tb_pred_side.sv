@@ -36,7 +36,7 @@ module tb_pred_side
   localparam int CheckRuns = 50;
   localparam int PdLatency = 2;
   localparam int ResumeIdx = 40;  // resume target in the first cycle after the mid-run reset
-  localparam bit Directed = LoopProg || PairProg;  // no exceptions, patches or mid-run reset
+  localparam bit Kernel = LoopProg || PairProg;  // no exceptions, patch restarts or mid-run reset
   localparam int PairFirst = 1;
   localparam int PairSecond = 3;
   localparam int PairWarm = 20;  // passes after the sweep before both branches must be held
@@ -649,7 +649,7 @@ module tb_pred_side
       last_ftq = fi.ftq_idx;
 
       // Occasional exception: the entry ends here and fetch idles until resumed
-      if (!Directed && stim_range(0, 399) == 0) begin
+      if (!Kernel && stim_range(0, 399) == 0) begin
         redirect         = '0;
         redirect.valid   = 1'b1;
         redirect.kind    = RedirException;
@@ -1058,7 +1058,7 @@ module tb_pred_side
 
     for (now = 0; now < int'(Cycles); now++) begin
       @(negedge clk_i);
-      if (now == int'(Cycles) / 2 && !Directed) begin
+      if (now == int'(Cycles) / 2 && !Kernel) begin
         mid_reset();
       end
       if (!repair_seen && !pred_sweep) begin
@@ -1114,7 +1114,7 @@ module tb_pred_side
         wb_sched.delete();
         pd_sched = '0;
         pd_drop  = 1'b0;
-      end else if (!flush.valid && !Directed && stim_range(0, 99) == 0) begin
+      end else if (!flush.valid && !Kernel && stim_range(0, 99) == 0) begin
         patch_restart = 1'b1;
       end
 
@@ -1244,7 +1244,7 @@ module tb_pred_side
     end
     $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
     $display("pred side: restarts checked %0d", restart_checks);
-    if (!Directed && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
+    if (!Kernel && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
                       ret_checks == 0 || idle_checks == 0 || restart_checks == 0)) begin
       errors++;
       $display("ERROR pred side: a redirect case was never exercised");
