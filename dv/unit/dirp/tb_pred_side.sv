@@ -967,12 +967,12 @@ module tb_pred_side
   // Training adds the lowest pre-decode branch not yet held, so after the warm-up
   // passes the window's not-taken blocks carry both branches.
   int pair_checks;
-  int pair_sweep_runs;  // passes retired before the sweep ended
+  int pair_base;  // passes retired before the sweep ended
 
   task automatic check_pair();
     logic [1:0] seen;
     if (!swept || p2_blk.pc != prog[0].addr || p2_blk.taken ||
-        exec_count[PairSecond] - pair_sweep_runs < PairWarm) begin
+        exec_count[PairSecond] - pair_base < PairWarm) begin
       return;
     end
     seen = '0;
@@ -1007,48 +1007,48 @@ module tb_pred_side
     end else begin
       build_program();
     end
-    rst_n           = 1'b0;
-    done_o          = 1'b0;
-    errors          = 0;
-    retired         = 0;
-    mispredicts     = 0;
-    exceptions      = 0;
-    pd_count        = 0;
-    len_redirects   = 0;
-    len_checks      = 0;
-    pair_checks     = 0;
-    pair_sweep_runs = 0;
-    overrides       = 0;
-    blocks          = 0;
-    exit_overrides  = 0;
-    sweep_exits     = 0;
-    swept           = 1'b0;
-    expect_idx      = 0;
-    last_ftq        = -1;
-    idle_wait       = 1'b0;
-    repair_seen     = 1'b0;
-    hist_checks     = 0;
-    idle_checks     = 0;
-    restart_checks  = 0;
-    idle_from       = 0;
-    ret_checks      = 0;
-    held_resumes    = 0;
-    freed_resumes   = 0;
-    reset_resumes   = 0;
-    trap_free       = 1'b0;
-    trap_commit     = 1'b0;
-    reset_resume    = 1'b0;
-    carry_pc        = '0;
-    pd_sched        = '0;
-    pd_drop         = 1'b0;
-    pd_when         = 0;
-    redirect        = '0;
-    commit          = '0;
-    pd_redirect     = '0;
-    slot_wb         = '0;
-    patch_restart   = 1'b0;
-    deliver         = '0;
-    fetch_ready     = 1'b0;
+    rst_n          = 1'b0;
+    done_o         = 1'b0;
+    errors         = 0;
+    retired        = 0;
+    mispredicts    = 0;
+    exceptions     = 0;
+    pd_count       = 0;
+    len_redirects  = 0;
+    len_checks     = 0;
+    pair_checks    = 0;
+    pair_base      = 0;
+    overrides      = 0;
+    blocks         = 0;
+    exit_overrides = 0;
+    sweep_exits    = 0;
+    swept          = 1'b0;
+    expect_idx     = 0;
+    last_ftq       = -1;
+    idle_wait      = 1'b0;
+    repair_seen    = 1'b0;
+    hist_checks    = 0;
+    idle_checks    = 0;
+    restart_checks = 0;
+    idle_from      = 0;
+    ret_checks     = 0;
+    held_resumes   = 0;
+    freed_resumes  = 0;
+    reset_resumes  = 0;
+    trap_free      = 1'b0;
+    trap_commit    = 1'b0;
+    reset_resume   = 1'b0;
+    carry_pc       = '0;
+    pd_sched       = '0;
+    pd_drop        = 1'b0;
+    pd_when        = 0;
+    redirect       = '0;
+    commit         = '0;
+    pd_redirect    = '0;
+    slot_wb        = '0;
+    patch_restart  = 1'b0;
+    deliver        = '0;
+    fetch_ready    = 1'b0;
     for (int i = 0; i < NInst; i++) begin
       exec_count[i] = 0;
     end
@@ -1198,9 +1198,9 @@ module tb_pred_side
         end
       end
       if (!swept && !pred_sweep) begin
-        swept           = 1'b1;
-        sweep_exits     = exec_count[LoopBranch] / LoopTrip;
-        pair_sweep_runs = exec_count[PairSecond];
+        swept       = 1'b1;
+        sweep_exits = exec_count[LoopBranch] / LoopTrip;
+        pair_base   = exec_count[PairSecond];
       end
       if (p2_fire && !pred_sweep) begin
         blocks++;

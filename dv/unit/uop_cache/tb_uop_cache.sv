@@ -1369,6 +1369,7 @@ module tb_uop_cache;
     int hits;
     cfe_fetch_block_t blk;
     cfe_pd_redirect_t seen;
+    logic [VaW-1:0] fall_through;
     string name;
     name = wrong ? "not-taken end of the wrong length" : "not-taken end of the right length";
     dir_reset();
@@ -1393,11 +1394,9 @@ module tb_uop_cache;
       fail($sformatf("%s: %0d stream redirects, expected 1", name, dir_redirects - redirects));
     end else begin
       seen = dir_last_redirect;
+      fall_through = win_base(w) + VaW'(6);
       if (seen.kind != PdWrongEnd || seen.ftq_idx != blk.ftq_idx || seen.slot != SlotW'(2) ||
-          !seen.rvc || seen.br_kind != BrCond || seen.taken ||
-          seen.target != win_base(
-              w
-          ) + VaW'(6)) begin
+          !seen.rvc || seen.br_kind != BrCond || seen.taken || seen.target != fall_through) begin
         fail($sformatf(
              "%s: redirect kind %s ftq %0d slot %0d rvc %b br_kind %s taken %b target %h",
              name,
