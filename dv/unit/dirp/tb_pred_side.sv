@@ -6,6 +6,7 @@ module tb_pred_side
     parameter int unsigned Cycles   = 30000,
     parameter bit          LoopProg = 1'b0,           // loop kernel program
     parameter bit          CallProg = 1'b0,           // call kernel program
+    parameter bit          PairProg = 1'b0,           // two never-taken branches in one window
     parameter bit          SlotWb   = 1'b0            // pre-decode writes back branch slots
 ) (
     input  logic clk_i,
@@ -38,7 +39,10 @@ module tb_pred_side
   localparam int PdLatency = 2;
   localparam int ResumeIdx = 40;  // resume target in the first cycle after the mid-run reset
   localparam int WarmCycles = 2000;  // return overrides are counted after this cycle
-  localparam bit Kernel = LoopProg || CallProg;  // no exceptions, patch restarts or mid-run reset
+  localparam bit Kernel = LoopProg || CallProg || PairProg;  // no exceptions, patch restarts or mid-run reset
+  localparam int PairFirst = 1;
+  localparam int PairSecond = 3;
+  localparam int PairWarm = 20;  // passes after the sweep before both branches must be held
 
   // PROGRAM
   typedef enum int {
@@ -203,6 +207,31 @@ module tb_pred_side
     prog[FuncH].target    = FuncLeaf;
     prog[FuncH+1].kind    = KRet;
     prog[FuncLeaf+1].kind = KRet;
+  endtask
+
+  // Window of 4-byte instructions with never-taken branches at slots 2 and 6
+  // and no block start between them, closed by a compressed loop branch.
+  task automatic build_pair_program();
+    logic [VaW-1:0] addr;
+    addr = Base;
+    for (int i = 0; i < NInst; i++) begin
+      prog[i].addr   = addr;
+      prog[i].len    = (i == 10) ? 2 : 4;
+      prog[i].kind   = KPlain;
+      prog[i].target = i + 1;
+      prog[i].period = 1;
+      addr = addr + VaW'(prog[i].len);
+      addr_index[prog[i].addr] = i;
+    end
+    prog[PairFirst].kind    = KCond;
+    prog[PairFirst].target  = 5;
+    prog[PairSecond].kind   = KCond;
+    prog[PairSecond].target = 6;
+    prog[10].kind           = KCond;
+    prog[10].target         = 0;
+    prog[10].period         = 50;
+    prog[11].kind           = KJump;
+    prog[11].target         = 0;
   endtask
 
   function automatic cfe_br_e br_kind_of(kind_e kind);
@@ -1001,6 +1030,37 @@ module tb_pred_side
     end
   endtask
 
+  // SECOND NEVER-TAKEN BRANCH
+  // Training adds the lowest pre-decode branch not yet held, so after the warm-up
+  // passes the window's not-taken blocks carry both branches.
+  int pair_checks;
+  int pair_base;  // passes retired before the sweep ended
+
+  task automatic check_pair();
+    logic [1:0] seen;
+    if (!swept || p2_blk.pc != prog[0].addr || p2_blk.taken ||
+        exec_count[PairSecond] - pair_base < PairWarm) begin
+      return;
+    end
+    seen = '0;
+    for (int k = 0; k < PushMax; k++) begin
+      if (p2_blk.cond_valid[k] && p2_blk.cond_slot[k] == prog[PairFirst].addr[4:1]) begin
+        seen[0] = 1'b1;
+      end
+      if (p2_blk.cond_valid[k] && p2_blk.cond_slot[k] == prog[PairSecond].addr[4:1]) begin
+        seen[1] = 1'b1;
+      end
+    end
+    pair_checks++;
+    if (seen != 2'b11) begin
+      errors++;
+      if (errors < 10) begin
+        $display("ERROR pred side cycle %0d: block at %h holds the never-taken branches %b", now,
+                 p2_blk.pc, seen);
+      end
+    end
+  endtask
+
   // MAIN LOOP
   initial begin
     finst_t fi;
@@ -1011,6 +1071,8 @@ module tb_pred_side
       build_loop_program();
     end else if (CallProg) begin
       build_call_program();
+    end else if (PairProg) begin
+      build_pair_program();
     end else begin
       build_program();
     end
@@ -1023,6 +1085,8 @@ module tb_pred_side
     pd_count       = 0;
     len_redirects  = 0;
     len_checks     = 0;
+    pair_checks    = 0;
+    pair_base      = 0;
     overrides      = 0;
     blocks         = 0;
     exit_overrides = 0;
@@ -1212,11 +1276,15 @@ module tb_pred_side
       if (!swept && !pred_sweep) begin
         swept       = 1'b1;
         sweep_exits = exec_count[LoopBranch] / LoopTrip;
+        pair_base   = exec_count[PairSecond];
       end
       if (p2_fire && !pred_sweep) begin
         blocks++;
         if (SlotWb) begin
           check_end_length();
+        end
+        if (PairProg) begin
+          check_pair();
         end
       end
       observe_ras();
@@ -1243,6 +1311,13 @@ module tb_pred_side
       if (len_checks == 0) begin
         errors++;
         $display("ERROR pred side: no block ended at a compressed conditional branch");
+      end
+    end
+    if (PairProg) begin
+      $display("pred side: blocks checked for both never-taken branches %0d", pair_checks);
+      if (pair_checks == 0) begin
+        errors++;
+        $display("ERROR pred side: no block of the two-branch window was checked");
       end
     end
     $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
