@@ -140,21 +140,31 @@ module tb_pred_side
     end
   endtask
 
-  // Loop kernel: a counted loop of trip count 10 with an alternating branch
-  // inside, a loop of trip count 3, and a jump back to the start
-  task automatic build_loop_program();
+  // Plain instructions in a row, 2 or 4 bytes long at random, or all 4 bytes
+  // long but one when short_at names it
+  task automatic lay_out_plain(input int seed, input int short_at = -1);
     logic [VaW-1:0] addr;
-    seed_state = 11;
+    seed_state = seed;
     addr = Base;
     for (int i = 0; i < NInst; i++) begin
-      prog[i].addr   = addr;
-      prog[i].len    = (rnd(0, 2) == 0) ? 2 : 4;
-      prog[i].kind   = KPlain;
+      prog[i].addr = addr;
+      if (short_at < 0) begin
+        prog[i].len = (rnd(0, 2) == 0) ? 2 : 4;
+      end else begin
+        prog[i].len = (i == short_at) ? 2 : 4;
+      end
+      prog[i].kind = KPlain;
       prog[i].target = i + 1;
       prog[i].period = 1;
       addr = addr + VaW'(prog[i].len);
       addr_index[prog[i].addr] = i;
     end
+  endtask
+
+  // Loop kernel: a counted loop of trip count 10 with an alternating branch
+  // inside, a loop of trip count 3, and a jump back to the start
+  task automatic build_loop_program();
+    lay_out_plain(11);
     prog[6].kind            = KCond;
     prog[6].target          = 9;
     prog[6].period          = 2;
@@ -179,18 +189,7 @@ module tb_pred_side
   localparam int FuncLeaf = 64;
 
   task automatic build_call_program();
-    logic [VaW-1:0] addr;
-    seed_state = 13;
-    addr = Base;
-    for (int i = 0; i < NInst; i++) begin
-      prog[i].addr   = addr;
-      prog[i].len    = (rnd(0, 2) == 0) ? 2 : 4;
-      prog[i].kind   = KPlain;
-      prog[i].target = i + 1;
-      prog[i].period = 1;
-      addr = addr + VaW'(prog[i].len);
-      addr_index[prog[i].addr] = i;
-    end
+    lay_out_plain(13);
     prog[1].kind          = KCall;
     prog[1].target        = FuncF;
     prog[2].kind          = KCall;
@@ -212,17 +211,7 @@ module tb_pred_side
   // Window of 4-byte instructions with never-taken branches at slots 2 and 6
   // and no block start between them, closed by a compressed loop branch.
   task automatic build_pair_program();
-    logic [VaW-1:0] addr;
-    addr = Base;
-    for (int i = 0; i < NInst; i++) begin
-      prog[i].addr   = addr;
-      prog[i].len    = (i == 10) ? 2 : 4;
-      prog[i].kind   = KPlain;
-      prog[i].target = i + 1;
-      prog[i].period = 1;
-      addr = addr + VaW'(prog[i].len);
-      addr_index[prog[i].addr] = i;
-    end
+    lay_out_plain(0, 10);
     prog[PairFirst].kind    = KCond;
     prog[PairFirst].target  = 5;
     prog[PairSecond].kind   = KCond;
