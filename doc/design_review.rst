@@ -52,10 +52,12 @@ test plan and not yet in the suite.
    * - A linked return stack advances its allocation pointer on every push, so
        32 calls of a leaf inside depth 3 overwrite the callers' returns.
      - medium
-     - A plain 32-entry circular stack with a checkpoint of pointer and top
-       value. Its wrong-path limit is written in the prediction notes.
+     - A plain 32-entry circular stack with a checkpoint of the pointer and the
+       top two values, and a P0 top that applies the calls and returns still in
+       P1 and P2. Its wrong-path limit is written in the prediction notes.
      - ``ras_nested_leaf_fast``, ``random_ras_nested_leaf``,
-       ``ras_overflow_fast``, ``random_ras_overflow``, ``redirects_ras_overflow``
+       ``ras_overflow_fast``, ``random_ras_overflow``, ``redirects_ras_overflow``,
+       ``unit-dirp``
    * - A miss in flight holds the old bytes of a line; fence.i marks it
        no-allocate; fetch misses again, waits on it and caches the old bytes as
        micro-ops. A waiter on a prefetch that gets an error hangs.
@@ -253,6 +255,36 @@ design and has its test.
        right fall-through address.
      - ``cond_fall_redirects``, ``cond_fall_fence``, ``fence_mix_fill``,
        ``rvc_windows_*``, ``sweep_rvc_fall``, ``unit-dirp``, ``unit-decode``
+   * - BTB training picks the lowest conditional branch that pre-decode found,
+       even when the entry already holds it, so a second never-taken branch of
+       a window with no block start before it is never learned.
+     - low
+     - Training picks the lowest pre-decode branch that the merged entry does
+       not hold, from a held-slot mask built beside the insert chain.
+     - ``unit-dirp`` (two-branch window)
+   * - The loop predictor's P0 lookup and its training take the matching entry
+       with the lowest index, so a block in front of two tracked loop branches
+       of one window follows the later one.
+     - low
+     - Both take the entry with the lowest slot, from a slot order kept in
+       registers.
+     - ``unit-dirp`` (two loops in one window)
+   * - A wrong path that returns twice and then calls overwrites the entry below
+       the restored return stack top, and a return right behind its call sees
+       the stack before the call at P0 and is overridden on every pass.
+     - medium
+     - The checkpoint holds the top two values, and P0 applies the calls and
+       returns of the blocks in P1 and P2 to the top it reads.
+     - ``unit-dirp`` (call kernel and directed wrong path),
+       ``shared_window_share``
+   * - A microcoded loop that fell into build mode never returned to stream.
+       Each lookup met the fill of the same window on the tag port and missed,
+       and a hit gave up after 24 cycles while the build path still held several
+       iterations.
+     - medium (performance)
+     - A lookup of the set that a fill reads in its first write cycle takes the
+       same read, and the drain wait counts 24 cycles without a delivery.
+     - ``routine_rate_patch``, ``routine_rate_vector``
 
 Review of the kept head and the early lookup
 --------------------------------------------

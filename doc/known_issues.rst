@@ -16,61 +16,83 @@ Missed targets
      - Best figure
      - Reason
    * - Count loops at 4 micro-ops per cycle
-     - segment load routine 7.1 micro-ops in 3.7 cycles, whole-register move
-       4.9 in 2.9 cycles after the previous instruction, against 2.5 and 1.5
+     - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
+       4.9 in 2.3 cycles after the previous instruction, against 2.5 and 1.5
        (``make test``, ``routine_rate_*``)
      - The sequencer hands each routine out in ceil(n/4) consecutive cycles
-       (``make unit-useq``, and 0 of 50 instances late in both tests). The
-       queue keeps a routine hidden until its last micro-op is written, so
-       that a flush can roll it back, and its output is 8 wide, so a
-       9-micro-op routine reaches rename one cycle late. The first instances
-       after a loop entry wait on fetch and raise the mean. The
-       whole-register move took 2.0 cycles before the redirect latency work
-       (kept head of a pre-decode redirect, early lookup) and 2.9 after it.
-       The cause of that rise has not been found.
+       (0 of 50 instances late in both tests), and once a loop streams from the
+       micro-op cache each pair of routines takes 2.5 and 1.5 cycles on
+       average. The loss is warm-up. The first instances after a loop entry
+       wait on fetch and on two mispredicts of the loop branch, and the loop
+       runs from decode until the build path, which holds several iterations,
+       has drained (about 80 cycles). Capping how many blocks build mode sends
+       ahead of delivery would shorten that phase; it is not built.
    * - Layout at the slow and fast corners
-     - only ``cfe_predecode`` laid out: every net routed, no DRC, setup +166.9
-       and hold +92.1 ps at WC, setup +846.5 and hold +13.5 ps at BC
-       (``make pnr``)
-     - The reduced-size wrapper synthesizes to 589,294 cells in the flow, so
-       the units are laid out one by one at the reduced size. The direction
-       predictor is 76,154 cells at that size, over the 40,000-cell limit of
-       the target, and the other units were not reached in the time of the
-       run. ``make pnr`` therefore fails.
+     - ``cfe_predecode`` and ``cfe_ftq`` pass (every net routed, no DRC, no
+       negative setup or hold slack at WC and BC). The other units do not have
+       a complete layout (``make pnr``, see below).
+     - See Layout below.
+
+Layout
+~~~~~~
+
+``make pnr`` lays out the units one by one at the reduced size, and the direction
+predictor at full size, from one config and SDC. Two rounds of runs gave these
+results. The figures are in the layout section of the synthesis notes.
+
+- ``cfe_predecode``: pass, WC setup +166.9 and hold +92.1 ps, BC setup +846.5 and
+  hold +13.5 ps.
+- ``cfe_ftq``: pass, 22,147 cells, WC setup +20.9 and hold +62.6 ps, BC setup
+  +534.4 and hold +12.2 ps.
+- ``cfe_dirp`` at full size: setup misses by 11.9 ps at WC after global routing, on
+  the outputs ``stall_o`` and ``p0_loop_exit_o``, which are combinational from
+  ``p0_pc_i`` and get a third of the cycle under the port budgets. Detailed
+  routing was stopped at 9.1 GB. The full design times these paths end to end
+  with positive slack (``make synth``).
+- ``cfe_useq``: setup +5.9 and hold +15.1 ps after global routing. Its first
+  detailed routing was killed out of memory, and the second had not finished
+  when these notes were written (1,519 violations after its second pass).
+- ``cfe_rasind`` (20,514 cells after synthesis): setup +597.0 and hold +15.0 ps
+  after global routing. Its detailed routing was stopped to free memory for
+  other runs.
+- ``cfe_decode`` (44,010 cells) and ``cfe_icache`` (117,616) are over the
+  40,000-cell limit at the reduced size. The flow's synthesis of
+  ``cfe_uop_cache`` was stopped to free the machine, and ``cfe_nfp``,
+  ``cfe_patch`` and ``cfe_uop_queue`` were not reached.
+- The layouts ran on the design before the conditional branch length fix and
+  the later prediction changes, the pre-decoder's on an earlier one still.
 
 Failing tests
 -------------
 
-- ``fence_mix_fill`` fails in ``make coverage`` (and in ``make test`` on seeds 1, 4,
-  16 and 23, which are not in the list): after the compressed ``beqz`` at
-  0x80002898 of ``redirect_fill`` falls through, the jump at 0x8000289a is not
-  delivered and a fault micro-op for 0x8000289c is, so delivery leaves the
-  correct path. This is data corruption. A trace of the FTQ shows the cause. The
-  BTB learns conditional branches from pre-decode and from commit with their
-  length unknown, and stores them as 32-bit. A block that ends at such a branch
-  (its second conditional branch) and falls through makes the next block start
-  4 bytes after the branch, inside the jump behind it, and nothing on the fetch
-  side caught the 2-byte gap. The fault is older than the other entries here:
-  the design before the tagged table index change passes these seeds, and the
-  same design with only that change fails seed 4, because the new predictions
-  end more blocks at such a branch. The test passed in every earlier run of the
-  list. The fix is to carry each conditional branch's length from pre-decode
-  into the BTB, or to end a block at a branch of unknown length only when it is
-  predicted taken.
-
-- ``make gate-test`` (outside CI): the gate-level smoke test on the
-  reduced-size netlist delivers the wrong-path instruction behind the first
-  direct jump that the predictors do not know (cycle 139 on ``loop_alu``,
-  where the RTL of the same size passes in 3,410 cycles). Verilator could not
-  build the whole netlist in the memory of this machine, so each unit is a
-  library of its own. The decoder runs on the gated clock, and the cause,
-  the netlist or an ordering race between the libraries, is not isolated.
+- ``queue_fill_chain`` (``make test``): after 300-cycle rename stalls on windows
+  of one or two micro-ops the queue holds 15 to 16 micro-ops, against at least 57.
+  Every such window takes one or two of the queue's 16 block records, so a write
+  runs out of records long before the queue is full. With ``loop_alu`` the same
+  test holds 58 or more. Fetch runs 2.00, 1.02 and 1.51 micro-ops per cycle on
+  two-, one- and mixed-micro-op windows, one block per cycle.
+- ``make gate-test`` (outside CI): the run with the micro-op cache netlist has not
+  finished. Verilator's inlining step grows with the square of the instance count
+  of each cell type, and that build ran for more than 45 minutes on this machine
+  without ending. The other ten unit netlists, and the laid-out FTQ netlist, each
+  in the RTL of the other units, pass the smoke test in 3,413 cycles, as the RTL
+  of that size does. These netlists were synthesized from the design before the
+  conditional branch length fix and the return stack, loop predictor and shared
+  tag read changes, and have not been run again since. The earlier miss at cycle
+  139 came from Verilator's blocking evaluation of the PDK's flop models, traced
+  to the pre-decode netlist alone, and nonblocking models of the sequential cells
+  fix it without an RTL change.
 - ``commit_redirect`` on seed 102, which is not in the test list, ends with
   only 4 of 16 fence.i redirects meeting a pending commit. The old and the
   fixed sequencer give the same counts, so this looks like a limit of that
   seed's stimulus.
 
-No other test in ``make test`` or ``make coverage`` fails.
+No other test in ``make test`` or ``make coverage`` fails. A sweep of 2,254 runs
+outside the test list (other seeds, stress options of the bus models and the back
+end, and 150 new branch-heavy random programs) found no data corruption and no
+hang other than the block-end length fault, which is fixed. Every case of that
+fault passed with the fix alone (521 runs), before the later prediction changes
+were merged.
 
 Features not complete
 ---------------------
@@ -92,16 +114,15 @@ Weaknesses found
   the first block after a redirect still flushes it, and the second block
   after a back-end redirect waits for its P2, which costs about 0.4% on
   ``rate_loop_alu``.
-- A block whose head is kept on a pre-decode redirect is not checked again, so
-  its slots get no write-back and its other branches miss BTB training until a
-  later pass checks the block.
+- A predicted-taken block end whose instruction has the other length is not
+  redirected, except a straddler at the window's end. Its only effect is a
+  wrong return address pushed for a call, which the back end corrects. Training
+  takes the length of a conditional end from pre-decode.
 - In a redirect cycle, pre-decode offers a kept head only if decode takes it,
   so ``inst_valid_o`` depends on decode's registered ready in that cycle.
-- Rows 21, 22 and 34 of the mutant table are proved equivalent rather than
-  killed, each by a miter of the unit against its faulty copy from the same
-  all-zero start (rows 22 and 34 at the small size). Row 22's proof takes
-  about 28 minutes, so ``make mutants`` and the CI run are well over their
-  half-hour aim.
+- Rows 21 and 34 of the mutant table are proved equivalent rather than killed,
+  each by a miter of the unit against its faulty copy from the same all-zero
+  start, at the small size.
 - The single-instruction decoder gave one mutant row instead of two, because
   the draw script takes half of each draw from control lines and that file has
   none.
@@ -109,31 +130,28 @@ Weaknesses found
   micro-op cache proof and ``a_no_worn_fill``. A fill waits there for one
   cycle, and any epoch step in that cycle already fails the epoch check, so no
   stimulus shows that part alone.
-- A sequencer group held by rename could grow when a 4-word group waited in
-  Q1 (found by reading). The fix covers it, but no test reaches that case.
-- The queue holds 16 block records, so a long run of windows with one or two
-  micro-ops each keeps it below 64 entries. No test measures this.
 - The FTQ relies on commits moving forward (a rule of the interface) and on
   pre-decode and micro-op cache redirects never naming a committed block (which
   the fetch side keeps). Its proof states both as constraints on its inputs, and
   a run with free inputs breaks the pointer order without them.
-- The return stack checkpoints its top pointer and top entry only, so a wrong
-  path that pops twice and pushes can corrupt the entry below the restored top.
-  ``ras_overflow_fast`` stays within the count of a plain 32-entry stack.
-- The loop predictor's P0 lookup takes the matching entry with the lowest
-  entry index, not the lowest slot, so a block in front of two tracked loop
-  branches of one window can follow the later one (found by reading, not seen
-  in a test).
-- ``shared_window`` runs at about 1.4 micro-ops per cycle, because a return
-  right behind its call sees a stale return stack top at P0 and is overridden
-  at P2 on every pass.
+- The return stack checkpoints its top pointer and its top two entries. A wrong
+  path that returns three times and then calls still corrupts an entry below
+  the restored top. A return right behind two returns that are still in P1 and
+  P2 is overridden at P2, and so is a return in the first block after a
+  redirect, whose P0 runs before the stack is restored. The second checkpoint
+  array adds about 20,700 cells to ``cfe_rasind`` at full size.
+- On the ``redirects_*`` tests of ``call_heavy``, ``ras_nested_leaf`` and
+  ``ras_overflow`` 110, 103 and 91 returns go to a wrong target, where a plain
+  32-entry stack on the correct path gets 0, 0 and 19. The cause has not been
+  traced.
 - The instruction cache picks its victim with an LFSR, not pseudo-LRU, and a
   miss's window leaves only after the whole line has arrived.
 - The reference model cannot see decode group boundaries, so it accepts an
   eligible pair fused or unfused.
-- In ``make synth`` the decode clock gate's enable latch ends with 0.0 ps, on a
-  path from pre-decode through decode and the queue. The report was not read
-  for time borrowing, so the margin of that path is not known.
 - The 40 ps minimum delay on every input against a clock tree of 100 to 170 ps
   needs hold buffers on nearly every input bit in layout (4,736 in the
   pre-decoder, 24% of its area).
+- ``make synth TOP=cfe_dirp`` and ``TOP=cfe_rasind`` stop on a Yosys assertion
+  once two ``cfe_ram_1r1w`` instances of the unit are renamed to the same
+  module, and ``TOP=cfe_loop_pred`` gives an empty netlist. The full-size
+  ``make synth`` and the layout flow are not affected.

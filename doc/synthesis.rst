@@ -217,16 +217,20 @@ the RAS checkpoints (``u_rasind.u_ras_ckpt``, 48 x 52, and ``u_rasind.u_ras_belo
 Results
 -------
 
-Figures are from ``make synth`` at full size, run on a copy of the tree at
-``SYNTH_JOBS=3`` on a machine shared with other jobs, after which the micro-op
-queue was mapped again from the RTL as it stands with ``make synth-units
-SYNTH_UNITS=u_uop_queue``. The design meets the clock. The worst flop end point
-is the FTQ's held pre-decode redirect (``pd_held_q``, +270.4 ps, 43 levels),
-reached from the redirect input through the micro-op queue's ready and the
-micro-op cache's stream.
+Figures are from a complete ``make synth`` at full size of the RTL as it stands,
+run at ``SYNTH_JOBS=2`` on a machine shared with other jobs. The design meets the
+clock with no failing end point, 840,752 cells, 89,393 flops and 123 macros. The
+worst flop end point is the micro-op cache's compaction carry
+(``u_stream.u_compact.carry_q``, +237.1 ps, 42 levels), reached from the redirect
+input through the micro-op queue. The decode clock gate's latch shows +35.7 ps,
+against its opening edge (see Closest paths).
 
-Before the queue was mapped again, the full run missed the clock by 60.5 ps, with
-a total of -5,680.3 ps over 562 end points. The run before the redirect latency
+The same run on the tree before the conditional branch length fix, the two-entry
+return stack checkpoint, the loop predictor's slot order and the shared tag read
+gave +4.7 ps at the latch and +265.3 ps at the FTQ's ``pd_held_q`` as its worst
+flop end point, with 809,749 cells. The second checkpoint array adds about 20,700
+cells to ``u_rasind``. Before the queue's ready was fixed, the full run missed the
+clock by 60.5 ps, with a total of -5,680.3 ps over 562 end points. The run before the redirect latency
 changes (first lookup from the restart address, kept head of a pre-decode
 redirect), the queue store behind the RAM wrappers and the tagged table index
 change met timing with +46.2 ps, no failing end point and 794,329 cells. On that run the same path had +106.4 ps at
@@ -246,94 +250,94 @@ this work.
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 297,708
-     - 22,308
+     - 300,480
+     - 22,315
      - 48
-     - +299.7
+     - +237.1
      - 0
      - 0
    * - ``u_ftq``
-     - 74,312
-     - 7,956
+     - 78,821
+     - 8,724
      - 0
-     - +270.4
+     - +352.8
      - 0
      - 0
    * - ``u_uop_queue``
-     - 121,442
+     - 122,640
      - 15,225
      - 0
-     - +820.6
+     - +770.9
      - 0
      - 0
    * - ``u_icache``
      - 82,214
      - 13,021
      - 16
-     - +733.6
+     - +649.3
      - 0
      - 0
    * - ``u_nfp``
-     - 55,287
-     - 5,977
+     - 56,740
+     - 5,994
      - 21
-     - +405.0
+     - +396.5
      - 0
      - 0
    * - ``u_rasind``
-     - 48,816
-     - 8,325
+     - 69,571
+     - 10,628
      - 4
-     - +350.4
+     - +438.6
      - 0
      - 0
    * - ``u_decode``
-     - 42,940
+     - 42,485
      - 4,622
      - 0
-     - +652.3
+     - +678.1
      - 0
      - 0
    * - ``u_patch``
      - 31,242
      - 4,344
      - 8
-     - +882.1
+     - +910.6
      - 0
      - 0
    * - ``u_dirp``
-     - 27,002
+     - 27,451
      - 2,045
      - 26
-     - +277.1
+     - +365.2
      - 0
      - 0
    * - ``u_useq``
-     - 16,154
-     - 1,570
+     - 16,145
+     - 1,562
      - 0
-     - +733.8
+     - +738.1
      - 0
      - 0
    * - ``u_predecode``
-     - 12,703
-     - 856
+     - 12,879
+     - 875
      - 0
-     - +1,186.8
+     - +1,174.0
      - 0
      - 0
    * - ``u_dec_clk_gate``
      - 3
      - 0
      - 0
-     - 0.0
+     - +35.7
      - 0
      - 0
    * - top-level logic
      - 81
      - 38
      - 0
-     - +815.3
+     - +723.2
      - 0
      - 0
    * - outputs (``ports``)
@@ -419,16 +423,17 @@ cycle counts and TARGET lines as before.
 Closest paths
 ~~~~~~~~~~~~~
 
-* FTQ ``pd_held_q`` (+270.4 ps, 43 levels), from ``redirect_i`` through the
-  micro-op queue's ready and the micro-op cache's stream.
-* Direction predictor ``p2_sweep_q`` (+277.1 ps, 68 levels), from the next-fetch
-  predictor's ``p2_btb_q`` through the FTQ.
+* Micro-op cache ``u_stream.u_compact.carry_q`` (+237.1 ps, 42 levels), from
+  ``redirect_i`` through the micro-op queue.
+* FTQ (+352.8 ps) and direction predictor (+365.2 ps), on the paths from the
+  next-fetch predictor's P2 registers.
 * The decode clock gate's enable latch (``DLLx1``, open while the clock is low).
   OpenSTA checks its D pin against the opening edge, 1,502.5 ps after the 60 ps
-  uncertainty, and the enable from pre-decode's ``s1_end_q`` arrives at 1,498 ps,
-  which shows as +4.7 ps with no time borrowed. The latch may borrow up to
+  uncertainty, and the enable from pre-decode's ``s1_end_q`` arrived at 1,498 ps
+  in the run before the last changes, which showed as +4.7 ps with no time
+  borrowed (+35.7 ps in the last run). The latch may borrow up to
   1,551.4 ps (half the period less its 11.1 ps setup time), so the latest arrival
-  it accepts is 3,053.9 ps and the real margin is about 1,556 ps. OpenSTA infers no
+  it accepts is 3,053.9 ps and the real margin was about 1,556 ps. OpenSTA infers no
   clock gating check on the AND gate behind the latch.
 
 Layout

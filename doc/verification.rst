@@ -1384,8 +1384,8 @@ Each figure is measured with rename always ready and printed by ``make test`` as
    with ``from_patch`` set, for an in-place patch of a routine that runs in a loop, at
    most 64 cycles.
 
-The last full run of the test list (``make test``, 175 tests, all passed but
-``fence_mix_fill``, which the known issues list) measured:
+The last full run of the test list (``make coverage`` in the CI run, 209 tests, all
+passed but ``queue_fill_chain``, which the known issues list) measured:
 
 .. list-table::
    :header-rows: 1
@@ -1423,7 +1423,7 @@ The last full run of the test list (``make test``, 175 tests, all passed but
      - met
    * - 2, micro-op cache miss
      - plain targets
-     - worst 8 to 10 cycles (mean 8.0 to 8.2, 8 to 28 samples per test)
+     - worst 8 to 12 cycles (mean 8.0 to 8.4, 8 to 30 samples per test)
      - at most 13
      - met
    * - 2, micro-op cache miss
@@ -1434,7 +1434,7 @@ The last full run of the test list (``make test``, 175 tests, all passed but
      - met
    * - 3, patched entry
      - routine 0x140, in place and one word added after w0
-     - -1.0 and 0.0 cycles more than 3.5
+     - -1.1 and -0.1 cycles more than 3.4
      - at most 2
      - met
    * - 3, patched entry
@@ -1444,7 +1444,7 @@ The last full run of the test list (``make test``, 175 tests, all passed but
      - met
    * - 4, commit to first patched micro-op
      - in-place patch of routine 0x140
-     - 24 cycles
+     - 26 cycles
      - at most 64
      - met
    * - routine rate, every instance in ceil(n/4) cycles
@@ -1454,7 +1454,7 @@ The last full run of the test list (``make test``, 175 tests, all passed but
      - met
    * - routine rate after the previous instruction
      - routine 0x040 (7.1 micro-ops), routine 0x140 (4.9 micro-ops)
-     - 3.7 and 2.9 cycles
+     - 3.0 and 2.3 cycles
      - 2.5 and 1.5 cycles at 4 per cycle
      - missed
    * - micro-op cache share of two functions in one window
@@ -1541,18 +1541,11 @@ pred side run with slot write-back in ``unit-dirp`` then sees a P2 block end at
 such a branch with the wrong length, so the row is killed (``dv/mutants/run.sh``
 on a table holding row 22 alone). No row uses the ``nfp`` miter any more.
 
-The last full ``make mutants MUTANT_JOBS=3`` on this shared machine, under a load
-of about 24 on 8 cores, killed 36 rows, proved 3 equivalent and waived 2, with no
-survivor, in 68 minutes. The three job slots stayed full to the end. That run predates the
-retarget of row 22 above. Row 22's old fault left the netlist unchanged, so it
-was proved in 82 s, and the miters of rows 21 and 34 took 34 s and 32 minutes. Each unit model was built once per row.
-
-In the last CI run before the netlist compare and the single build
-(``MUTANT_JOBS=8``) the target took 29 minutes, of which 24 went to row 22's
-miter, which started with the 22nd row. The same run's logs give about 7 minutes
-for the rows without that miter and without the second build, so ``make mutants``
-in CI is expected to take about 8 minutes. This is an estimate, not a measured CI
-run.
+The last CI run (``MUTANT_JOBS=8``, on a machine shared with a full-size synthesis
+and a layout) killed 37 rows, proved 2 equivalent and waived 2, with no survivor.
+``make mutants`` took 17 minutes of the run's 29, ``make formal`` 2 and ``make
+coverage`` 8.5. Each unit model was built once
+per row.
 
 Coverage
 --------
@@ -1644,8 +1637,8 @@ lists the names that the report must find hit.
 Results
 ~~~~~~~
 
-The last run of ``make coverage``, as ``.ci/run`` runs it, passed 174 of the 175
-tests, with ``fence_mix_fill`` failing as listed in the known issues, and gave the
+The last run of ``make coverage``, as ``.ci/run`` runs it, passed 208 of the 209
+tests, with ``queue_fill_chain`` failing as listed in the known issues, and gave the
 figures below. Coverage builds split Verilator's generated functions
 (``--output-split-cfuncs 2000``), because the sequencer unit test otherwise
 produces one C++ function that gcc does not compile in reasonable time.
@@ -1658,11 +1651,11 @@ produces one C++ function that gcc does not compile in reasonable time.
      - Requirement
      - Status
    * - Lines of the RTL
-     - 789 of 804 points, 98.1%
+     - 800 of 815 points, 98.2%
      - 90%
      - met
    * - Branches of the RTL
-     - 1,300 of 1,312 points, 99.1%
+     - 1,320 of 1,332 points, 99.1%
      - 90%
      - met
    * - Cover points
@@ -1670,7 +1663,8 @@ produces one C++ function that gcc does not compile in reasonable time.
      - all
      - met
 
-The only file below 90% on its own is ``cfe_useq`` (lines, 87.9%).
+The files below 90% on their own are ``cfe_useq`` (lines, 87.9%) and
+``cfe_decode_vec`` (lines, 89.3%).
 ``commit_redirect_mid`` and ``commit_redirect_mix`` create a mispredict, a fence.i
 and an sfence.vma while a patch commit is pending on purpose and fail unless each
 kind arrives 8 times with the commit pending. ``back_inval_set_fast`` evicts
