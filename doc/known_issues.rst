@@ -71,17 +71,6 @@ Failing tests
   runs out of records long before the queue is full. With ``loop_alu`` the same
   test holds 58 or more. Fetch runs 2.00, 1.02 and 1.51 micro-ops per cycle on
   two-, one- and mixed-micro-op windows, one block per cycle.
-- ``make gate-test`` (outside CI): the run with the micro-op cache netlist has not
-  finished. Verilator's inlining step grows with the square of the instance count
-  of each cell type, and that build ran for more than 45 minutes on this machine
-  without ending. The other ten unit netlists, and the laid-out FTQ netlist, each
-  in the RTL of the other units, pass the smoke test in 3,413 cycles, as the RTL
-  of that size does. These netlists were synthesized from the design before the
-  conditional branch length fix and the return stack, loop predictor and shared
-  tag read changes, and have not been run again since. The earlier miss at cycle
-  139 came from Verilator's blocking evaluation of the PDK's flop models, traced
-  to the pre-decode netlist alone, and nonblocking models of the sequential cells
-  fix it without an RTL change.
 - ``commit_redirect`` on seed 102, which is not in the test list, ends with
   only 4 of 16 fence.i redirects meeting a pending commit. The old and the
   fixed sequencer give the same counts, so this looks like a limit of that
@@ -97,8 +86,15 @@ were merged.
 Features not complete
 ---------------------
 
-- Layout and the gate-level test, above. The reset-from-X check of the
-  netlist passes (``make gate-xstart``).
+- Layout, above.
+- ``make gate-test`` passes with each of the eleven unit netlists in the RTL of
+  the other units (3,413 cycles, as the RTL), and ``make gate-xstart`` passes on
+  the whole netlist. These netlists were synthesized from the design before the
+  conditional branch length fix and the return stack, loop predictor and shared
+  tag read changes, and have not been run again since. The earlier miss at cycle
+  139 came from Verilator's blocking evaluation of the PDK's flop models, and
+  nonblocking models of the sequential cells fix it without an RTL change. The
+  whole netlist in one Verilator build does not fit in this machine's memory.
 - ``make formal`` proves the micro-op queue, the FTQ, the instruction cache
   miss registers, the micro-op cache arrays and fill buffer, and the patch
   commit. The lookup side of the micro-op cache has no proof, and the front

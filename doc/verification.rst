@@ -2082,9 +2082,8 @@ Results
      - 208
    * - ``make gate-test``
      - ``smoke``, ``loop_alu``, seed 1, 20,000 instructions, once per unit
-     - pass in every run that finished, with 20,001 instructions, no run failed
-       (table below)
-     - 3,413 in every run that finished
+     - pass in all eleven runs, with 20,001 instructions (table below)
+     - 3,413 in every run
 
 The laid-out FTQ netlist (``6_final.v`` of the layout run at reduced size, with 9,073
 buffers against 1,428 in synthesis) ran in a build of its own, with ``GATE_PNR_DIRS``
@@ -2092,7 +2091,10 @@ pointing at the layout results and ``GATE_TOP_DIR`` at a separate folder.
 
 The RTL of ``cfe_ifu_small`` passes the same test (``smoke`` with ``CFE_GATE`` defined
 and no netlist) in 3,413 cycles with 20,001 instructions. Every gate-level run that
-finished gives the same counts of cycles, micro-ops, mispredicts and redirects.
+gives the same counts of cycles, micro-ops, mispredicts and redirects. The
+netlists were synthesized from the design before the conditional branch length
+fix and the return stack, loop predictor and shared tag read changes, and the
+gate-level runs have not been repeated on the RTL as it stands.
 
 .. list-table:: ``make gate-test``, one run per unit netlist
    :header-rows: 1
@@ -2135,8 +2137,8 @@ finished gives the same counts of cycles, micro-ops, mispredicts and redirects.
    * - Micro-op cache (``cfe_uop_cache``)
      - synthesis
      - 230,510
-     - not run
-     - -
+     - pass
+     - 3,413
    * - Return stack and indirect predictor (``cfe_rasind``)
      - synthesis
      - 20,262
@@ -2226,6 +2228,7 @@ Not run
   netlists of the other units.
 * The gate-level test on the laid-out netlists other than the FTQ's, which were not
   finished when these results were taken.
-* The run with the micro-op cache netlist, whose Verilator build did not get past
-  the inlining step on this shared machine before these results were taken.
-  ``gate_smoke`` stays in ``dv/tests/known_failures.txt`` until it passes.
+* The gate-level runs on the RTL as it stands. The micro-op cache's run alone
+  takes about 46 minutes in Verilator's inlining step and 10 in the C++ compile
+  on this shared machine, because that step grows with the square of the instance
+  count of each cell type.

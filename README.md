@@ -126,10 +126,12 @@ is fixed.
 | Line and branch coverage, cover points | `make coverage` | 98.2% of lines, 99.1% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | fails: pre-decoder and FTQ routed with no DRC and no negative setup or hold slack; direction predictor 11.9 ps short of setup after global routing; the other units not complete or over 40,000 cells |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | every control output known |
-| Smoke test on each unit netlist in the RTL top | `make gate-test` | 10 of 11 units and the laid-out FTQ pass in 3,413 cycles, as the RTL; the micro-op cache run has not finished |
+| Smoke test on each unit netlist in the RTL top | `make gate-test` | all 11 units and the laid-out FTQ pass in 3,413 cycles, as the RTL |
 
-The CI run (`.ci/run`) took 29 minutes on a shared machine. Because `make pnr`
-and the gate-level test do not pass, the block is not released yet.
+The gate-level figures come from netlists of the design before the last
+prediction, pre-decode and micro-op cache changes and were not taken again since. The CI run
+(`.ci/run`) took 29 minutes on a shared machine. Because `make pnr` does not pass,
+the block is not released yet.
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
 timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
