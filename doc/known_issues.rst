@@ -28,7 +28,7 @@ Missed targets
        has drained (about 80 cycles). Capping how many blocks build mode sends
        ahead of delivery would shorten that phase; it is not built.
    * - Layout at the slow and fast corners
-     - ``cfe_predecode`` and ``cfe_ftq`` pass (every net routed, no DRC, no
+     - ``cfe_predecode``, ``cfe_ftq`` and ``cfe_useq`` pass (every net routed, no DRC, no
        negative setup or hold slack at WC and BC). The other units do not have
        a complete layout (``make pnr``, see below).
      - See Layout below.
@@ -49,9 +49,8 @@ results. The figures are in the layout section of the synthesis notes.
   ``p0_pc_i`` and get a third of the cycle under the port budgets. Detailed
   routing was stopped at 9.1 GB. The full design times these paths end to end
   with positive slack (``make synth``).
-- ``cfe_useq``: setup +5.9 and hold +15.1 ps after global routing. Its first
-  detailed routing was killed out of memory, and the second had not finished
-  when these notes were written (1,519 violations after its second pass).
+- ``cfe_useq``: pass, 26,225 cells, WC setup +35.1 and hold +20.0 ps, BC setup
+  +563.2 and hold +10.4 ps.
 - ``cfe_rasind`` (20,514 cells after synthesis): setup +597.0 and hold +15.0 ps
   after global routing. Its detailed routing was stopped to free memory for
   other runs.

@@ -547,11 +547,28 @@ after it.
      - +534.4 / 0
      - +12.2 / 0
      - 148 min
+   * - ``cfe_useq``
+     - 16,816 / 26,225
+     - 0
+     - 2,731.2
+     - 26,854 of 26,854
+     - 0
+     - +35.1 / 0
+     - +20.0 / 0
+     - +563.2 / 0
+     - +10.4 / 0
+     - 68 min (routing on)
 
 The FTQ ran with three threads next to two other layouts and several simulation
 builds, and its detailed routing alone took 134 min. After global routing its
 closest path was the combinational path from ``redirect_i`` to ``restart_pc_o``
 with +0.4 ps, which ended at +20.9 ps after detailed routing.
+
+The sequencer's first detailed routing was killed by the kernel's out-of-memory
+handler at 6.6 GB, beside two other layouts. The second started again from its
+global routing database and needed eight passes, from 6,972 violations after the
+first to none, with a peak of 9.3 GB. Its time is that of the routing and the
+steps after it.
 
 The first run of the pre-decoder repaired hold without a margin and ends 1.4 ps
 short at the fast corner. The failing paths are flop to flop inside the unit, with
@@ -578,11 +595,13 @@ parasitics estimated from the global routes.
   the unit had 39,736 cells, hold was met with +13.4 ps and setup missed by 11.9 ps
   (TNS -24.4 ps) at the slow corner. The two failing end points are the outputs
   ``stall_o`` and ``p0_loop_exit_o``.
-* ``cfe_useq`` (16,816 cells after synthesis) was killed by the kernel's
-  out-of-memory handler at 6.6 GB in the first pass of detailed routing. After global
-  routing it met setup with +5.9 ps and hold with +15.1 ps.
-* ``cfe_rasind``, ``cfe_nfp``, ``cfe_patch``, ``cfe_decode``, ``cfe_uop_queue``,
-  ``cfe_icache`` and ``cfe_uop_cache`` were not reached in the time.
+* ``cfe_rasind`` (20,514 cells after synthesis) met setup with +597.0 ps and hold
+  with +15.0 ps after global routing. Its detailed routing reached 7.9 GB with
+  5,322 violations after the first pass and was stopped to free the machine.
+* ``cfe_decode`` (44,010 cells) and ``cfe_icache`` (117,616) are over
+  ``PNR_MAX_CELLS`` after the flow's synthesis at the reduced size. The flow's
+  synthesis of ``cfe_uop_cache`` was stopped to free the machine.
+* ``cfe_nfp``, ``cfe_patch`` and ``cfe_uop_queue`` were not reached in the time.
 * The whole wrapper ``cfe_ifu_small`` (589,294 cells). Its synthesis in the flow
   took 113 min, most of it in ABC.
 

@@ -124,7 +124,7 @@ is fixed.
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 12 and 20 cycles |
 | Mutants | `make mutants` | 41 rows: 37 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
 | Line and branch coverage, cover points | `make coverage` | 98.2% of lines, 99.1% of branches (at least 90%), 51 of 51 cover points hit |
-| Layout, slow and fast corners | `make pnr` | fails: pre-decoder and FTQ routed with no DRC and no negative setup or hold slack; direction predictor 11.9 ps short of setup after global routing; the other units not complete or over 40,000 cells |
+| Layout, slow and fast corners | `make pnr` | fails: pre-decoder, FTQ and sequencer routed with no DRC and no negative setup or hold slack; direction predictor 11.9 ps short of setup after global routing; the other units not complete or over 40,000 cells |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | every control output known |
 | Smoke test on each unit netlist in the RTL top | `make gate-test` | all 11 units and the laid-out FTQ pass in 3,413 cycles, as the RTL |
 
