@@ -337,6 +337,17 @@ module cfe_predecode
       && !((win_redirect.slot == LastSlot) && s1_len32_q[LastSlot]);
   assign keep_mask = ~((slot_mask_t'('1) << win_redirect.slot) << 1);
 
+  // Slot write-back of the window's branches within mask
+  function automatic cfe_slot_wb_t slot_wb_of(slot_mask_t mask);
+    cfe_slot_wb_t wb;
+    wb.valid = 1'b1;
+    wb.ftq_idx = s1_ftq_q;
+    wb.cond_mask = s1_starts_q & s1_cond_q & mask;
+    wb.cond_rvc = s1_starts_q & s1_cond_q & ~s1_len32_q & mask;
+    wb.other_mask = s1_starts_q & s1_cti_q & ~s1_cond_q & mask;
+    return wb;
+  endfunction
+
   // The group goes to decode 1 straight from the align stage. Decode takes it into
   // its skid register when it cannot start on it, so the ready comes from a register.
   assign can_emit = s1_valid_q && !drop_q && (!redirect_now || keep);
@@ -447,18 +458,10 @@ module cfe_predecode
         carry_valid_q <= 1'b0;
         // A kept head is not fetched again, so its slots are written back now
         if (keep) begin
-          slot_wb_q.valid <= 1'b1;
-          slot_wb_q.ftq_idx <= s1_ftq_q;
-          slot_wb_q.cond_mask <= s1_starts_q & s1_cond_q & keep_mask;
-          slot_wb_q.cond_rvc <= s1_starts_q & s1_cond_q & ~s1_len32_q & keep_mask;
-          slot_wb_q.other_mask <= s1_starts_q & s1_cti_q & ~s1_cond_q & keep_mask;
+          slot_wb_q <= slot_wb_of(keep_mask);
         end
       end else if (s1_valid_q && s1_fresh_q && s1_check_q && !drop_q) begin
-        slot_wb_q.valid <= 1'b1;
-        slot_wb_q.ftq_idx <= s1_ftq_q;
-        slot_wb_q.cond_mask <= s1_starts_q & s1_cond_q;
-        slot_wb_q.cond_rvc <= s1_starts_q & s1_cond_q & ~s1_len32_q;
-        slot_wb_q.other_mask <= s1_starts_q & s1_cti_q & ~s1_cond_q;
+        slot_wb_q <= slot_wb_of('1);
       end
 
       // Window stage progress
