@@ -201,7 +201,10 @@ A not-taken block that ends at a branch (``end_slot`` below 15 or
 ``taken_kind`` not BrNone) is checked too. If the instruction covering
 ``end_slot`` does not end where ``taken_rvc`` says, S2 raises ``PdWrongEnd``
 with the block's ``taken_kind``, so the next block never starts inside or
-behind that instruction.
+behind that instruction. A predicted-taken end at a branch of the other length
+raises ``PdWrongEnd`` as well, with the block's ``taken_kind``, ``taken`` = 1
+and the block's ``target``, so the entry is rewritten with the real length
+and a call pushes the right return address.
 
 ``ic_req_extra_o`` is set for a block predicted taken at a 32-bit instruction at
 halfword 15.
@@ -631,7 +634,8 @@ and context, and the checks are:
 * every block is streamed, sent to the instruction cache, or split between the
   two at the end of the streamed part, exactly once, and a block sent whole goes
   at its ``pc`` or its carried start;
-* a stream redirect comes exactly for a wrong predicted-taken end, of the right
+* a stream redirect comes exactly for a wrong predicted-taken end (no
+  instruction, no branch or a branch of the other length there), of the right
   kind (the random run ends not-taken blocks at the window end only, so the
   not-taken length check is left to a directed test);
 * every microcode start matches its streamed placeholder, in order;
@@ -692,6 +696,12 @@ that drive the ports and check the fill and lookup events.
      - No redirect for 16 bits. For 32 bits one ``PdWrongEnd`` redirect at
        slot 2 with ``rvc`` set, ``br_kind`` ``BrCond``, ``taken`` clear and the
        target at byte 6 of the window.
+   * - Taken end length
+     - A hit that ends taken (``BrCall``) at a 16-bit branch at slot 2,
+       predicted as 16 bits and then as 32 bits.
+     - No redirect for 16 bits. For 32 bits one ``PdWrongEnd`` redirect at
+       slot 2 with ``rvc`` set, ``br_kind`` ``BrCall``, ``taken`` set and the
+       block's target.
    * - Flush with an empty front end
      - A flush after a streamed block has left.
      - No micro-op after the flush.

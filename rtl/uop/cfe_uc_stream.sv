@@ -129,18 +129,27 @@ module cfe_uc_stream
   cfe_pd_redirect_t uc_redirect_d;
   cfe_pd_redirect_t uc_redirect_q;
 
+  // A taken end of the wrong length keeps its prediction. A taken end with no
+  // branch there stays a PdNoBranch.
+  logic s2_len_fix;
+
+  assign s2_len_fix = s2_len_wrong_q && !s2_wrong_end_q && (!s2_blk_q.taken || s2_branch_at_end);
+
   always_comb begin
     uc_redirect_d = '0;
     if (s2_valid_q && s2_check_q && !s2_checked_q && !kill_i
         && (s2_wrong_end_q || s2_len_wrong_q || !s2_branch_at_end)) begin
       uc_redirect_d.valid   = 1'b1;
-      uc_redirect_d.kind    = (s2_wrong_end_q || s2_len_wrong_q) ? PdWrongEnd : PdNoBranch;
+      uc_redirect_d.kind    = (s2_wrong_end_q || s2_len_fix) ? PdWrongEnd : PdNoBranch;
       uc_redirect_d.ftq_idx = s2_blk_q.ftq_idx;
       uc_redirect_d.slot    = s2_cover_off_q;
       uc_redirect_d.rvc     = (s2_cover_end_q - {1'b0, s2_cover_off_q, 1'b0}) == 6'd2;
-      uc_redirect_d.br_kind = (s2_len_wrong_q && !s2_wrong_end_q) ? s2_blk_q.taken_kind : BrNone;
-      uc_redirect_d.taken   = 1'b0;
+      uc_redirect_d.br_kind = s2_len_fix ? s2_blk_q.taken_kind : BrNone;
+      uc_redirect_d.taken   = s2_len_fix && s2_blk_q.taken;
       uc_redirect_d.target  = {s2_blk_q.pc[VaW-1:5], 5'd0} + VaW'(s2_cover_end_q);
+      if (uc_redirect_d.taken) begin
+        uc_redirect_d.target = s2_blk_q.target;
+      end
     end
   end
 

@@ -297,11 +297,11 @@ module cfe_uop_cache
     end
   end
 
-  // A not-taken end whose fall-through misses the end of its instruction
+  // A block end whose instruction does not end where taken_rvc says
   logic s1_len_wrong;
 
-  assign s1_len_wrong = !s1_blk.taken && !((s1_blk.end_slot == LastSlot) &&
-                                           (s1_blk.taken_kind == BrNone)) &&
+  assign s1_len_wrong = (s1_blk.taken || !((s1_blk.end_slot == LastSlot) &&
+                                           (s1_blk.taken_kind == BrNone))) &&
       (s1_cover_end != ({1'b0, s1_blk.end_slot, 1'b0} + (s1_blk.taken_rvc ? 6'd2 : 6'd4)));
 
   assign s1_hit_start = (s1_match & way_hit_start) != '0;

@@ -1413,6 +1413,59 @@ module tb_uop_cache;
     dir_flush();
   endtask
 
+  // Predicted-taken block end at a call
+  // The 16-bit branch at slot 2 is predicted taken as a call of 16 or 32 bits. The
+  // wrong length must redirect with the block's own prediction and the real length.
+  task automatic dir_taken_length(logic wrong);
+    int w;
+    int redirects;
+    int hits;
+    cfe_fetch_block_t blk;
+    cfe_pd_redirect_t seen;
+    string name;
+    name = wrong ? "taken end of the wrong length" : "taken end of the right length";
+    dir_reset();
+    w = wrong ? 50 : 51;
+    dir_fill_window(w, 2, dir_line(line_of(w) % IcSets, 2));
+    dir_flush();
+    redirects = dir_redirects;
+    hits = dir_hits;
+    blk = dir_block(w, 0, 2);
+    blk.taken = 1'b1;
+    blk.taken_kind = BrCall;
+    blk.taken_rvc = !wrong;
+    blk.target = win_base(w + 7);
+    dir_fetch(blk);
+    dir_step(12);
+    if (dir_hits == hits) begin
+      fail($sformatf("%s: the block did not hit", name));
+    end
+    if (!wrong) begin
+      if (dir_redirects != redirects) begin
+        fail($sformatf("%s: stream redirect for a block of the right length", name));
+      end
+    end else if (dir_redirects != redirects + 1) begin
+      fail($sformatf("%s: %0d stream redirects, expected 1", name, dir_redirects - redirects));
+    end else begin
+      seen = dir_last_redirect;
+      if (seen.kind != PdWrongEnd || seen.ftq_idx != blk.ftq_idx || seen.slot != SlotW'(2) ||
+          !seen.rvc || seen.br_kind != BrCall || !seen.taken || seen.target != blk.target) begin
+        fail($sformatf(
+             "%s: redirect kind %s ftq %0d slot %0d rvc %b br_kind %s taken %b target %h",
+             name,
+             seen.kind.name(),
+             seen.ftq_idx,
+             seen.slot,
+             seen.rvc,
+             seen.br_kind.name(),
+             seen.taken,
+             seen.target
+             ));
+      end
+    end
+    dir_flush();
+  endtask
+
   // Nothing leaves the data stage after a flush when nothing was fetched
   task automatic dir_quiet_after_flush();
     int w;
@@ -1606,6 +1659,8 @@ module tb_uop_cache;
     dir_branch_at_end();
     dir_not_taken_length(1'b0);
     dir_not_taken_length(1'b1);
+    dir_taken_length(1'b0);
+    dir_taken_length(1'b1);
     dir_quiet_after_flush();
     dir_fused_head(1'b0);
     dir_fused_head(1'b1);
@@ -1765,8 +1820,10 @@ module tb_uop_cache;
       r.ic_off = 0;
       r.redirect_seen = 1'b0;
       e = inst_at(w, int'(prev_fetch_blk.end_slot));
-      r.wrong_end = prev_fetch_blk.taken && (e < 0);
-      r.bad_end = prev_fetch_blk.taken && ((e < 0) || (inst_unit[w][e] != UnitBranch));
+      r.wrong_end = prev_fetch_blk.taken && ((e < 0) || ((inst_unit[w][e] == UnitBranch)
+          && (inst_len[w][e] != (prev_fetch_blk.taken_rvc ? 1 : 2))));
+      r.bad_end = prev_fetch_blk.taken && ((e < 0) || (inst_unit[w][e] != UnitBranch) ||
+                                           r.wrong_end);
       r.pair = pair_mode && (cycle >= PairWarm);
       blocks.push_back(r);
       pending_valid = 1'b0;
