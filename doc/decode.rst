@@ -125,6 +125,10 @@ PdWrongEnd     not predicted taken, ending at a        ``slot = end_slot``, ``rv
                ``taken_kind`` not BrNone), and         ``taken_kind``, ``target`` the end of that
                ``taken_rvc`` does not match the        instruction
                instruction at ``end_slot``
+PdWrongEnd     predicted taken, the instruction at     ``slot = end_slot``, ``rvc`` of that
+               ``end_slot`` is a control transfer,     instruction, ``taken = 1``, the block's
+               ``taken_rvc`` does not match it, and    ``taken_kind`` and ``target``
+               it is not the 32-bit case above
 ============== ======================================= ===========================================
 
 A return is ``jalr`` with ``rs1`` x1 or x5 and ``rd`` neither x1 nor x5, or
@@ -135,10 +139,21 @@ after ``end_slot``), the slot is ``end_slot`` with ``rvc = 1``, so the block
 is cut at that halfword. The return stack supplies the target of a return,
 so its ``target`` field is 0.
 
-The instructions of the offending window up to the redirect slot are handed
-over with the redirect when they fit one decode group and decode can take them
-(``pd_keep_o`` is then set with ``pd_redirect_o``). The instruction at the slot
-carries the corrected prediction and ends its block. For a missed return the
+A predicted-taken end of the wrong length keeps its prediction, so the FTQ
+restarts at the same target, the return stack repair pushes the return
+address after the real instruction for a call, and the rewritten entry trains
+the BTB with the right length. The rule covers every halfword of the window
+and both lengths. A 32-bit instruction at halfword 15 predicted as 16-bit is
+cut as not taken instead, as the table gives, because it needs the next window.
+
+The instructions of the offending window up to the redirect slot are offered
+to decode with the redirect when they fit one decode group. They are kept
+(``pd_keep_o`` set with ``pd_redirect_o``) only when decode takes them in the
+redirect cycle. A head that decode does not take then is still offered,
+unchanged, until decode takes it or the flush comes. The redirect then goes
+out without ``pd_keep_o``, so the full flush discards the head in decode and
+the FTQ fetches the block again. The instruction at the slot carries the
+corrected prediction and ends its block. For a missed return the
 instructions before the return are handed over and ``pd_keep_o`` is set, but
 the return is not, because its target comes from the return stack. The FTQ
 fetches the block again from the return. Otherwise no instruction of the offending window is handed over.
@@ -228,13 +243,11 @@ Port              Dir Use
                       align stage is free or finishes in this cycle
 ``inst_*``        out instruction group, valid prefix, one block, held
                       while ``inst_ready_i`` is low, driven from the
-                      align stage registers (``inst_valid_o`` depends on
-                      the registered ``inst_ready_i`` only in a redirect
-                      cycle, where a kept head is offered only if decode
-                      takes it)
+                      align stage registers, ``inst_valid_o`` independent
+                      of ``inst_ready_i``
 ``pd_redirect_o`` out one-cycle pulse, registered
-``pd_keep_o``     out with ``pd_redirect_o``, the head up to the redirect
-                      slot went to decode
+``pd_keep_o``     out with ``pd_redirect_o``, decode took the head up to
+                      the redirect slot in the redirect cycle
 ``slot_wb_o``     out one-cycle pulse per checked block, registered
 ================= === =====================================================
 
@@ -269,9 +282,12 @@ instructions (segment loads and stores, fences, ``mret``, ``sret``), padded
 to the window start with ``c.nop``, so a whole pre-decode group is
 placeholders. A model of the FTQ and the
 instruction cache presents the blocks, extra windows, random faults, and on
-purpose wrong predictions of all redirect kinds. Flushes come at random,
-after each redirect and after each fetch fault, restarting from the delivery
-point as the FTQ does.
+purpose wrong predictions of all redirect kinds. A last program puts ``c.j``,
+``c.jalr``, ``jal x0``, ``jal x1`` and ``jalr x1`` at every halfword of a
+window, each predicted with the other length until its redirect is seen, and
+the run fails unless all 64 cases of halfword, length and call raise their
+redirect. Flushes come at random, after each redirect and after each fetch
+fault, restarting from the delivery point as the FTQ does.
 
 The queue side applies random backpressure on the decode port and models the
 sequencer's start port as the sequencer behaves:
@@ -300,11 +316,16 @@ reset in mid-traffic) was never reached.
 ============================== ========================================
 Run                            Result
 ============================== ========================================
-``make unit-decode``           PASS, 6 programs, 10,331 cycles,
-                               163 flushes, 86 groups of 6 placeholders
-seeds 9, 11 and 22             PASS, 8,847, 8,604 and 8,906 cycles
+``make unit-decode``           PASS, 7 programs, 10,117 cycles,
+                               332 flushes, 74 groups of 6 placeholders,
+                               64 of 64 slot program cases, 25 heads
+                               offered past their redirect cycle
+seeds 9, 11 and 22             PASS, 9,334, 9,786 and 9,462 cycles
                                (``unit_decode_seed*`` in ``make test``)
-seeds 2 to 8 and 10            PASS, 8,355 to 9,356 cycles each
+seeds 2 to 8 and 10            PASS, 9,535 to 10,266 cycles each
+the same testbench with the    FAIL, first error 3,145 ns in, a block
+taken-end length check         delivered past its missing redirect
+removed from pre-decode
 the same testbench with        FAIL, watchdog: no instruction delivered
 decode 1 holding a group       for 2,000 cycles, at the first window of
 until all of its starts are    placeholders

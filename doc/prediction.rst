@@ -218,9 +218,21 @@ A conditional branch takes its length from pre-decode (``cond_rvc``) when
 pre-decode checked the block, and otherwise keeps the length already stored,
 so every branch is learned with its own length. A stored length can still be
 wrong for a window that aliases another or whose code changed. Pre-decode and
-the micro-op cache therefore compare the length of a not-taken end with the
-instruction there and redirect to its real fall-through. The redirect keeps
-the branch kind, so the rewritten entry trains the right length.
+the micro-op cache therefore compare the length of every block end with the
+instruction there:
+
+* a not-taken end of the wrong length is redirected to its real fall-through,
+  with ``taken`` clear,
+* a predicted-taken end of the wrong length is redirected with its own
+  prediction (``taken``, kind and target) and the real length.
+
+Both redirects keep the branch kind, so the rewritten entry trains the right
+length. For a taken call the return stack repair pushes the address after the
+real instruction, so a call never leaves a wrong return address on the stack.
+The check covers every halfword of the window. A 32-bit instruction at
+halfword 15 predicted as 16-bit is the exception, because it needs the next
+window. It is cut as not taken at its own slot and checked again as a
+straddler.
 
 Direction predictor
 -------------------

@@ -96,6 +96,7 @@ module cfe_predecode
   logic [FtqIdxW-1:0] carry_idx_q;  // FTQ entry of the carrying block
 
   logic drop_q;
+  logic hold_q;  // kept head of a redirect still offered to decode
   cfe_pd_redirect_t redirect_q;
   logic redirect_keep_q;  // the instructions up to the redirect slot went to decode
   cfe_slot_wb_t slot_wb_q;
@@ -265,6 +266,7 @@ module cfe_predecode
     logic len_mismatch;
     logic fall_by_len;
     logic len_fall;
+    logic len_taken;
     win_redirect = '0;
     win_redirect_valid = 1'b0;
     jumps = s1_starts_q & s1_jump_q & ~((s1_taken_q ? slot_mask_t'(1) : '0) << s1_end_q);
@@ -273,6 +275,8 @@ module cfe_predecode
     len_mismatch = s1_taken_q && (s1_end_q == LastSlot) && s1_strad_q && s1_taken_rvc_q;
     fall_by_len = !s1_taken_q && !((s1_end_q == LastSlot) && (s1_taken_kind_q == BrNone));
     len_fall = fall_by_len && s1_starts_q[s1_end_q] && (s1_len32_q[s1_end_q] == s1_taken_rvc_q);
+    len_taken = s1_taken_q && s1_starts_q[s1_end_q] && s1_cti_q[s1_end_q] && !len_mismatch
+        && (s1_len32_q[s1_end_q] == s1_taken_rvc_q);
     sel = s1_end_q;
     win_redirect.kind = PdNoBranch;
     for (int k = WinSlots - 1; k >= 0; k--) begin
@@ -285,11 +289,11 @@ module cfe_predecode
       if ((s1_end_q != '0) && s1_starts_q[s1_end_q-1'b1] && s1_len32_q[s1_end_q-1'b1]) begin
         sel = s1_end_q - 1'b1;
       end
-    end else if (len_mismatch || len_fall) begin
+    end else if (len_mismatch || len_fall || len_taken) begin
       win_redirect.kind = PdWrongEnd;
     end
     win_redirect_valid = s1_check_q && ((|jumps) || wrong_end || no_branch || len_mismatch ||
-                                        len_fall);
+                                        len_fall || len_taken);
 
     bits = {s1_data_q[(32'(sel)+1)*HalfW%AxiDataW+:HalfW], s1_data_q[32'(sel)*HalfW+:HalfW]};
     if (sel == LastSlot) bits[31:16] = '0;
@@ -309,6 +313,12 @@ module cfe_predecode
         win_redirect.br_kind = BrRet;
         win_redirect.target  = '0;
       end
+    end else if (len_taken) begin
+      // A taken end of the wrong length keeps its prediction, so that the return
+      // stack repair pushes the right return address and the BTB learns the length.
+      win_redirect.taken   = 1'b1;
+      win_redirect.br_kind = s1_taken_kind_q;
+      win_redirect.target  = s1_target_q;
     end else begin
       // A not-taken end of the wrong length keeps its branch kind, so that the
       // rewritten entry trains the BTB with the right length.
@@ -326,16 +336,25 @@ module cfe_predecode
   // that follows then spares decode. A return's target is not known here, so a
   // return stays behind and is fetched again. A straddler needs the next window and
   // redirects the whole block.
+  logic keep_fits;
   logic keep;
   logic keep_ret;
+  logic head_wait;
   slot_mask_t keep_mask;
 
-  assign keep_ret = (win_redirect.kind == PdMissedJump) && (win_redirect.br_kind == BrRet);
-  assign keep = win_redirect_valid && !sg_valid_q && inst_ready_i
+  assign keep_ret = win_redirect.taken && (win_redirect.br_kind == BrRet);
+  assign keep_fits = win_redirect_valid && !sg_valid_q
       && s1_starts_q[win_redirect.slot] && (rank[win_redirect.slot] < CountW'(DecodeW))
       && !(keep_ret && (rank[win_redirect.slot] == '0))
       && !((win_redirect.slot == LastSlot) && s1_len32_q[LastSlot]);
   assign keep_mask = ~((slot_mask_t'('1) << win_redirect.slot) << 1);
+
+  // The head is offered whatever decode's ready is, and counts as kept only if
+  // decode takes it in the redirect cycle. A head not taken then is still offered
+  // until decode takes it or the flush comes, and the full flush that follows the
+  // redirect without keep discards it in decode.
+  assign keep = redirect_now && keep_fits && inst_ready_i;
+  assign head_wait = redirect_now && keep_fits && !inst_ready_i;
 
   // Slot write-back of the window's branches within mask
   function automatic cfe_slot_wb_t slot_wb_of(slot_mask_t mask);
@@ -350,7 +369,7 @@ module cfe_predecode
 
   // The group goes to decode 1 straight from the align stage. Decode takes it into
   // its skid register when it cannot start on it, so the ready comes from a register.
-  assign can_emit = s1_valid_q && !drop_q && (!redirect_now || keep);
+  assign can_emit = s1_valid_q && (hold_q || (!drop_q && (!redirect_now || keep_fits)));
   assign offer = can_emit && (sg_valid_q || (|remaining));
   assign emit = offer && inst_ready_i;
   always_comb begin
@@ -360,8 +379,14 @@ module cfe_predecode
   end
 
   assign last_emit = sg_valid_q ? (remaining == '0) : ((remaining & ~pick) == '0);
-  assign s1_done   = s1_valid_q && (redirect_now || drop_q
-                                  || (can_emit && last_emit && (inst_ready_i || !offer)));
+  always_comb begin
+    if (hold_q) begin
+      s1_done = s1_valid_q && inst_ready_i;
+    end else begin
+      s1_done = s1_valid_q && ((redirect_now && !head_wait) || drop_q
+                               || (can_emit && last_emit && (inst_ready_i || !offer)));
+    end
+  end
 
   // Group of the straddler or of up to six instructions of the window
   always_comb begin
@@ -399,17 +424,16 @@ module cfe_predecode
         end
       end
       // Kept part of a redirecting window
-      if (redirect_now) begin
+      if (redirect_now || hold_q) begin
         for (int lane = 0; lane < DecodeW; lane++) begin
           if ((group.inst[lane].slot > win_redirect.slot)
               || (keep_ret && (group.inst[lane].slot == win_redirect.slot))) begin
             group.valid[lane] = 1'b0;
           end
           if (group.inst[lane].slot == win_redirect.slot) begin
-            group.inst[lane].pred_taken = (win_redirect.kind == PdMissedJump);
-            group.inst[lane].pred_target = (win_redirect.kind == PdMissedJump)
-                ? win_redirect.target : '0;
-            group.inst[lane].block_last = 1'b1;
+            group.inst[lane].pred_taken  = win_redirect.taken;
+            group.inst[lane].pred_target = win_redirect.taken ? win_redirect.target : '0;
+            group.inst[lane].block_last  = 1'b1;
           end
         end
       end
@@ -429,6 +453,7 @@ module cfe_predecode
       ph_valid_q <= 1'b0;
       carry_valid_q <= 1'b0;
       drop_q <= 1'b0;
+      hold_q <= 1'b0;
       redirect_q <= '0;
       redirect_keep_q <= 1'b0;
       slot_wb_q <= '0;
@@ -440,6 +465,7 @@ module cfe_predecode
       ph_valid_q <= 1'b0;
       carry_valid_q <= 1'b0;
       drop_q <= 1'b0;
+      hold_q <= 1'b0;
       redirect_q <= '0;
       redirect_keep_q <= 1'b0;
       slot_wb_q <= '0;
@@ -454,6 +480,7 @@ module cfe_predecode
         redirect_q.valid <= 1'b1;
         redirect_keep_q <= keep;
         drop_q <= 1'b1;
+        hold_q <= head_wait;
         ph_valid_q <= 1'b0;
         carry_valid_q <= 1'b0;
         // A kept head is not fetched again, so its slots are written back now
@@ -481,6 +508,7 @@ module cfe_predecode
       end
       if (s1_done) begin
         s1_valid_q <= 1'b0;
+        hold_q <= 1'b0;
       end
 
       if (load) begin
@@ -495,7 +523,7 @@ module cfe_predecode
           carry_valid_q <= 1'b1;
         end
       end
-      if (drop_q) begin
+      if (drop_q && !hold_q) begin
         s1_valid_q <= 1'b0;
       end
     end
@@ -624,7 +652,9 @@ module cfe_predecode
   a_redirect_pulse :
   assert property (pd_redirect_o.valid |=> !pd_redirect_o.valid);
   a_quiet_while_dropping :
-  assert property (drop_q |-> !emit);
+  assert property (drop_q && !hold_q |-> !emit);
+  a_hold_after_redirect :
+  assert property (hold_q |-> drop_q && s1_valid_q && inst_valid_o);
   a_sent_subset :
   assert property (s1_valid_q |-> (s1_sent_q & ~s1_starts_q) == '0);
 `endif

@@ -1056,6 +1056,11 @@ module tb_decode;
     return w[6:0] == 7'h6f;
   endfunction
 
+  function automatic bit is_call(logic [31:0] w, bit rvc);
+    if (rvc) return (w[1:0] == 2'b10) && (w[15:12] == 4'b1001) && (w[6:2] == 0) && (w[11:7] != 0);
+    return ((w[6:0] == 7'h6f) || (w[6:0] == 7'h67)) && (w[11:7] == 1 || w[11:7] == 5);
+  endfunction
+
   // Control-transfer classes as pre-decode sees them
   function automatic bit is_cond(logic [31:0] w, bit rvc);
     if (rvc) return (w[1:0] == 2'b01) && (w[15:14] == 2'b11);
@@ -1350,6 +1355,54 @@ module tb_decode;
     end
   endfunction
 
+  // Jumps and calls of both lengths at every halfword of a window. Each sits in
+  // its own window, reached by the jump before it, behind 16- and 32-bit fillers.
+  localparam int unsigned EndForms = 5;  // c.j, c.jalr, jal x0, jal x1, jalr x1
+
+  function automatic void build_slot_program();
+    logic [VaW-1:0] pc;
+    logic [VaW-1:0] next;
+    logic [31:0] off;
+    logic [11:0] o;
+    logic [15:0] cj;
+    logic [4:0] rs1;
+    prog.delete();
+    mem.delete();
+    pc = 48'h8000_0000;
+    for (int s = 0; s < WinSlots; s++) begin
+      for (int form = 0; form < EndForms; form++) begin
+        int at;
+        at = 0;
+        while (at < s) begin
+          if (s - at >= 2 && $urandom_range(1)) begin
+            place(pc, enc_i(12'($urandom), 5'($urandom), 3'd0, 5'($urandom_range(1, 31)), 7'h13), 0,
+                  0, '0);
+            pc += 4;
+            at += 2;
+          end else begin
+            place(pc, 32'h0000_0001, 1, 0, '0);
+            pc += 2;
+            at += 1;
+          end
+        end
+        // Skip a window, so a straddler never runs into the next segment
+        next = {pc[VaW-1:5] + 43'($urandom_range(2, 5)), 5'b0};
+        off  = 32'(next - pc);
+        o    = off[11:0];
+        cj   = {3'b101, o[11], o[4], o[9:8], o[10], o[6], o[7], o[3:1], o[5], 2'b01};
+        rs1  = 5'($urandom_range(6, 31));
+        case (form)
+          0: place(pc, {16'b0, cj}, 1, 1, next);
+          1: place(pc, {16'b0, 4'b1001, rs1, 5'b0, 2'b10}, 1, 1, next);
+          2: place(pc, enc_j(off[20:0], 5'd0), 0, 1, next);
+          3: place(pc, enc_j(off[20:0], 5'd1), 0, 1, next);
+          default: place(pc, enc_i(12'd0, rs1, 3'd0, 5'd1, 7'h67), 0, 1, next);
+        endcase
+        pc = next;
+      end
+    end
+  endfunction
+
   // FETCH TARGET QUEUE AND INSTRUCTION CACHE MODEL
   typedef struct {
     bit used;
@@ -1357,7 +1410,9 @@ module tb_decode;
     int first;
     int last;
     bit taken;
-    int inject;  // 0 none, 1 missed jump, 2 no branch, 3 wrong end, 4 length, 5 branch length
+    int inject;  // 0 none, 1 missed jump, 2 no branch, 3 wrong end, 4 length, 5 branch length,
+                 // 6 taken length
+    int len_bin;  // slot, length and call of the end, for the slot program
     cfe_pd_redirect_t exp_redirect;
     bit redirected;
     bit fault;
@@ -1388,6 +1443,9 @@ module tb_decode;
   logic              [VaW-1:0] exp_ptgt     [int];
   int                          inject_pct;
   int                          fault_pct;
+  bit                          slot_prog;
+  bit                          len_done     [int];
+  int                          len_bins     [int];
 
   function automatic cfe_fetch_window_t make_window(logic [VaW-1:0] base_pc, cfe_fetch_block_t b,
                                                     bit extra, int ftq, bit allow_fault);
@@ -1479,8 +1537,14 @@ module tb_decode;
     end
 
     // Wrong prediction on purpose
+    // Every end of the slot program is predicted with the other length until its
+    // redirect has been seen.
     choice = 0;
-    if (b.taken && b.end_slot == 4'hF && !b.taken_rvc && $urandom_range(3) == 0) begin
+    if (slot_prog) begin
+      if (b.taken && !len_done.exists(last)) begin
+        choice = (b.end_slot == 4'hF && !b.taken_rvc) ? 4 : 6;
+      end
+    end else if (b.taken && b.end_slot == 4'hF && !b.taken_rvc && $urandom_range(3) == 0) begin
       choice = $urandom_range(1) ? 1 : 4;
     end else if ($urandom_range(99) < inject_pct) begin
       choice = $urandom_range(1, 4);
@@ -1497,7 +1561,7 @@ module tb_decode;
       end
     end
     // Block cut at a conditional branch, not taken, with the wrong length
-    if (choice == 0 && $urandom_range(99) < inject_pct) begin
+    if (choice == 0 && !slot_prog && $urandom_range(99) < inject_pct) begin
       for (int k = first; k <= last; k++) begin
         if (is_cond(prog[k].bits, prog[k].rvc) && !prog[k].seg_end) cands.push_back(k);
       end
@@ -1507,7 +1571,16 @@ module tb_decode;
         if (prog[cands[$]].pc[4:1] == 4'hF && $urandom_range(1)) pick = cands[$];
       end
     end
+    // Taken end predicted with the other length
+    if (choice == 0 && !slot_prog && b.taken && !(b.end_slot == 4'hF && !b.taken_rvc)
+        && $urandom_range(
+            99
+        ) < inject_pct) begin
+      choice = 6;
+    end
     blk[ftq].inject = choice;
+    blk[ftq].len_bin = int'(prog[last].pc[4:1]) * 4 + (prog[last].rvc ? 2 : 0) +
+        (is_call(prog[last].bits, prog[last].rvc) ? 1 : 0);
     blk[ftq].exp_redirect = '0;
     blk[ftq].exp_redirect.valid = 1'b1;
     blk[ftq].exp_redirect.ftq_idx = 6'(ftq);
@@ -1561,6 +1634,22 @@ module tb_decode;
         last = pick;
         wrong_mode = 1;
         wrong_pc = prog[pick].pc + (prog[pick].rvc ? 4 : 2);
+      end
+      6: begin
+        hit("inject_taken_length");
+        if (b.end_slot == 4'hF) hit("inject_taken_length_last");
+        if (is_call(prog[last].bits, prog[last].rvc))
+          hit(prog[last].rvc ? "inject_taken_length_call_rvc" : "inject_taken_length_call_32");
+        b.taken_kind = is_call(prog[last].bits, prog[last].rvc) ? BrCall : BrJump;
+        b.taken_rvc = !prog[last].rvc;
+        blk[ftq].exp_redirect.kind = PdWrongEnd;
+        blk[ftq].exp_redirect.slot = b.end_slot;
+        blk[ftq].exp_redirect.rvc = prog[last].rvc;
+        blk[ftq].exp_redirect.br_kind = b.taken_kind;
+        blk[ftq].exp_redirect.taken = 1;
+        blk[ftq].exp_redirect.target = b.target;
+        wrong_mode = 1;
+        wrong_pc = b.target;
       end
       4: begin
         hit("inject_length");
@@ -1845,7 +1934,7 @@ module tb_decode;
       // block then ends with the redirect's prediction
       if (blk[exp_ftq[pd_ptr]].inject != 0 && in.slot == blk[exp_ftq[pd_ptr]].exp_redirect.slot) begin
         hit("redirect_keep");
-        exp_taken = (blk[exp_ftq[pd_ptr]].exp_redirect.kind == PdMissedJump);
+        exp_taken = blk[exp_ftq[pd_ptr]].exp_redirect.taken;
         exp_target = blk[exp_ftq[pd_ptr]].exp_redirect.target;
         exp_end = 1;
       end
@@ -2037,8 +2126,15 @@ module tb_decode;
     repeat (3) @(posedge clk);
     rst_n = 1;
 
-    for (int p = 0; p < Programs; p++) begin
-      build_program();
+    // The slot program runs last, after the random ones
+    for (int p = 0; p <= Programs; p++) begin
+      slot_prog = (p == Programs);
+      if (slot_prog) begin
+        fault_pct = 0;
+        build_slot_program();
+      end else begin
+        build_program();
+      end
       deliver_idx = 0;
       ftq_ctr = 0;
       enc_match = '0;
@@ -2140,12 +2236,20 @@ module tb_decode;
                    "pre-decode redirect\n   seen %p\n   exp  %p", pd_redirect, blk[f].exp_redirect
                    ));
             end
+            if (slot_prog && pd_redirect == blk[f].exp_redirect) begin
+              len_bins[blk[f].len_bin] = 1;
+              len_done[blk[f].last] = 1;
+            end
             blk[f].redirected = 1;
             if (!flush_req) begin
               flush_req   = 1;
               flush_delay = $urandom_range(2);
             end
           end
+          // A head not taken in the redirect cycle is still offered, and not kept
+          if (pd_redirect.valid && pd_valid && !pd_keep) hit("held_head");
+          if (pd_redirect.valid && pd_valid && pd_keep)
+            fail("a kept head is offered again after its redirect");
           // A kept head writes back its slots up to the redirect slot
           if (pd_redirect.valid && pd_keep && !(slot_wb.valid && slot_wb.ftq_idx == pd_redirect.ftq_idx))
             fail($sformatf("kept head of block %0d without slot write-back", pd_redirect.ftq_idx));
@@ -2232,6 +2336,11 @@ module tb_decode;
           "inject_length",
           "inject_branch_length",
           "inject_branch_length_last",
+          "inject_taken_length",
+          "inject_taken_length_last",
+          "inject_taken_length_call_rvc",
+          "inject_taken_length_call_32",
+          "held_head",
           "redirect",
           "slot_wb",
           "slot_wb_kept",
@@ -2249,6 +2358,13 @@ module tb_decode;
       foreach (need[k])
       if (!cov.exists(need[k])) fail($sformatf("case never reached: %s", need[k]));
     end
+    $display("slot program: %0d end slot, length and call cases redirected", len_bins.size());
+    if (len_bins.size() != WinSlots * 4)
+      fail($sformatf(
+           "slot program: %0d of %0d end slot, length and call cases redirected",
+           len_bins.size(),
+           WinSlots * 4
+           ));
     if (errors == 0) begin
       $display("PASS tb_decode: %0d programs, %0d cycles, %0d flushes", delivered_prog, cycles,
                flushes);
