@@ -223,6 +223,71 @@ A group shown in a cycle with ``redirect_i.valid`` is not taken, whatever
      - 8
      - Patch generation under which the micro-op was translated.
 
+Handshakes
+----------
+
+Every valid and ready pair of the block, at its ports and between its units,
+follows two rules:
+
+* a valid, once raised, holds with its data until it is taken (valid and
+  ready high in one cycle) or flushed,
+* a valid never depends on the ready of the same interface within the cycle.
+
+A ready may depend on its valid. A flush may drop a valid in the flush cycle
+itself. The top level checks the first rule with one assertion per internal
+pair, with the flush below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair
+     - From
+     - To
+     - Flush
+   * - ``fetch_*``
+     - FTQ
+     - micro-op cache
+     - FTQ flush, or a P2 override in the cycle of the offer
+   * - ``ic_req_*``
+     - micro-op cache
+     - instruction cache
+     - FTQ flush or back-end redirect
+   * - ``win_*``
+     - instruction cache
+     - pre-decode
+     - FTQ flush or back-end redirect
+   * - ``pd_*``
+     - pre-decode
+     - decode
+     - FTQ flush
+   * - ``dec_*``
+     - decode
+     - micro-op queue
+     - FTQ flush that does not keep a pre-decode head
+   * - ``dec_start_*``
+     - decode
+     - sequencer
+     - as ``dec_*``
+   * - ``uc_*``
+     - micro-op cache
+     - micro-op queue
+     - FTQ flush or back-end redirect
+   * - ``uc_start_*``
+     - micro-op cache
+     - sequencer
+     - FTQ flush or back-end redirect
+   * - ``seq_*``
+     - sequencer
+     - micro-op queue
+     - as ``dec_*``, or back-end redirect
+
+Two exceptions are part of the design. A P2 override of a block that fetch has
+not taken rewrites the FTQ entry in place with no flush, so the offer changes
+to the new prediction. A window waiting at the instruction cache output takes
+``installed`` and ``epoch`` at its hand-over, so ``epoch`` follows every
+back-invalidation and ``installed`` may fall while the rest of the window is
+held.
+
 Redirects
 ---------
 

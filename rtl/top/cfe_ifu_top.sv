@@ -559,4 +559,81 @@ module cfe_ifu_top
   assign events_o.insts_out = insts_out;
   assign events_o.uq        = queue_events;
 
+  // ASSERTIONS
+  // Every internal valid, once raised, holds with its data until it is taken or
+  // flushed. A flush may drop the valid in its own cycle, so the flush of each
+  // pair is allowed in both cycles.
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Flush of each pair
+  logic fetch_side_flush;  // FTQ flush or back-end redirect
+  logic build_flush;  // flush that reaches decode and the sequencer
+  logic seq_flush;
+
+  assign fetch_side_flush = fetch_flush.valid || redirect_i.valid;
+  assign build_flush = back_flush.valid;
+  assign seq_flush = back_flush.valid || redirect_i.valid;
+
+  // A P2 override rewrites a block that fetch has not taken in place, with no
+  // flush, so it counts as the flush of the block offered in its cycle.
+  a_fetch_hold :
+  assert property (fetch_valid && !fetch_ready && !fetch_flush.valid && !pred_override
+                   |=> (fetch_valid && $stable(
+      fetch_blk
+  )) || fetch_flush.valid);
+  a_ic_req_hold :
+  assert property (ic_req_valid && !ic_req_ready && !fetch_side_flush |=> (ic_req_valid && $stable(
+      ic_req_blk
+  ) && $stable(
+      ic_req_extra
+  )) || fetch_side_flush);
+
+  // A waiting window takes installed and epoch at its hand-over, so installed can
+  // fall and epoch follows every back-invalidation.
+  cfe_fetch_window_t win_fixed;
+
+  always_comb begin
+    win_fixed           = win;
+    win_fixed.installed = 1'b0;
+    win_fixed.epoch     = '0;
+  end
+
+  a_win_hold :
+  assert property (win_valid && !win_ready && !fetch_side_flush |=> (win_valid && $stable(
+      win_fixed
+  )) || fetch_side_flush);
+  a_win_installed :
+  assert property (win_valid && !win_ready && !fetch_side_flush && !win.installed
+                   |=> !win.installed || fetch_side_flush);
+  a_pd_hold :
+  assert property (pd_valid && !pd_ready && !fetch_flush.valid |=> (pd_valid && $stable(
+      pd_group
+  )) || fetch_flush.valid);
+  a_dec_hold :
+  assert property (dec_valid && !dec_ready && !build_flush |=> (dec_valid && $stable(
+      dec_group
+  )) || build_flush);
+  a_uc_hold :
+  assert property (uc_valid && !uc_ready && !fetch_side_flush |=> (uc_valid && $stable(
+      uc_group
+  )) || fetch_side_flush);
+  a_dec_start_hold :
+  assert property (dec_start_valid && !dec_start_ready && !build_flush
+                   |=> (dec_start_valid && $stable(
+      dec_start
+  )) || build_flush);
+  a_uc_start_hold :
+  assert property (uc_start_valid && !uc_start_ready && !fetch_side_flush
+                   |=> (uc_start_valid && $stable(
+      uc_start
+  )) || fetch_side_flush);
+  a_seq_hold :
+  assert property (seq_valid && !seq_ready && !seq_flush |=> (seq_valid && $stable(
+      seq_group
+  )) || seq_flush);
+`endif
+
 endmodule
