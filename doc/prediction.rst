@@ -229,10 +229,11 @@ instruction there:
 Both redirects keep the branch kind, so the rewritten entry trains the right
 length. For a taken call the return stack repair pushes the address after the
 real instruction, so a call never leaves a wrong return address on the stack.
-The check covers every halfword of the window. A 32-bit instruction at
-halfword 15 predicted as 16-bit is the exception, because it needs the next
-window. It is cut as not taken at its own slot and checked again as a
-straddler.
+The check covers every halfword of the window. In pre-decode a 32-bit
+instruction at halfword 15 predicted as 16-bit is the exception, because it
+needs the next window. It is cut as not taken at its own slot and checked
+again as a straddler. The micro-op cache holds the whole straddler and
+redirects it like any other taken end.
 
 Direction predictor
 -------------------
