@@ -283,10 +283,10 @@ to the window start with ``c.nop``, so a whole pre-decode group is
 placeholders. A model of the FTQ and the
 instruction cache presents the blocks, extra windows, random faults, and on
 purpose wrong predictions of all redirect kinds. A last program puts ``c.j``,
-``c.jalr``, ``jal x0``, ``jal x1`` and ``jalr x1`` at every halfword of a
-window, each predicted with the other length until its redirect is seen, and
-the run fails unless all 64 cases of halfword, length and call raise their
-redirect. Flushes come at random, after each redirect and after each fetch
+``c.jalr``, ``c.jr ra``, ``jal x0``, ``jal x1``, ``jalr x1`` and ``ret`` at
+every halfword of a window, each predicted taken with the other length until
+its redirect is seen, and the run fails unless all 96 cases of halfword,
+length and kind (jump, call, return) raise their redirect. Flushes come at random, after each redirect and after each fetch
 fault, restarting from the delivery point as the FTQ does.
 
 The queue side applies random backpressure on the decode port and models the
@@ -316,13 +316,13 @@ reset in mid-traffic) was never reached.
 ============================== ========================================
 Run                            Result
 ============================== ========================================
-``make unit-decode``           PASS, 7 programs, 10,117 cycles,
-                               332 flushes, 74 groups of 6 placeholders,
-                               64 of 64 slot program cases, 25 heads
+``make unit-decode``           PASS, 7 programs, 10,334 cycles,
+                               363 flushes, 74 groups of 6 placeholders,
+                               96 of 96 slot program cases, 25 heads
                                offered past their redirect cycle
-seeds 9, 11 and 22             PASS, 9,334, 9,786 and 9,462 cycles
+seeds 9, 11 and 22             PASS, 9,535, 9,993 and 9,686 cycles
                                (``unit_decode_seed*`` in ``make test``)
-seeds 2 to 8 and 10            PASS, 9,535 to 10,266 cycles each
+seeds 2 to 8 and 10            PASS, 9,792 to 10,498 cycles each
 the same testbench with the    FAIL, first error 3,145 ns in, a block
 taken-end length check         delivered past its missing redirect
 removed from pre-decode

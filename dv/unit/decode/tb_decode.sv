@@ -1355,9 +1355,11 @@ module tb_decode;
     end
   endfunction
 
-  // Jumps and calls of both lengths at every halfword of a window. Each sits in
-  // its own window, reached by the jump before it, behind 16- and 32-bit fillers.
-  localparam int unsigned EndForms = 5;  // c.j, c.jalr, jal x0, jal x1, jalr x1
+  // Jumps, calls and returns of both lengths at every halfword of a window. Each
+  // sits in its own window, reached by the jump before it, behind 16- and 32-bit
+  // fillers.
+  localparam int unsigned EndForms = 7;  // c.j, c.jalr, jal x0, jal x1, jalr x1, c.jr ra, ret
+  localparam int unsigned EndCases = WinSlots * 6;  // halfword, length, jump, call or return
 
   function automatic void build_slot_program();
     logic [VaW-1:0] pc;
@@ -1396,7 +1398,9 @@ module tb_decode;
           1: place(pc, {16'b0, 4'b1001, rs1, 5'b0, 2'b10}, 1, 1, next);
           2: place(pc, enc_j(off[20:0], 5'd0), 0, 1, next);
           3: place(pc, enc_j(off[20:0], 5'd1), 0, 1, next);
-          default: place(pc, enc_i(12'd0, rs1, 3'd0, 5'd1, 7'h67), 0, 1, next);
+          4: place(pc, enc_i(12'd0, rs1, 3'd0, 5'd1, 7'h67), 0, 1, next);
+          5: place(pc, 32'h0000_8082, 1, 1, next);
+          default: place(pc, 32'h0000_8067, 0, 1, next);
         endcase
         pc = next;
       end
@@ -1412,7 +1416,7 @@ module tb_decode;
     bit taken;
     int inject;  // 0 none, 1 missed jump, 2 no branch, 3 wrong end, 4 length, 5 branch length,
                  // 6 taken length
-    int len_bin;  // slot, length and call of the end, for the slot program
+    int len_bin;  // slot, length and kind of the end, for the slot program
     cfe_pd_redirect_t exp_redirect;
     bit redirected;
     bit fault;
@@ -1579,8 +1583,9 @@ module tb_decode;
       choice = 6;
     end
     blk[ftq].inject = choice;
-    blk[ftq].len_bin = int'(prog[last].pc[4:1]) * 4 + (prog[last].rvc ? 2 : 0) +
-        (is_call(prog[last].bits, prog[last].rvc) ? 1 : 0);
+    blk[ftq].len_bin = int'(prog[last].pc[4:1]) * 6 + (prog[last].rvc ? 3 : 0) +
+        (is_call(prog[last].bits, prog[last].rvc) ? 1 :
+         is_return(prog[last].bits, prog[last].rvc) ? 2 : 0);
     blk[ftq].exp_redirect = '0;
     blk[ftq].exp_redirect.valid = 1'b1;
     blk[ftq].exp_redirect.ftq_idx = 6'(ftq);
@@ -1640,7 +1645,9 @@ module tb_decode;
         if (b.end_slot == 4'hF) hit("inject_taken_length_last");
         if (is_call(prog[last].bits, prog[last].rvc))
           hit(prog[last].rvc ? "inject_taken_length_call_rvc" : "inject_taken_length_call_32");
-        b.taken_kind = is_call(prog[last].bits, prog[last].rvc) ? BrCall : BrJump;
+        if (is_return(prog[last].bits, prog[last].rvc)) hit("inject_taken_length_return");
+        b.taken_kind = is_call(prog[last].bits, prog[last].rvc) ? BrCall :
+            is_return(prog[last].bits, prog[last].rvc) ? BrRet : BrJump;
         b.taken_rvc = !prog[last].rvc;
         blk[ftq].exp_redirect.kind = PdWrongEnd;
         blk[ftq].exp_redirect.slot = b.end_slot;
@@ -2340,6 +2347,7 @@ module tb_decode;
           "inject_taken_length_last",
           "inject_taken_length_call_rvc",
           "inject_taken_length_call_32",
+          "inject_taken_length_return",
           "held_head",
           "redirect",
           "slot_wb",
@@ -2358,13 +2366,9 @@ module tb_decode;
       foreach (need[k])
       if (!cov.exists(need[k])) fail($sformatf("case never reached: %s", need[k]));
     end
-    $display("slot program: %0d end slot, length and call cases redirected", len_bins.size());
-    if (len_bins.size() != WinSlots * 4)
-      fail($sformatf(
-           "slot program: %0d of %0d end slot, length and call cases redirected",
-           len_bins.size(),
-           WinSlots * 4
-           ));
+    $display("slot program: %0d end cases redirected", len_bins.size());
+    if (len_bins.size() != EndCases)
+      fail($sformatf("slot program: %0d of %0d end cases redirected", len_bins.size(), EndCases));
     if (errors == 0) begin
       $display("PASS tb_decode: %0d programs, %0d cycles, %0d flushes", delivered_prog, cycles,
                flushes);
