@@ -136,6 +136,15 @@ module cfe_backend_bfm
   int lat_samples[$];
   int lat_class[$];  // source + 4 * target kind (0 plain, 1 microcoded, 2 patched, 3 straddler)
 
+  // Cycles and target of each sample, for the instruction cache hit check
+  typedef struct {
+    longint unsigned start;
+    longint unsigned stop;
+    logic [VaW-1:0]  pc;
+    int unsigned     len;
+  } lat_detail_t;
+  lat_detail_t lat_detail[$];
+
   function automatic void fail(string why);
     if (!failed) begin
       failed = 1;
@@ -587,6 +596,8 @@ module cfe_backend_bfm
       if (lat_clean && lat_kind inside {RedirMispredict, RedirResume}) begin
         lat_samples.push_back(int'(cycle - lat_start) - 1);
         lat_class.push_back(lat_source + 4 * target_kind);
+        lat_detail.push_back('{lat_start, cycle, model.trace[cur_idx].pc[VaW-1:0],
+                               model.trace[cur_idx].len});
       end
       lat_open = 0;
     end

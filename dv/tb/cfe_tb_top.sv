@@ -1919,6 +1919,145 @@ module cfe_tb_top;
     end
   endtask
 
+  // REDIRECT LATENCY BY TARGET
+  // L2 reads and walks by back-end cycle, so that a sample on the instruction cache path
+  // counts as a hit only when no read of a line that holds the target was in flight
+  localparam int unsigned LatencyMinSamples = 200;
+  localparam int unsigned LineShift = 6;
+  localparam int unsigned ReadMargin = 2;  // cycles of slack around a sample for the line fill
+
+  typedef struct {
+    logic [63:0]     line;
+    longint unsigned issued;
+    longint unsigned done;  // last beat, 0 while in flight
+  } line_read_t;
+
+  line_read_t      line_reads[$];
+  int unsigned     read_of_id[int unsigned];
+  longint unsigned walk_starts[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (read_of_id[id]) line_reads[read_of_id[id]].done = u_backend.cycle;
+      read_of_id.delete();
+    end else begin
+      if (axi_req.ar_valid && axi_resp.ar_ready) begin
+        read_of_id[int'(axi_req.ar.id)] = line_reads.size();
+        line_reads.push_back('{64'(axi_req.ar.addr) >> LineShift, u_backend.cycle, 0});
+      end
+      if (axi_resp.r_valid && axi_req.r_ready && axi_resp.r.last &&
+          read_of_id.exists(int'(axi_resp.r.id))) begin
+        line_reads[read_of_id[int'(axi_resp.r.id)]].done = u_backend.cycle;
+        read_of_id.delete(int'(axi_resp.r.id));
+      end
+      if (ptw_req.req_valid && ptw_resp.req_ready) walk_starts.push_back(u_backend.cycle);
+    end
+  end
+
+  // Lines of sample i's target were resident: no read of them and no walk around the
+  // sample. Addresses are compared untranslated, so the program must run in M mode.
+  function automatic bit target_resident(int i);
+    longint unsigned start = u_backend.lat_detail[i].start;
+    longint unsigned early = (start > ReadMargin) ? start - ReadMargin : 0;
+    longint unsigned late = u_backend.lat_detail[i].stop + ReadMargin;
+    logic [63:0] pc = 64'(u_backend.lat_detail[i].pc);
+    int unsigned len = (u_backend.lat_detail[i].len == 0) ? 2 : u_backend.lat_detail[i].len;
+    logic [63:0] first = pc >> LineShift;
+    logic [63:0] last = (pc + 64'(len) - 1) >> LineShift;
+    foreach (line_reads[r]) begin
+      if (line_reads[r].line != first && line_reads[r].line != last) continue;
+      if (line_reads[r].issued <= late && (line_reads[r].done == 0 || line_reads[r].done >= early))
+        return 0;
+    end
+    foreach (walk_starts[w]) if (walk_starts[w] >= early && walk_starts[w] <= late) return 0;
+    return 1;
+  endfunction
+
+  function automatic void report_target_latency();
+    string path_name[2] = '{"micro-op cache hit", "instruction cache hit"};
+    string kind_name[4] = '{"plain", "microcoded", "patched", "straddler"};
+    int limit[2] = '{TargetLatencyUc, TargetLatencyIc};
+    int worst[2][4];
+    int count[2][4];
+    longint total[2][4];
+    int slow_shown[2][4];
+    int unsigned missed_line = 0;
+    int unsigned unclassified = 0;
+    string only = "";
+    bit checked[2];
+    void'($value$plusargs("target_path=%s", only));
+    if (only != "" && only != "uc" && only != "ic") begin
+      fail($sformatf("+target_path=%s names no path (uc or ic)", only));
+      return;
+    end
+    checked = '{only != "ic", only != "uc"};
+
+    foreach (count[p, k]) begin
+      worst[p][k] = 0;
+      slow_shown[p][k] = 0;
+      count[p][k] = 0;
+      total[p][k] = 0;
+    end
+    foreach (u_backend.lat_samples[i]) begin
+      int source = u_backend.lat_class[i] % 4;
+      int kind = u_backend.lat_class[i] / 4;
+      int latency = u_backend.lat_samples[i];
+      int path;
+      if (source == 1) path = 0;
+      else if (source == 2 && target_resident(i)) path = 1;
+      else begin
+        if (source == 2) missed_line++;
+        else unclassified++;
+        continue;
+      end
+      count[path][kind]++;
+      total[path][kind] += latency;
+      if (latency > worst[path][kind]) worst[path][kind] = latency;
+      if (checked[path] && latency > limit[path] && slow_shown[path][kind] < 3) begin
+        slow_shown[path][kind]++;
+        $display("[tb] %s target %0h on the %s path: redirect at cycle %0d, %0d cycles",
+                 kind_name[kind], u_backend.lat_detail[i].pc, path_name[path],
+                 u_backend.lat_detail[i].start, latency);
+      end
+    end
+
+    for (int p = 0; p < 2; p++) begin
+      if (!checked[p]) continue;
+      for (int k = 0; k < 4; k++) begin
+        bit enough = count[p][k] >= LatencyMinSamples;
+        bit fast = worst[p][k] <= limit[p];
+        real mean = (count[p][k] == 0) ? 0.0 : real'(total[p][k]) / real'(count[p][k]);
+        $display(
+            "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d, at least %0d samples) %s",
+            label, path_name[p], kind_name[k], worst[p][k], mean, count[p][k], limit[p],
+            LatencyMinSamples, verdict(enough && fast));
+        if (!enough)
+          fail($sformatf("%0d samples of a %s target on the %s path, expected at least %0d",
+                         count[p][k], kind_name[k], path_name[p], LatencyMinSamples));
+        else if (!fast)
+          fail($sformatf("a %s target on the %s path took %0d cycles, at most %0d allowed",
+                         kind_name[k], path_name[p], worst[p][k], limit[p]));
+      end
+    end
+    $display("[tb] %0d samples left out because the target line was read from L2, %0d unclassified",
+             missed_line, unclassified);
+  endfunction
+
+  // Indirect calls to cold and hot targets of every kind, with +patch_entry patched in
+  // place before the calls start. +target_path=uc or ic checks one path only.
+  task automatic test_latency_targets();
+    logic [11:0] entry;
+    int unsigned polls;
+    configure_fast();
+    start_backend();
+    if ($value$plusargs("patch_entry=%h", entry)) begin
+      stage_inplace_patch(entry);
+      patch_commit_and_wait(polls);
+    end
+    run_to_end();
+    if (!test_failed) report_target_latency();
+  endtask
+
   // MAIN
   initial begin
     int loaded;
@@ -2012,6 +2151,7 @@ module cfe_tb_top;
         end
         "patch_cost": test_patch_cost();
         "patch_latency": test_patch_latency();
+        "latency_targets": test_latency_targets();
         "smc_slow": test_smc_slow();
         "routine_rate": test_routine_rate();
         "patch_sweep": test_patch_sweep();
