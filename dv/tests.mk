@@ -284,6 +284,15 @@ $(eval $(call top_test,sweep_heavy_injection,redirects,$(call REVIEW_PROG,call_h
 TEST_ARGS_sweep_heavy_injection += +inject_interrupt=100 +inject_resume=100 +inject_fencei=20 \
   +inject_sfence=20 +wrong_path=100 +max_insts=8000
 
+# REDIRECT LATENCY BY TARGET
+# Indirect calls to cold and hot targets of each kind. The whole-register load routine
+# (0x100) of the patched kind is patched in place before the calls start.
+TARGETS_PROG   = $(call REVIEW_PROG,redirect_targets)
+$(eval $(call top_test,latency_targets_uc,latency_targets,$(TARGETS_PROG),401))
+$(eval $(call top_test,latency_targets_ic,latency_targets,$(TARGETS_PROG),409))
+TEST_ARGS_latency_targets_uc += +patch_entry=100 +target_path=uc
+TEST_ARGS_latency_targets_ic += +patch_entry=100 +target_path=ic
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
