@@ -1935,6 +1935,8 @@ module cfe_tb_top;
   line_read_t      line_reads[$];
   int unsigned     read_of_id[int unsigned];
   longint unsigned walk_starts[$];
+  longint unsigned override_cycles[$];  // P2 overrides and pre-decode redirects, for slow samples
+  longint unsigned pd_redirect_cycles[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1951,6 +1953,8 @@ module cfe_tb_top;
         read_of_id.delete(int'(axi_resp.r.id));
       end
       if (ptw_req.req_valid && ptw_resp.req_ready) walk_starts.push_back(u_backend.cycle);
+      if (events.pred.overrides) override_cycles.push_back(u_backend.cycle);
+      if (events.pred.pd_redirect) pd_redirect_cycles.push_back(u_backend.cycle);
     end
   end
 
@@ -1971,6 +1975,14 @@ module cfe_tb_top;
     end
     foreach (walk_starts[w]) if (walk_starts[w] >= early && walk_starts[w] <= late) return 0;
     return 1;
+  endfunction
+
+  function automatic int unsigned events_within(ref longint unsigned cycles[$], input int i);
+    int unsigned n = 0;
+    foreach (cycles[c])
+    if (cycles[c] > u_backend.lat_detail[i].start && cycles[c] <= u_backend.lat_detail[i].stop)
+      n++;
+    return n;
   endfunction
 
   function automatic void report_target_latency();
@@ -2015,9 +2027,11 @@ module cfe_tb_top;
       if (latency > worst[path][kind]) worst[path][kind] = latency;
       if (checked[path] && latency > limit[path] && slow_shown[path][kind] < 3) begin
         slow_shown[path][kind]++;
-        $display("[tb] %s target %0h on the %s path: redirect at cycle %0d, %0d cycles",
-                 kind_name[kind], u_backend.lat_detail[i].pc, path_name[path],
-                 u_backend.lat_detail[i].start, latency);
+        $display(
+            "[tb] %s target %0h on the %s path: redirect at cycle %0d, %0d cycles, %0d P2 overrides and %0d pre-decode redirects in between",
+            kind_name[kind], u_backend.lat_detail[i].pc, path_name[path],
+            u_backend.lat_detail[i].start, latency, events_within(override_cycles, i),
+            events_within(pd_redirect_cycles, i));
       end
     end
 
