@@ -335,6 +335,12 @@ Directed programs
      - a random branch three calls deep; on a mispredict the wrong path returns twice
        and calls a long leaf, so the correct path then returns through an entry that
        the wrong path overwrote, 600 passes, self-checking
+   * - ``redirect_targets``
+     - 3,600 indirect calls in a random order to targets of four kinds (``add``,
+       ``vmv2r.v``, ``vl1re8.v`` and a 32-bit ``add`` at halfword 15), each returning
+       at once; every kind has 32 cold targets 2 KiB apart, which share one micro-op
+       cache set but fill exactly the 4 ways of 8 instruction cache sets, and 4 hot
+       targets in windows of their own; a first pass calls every target once
 
 The paging programs share ``lib/page_split.inc``. The page tables map:
 
@@ -599,6 +605,12 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - each stall lasts 1 to N cycles at random (``stall_run_max``) rather than one
    * - ``+trace_swap``
      - print every redirect, swap and commit event with its cycle, for debugging
+   * - ``+patch_entry=H``
+     - in the ``latency_targets`` test, patch the routine at entry H (hexadecimal) in
+       place before the program's calls start
+   * - ``+target_path=uc``, ``+target_path=ic``
+     - in the ``latency_targets`` test, check and print only the micro-op cache hit
+       path or only the instruction cache hit path
    * - ``+mispredict_delay_max=N``, ``+serial_delay_max=N``
      - longest delay in cycles of a mispredict redirect and of a serializing redirect
 
@@ -761,6 +773,11 @@ A failed testbench build fails every top-level test.
      - loop, vector, straddler and patch programs
      - target 2, with resume redirects injected after 2% of instructions; the last
        one runs with an in-place patch of its hot routine committed
+   * - ``latency_targets_uc``, ``latency_targets_ic``
+     - ``redirect_targets``
+     - target 2 by target kind, with rename always ready and the whole-register load
+       routine (0x100) patched in place; the first test checks the micro-op cache hit
+       path and the second the instruction cache hit path
    * - ``patch_cost``
      - patch program
      - target 3
@@ -1179,8 +1196,9 @@ general checks. Measured means the test prints the figure as met or missed (see
      - measured
    * - Target 2, redirect latency
      - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
-       ``latency_patched``
-     - worst case per path against 9 and 13 cycles
+       ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``
+     - worst case per path against 9 and 13 cycles, at least 200 samples of every
+       target kind on each path in the last two
      - measured
    * - Target 3, patched entry cost
      - ``patch_cost``, ``patch_detour_w1``
@@ -1376,6 +1394,16 @@ Each figure is measured with rename always ready and printed by ``make test`` as
    and by the target: plain, microcoded (``from_rom``), patched (``from_patch``) or a
    32-bit instruction at halfword 15. The worst case of each group is compared with 9
    cycles (hit) or 13 cycles (miss, served by the instruction cache).
+
+   The ``latency_targets`` tests count a micro-op cache miss as an instruction cache
+   hit only when the target's lines were resident. No L2 read of a line that holds a
+   byte of the target's first instruction may be issued or in flight from 2 cycles
+   before the redirect to 2 cycles after the first micro-op, and no walk may start in
+   that time. The 2 cycles cover the fill of a line whose last beat has just arrived.
+   Lines are compared by untranslated address, so the program runs in M mode. Its
+   lines are warmed by a first pass over every target, and the samples that break the
+   rule are counted apart without a limit. Each of the eight groups must reach 200
+   samples. The other latency tests compare every micro-op cache miss with 13 cycles.
 #. Patched entry cost: for each instance of the most frequent routine, the cycles from
    the previous instruction's last micro-op to the routine's last micro-op, averaged over
    20 instances without a redirect in between, unpatched, with an in-place patch of the
@@ -1465,6 +1493,94 @@ passed but ``queue_fill_chain``, which the known issues list) measured:
 
 Overrides and mispredicts ran at 0.0 to 0.2 and 0.2 to 0.4 per 1,000 instructions on the
 loop programs. ``make test`` prints the figures of the current design on every run.
+
+Redirect latency by target
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two ``latency_targets`` tests were run alone on the current design, outside a full
+run. Each takes about 73,000 cycles. The first pass of ``redirect_targets`` reads 98
+target lines from L2, and those samples are left out. Every other mispredict and resume
+lands in one of the eight groups below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Target
+     - Samples
+     - Worst
+     - Mean
+     - Limit
+     - Status
+   * - micro-op cache hit
+     - plain
+     - 638
+     - 9
+     - 6.8
+     - 9
+     - met
+   * - micro-op cache hit
+     - microcoded
+     - 557
+     - 11
+     - 8.9
+     - 9
+     - missed
+   * - micro-op cache hit
+     - patched
+     - 517
+     - 11
+     - 9.0
+     - 9
+     - missed
+   * - micro-op cache hit
+     - straddler
+     - 572
+     - 5
+     - 5.0
+     - 9
+     - met
+   * - instruction cache hit
+     - plain
+     - 343
+     - 12
+     - 11.4
+     - 13
+     - met
+   * - instruction cache hit
+     - microcoded
+     - 409
+     - 14
+     - 13.2
+     - 13
+     - missed
+   * - instruction cache hit
+     - patched
+     - 337
+     - 17
+     - 13.6
+     - 13
+     - missed
+   * - instruction cache hit
+     - straddler
+     - 346
+     - 24
+     - 13.2
+     - 13
+     - missed
+
+The slow samples share two causes, which the tests print beside the first three slow
+samples of each group.
+
+* A P2 override between the redirect and the first micro-op adds 4 cycles. On a
+  micro-op cache hit, plain targets then take 9 cycles instead of 5, and microcoded and
+  patched targets 11 instead of 7. About half of the hits see one. On an instruction
+  cache hit, most microcoded and patched samples see one and take 14 cycles instead of
+  10 or 11 (two patched samples took 17).
+* A straddler on an instruction cache hit takes 22 to 24 cycles when a pre-decode
+  redirect comes before its first micro-op (8 of 346 samples). The others take 12 or 13.
+
+Both tests are in the known failures until the design meets the limits.
 
 Mutants
 -------
