@@ -340,7 +340,8 @@ Directed programs
        ``vmv2r.v``, ``vl1re8.v`` and a 32-bit ``add`` at halfword 15), each returning
        at once; every kind has 32 cold targets 2 KiB apart, which share one micro-op
        cache set but fill exactly the 4 ways of 8 instruction cache sets, and 4 hot
-       targets in windows of their own; a first pass calls every target once
+       targets in windows of their own; the cold straddlers and two of the hot ones
+       cross a 64-byte line; a first pass calls every target once
 
 The paging programs share ``lib/page_split.inc``. The page tables map:
 
@@ -1514,56 +1515,56 @@ lands in one of the eight groups below.
      - Status
    * - micro-op cache hit
      - plain
-     - 638
+     - 641
      - 9
      - 6.8
      - 9
      - met
    * - micro-op cache hit
      - microcoded
-     - 557
+     - 564
      - 11
      - 8.9
      - 9
      - missed
    * - micro-op cache hit
      - patched
-     - 517
+     - 515
      - 11
-     - 9.0
+     - 8.9
      - 9
      - missed
    * - micro-op cache hit
      - straddler
-     - 572
+     - 573
      - 5
      - 5.0
      - 9
      - met
    * - instruction cache hit
      - plain
-     - 343
-     - 12
-     - 11.4
+     - 337
+     - 15
+     - 11.5
      - 13
-     - met
+     - missed
    * - instruction cache hit
      - microcoded
-     - 409
-     - 14
-     - 13.2
+     - 403
+     - 17
+     - 13.3
      - 13
      - missed
    * - instruction cache hit
      - patched
-     - 337
+     - 339
      - 17
      - 13.6
      - 13
      - missed
    * - instruction cache hit
      - straddler
-     - 346
+     - 344
      - 24
      - 13.2
      - 13
@@ -1572,13 +1573,15 @@ lands in one of the eight groups below.
 The slow samples share two causes, which the tests print beside the first three slow
 samples of each group.
 
-* A P2 override between the redirect and the first micro-op adds 4 cycles. On a
-  micro-op cache hit, plain targets then take 9 cycles instead of 5, and microcoded and
-  patched targets 11 instead of 7. About half of the hits see one. On an instruction
+* P2 overrides between the redirect and the first micro-op delay it. On a micro-op
+  cache hit, plain targets then take 9 cycles instead of 5, and microcoded and patched
+  targets 11 instead of 7. About half of the hits see an override. On an instruction
   cache hit, most microcoded and patched samples see one and take 14 cycles instead of
-  10 or 11 (two patched samples took 17).
+  10 or 11. A few samples with three overrides take 15 cycles (plain) and 17 cycles
+  (microcoded and patched).
 * A straddler on an instruction cache hit takes 22 to 24 cycles when a pre-decode
-  redirect comes before its first micro-op (8 of 346 samples). The others take 12 or 13.
+  redirect comes before its first micro-op (8 of 344 samples, inside a line and across
+  lines alike). The others take 12 or 13.
 
 Both tests are in the known failures until the design meets the limits.
 

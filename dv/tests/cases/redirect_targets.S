@@ -103,10 +103,11 @@ hot_\kind\()_\index:
   hot patched, 1, 2
   hot patched, 2, 5
   hot patched, 3, 9
+  /* The first two straddlers stay in their line, the last two cross into the next */
+  .p2align 6
   hot straddler, 0, 15
+  .p2align 6
   hot straddler, 1, 15
-
-  /* The last two cross a 64-byte line */
   .p2align 6
   nops 16
   hot straddler, 2, 15
