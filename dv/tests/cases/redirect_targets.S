@@ -1,10 +1,5 @@
 #include "test.h"
 
-/* Indirect calls in a random order to targets of four kinds: a plain add, a microcoded
-   vmv2r.v, a vl1re8.v whose routine the testbench patches, and a 32-bit add at halfword
-   15. Each kind has 32 cold targets 2 KiB apart, which share one micro-op cache set of
-   8 ways but fill the 4 ways of 8 instruction cache sets exactly, and 4 hot targets of
-   its own. */
 #define CALLS 3600
 #define WARM_CALLS 144
 #define SEED 0x9e3779b97f4a7c15
@@ -25,6 +20,7 @@ buffer:
   ret
   .endm
 
+  /* The testbench patches this routine */
   .macro patched_body
   vl1re8.v v1, (a1)
   ret
@@ -116,7 +112,9 @@ hot_\kind\()_\index:
   hot straddler, 3, 15
 
   /* COLD TARGETS */
-  /* Placed with .org, so nothing in the section may relax */
+  /* Each kind's 32 targets share one micro-op cache set of 8 ways and fill the 4 ways
+     of 8 instruction cache sets exactly. They are placed with .org, so nothing in the
+     section may relax. */
   .section .text.cold, "ax", @progbits
   .option push
   .option norelax
