@@ -60,7 +60,7 @@ returns at 0x0a and another one that starts at 0x10 of the same window.
      - 64 x 8
      - flops, reset
    * - Source lines, two per way
-     - 64 x 8 x 2 x (valid, set, way)
+     - 64 x 8 x 2 x 6 bits (valid, way, set bits 7 to 5)
      - flops, valid reset
    * - Recently-used bits
      - 64 x 8
@@ -68,10 +68,10 @@ returns at 0x0a and another one that starts at 0x10 of the same window.
 
 A cached micro-op is stored as ``cfe_uop_store_t`` (123 bits), which leaves out
 the ``pc`` and ``pred_target`` of ``cfe_uop_t`` (219 bits). The fill buffer
-packs each micro-op as it arrives, and S2 unpacks it. The ``pc`` follows from
-the window and the slot, and ``ftq_idx``, ``pred_taken`` and ``pred_target``
-are taken from the current block, so a cached window serves any block that
-enters it. Under ``SYNTHESIS`` the data RAM of a way maps to 4 macros of
+packs each micro-op as it arrives, and the micro-ops stay in this form up to the
+output register of the compaction buffer. The ``pc`` follows from the window and
+the slot, and ``ftq_idx``, ``pred_taken`` and ``pred_target`` are taken from the
+current block, so a cached window serves any block that enters it. Under ``SYNTHESIS`` the data RAM of a way maps to 4 macros of
 64x256 instead of 7, so the data takes 32 macros instead of 56, and the fill
 buffer's two entries hold 4,608 fewer flops. A microcoded instruction takes one slot that holds its
 ``UnitUcode`` placeholder (``imm`` is the instruction, ``aux[11:0]`` the entry
@@ -126,9 +126,93 @@ Every way of a group carries the same window and context fields.
 
 A group covers the bytes from ``2 x grp_start`` up to ``grp_end``, and all its
 ways carry the same two fields, which also tell the groups of one window apart.
-The source lines (instruction cache set and way, a second one for a straddler
-into the next line) sit in flops beside the valid bits, because
-back-invalidation compares them every cycle.
+Source lines
+------------
+
+Every way records the instruction cache lines its micro-ops were decoded from,
+so that back-invalidation can find it. The records sit in flops beside the
+valid bits, because back-invalidation compares them in its own cycle. A window
+can only come from two lines:
+
+* its own line, which holds the window's bytes,
+* the next line, which holds the second half of a 32-bit instruction at
+  halfword 15 of the upper window of a line.
+
+The instruction cache set is PA[13:6], and PA[11:6] equals VA[11:6] for every
+page size. The micro-op cache set VA[10:5] therefore gives set bits 4 to 0 of the
+own line, and those of the next line are one higher (modulo 32, also across a
+page). Only set bits 7 to 5 and the way are stored, in two records of fixed
+role.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Bits
+     - Reconstructed line
+   * - own
+     - valid, way (2), set bits 7 to 5 (3)
+     - set = {stored bits, VA[10:6]}
+   * - next
+     - valid, way (2), set bits 7 to 5 (3)
+     - set = {stored bits, VA[10:6] + 1}, only in a set with VA[5] = 1
+
+At W1 each source line of the fill is sorted into its record by its set bits 4
+to 0. A fill with a line that fits neither record, or two lines for one record,
+is not written. This cannot happen for fills of one translation, and dropping
+such a fill keeps every written way findable. At the reduced size (16
+instruction cache sets) the set index gives all set bits, and the stored set
+bits are zero.
+
+Of the coherence rules, this form touches only the subset of the instruction
+cache. A record names exactly one line, so back-invalidation removes the same
+ways as with whole line ids. Flash, the epoch check and fills racing redirects
+do not read the records.
+
+Flop storage
+------------
+
+Every register group outside the RAMs has a reason to exist, listed here.
+Figures are for the full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Bits
+     - Reason
+   * - Valid bits
+     - 512
+     - a way holds a group, cleared by back-invalidation and flash in one cycle
+   * - Recently-used bits
+     - 512
+     - victim choice
+   * - Source records
+     - 6,144
+     - back-invalidation in its own cycle (see `Source lines`_)
+   * - Fill buffer micro-ops, two entries
+     - 2 x 24 x 123
+     - one window assembles while the one before waits for the tag port
+   * - Fill buffer entry fields, two entries
+     - 2 x 112
+     - window, context, epoch, age, source lines, byte range and state of each
+       entry
+   * - S1 block and context
+     - 130
+     - the tag compare starts from flops, the block is held while it waits
+   * - Front-end state
+     - 78
+     - routing mode, carried halfword, drain and wait counts, epoch and age
+   * - S2 block and slot fields
+     - 301
+     - block fields, slot offsets and selection of the packet held in the data
+       RAM outputs, starts taken, stream redirect
+   * - Compaction carry
+     - 7 x 123 + 91
+     - rest of a packet with its window and target
+   * - Compaction output
+     - 8 x 219 + 8
+     - ``uc_group_o`` leaves flops
 
 Lookup and streaming
 --------------------
@@ -144,10 +228,11 @@ Lookup and streaming
      - tag compare, hit or miss, start and end slots, data read of the hit ways
        or request to the instruction cache
    * - S2
-     - 24 slots from the hit ways, block fields rewritten, microcode starts, check
-       of the predicted-taken end
+     - 24 stored micro-ops from the hit ways, ``ftq_idx`` and ``pred_taken``
+       rewritten, microcode starts, check of the predicted-taken end
    * - Compaction
-     - up to 8 micro-ops of whole instructions into an output register
+     - up to 8 micro-ops of whole instructions, with ``pc`` and
+       ``pred_target`` added, into an output register
    * - Queue
      - write in the cycle the compaction output is valid, visible to rename in the
        next cycle
@@ -180,6 +265,24 @@ takes the carry and then the packet, cuts after the last whole instruction withi
 8 lanes or right after a placeholder, and moves the rest of the packet into the
 carry once it fits. Windows are joined, so 8 micro-ops per cycle are sustained
 when windows average 8 or more.
+
+Both the packet and the carry hold stored micro-ops. The carry is only refilled
+from a packet once it has emptied, so all its micro-ops belong to one block, and
+it keeps that block's window (VA[47:5]) and ``target`` once. An output group
+therefore mixes at most two blocks, the carry's and the packet's. Each of the 8
+output lanes takes the window and target of its source and rebuilds the full
+micro-op before the output register:
+
+* ``pc`` is the window with ``slot`` and a zero bit 0,
+* ``pred_target`` is the block's ``target`` when ``pred_taken`` is set, and zero
+  otherwise.
+
+The output register and ``uc_group_o`` keep the full ``cfe_uop_t``. The packet
+is moved into place with one shifter by the packet offset taken from flops (the
+first selected slot plus the slots already handed on), and the lanes and the
+carry select from its first 15 outputs, so no lane selects among all 24 slots.
+The stored form touches no coherence rule, because it changes neither what is
+cached nor when a group is written, invalidated or streamed.
 
 S2 sends one ``cfe_seq_start_t`` per placeholder, in order, on ``start_o``. The
 compaction buffer takes slots only up to the first placeholder whose start has
@@ -253,9 +356,11 @@ Invalidation
 ------------
 
 * ``binv_i`` invalidates, in its own cycle, every way whose source lines include
-  that instruction cache line. Only the sets whose windows can come from that
-  line are compared: the two halves of the line and the window before it, whose
-  straddler may end in the line.
+  that instruction cache line. The own record is compared in the two sets of
+  the line's windows (VA[10:6] equal to set bits 4 to 0), and the next record in
+  the set of the window before the line (VA[5] = 1 and VA[10:6] one lower). A
+  record matches when its valid bit is set and its way and set bits 7 to 5 equal
+  those of ``binv_i.line``.
 * ``redirect_i`` with ``RedirFenceI`` or ``RedirSfenceVma``, and
   ``patch_swap_i``, clear every valid bit (flash).
 * ``epoch_o`` steps at every flash and at every back-invalidation. A window that
