@@ -138,31 +138,39 @@ can only come from two lines:
 * the next line, which holds the second half of a 32-bit instruction at
   halfword 15 of the upper window of a line.
 
-The instruction cache set is PA[13:6], and PA[11:6] equals VA[11:6] for every
-page size. The micro-op cache set VA[10:5] therefore gives set bits 4 to 0 of the
-own line, and those of the next line are one higher (modulo 32, also across a
-page). Only set bits 7 to 5 and the way are stored, in two records of fixed
-role.
+Decode fuses pairs only inside one pre-decode group, which holds one fetch block
+of one window, so the first instruction of a fused pair is never in another
+window or line.
+
+The instruction cache set is PA[5+m:6] for m set bits, and PA[11:6] equals
+VA[11:6] for every page size. The micro-op cache set is VA[4+k:5] for k set
+bits. Its bits k-1 to 1 therefore give the low n = min(m, k - 1) set bits of the
+own line (n is 5 at the full size, with 256 instruction cache sets and 64
+micro-op cache sets, and 4 at the reduced size, with 16 and 64). The low n set
+bits of the next line are one higher, modulo 2^n, also across a page. Every way
+stores two records of fixed role, each with the line's way and the set bits of
+``cfe_line_id_t`` above n (bits 7 to 5 at the full size, and bits 7 to 4, all
+zero, at the reduced size).
 
 .. list-table::
    :header-rows: 1
 
    * - Record
-     - Bits
+     - Bits at full size
      - Reconstructed line
    * - own
      - valid, way (2), set bits 7 to 5 (3)
-     - set = {stored bits, VA[10:6]}
+     - low set bits = micro-op cache set bits n to 1
    * - next
      - valid, way (2), set bits 7 to 5 (3)
-     - set = {stored bits, VA[10:6] + 1}, only in a set with VA[5] = 1
+     - low set bits = micro-op cache set bits n to 1, plus 1 (only in a set
+       whose bit 0 is 1)
 
-At W1 each source line of the fill is sorted into its record by its set bits 4
-to 0. A fill with a line that fits neither record, or two lines for one record,
-is not written. This cannot happen for fills of one translation, and dropping
-such a fill keeps every written way findable. At the reduced size (16
-instruction cache sets) the set index gives all set bits, and the stored set
-bits are zero.
+At W1 each source line of the fill is sorted into its record by its low n set
+bits. Every way that W1 writes gets both records of the fill, and a way never
+keeps records of an older group. A fill with a line that fits neither record,
+or two lines for one record, is not written. This cannot happen for fills of
+one translation, and dropping such a fill keeps every written way findable.
 
 Of the coherence rules, this form touches only the subset of the instruction
 cache. A record names exactly one line, so back-invalidation removes the same
@@ -356,11 +364,11 @@ Invalidation
 ------------
 
 * ``binv_i`` invalidates, in its own cycle, every way whose source lines include
-  that instruction cache line. The own record is compared in the two sets of
-  the line's windows (VA[10:6] equal to set bits 4 to 0), and the next record in
-  the set of the window before the line (VA[5] = 1 and VA[10:6] one lower). A
-  record matches when its valid bit is set and its way and set bits 7 to 5 equal
-  those of ``binv_i.line``.
+  that instruction cache line. The own record is compared in the sets whose bits
+  n to 1 equal the line's low n set bits (two sets at the full size), and the
+  next record in the sets whose bit 0 is 1 and whose bits n to 1, plus 1, equal
+  them (one set at the full size). A record matches when its valid bit is set
+  and its way and upper set bits equal those of ``binv_i.line``.
 * ``redirect_i`` with ``RedirFenceI`` or ``RedirSfenceVma``, and
   ``patch_swap_i``, clear every valid bit (flash).
 * ``epoch_o`` steps at every flash and at every back-invalidation. A window that
@@ -418,8 +426,14 @@ Order of colliding requests
    * - Back-invalidation against a buffered fill
      - The fill dies in that cycle, also in its W1 cycle, where the write is
        suppressed.
+   * - Back-invalidation of another line in a W1 cycle
+     - The ways that W1 writes are valid after the cycle and hold the fill's
+       records, whatever line their old records named. Other matching ways are
+       cleared.
    * - Flash against a buffered fill
-     - The fill dies, and fills still in decode fail the epoch check.
+     - The fill dies, also in its W1 cycle, where the write is suppressed, so
+       every valid bit is clear after a flash cycle. Fills still in decode fail
+       the epoch check.
    * - Flash against a lookup
      - fence.i and sfence.vma arrive as back-end redirects, which empty the
        pipeline in the same cycle. After a patch swap the queue takes nothing
