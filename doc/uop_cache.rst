@@ -15,8 +15,10 @@ instruction cache data arrays.
    * - Module
      - Contents
    * - ``cfe_uop_cache``
-     - front end, lookup and decision (S1), instruction cache requests, epoch and
-       flash invalidation
+     - flush and flash, epoch and epoch age, end of a kept block, events
+   * - ``cfe_uc_lookup``
+     - front end, lookup and decision (S1), instruction cache requests, tag port
+       arbitration, delivery mode and build-path drain
    * - ``cfe_uc_store``
      - tag and data arrays, valid bits and source lines, replacement, fill write
        and back-invalidation

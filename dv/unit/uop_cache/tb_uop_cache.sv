@@ -1713,8 +1713,8 @@ module tb_uop_cache;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      stat_build_cycles += int'(u_dut.route_build_q);
-      stat_wait_cycles += int'(u_dut.route_build_q && u_dut.full_hit && (u_dut.s1_act == 0));
+      stat_build_cycles += int'(u_dut.u_lookup.route_build_q);
+      stat_wait_cycles += int'(u_dut.u_lookup.route_build_q && u_dut.u_lookup.full_hit && (u_dut.u_lookup.s1_act == 0));
     end
   end
 
@@ -1731,7 +1731,7 @@ module tb_uop_cache;
     prev_kill <= flush.valid || redirect.valid;
     prev_flash <= patch_swap || (redirect.valid && (redirect.kind inside {RedirFenceI, RedirSfenceVma}));
     prev_uc_redirect <= uc_redirect;
-    if (rst_n && u_dut.u_store.w1_write && u_dut.s1_valid_q && (u_dut.u_store.fill_set == u_dut.s1_set)) begin
+    if (rst_n && u_dut.u_store.w1_write && u_dut.u_lookup.s1_valid_q && (u_dut.u_store.fill_set == u_dut.u_lookup.s1_set)) begin
       stat_same_set <= stat_same_set + 1;
     end
   end
