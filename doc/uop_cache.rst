@@ -62,7 +62,8 @@ returns at 0x0a and another one that starts at 0x10 of the same window.
      - 64 x 8
      - flops, reset
    * - Source lines, two per way
-     - 64 x 8 x 2 x 6 bits (valid, way, set bits 7 to 5)
+     - 64 x 8 x 2 x 6 bits (valid, way, set bits 7 to 5), of which 4,608 are
+       kept
      - flops, valid reset
    * - Recently-used bits
      - 64 x 8
@@ -182,8 +183,8 @@ do not read the records.
 Flop storage
 ------------
 
-Every register group outside the RAMs has a reason to exist, listed here.
-Figures are for the full size.
+Every register group outside the RAMs has a reason to exist, listed here. Bits
+are those of the RTL at the full size, before synthesis merges duplicate flops.
 
 .. list-table::
    :header-rows: 1
@@ -198,8 +199,11 @@ Figures are for the full size.
      - 512
      - victim choice
    * - Source records
-     - 6,144
-     - back-invalidation in its own cycle (see `Source lines`_)
+     - 4,608
+     - back-invalidation in its own cycle (see `Source lines`_). Own records in
+       all 64 sets and next records in the 32 sets whose bit 0 is 1, 6 bits
+       each. The RTL declares next records in every set, and synthesis removes
+       the 1,536 bits that are never written.
    * - Fill buffer micro-ops, two entries
      - 2 x 24 x 123
      - one window assembles while the one before waits for the tag port
@@ -209,14 +213,15 @@ Figures are for the full size.
        entry
    * - S1 block and context
      - 130
-     - the tag compare starts from flops, the block is held while it waits
+     - the tag compare starts from flops, and the block is held while it waits
    * - Front-end state
-     - 78
-     - routing mode, carried halfword, drain and wait counts, epoch and age
-   * - S2 block and slot fields
-     - 301
-     - block fields, slot offsets and selection of the packet held in the data
-       RAM outputs, starts taken, stream redirect
+     - 107
+     - routing mode, carried halfword, build-path drain, wait count, epoch, age
+       mark and last delivery
+   * - S2 block, slot fields and stream redirect
+     - 368
+     - the packet stays in the data RAM outputs, so S2 keeps only its block,
+       slot offsets, selection, started placeholders and the registered redirect
    * - Compaction carry
      - 7 x 123 + 91
      - rest of a packet with its window and target

@@ -2,7 +2,8 @@
 module cfe_uc_store_props
   import cfe_pkg::*;
 #(
-    parameter cfe_cfg_t Cfg = CfeDefaultCfg
+    parameter cfe_cfg_t    Cfg    = CfeDefaultCfg,
+    parameter int unsigned UpperW = 3  // line set bits a source record keeps
 ) (
     input logic                                                 clk_i,
     input logic                                                 rst_ni,
@@ -17,12 +18,14 @@ module cfe_uc_store_props
     input logic                                                 w1_write,
     input logic         [Cfg.uc_sets-1:0][Cfg.uc_ways-1:0]      valid_q,
     input logic         [Cfg.uc_sets-1:0][Cfg.uc_ways-1:0][1:0] src_valid_q,
-    input cfe_line_id_t [Cfg.uc_sets-1:0][Cfg.uc_ways-1:0][1:0] src_line_q
+    input logic         [Cfg.uc_sets-1:0][Cfg.uc_ways-1:0][1:0][IcWayW-1:0] src_way_q,
+    input logic         [Cfg.uc_sets-1:0][Cfg.uc_ways-1:0][1:0][UpperW-1:0] src_upper_q
 );
 
   localparam int unsigned Sets = Cfg.uc_sets;
   localparam int unsigned Ways = Cfg.uc_ways;
   localparam int unsigned Steps = 2 ** EpochW;
+  localparam int unsigned LowW = IcSetW - UpperW;
 
   typedef logic [EpochW:0] age_t;
 
@@ -171,13 +174,25 @@ module cfe_uc_store_props
     end
   end
 
+  // A record keeps the way and the set bits above LowW. The set index gives the low
+  // bits, one higher for the next line.
+  function automatic cfe_line_id_t record_line(int unsigned s, int unsigned j,
+                                               logic [IcWayW-1:0] way, logic [UpperW-1:0] upper);
+    cfe_line_id_t line;
+    logic [IcSetW-1:0] low;
+    low = IcSetW'((s >> 1) + j) & IcSetW'((1 << LowW) - 1);
+    line.way = way;
+    line.set = (IcSetW'(upper) << LowW) | low;
+    return line;
+  endfunction
+
   always_comb begin
     binv_left = 1'b0;
     for (int unsigned s = 0; s < Sets; s++) begin
       for (int unsigned w = 0; w < Ways; w++) begin
         for (int unsigned j = 0; j < 2; j++) begin
           if (binv_q.valid && valid_q[s][w] && src_valid_q[s][w][j]
-              && (src_line_q[s][w][j] == binv_q.line)) begin
+              && (record_line(s, j, src_way_q[s][w][j], src_upper_q[s][w][j]) == binv_q.line)) begin
             binv_left = 1'b1;
           end
         end
@@ -195,7 +210,8 @@ module cfe_uc_store_props
 endmodule
 
 bind cfe_uc_store cfe_uc_store_props #(
-    .Cfg(Cfg)
+    .Cfg   (Cfg),
+    .UpperW(UpperW)
 ) u_props (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -210,5 +226,6 @@ bind cfe_uc_store cfe_uc_store_props #(
     .w1_write    (w1_write),
     .valid_q     (valid_q),
     .src_valid_q (src_valid_q),
-    .src_line_q  (src_line_q)
+    .src_way_q   (src_way_q),
+    .src_upper_q (src_upper_q)
 );

@@ -93,10 +93,10 @@ bind cfe_ifu_top cfe_tb_subset #(
     .uc_write          (u_uop_cache.u_store.w1_write),
     .uc_write_set      (u_uop_cache.u_store.fill_set),
     .uc_write_ways     (u_uop_cache.u_store.fill_chosen),
-    .uc_write_src_valid(u_uop_cache.u_store.fill_req_line_valid),
-    .uc_write_src      (u_uop_cache.u_store.fill_req_line),
+    .uc_write_src_valid(u_uop_cache.u_store.fill_src_valid),
+    .uc_write_src      (u_uop_cache.u_store.fill_src_line),
     .uc_valid          (u_uop_cache.u_store.valid_q),
     .uc_src_valid      (u_uop_cache.u_store.src_valid_q),
-    .uc_src            (u_uop_cache.u_store.src_line_q)
+    .uc_src            (u_uop_cache.u_store.src_line)
 );
 `endif

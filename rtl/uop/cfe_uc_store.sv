@@ -44,6 +44,9 @@ module cfe_uc_store
   localparam int unsigned PosW = $clog2(GroupWays + 1);
   localparam int unsigned IcIdxW = $clog2(Cfg.ic_sets);
   localparam int unsigned OverlapW = (IcIdxW < SetW - 1) ? IcIdxW : SetW - 1;
+  localparam int unsigned UpperW = IcSetW - OverlapW;  // line set bits the index does not give
+  localparam int unsigned SrcOwn = 0;
+  localparam int unsigned SrcNext = 1;
   localparam int unsigned UopW = $bits(cfe_uop_store_t);
   localparam int unsigned TagW = $bits(tag_t);
   localparam int unsigned LeadW = 2;  // halfwords from a fused pair's head to its slot
@@ -92,22 +95,25 @@ module cfe_uc_store
   );
 
   // VALID BITS, SOURCE LINES AND REPLACEMENT STATE
-  logic           [Sets-1:0][     Ways-1:0]      valid_q;
-  logic           [Sets-1:0][     Ways-1:0][1:0] src_valid_q;
-  cfe_line_id_t   [Sets-1:0][     Ways-1:0][1:0] src_line_q;
-  logic           [Sets-1:0][     Ways-1:0]      nru_q;  // recently used, one bit per way
+  // A way records its own line and the next one. The set index gives the low
+  // OverlapW set bits of both, so only the way and the upper set bits are kept.
+  logic [Sets-1:0][Ways-1:0] valid_q;
+  logic [Sets-1:0][Ways-1:0][1:0] src_valid_q;  // own, next
+  logic [Sets-1:0][Ways-1:0][1:0][IcWayW-1:0] src_way_q;
+  logic [Sets-1:0][Ways-1:0][1:0][UpperW-1:0] src_upper_q;
+  logic [Sets-1:0][Ways-1:0] nru_q;  // recently used, one bit per way
 
   // TAG AND DATA ARRAYS
-  logic           [Ways-1:0]                     tag_en;
-  logic           [Ways-1:0]                     tag_we;
-  logic           [SetW-1:0]                     tag_addr;
-  tag_t           [Ways-1:0]                     tag_wdata;
-  tag_t           [Ways-1:0]                     tag_rdata;
-  logic           [Ways-1:0]                     data_en;
-  logic           [Ways-1:0]                     data_we;
-  logic           [Ways-1:0][     SetW-1:0]      data_addr;
-  cfe_uop_store_t [Ways-1:0][LineSlots-1:0]      data_wdata;
-  cfe_uop_store_t [Ways-1:0][LineSlots-1:0]      data_rdata;
+  logic [Ways-1:0] tag_en;
+  logic [Ways-1:0] tag_we;
+  logic [SetW-1:0] tag_addr;
+  tag_t [Ways-1:0] tag_wdata;
+  tag_t [Ways-1:0] tag_rdata;
+  logic [Ways-1:0] data_en;
+  logic [Ways-1:0] data_we;
+  logic [Ways-1:0][SetW-1:0] data_addr;
+  cfe_uop_store_t [Ways-1:0][LineSlots-1:0] data_wdata;
+  cfe_uop_store_t [Ways-1:0][LineSlots-1:0] data_rdata;
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
     cfe_ram_1p #(
@@ -159,12 +165,13 @@ module cfe_uc_store
   logic            w0;
   logic            w1_write;
   logic            fill_covered;
+  logic            fill_src_fit;  // the fill's lines fit the own and next records
   logic            port_busy;
   logic [SetW-1:0] fill_set;
 
   assign fill_set = fill_req_window[5+:SetW];
   assign w0 = fill_req_valid && !w1_q;
-  assign w1_write = w1_q && fill_req_valid && !fill_covered;
+  assign w1_write = w1_q && fill_req_valid && !fill_covered && fill_src_fit;
   assign port_busy = w0 || w1_q;
   assign fill_done = w1_q && fill_req_valid;
 
@@ -252,6 +259,37 @@ module cfe_uc_store
     end
   end
 
+  // SOURCE RECORDS OF THE FILL
+  // A line that fits neither record, or a second line for one record, cannot be
+  // found by back-invalidation, so such a fill is not written.
+  logic         [         1:0] fill_src_valid;
+  cfe_line_id_t [         1:0] fill_src_line;
+  logic         [OverlapW-1:0] fill_own_low;
+  logic         [OverlapW-1:0] fill_next_low;
+
+  assign fill_own_low  = OverlapW'(fill_set[SetW-1:1]);
+  assign fill_next_low = fill_own_low + 1'b1;
+
+  always_comb begin
+    fill_src_valid = '0;
+    fill_src_line  = '0;
+    fill_src_fit   = 1'b1;
+    for (int unsigned j = 0; j < 2; j++) begin
+      if (fill_req_line_valid[j]) begin
+        if ((fill_req_line[j].set[OverlapW-1:0] == fill_own_low) && !fill_src_valid[SrcOwn]) begin
+          fill_src_valid[SrcOwn] = 1'b1;
+          fill_src_line[SrcOwn]  = fill_req_line[j];
+        end else if (fill_set[0] && (fill_req_line[j].set[OverlapW-1:0] == fill_next_low)
+                     && !fill_src_valid[SrcNext]) begin
+          fill_src_valid[SrcNext] = 1'b1;
+          fill_src_line[SrcNext]  = fill_req_line[j];
+        end else begin
+          fill_src_fit = 1'b0;
+        end
+      end
+    end
+  end
+
   // TAG PORT
   // A fill owns the port in W0 and W1, and a lookup reads only when it is free.
   assign port_busy_o = port_busy;
@@ -303,6 +341,7 @@ module cfe_uc_store
   end
 
   // DATA PORT
+  // A way takes at most one place of the fill, so its line is ORed from the masked places
   assign data_rdata_o = data_rdata;
 
   always_comb begin
@@ -312,10 +351,8 @@ module cfe_uc_store
       data_addr[w]  = w1_write ? fill_set : lookup_set_i;
       data_wdata[w] = '0;
       for (int unsigned p = 0; p < GroupWays; p++) begin
-        if (fill_pick[p][w]) begin
-          for (int unsigned j = 0; j < LineSlots; j++) begin
-            data_wdata[w][j] = fill_req_uop[p*LineSlots+j];
-          end
+        for (int unsigned j = 0; j < LineSlots; j++) begin
+          data_wdata[w][j] = data_wdata[w][j] | (fill_req_uop[p*LineSlots+j] & {UopW{fill_pick[p][w]}});
         end
       end
     end
@@ -325,23 +362,28 @@ module cfe_uc_store
   // Back-invalidation compares only the sets whose windows can come from the
   // instruction cache set: the two halves of the line and the window before it,
   // whose straddler may end in the line.
-  logic [Sets-1:0] binv_cand;
-  logic            binv_any;
+  logic [Sets-1:0][1:0] binv_cand;  // the own or next record of the set may name the line
+  logic                 binv_any;
 
   always_comb begin
     for (int unsigned s = 0; s < Sets; s++) begin
       logic [OverlapW-1:0] own;
-      logic [OverlapW-1:0] next;
       own = OverlapW'(s >> 1);
-      next = OverlapW'((s + 1) >> 1);
-      binv_cand[s] = binv_i.valid
-          && ((own[OverlapW-1:0] == binv_i.line.set[OverlapW-1:0])
-              || (next[OverlapW-1:0] == binv_i.line.set[OverlapW-1:0]));
+      binv_cand[s][SrcOwn] = binv_i.valid && (own == binv_i.line.set[OverlapW-1:0]);
+      binv_cand[s][SrcNext] = binv_i.valid && ((s % 2) == 1)
+          && (OverlapW'(own + 1'b1) == binv_i.line.set[OverlapW-1:0]);
     end
   end
 
   logic [Sets-1:0][Ways-1:0] valid_d;
   logic [Sets-1:0][Ways-1:0] nru_d;
+  logic [Sets-1:0][Ways-1:0] src_write;
+
+  always_comb begin
+    for (int unsigned s = 0; s < Sets; s++) begin
+      src_write[s] = (w1_write && (fill_set == SetW'(s))) ? fill_chosen : '0;
+    end
+  end
 
   always_comb begin
     valid_d  = valid_q;
@@ -350,8 +392,9 @@ module cfe_uc_store
     for (int unsigned s = 0; s < Sets; s++) begin
       for (int unsigned w = 0; w < Ways; w++) begin
         for (int unsigned j = 0; j < 2; j++) begin
-          if (binv_cand[s] && valid_q[s][w] && src_valid_q[s][w][j]
-              && (src_line_q[s][w][j] == binv_i.line)) begin
+          if (binv_cand[s][j] && valid_q[s][w] && src_valid_q[s][w][j]
+              && (src_way_q[s][w][j] == binv_i.line.way)
+              && (src_upper_q[s][w][j] == binv_i.line.set[IcSetW-1:OverlapW])) begin
             valid_d[s][w] = 1'b0;
             binv_any      = 1'b1;
           end
@@ -387,10 +430,10 @@ module cfe_uc_store
     end else begin
       valid_q <= valid_d;
       nru_q   <= nru_d;
-      if (w1_write) begin
+      for (int unsigned s = 0; s < Sets; s++) begin
         for (int unsigned w = 0; w < Ways; w++) begin
-          if (fill_chosen[w]) begin
-            src_valid_q[fill_set][w] <= fill_req_line_valid;
+          if (src_write[s][w]) begin
+            src_valid_q[s][w] <= fill_src_valid;
           end
         end
       end
@@ -398,10 +441,13 @@ module cfe_uc_store
   end
 
   always_ff @(posedge clk_i) begin
-    if (w1_write) begin
+    for (int unsigned s = 0; s < Sets; s++) begin
       for (int unsigned w = 0; w < Ways; w++) begin
-        if (fill_chosen[w]) begin
-          src_line_q[fill_set][w] <= fill_req_line;
+        if (src_write[s][w]) begin
+          for (int unsigned j = 0; j < 2; j++) begin
+            src_way_q[s][w][j]   <= fill_src_line[j].way;
+            src_upper_q[s][w][j] <= fill_src_line[j].set[IcSetW-1:OverlapW];
+          end
         end
       end
     end
@@ -413,6 +459,21 @@ module cfe_uc_store
   // ASSERTIONS
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+  // Whole line ids of the records, for the subset check of the testbench
+  // verilator lint_off UNUSEDSIGNAL
+  cfe_line_id_t [Sets-1:0][Ways-1:0][1:0] src_line;
+  // verilator lint_on UNUSEDSIGNAL
+  always_comb begin
+    for (int unsigned s = 0; s < Sets; s++) begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        for (int unsigned j = 0; j < 2; j++) begin
+          src_line[s][w][j].way = src_way_q[s][w][j];
+          src_line[s][w][j].set = {src_upper_q[s][w][j], OverlapW'((s >> 1) + j)};
+        end
+      end
+    end
+  end
+
   a_fill_no_overlap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w1_write |-> ((valid_d[fill_set] & ~fill_chosen & fill_overlap) == '0));

@@ -1279,6 +1279,69 @@ module tb_uop_cache;
     dir_expect_lookup(name, w, 0, 3, 0);
   endtask
 
+  // Waits for the W1 cycle of the buffered fill
+  task automatic dir_wait_w1(string name);
+    for (int c = 0; (c < 20) && !u_dut.u_store.w1_q; c++) begin
+      dir_step(1);
+    end
+    if (!u_dut.u_store.w1_q) begin
+      fail($sformatf("%s: the fill never reached W1", name));
+    end
+  endtask
+
+  // A fill from another line takes the way of an older group of its window, and the
+  // older group's line is back-invalidated in the W1 cycle.
+  task automatic dir_binv_in_w1();
+    int w;
+    int set;
+    int fills;
+    string name;
+    name = "back-invalidation of an older group's line in W1";
+    dir_reset();
+    w   = 45;
+    set = line_of(w) % IcSets;
+    dir_fill_window(w, -1, dir_line(set, 1));
+    fills = dir_fills;
+    dec_idle = 1'b0;
+    dir_fill(dir_group(w, 0, 8, 1'b1, 1'b0, int'(epoch), dir_line(set, 2)));
+    dir_fill(dir_group(w, 8, 4, 1'b0, 1'b1, int'(epoch), dir_line(set, 2)));
+    dec_idle = 1'b1;
+    dir_wait_w1(name);
+    binv.valid = 1'b1;
+    binv.line  = dir_line(set, 1);
+    dir_step(1);
+    binv = '0;
+    dir_step(4);
+    if (dir_fills != fills + 1) begin
+      fail($sformatf("%s: the fill was not written", name));
+    end
+    dir_expect_lookup(name, w, 0, 11, 1);
+    dir_binv(set, 2);
+    dir_expect_lookup(name, w, 0, 11, 0);
+  endtask
+
+  // A flash in the W1 cycle of a fill suppresses the write
+  task automatic dir_flash_in_w1(int kind);
+    int w;
+    int fills;
+    string name;
+    name = $sformatf("flash of kind %0d in W1", kind);
+    dir_reset();
+    w = 46;
+    fills = dir_fills;
+    dir_fill(dir_group(w, 0, 4, 1'b1, 1'b1, int'(epoch), dir_line(line_of(w) % IcSets, 0)));
+    dir_wait_w1(name);
+    drive_flush(kind);
+    dir_step(1);
+    redirect   = '0;
+    patch_swap = 1'b0;
+    dir_step(4);
+    if (dir_fills != fills) begin
+      fail($sformatf("%s: the fill was written", name));
+    end
+    dir_expect_lookup(name, w, 0, 3, 0);
+  endtask
+
   // A streamed block whose predicted-taken end holds no branch raises a redirect, and
   // the front end takes nothing more until the flush.
   task automatic dir_halt_after_redirect();
@@ -1601,6 +1664,10 @@ module tb_uop_cache;
       for (int delay = 0; delay < 6; delay++) begin
         dir_flash_buffered(kind, delay);
       end
+    end
+    dir_binv_in_w1();
+    for (int kind = FlushFenceI; kind <= FlushPatchSwap; kind++) begin
+      dir_flash_in_w1(kind);
     end
     dir_halt_after_redirect();
     dir_branch_at_end();
