@@ -8,7 +8,9 @@ module cfe_uc_compact
     input logic rst_ni,
     input logic kill_i,
     input logic pk_valid_i,
-    input cfe_uop_t [Slots-1:0] pk_uop_i,
+    input cfe_uop_store_t [Slots-1:0] pk_uop_i,
+    input logic [VaW-1:5] pk_window_i,
+    input logic [VaW-1:0] pk_target_i,
     input logic [$clog2(Slots)-1:0] pk_first_i,
     input logic [$clog2(Slots+1)-1:0] pk_count_i,
     input logic [$clog2(Slots+1)-1:0] pk_avail_i,  // leading packet slots that may leave now
@@ -20,48 +22,77 @@ module cfe_uc_compact
 );
 
   localparam int unsigned CntW = $clog2(Slots + 1);
+  localparam int unsigned ShiftW = $clog2(Slots);
   localparam int unsigned CarryN = DeliverW - 1;
+  localparam int unsigned ViewN = DeliverW + CarryN;  // packet slots a cycle can reach
   localparam int unsigned LaneW = $clog2(DeliverW + 1);
+  localparam int unsigned LaneIdxW = $clog2(DeliverW);
 
   // STATE
-  cfe_uop_t       [  CarryN-1:0] carry_q;
-  logic           [   LaneW-1:0] carry_count_q;
-  logic           [    CntW-1:0] pk_done_q;  // packet micro-ops already handed on
-  logic                          out_valid_q;
-  cfe_uop_group_t                out_q;
+  // The carry only takes the rest of one packet, so one window and target serve it.
+  cfe_uop_store_t [CarryN-1:0] carry_q;
+  logic           [   VaW-1:5] carry_window_q;
+  logic           [   VaW-1:0] carry_target_q;
+  logic           [ LaneW-1:0] carry_count_q;
+  logic           [  CntW-1:0] pk_done_q;  // packet micro-ops already handed on
+  logic                        out_valid_q;
+  cfe_uop_group_t              out_q;
+
+  // PACKET VIEW
+  // The packet is shifted once by its offset, which comes from flops, and every
+  // lane and carry entry then picks from the first ViewN slots of the result.
+  logic           [  CntW-1:0] pk_base;
+  cfe_uop_store_t [ ViewN-1:0] pk_view;
+
+  assign pk_base = CntW'(pk_first_i) + pk_done_q;
+
+  always_comb begin
+    cfe_uop_store_t [Slots-1:0] shifted;
+    shifted = pk_uop_i;
+    for (int unsigned b = 0; b < ShiftW; b++) begin
+      if (pk_base[b]) begin
+        for (int unsigned m = 0; m < Slots; m++) begin
+          shifted[m] = (m + (1 << b) < Slots) ? shifted[m+(1<<b)] : '0;
+        end
+      end
+    end
+    for (int unsigned m = 0; m < ViewN; m++) begin
+      pk_view[m] = (m < Slots) ? shifted[m] : '0;
+    end
+  end
 
   // CANDIDATE LANES
   logic                          advance;
   logic           [    CntW-1:0] pk_left;
   logic           [    CntW-1:0] pk_ready_left;
-  cfe_uop_t       [DeliverW-1:0] cand_uop;
+  cfe_uop_store_t [DeliverW-1:0] cand_uop;
   logic           [DeliverW-1:0] cand_valid;
+  logic           [DeliverW-1:0] cand_carry;  // lane comes from the carry
 
   assign advance = !out_valid_q || out_ready_i;
   assign pk_left = pk_valid_i ? (pk_count_i - pk_done_q) : '0;
   assign pk_ready_left = pk_valid_i ? (pk_avail_i - pk_done_q) : '0;
 
-  function automatic cfe_uop_t pk_at(logic [CntW:0] index);
-    cfe_uop_t value;
-    value = pk_uop_i[0];
-    for (int unsigned i = 0; i < Slots; i++) begin
-      if (index == (CntW + 1)'(i)) begin
-        value = pk_uop_i[i];
+  always_comb begin
+    cfe_uop_store_t [DeliverW-1:0] behind;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      behind[k] = pk_view[k];
+    end
+    for (int unsigned b = 0; b < LaneIdxW; b++) begin
+      if (carry_count_q[b]) begin
+        for (int k = DeliverW - 1; k >= 0; k--) begin
+          behind[k] = (k >= (1 << b)) ? behind[k-(1<<b)] : '0;
+        end
       end
     end
-    return value;
-  endfunction
-
-  always_comb begin
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      logic [CntW:0] offset;
-      offset = (CntW + 1)'(k) - (CntW + 1)'(carry_count_q);
-      if (LaneW'(k) < carry_count_q) begin
+      cand_carry[k] = LaneW'(k) < carry_count_q;
+      if (cand_carry[k]) begin
         cand_uop[k]   = carry_q[(k<CarryN)?k : 0];
         cand_valid[k] = 1'b1;
       end else begin
-        cand_uop[k]   = pk_at((CntW + 1)'(pk_first_i) + (CntW + 1)'(pk_done_q) + offset);
-        cand_valid[k] = (offset < (CntW + 1)'(pk_ready_left));
+        cand_uop[k]   = behind[k];
+        cand_valid[k] = (CntW'(k) - CntW'(carry_count_q)) < pk_ready_left;
       end
     end
   end
@@ -107,6 +138,24 @@ module cfe_uc_compact
       || rest_to_carry);
   assign pk_ready_o = pk_release;
 
+  // Packet slots behind the ones taken now, for the carry
+  cfe_uop_store_t [CarryN-1:0] pk_rest_uop;
+
+  always_comb begin
+    cfe_uop_store_t [ViewN-1:0] rest;
+    rest = pk_view;
+    for (int unsigned b = 0; b < LaneW; b++) begin
+      if (from_pk[b]) begin
+        for (int unsigned m = 0; m < ViewN; m++) begin
+          rest[m] = (m + (1 << b) < ViewN) ? rest[m+(1<<b)] : '0;
+        end
+      end
+    end
+    for (int unsigned j = 0; j < CarryN; j++) begin
+      pk_rest_uop[j] = rest[j];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carry_count_q <= '0;
@@ -131,20 +180,31 @@ module cfe_uc_compact
     end
   end
 
+  // OUTPUT LANES
+  // Each lane gets back the pc and predicted target of its own block.
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int unsigned k = 0; k < DeliverW; k++) begin
+        logic [VaW-1:5] window;
+        logic [VaW-1:0] target;
+        window = cand_carry[k] ? carry_window_q : pk_window_i;
+        target = cand_carry[k] ? carry_target_q : pk_target_i;
         out_q.valid[k] <= (LaneW'(k) < take);
-        out_q.uop[k]   <= cand_uop[k];
+        out_q.uop[k] <= cfe_uop_unpack(
+            cand_uop[k], {window, 5'd0}, cand_uop[k].pred_taken ? target : '0
+        );
       end
       for (int unsigned j = 0; j < CarryN; j++) begin
         if (rest_to_carry) begin
-          carry_q[j] <= pk_at((CntW + 1)'(pk_first_i) + (CntW + 1)'(pk_done_q)
-                              + (CntW + 1)'(from_pk) + (CntW + 1)'(j));
+          carry_q[j] <= pk_rest_uop[j];
         end else begin
           carry_q[j] <= ((LaneW + 1)'(j) + (LaneW + 1)'(from_carry) < (LaneW + 1)'(CarryN))
               ? carry_q[LaneW'(j)+from_carry] : carry_q[j];
         end
+      end
+      if (rest_to_carry) begin
+        carry_window_q <= pk_window_i;
+        carry_target_q <= pk_target_i;
       end
     end
   end
@@ -167,6 +227,9 @@ module cfe_uc_compact
   a_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
       advance && ((carry_count_q != '0) || (pk_ready_left != '0)) |-> (take != '0));
+  a_view_covers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pk_valid_i |-> (CntW + 1)'(pk_first_i) + (CntW + 1)'(pk_count_i) <= (CntW + 1)'(Slots));
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -59,29 +59,25 @@ module cfe_uc_stream
   logic             [    Slots-1:0]            s2_started_q;
   logic                                        s2_checked_q;
 
-  cfe_uop_t         [    Slots-1:0]            s2_uop;
+  cfe_uop_store_t   [    Slots-1:0]            s2_uop;
   logic             [    Slots-1:0]            s2_ph;
   logic                                        s2_branch_at_end;
 
+  // The ways of one place are one-hot, so the slots are ORed from the masked ways
   always_comb begin
     s2_branch_at_end = 1'b0;
     for (int unsigned p = 0; p < GroupWays; p++) begin
       for (int unsigned j = 0; j < LineSlots; j++) begin
-        cfe_uop_store_t stored;
-        cfe_uop_t uop;
+        cfe_uop_store_t uop;
         logic [IdxW-1:0] i;
-        i      = IdxW'(p * LineSlots + j);
-        stored = '0;
+        i   = IdxW'(p * LineSlots + j);
+        uop = '0;
         for (int unsigned w = 0; w < Ways; w++) begin
-          if (s2_pos_way_q[p][w]) begin
-            stored = data_rdata_i[w][j];
-          end
+          uop = uop | (data_rdata_i[w][j] & {$bits(cfe_uop_store_t) {s2_pos_way_q[p][w]}});
         end
-        uop = cfe_uop_unpack(stored, {s2_blk_q.pc[VaW-1:5], 5'd0}, s2_blk_q.target);
         uop.ftq_idx = s2_blk_q.ftq_idx;
-        uop.pred_taken  = s2_blk_q.taken && (s2_off_q[i] == s2_blk_q.end_slot)
+        uop.pred_taken = s2_blk_q.taken && (s2_off_q[i] == s2_blk_q.end_slot)
             && (uop.unit == UnitBranch);
-        uop.pred_target = uop.pred_taken ? s2_blk_q.target : '0;
         s2_uop[i] = uop;
         s2_ph[i] = s2_sel_q[i] && (uop.unit == UnitUcode) && !s2_started_q[i];
         if (s2_sel_q[i] && (s2_off_q[i] == s2_blk_q.end_slot) && (uop.unit == UnitBranch)) begin
@@ -103,7 +99,7 @@ module cfe_uc_stream
         s2_ph_first[i]  = 1'b1;
         start_o.entry   = s2_uop[i].aux[UaddrW-1:0];
         start_o.inst    = s2_uop[i].imm;
-        start_o.pc      = s2_uop[i].pc;
+        start_o.pc      = {s2_blk_q.pc[VaW-1:5], s2_uop[i].slot, 1'b0};
         start_o.rvc     = s2_uop[i].rvc;
         start_o.ftq_idx = s2_uop[i].ftq_idx;
         start_o.slot    = s2_uop[i].slot;
@@ -173,6 +169,8 @@ module cfe_uc_stream
       .kill_i     (kill_i),
       .pk_valid_i (pk_valid),
       .pk_uop_i   (s2_uop),
+      .pk_window_i(s2_blk_q.pc[VaW-1:5]),
+      .pk_target_i(s2_blk_q.target),
       .pk_first_i (s2_first_q),
       .pk_count_i (s2_count_q),
       .pk_avail_i (s2_avail),
