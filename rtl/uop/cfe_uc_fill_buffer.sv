@@ -32,6 +32,7 @@ module cfe_uc_fill_buffer
 
   localparam int unsigned CntW = $clog2(Slots + 1);
   localparam int unsigned LaneW = $clog2(DeliverW + 1);
+  localparam int unsigned LaneIdxW = $clog2(DeliverW);
   localparam logic [5:0] WinEnd = 6'd32;
 
   typedef struct packed {
@@ -106,6 +107,19 @@ module cfe_uc_fill_buffer
       && (fill_i.window == asm_q.window) && (in_first_byte == asm_q.end_byte);
   assign append = fill_valid_i && (cont_block || cont_window);
 
+  // The group is rotated to the entry's fill count once, and each slot then takes
+  // its own lane of the rotated group instead of choosing among all eight.
+  logic           [LaneIdxW-1:0] in_shift;
+  cfe_uop_store_t [DeliverW-1:0] in_rotated;
+
+  assign in_shift = (cont_block || cont_window) ? asm_q.count[LaneIdxW-1:0] : '0;
+
+  always_comb begin
+    for (int unsigned m = 0; m < DeliverW; m++) begin
+      in_rotated[m] = cfe_uop_pack(fill_i.group.uop[LaneIdxW'(m)-in_shift]);
+    end
+  end
+
   // CLOSING AND HAND-OVER
   logic asm_complete;
   logic asm_close;
@@ -172,10 +186,9 @@ module cfe_uc_fill_buffer
           next.alive = 1'b0;
         end
         for (int unsigned i = 0; i < Slots; i++) begin
-          for (int unsigned k = 0; k < DeliverW; k++) begin
-            if ((k < in_count) && (CntW'(i) == next.count + CntW'(k))) begin
-              asm_uop_case[v][i] = cfe_uop_pack(fill_i.group.uop[k]);
-            end
+          if ((CntW'(i) >= next.count)
+              && ((CntW + 1)'(i) < (CntW + 1)'(next.count) + (CntW + 1)'(in_count))) begin
+            asm_uop_case[v][i] = in_rotated[i%DeliverW];
           end
         end
         if (next.alive) begin
