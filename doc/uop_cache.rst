@@ -74,11 +74,20 @@ the ``pc`` and ``pred_target`` of ``cfe_uop_t`` (219 bits). The fill buffer
 packs each micro-op as it arrives, and the micro-ops stay in this form up to the
 output register of the compaction buffer. The ``pc`` follows from the window and
 the slot, and ``ftq_idx``, ``pred_taken`` and ``pred_target`` are taken from the
-current block, so a cached window serves any block that enters it. Under ``SYNTHESIS`` the data RAM of a way maps to 4 macros of
-64x256 instead of 7, so the data takes 32 macros instead of 56, and the fill
-buffer's two entries hold 4,608 fewer flops. A microcoded instruction takes one slot that holds its
+current block, so a cached window serves any block that enters it. Under
+``SYNTHESIS`` the data RAM of a way maps to 4 macros of 64x256 instead of 7, so
+the data takes 32 macros instead of 56, and the fill buffer's two entries hold
+4,608 fewer flops. A microcoded instruction takes one slot that holds its
 ``UnitUcode`` placeholder (``imm`` is the instruction, ``aux[11:0]`` the entry
 address).
+
+The fill buffer writes five fields of the stored form as zero, and S2 keeps
+them zero, so no flop or select of the cache carries them:
+
+* ``ftq_idx`` and ``pred_taken``, which the compaction output takes from the
+  block,
+* ``fault``, because a group with a fault is not cached,
+* ``from_rom`` and ``from_patch``, which decode never sets.
 
 Tag fields
 ----------
@@ -185,6 +194,8 @@ Flop storage
 
 Every register group outside the RAMs has a reason to exist, listed here. Bits
 are those of the RTL at the full size, before synthesis merges duplicate flops.
+A stored micro-op counts 111 bits, because the five fields written as zero are
+removed by synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -205,7 +216,7 @@ are those of the RTL at the full size, before synthesis merges duplicate flops.
        each. The RTL declares next records in every set, and synthesis removes
        the 1,536 bits that are never written.
    * - Fill buffer micro-ops, two entries
-     - 2 x 24 x 123
+     - 2 x 24 x 111
      - one window assembles while the one before waits for the tag port
    * - Fill buffer entry fields, two entries
      - 2 x 112
@@ -223,8 +234,9 @@ are those of the RTL at the full size, before synthesis merges duplicate flops.
      - the packet stays in the data RAM outputs, so S2 keeps only its block,
        slot offsets, selection, started placeholders and the registered redirect
    * - Compaction carry
-     - 7 x 123 + 91
-     - rest of a packet with its window and target
+     - 7 x 111 + 102
+     - rest of a packet with its block (window, target, FTQ index, taken and
+       end slot)
    * - Compaction output
      - 8 x 219 + 8
      - ``uc_group_o`` leaves flops
@@ -243,11 +255,11 @@ Lookup and streaming
      - tag compare, hit or miss, start and end slots, data read of the hit ways
        or request to the instruction cache
    * - S2
-     - 24 stored micro-ops from the hit ways, ``ftq_idx`` and ``pred_taken``
-       rewritten, microcode starts, check of the predicted-taken end
+     - 24 stored micro-ops from the hit ways, microcode starts, check of the
+       predicted-taken end
    * - Compaction
-     - up to 8 micro-ops of whole instructions, with ``pc`` and
-       ``pred_target`` added, into an output register
+     - up to 8 micro-ops of whole instructions, with the block fields added,
+       into an output register
    * - Queue
      - write in the cycle the compaction output is valid, visible to rename in the
        next cycle
@@ -283,19 +295,28 @@ when windows average 8 or more.
 
 Both the packet and the carry hold stored micro-ops. The carry is only refilled
 from a packet once it has emptied, so all its micro-ops belong to one block, and
-it keeps that block's window (VA[47:5]) and ``target`` once. An output group
-therefore mixes at most two blocks, the carry's and the packet's. Each of the 8
-output lanes takes the window and target of its source and rebuilds the full
-micro-op before the output register:
+it keeps that block (``cfe_fetch_block_t``) once. An output group therefore mixes
+at most two blocks, the carry's and the packet's. Each of the 8 output lanes
+takes the block of its source and rebuilds the full micro-op before the output
+register:
 
+* ``ftq_idx`` is the block's,
+* ``pred_taken`` is set when the block is predicted taken, ``slot`` equals its
+  ``end_slot`` and the unit is ``UnitBranch``,
 * ``pc`` is the window with ``slot`` and a zero bit 0,
 * ``pred_target`` is the block's ``target`` when ``pred_taken`` is set, and zero
   otherwise.
 
-The output register and ``uc_group_o`` keep the full ``cfe_uop_t``. The packet
-is moved into place with one shifter by the packet offset taken from flops (the
-first selected slot plus the slots already handed on), and the lanes and the
-carry select from its first 15 outputs, so no lane selects among all 24 slots.
+The output register and ``uc_group_o`` keep the full ``cfe_uop_t``. The next
+packet slot (the first selected slot plus the slots already handed on) comes
+from flops. S2 moves the places of the packet down by the whole lines below
+that slot, which only moves the one-hot way vectors of the places, and the
+compaction buffer shifts the result by the offset of the slot within its line.
+The lanes and the carry select from the first 15 outputs, so no lane selects
+among all 24 slots. A placeholder that waits for its start has not been handed
+on, so S2 finds it in the moved packet (assertion ``a_ph_in_lanes``). The
+placeholder checks and the end check read the unit of every slot in its own
+place.
 The stored form touches no coherence rule, because it changes neither what is
 cached nor when a group is written, invalidated or streamed.
 

@@ -2,19 +2,22 @@
 module cfe_uc_compact
   import cfe_pkg::*;
 #(
-    parameter int unsigned Slots = 24  // micro-ops in one streamed packet
+    parameter int unsigned Slots     = 24,  // micro-ops in one streamed packet
+    parameter int unsigned LineSlots = 8    // packet slots in one line, a power of two
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic kill_i,
     input logic pk_valid_i,
     input cfe_uop_store_t [Slots-1:0] pk_uop_i,
-    input logic [VaW-1:5] pk_window_i,
-    input logic [VaW-1:0] pk_target_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input cfe_fetch_block_t pk_blk_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [$clog2(Slots)-1:0] pk_first_i,
     input logic [$clog2(Slots+1)-1:0] pk_count_i,
     input logic [$clog2(Slots+1)-1:0] pk_avail_i,  // leading packet slots that may leave now
     output logic pk_ready_o,
+    output logic [$clog2(Slots+1)-1:0] pk_base_o,  // next packet slot, pk_uop_i starts at its line
     output logic out_valid_o,
     output cfe_uop_group_t out_group_o,
     input logic out_ready_i,
@@ -22,29 +25,32 @@ module cfe_uc_compact
 );
 
   localparam int unsigned CntW = $clog2(Slots + 1);
-  localparam int unsigned ShiftW = $clog2(Slots);
+  localparam int unsigned ShiftW = $clog2(LineSlots);
   localparam int unsigned CarryN = DeliverW - 1;
   localparam int unsigned ViewN = DeliverW + CarryN;  // packet slots a cycle can reach
   localparam int unsigned LaneW = $clog2(DeliverW + 1);
   localparam int unsigned LaneIdxW = $clog2(DeliverW);
 
   // STATE
-  // The carry only takes the rest of one packet, so one window and target serve it.
-  cfe_uop_store_t [CarryN-1:0] carry_q;
-  logic           [   VaW-1:5] carry_window_q;
-  logic           [   VaW-1:0] carry_target_q;
-  logic           [ LaneW-1:0] carry_count_q;
-  logic           [  CntW-1:0] pk_done_q;  // packet micro-ops already handed on
-  logic                        out_valid_q;
-  cfe_uop_group_t              out_q;
+  // The carry only takes the rest of one packet, so one block serves it.
+  cfe_uop_store_t   [CarryN-1:0] carry_q;
+  // verilator lint_off UNUSEDSIGNAL
+  cfe_fetch_block_t              carry_blk_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic             [ LaneW-1:0] carry_count_q;
+  logic             [  CntW-1:0] pk_done_q;  // packet micro-ops already handed on
+  logic                          out_valid_q;
+  cfe_uop_group_t                out_q;
 
   // PACKET VIEW
-  // The packet is shifted once by its offset, which comes from flops, and every
-  // lane and carry entry then picks from the first ViewN slots of the result.
-  logic           [  CntW-1:0] pk_base;
-  cfe_uop_store_t [ ViewN-1:0] pk_view;
+  // The packet arrives moved down by whole lines, so it is shifted here by the
+  // offset of the next slot within its line, which comes from flops. Every lane
+  // and carry entry then picks from the first ViewN slots of the result.
+  logic             [  CntW-1:0] pk_base;
+  cfe_uop_store_t   [ ViewN-1:0] pk_view;
 
-  assign pk_base = CntW'(pk_first_i) + pk_done_q;
+  assign pk_base   = CntW'(pk_first_i) + pk_done_q;
+  assign pk_base_o = pk_base;
 
   always_comb begin
     cfe_uop_store_t [Slots-1:0] shifted;
@@ -181,17 +187,21 @@ module cfe_uc_compact
   end
 
   // OUTPUT LANES
-  // Each lane gets back the pc and predicted target of its own block.
+  // Each lane gets back the FTQ index, pc and prediction of its own block.
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int unsigned k = 0; k < DeliverW; k++) begin
-        logic [VaW-1:5] window;
-        logic [VaW-1:0] target;
-        window = cand_carry[k] ? carry_window_q : pk_window_i;
-        target = cand_carry[k] ? carry_target_q : pk_target_i;
+        // verilator lint_off UNUSEDSIGNAL
+        cfe_fetch_block_t blk;
+        // verilator lint_on UNUSEDSIGNAL
+        cfe_uop_store_t   uop;
+        blk            = cand_carry[k] ? carry_blk_q : pk_blk_i;
+        uop            = cand_uop[k];
+        uop.ftq_idx    = blk.ftq_idx;
+        uop.pred_taken = blk.taken && (uop.slot == blk.end_slot) && (uop.unit == UnitBranch);
         out_q.valid[k] <= (LaneW'(k) < take);
         out_q.uop[k] <= cfe_uop_unpack(
-            cand_uop[k], {window, 5'd0}, cand_uop[k].pred_taken ? target : '0
+            uop, {blk.pc[VaW-1:5], 5'd0}, uop.pred_taken ? blk.target : '0
         );
       end
       for (int unsigned j = 0; j < CarryN; j++) begin
@@ -203,8 +213,7 @@ module cfe_uc_compact
         end
       end
       if (rest_to_carry) begin
-        carry_window_q <= pk_window_i;
-        carry_target_q <= pk_target_i;
+        carry_blk_q <= pk_blk_i;
       end
     end
   end

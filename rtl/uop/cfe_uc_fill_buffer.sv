@@ -114,9 +114,16 @@ module cfe_uc_fill_buffer
 
   assign in_shift = (cont_block || cont_window) ? asm_q.count[LaneIdxW-1:0] : '0;
 
+  // The block fields are rewritten when the window streams, a group with a fault is
+  // never cached, and decode never sets the sequencer flags, so those are kept as zero.
   always_comb begin
     for (int unsigned m = 0; m < DeliverW; m++) begin
-      in_rotated[m] = cfe_uop_pack(fill_i.group.uop[LaneIdxW'(m)-in_shift]);
+      in_rotated[m]            = cfe_uop_pack(fill_i.group.uop[LaneIdxW'(m)-in_shift]);
+      in_rotated[m].ftq_idx    = '0;
+      in_rotated[m].pred_taken = 1'b0;
+      in_rotated[m].fault      = FaultNone;
+      in_rotated[m].from_rom   = 1'b0;
+      in_rotated[m].from_patch = 1'b0;
     end
   end
 

@@ -38,49 +38,89 @@ module cfe_uc_stream
   localparam int unsigned Slots = GroupWays * LineSlots;
   localparam int unsigned IdxW = $clog2(Slots);
   localparam int unsigned CntW = $clog2(Slots + 1);
+  localparam int unsigned LineIdxW = $clog2(LineSlots);
 
-  logic                                        s2_valid_q;
-  logic                                        s2_release;
+  logic                                            s2_valid_q;
+  logic                                            s2_release;
 
   // STAGE REGISTERS
   // verilator lint_off UNUSEDSIGNAL
-  cfe_fetch_block_t                            s2_blk_q;
+  cfe_fetch_block_t                                s2_blk_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic             [GroupWays-1:0][ Ways-1:0] s2_pos_way_q;
-  logic             [    Slots-1:0][SlotW-1:0] s2_off_q;
-  logic             [    Slots-1:0]            s2_sel_q;
-  logic             [     IdxW-1:0]            s2_first_q;
-  logic             [     CntW-1:0]            s2_count_q;
-  logic                                        s2_check_q;  // block end to be checked
-  logic                                        s2_wrong_end_q;
-  logic                                        s2_len_wrong_q;
-  logic             [    SlotW-1:0]            s2_cover_off_q;
-  logic             [          5:0]            s2_cover_end_q;
-  logic             [    Slots-1:0]            s2_started_q;
-  logic                                        s2_checked_q;
+  logic             [    GroupWays-1:0][ Ways-1:0] s2_pos_way_q;
+  logic             [        Slots-1:0][SlotW-1:0] s2_off_q;
+  logic             [        Slots-1:0]            s2_sel_q;
+  logic             [         IdxW-1:0]            s2_first_q;
+  logic             [         CntW-1:0]            s2_count_q;
+  logic                                            s2_check_q;  // block end to be checked
+  logic                                            s2_wrong_end_q;
+  logic                                            s2_len_wrong_q;
+  logic             [        SlotW-1:0]            s2_cover_off_q;
+  logic             [              5:0]            s2_cover_end_q;
+  logic             [        Slots-1:0]            s2_started_q;
+  logic                                            s2_checked_q;
 
-  cfe_uop_store_t   [    Slots-1:0]            s2_uop;
-  logic             [    Slots-1:0]            s2_ph;
-  logic                                        s2_branch_at_end;
+  // PACKET LANES
+  // The compaction buffer has already handed on every line before the one that
+  // holds its next slot, so the places are moved down by whole lines here, where
+  // only the one-hot way vectors move. Lane m then holds slot m + LineSlots x shift.
+  // The ways of one place are one-hot, so a lane is ORed from the masked ways.
+  // verilator lint_off UNUSEDSIGNAL
+  logic             [         CntW-1:0]            pk_base;  // next packet slot
+  // verilator lint_on UNUSEDSIGNAL
+  logic             [CntW-LineIdxW-1:0]            line_shift;
+  logic             [    GroupWays-1:0][ Ways-1:0] lane_way;
+  cfe_uop_store_t   [        Slots-1:0]            s2_lane;
 
-  // The ways of one place are one-hot, so the slots are ORed from the masked ways
+  assign line_shift = pk_base[CntW-1:LineIdxW];
+
+  always_comb begin
+    for (int unsigned q = 0; q < GroupWays; q++) begin
+      lane_way[q] = '0;
+      for (int unsigned p = q; p < GroupWays; p++) begin
+        if ((CntW - LineIdxW)'(p - q) == line_shift) begin
+          lane_way[q] = s2_pos_way_q[p];
+        end
+      end
+    end
+    for (int unsigned q = 0; q < GroupWays; q++) begin
+      for (int unsigned j = 0; j < LineSlots; j++) begin
+        cfe_uop_store_t uop;
+        uop = '0;
+        for (int unsigned w = 0; w < Ways; w++) begin
+          uop = uop | (data_rdata_i[w][j] & {$bits(cfe_uop_store_t) {lane_way[q][w]}});
+        end
+        // Fields that the cache keeps as zero, the compaction output adds the block fields
+        uop.ftq_idx            = '0;
+        uop.pred_taken         = 1'b0;
+        uop.fault              = FaultNone;
+        uop.from_rom           = 1'b0;
+        uop.from_patch         = 1'b0;
+        s2_lane[q*LineSlots+j] = uop;
+      end
+    end
+  end
+
+  // SLOT UNITS
+  // The unit of every slot in its own place, for the placeholders and the end check
+  cfe_unit_e [Slots-1:0] s2_unit;
+  logic      [Slots-1:0] s2_ph;
+  logic                  s2_branch_at_end;
+
   always_comb begin
     s2_branch_at_end = 1'b0;
     for (int unsigned p = 0; p < GroupWays; p++) begin
       for (int unsigned j = 0; j < LineSlots; j++) begin
-        cfe_uop_store_t uop;
         logic [IdxW-1:0] i;
-        i   = IdxW'(p * LineSlots + j);
-        uop = '0;
+        logic [3:0] unit;
+        i    = IdxW'(p * LineSlots + j);
+        unit = '0;
         for (int unsigned w = 0; w < Ways; w++) begin
-          uop = uop | (data_rdata_i[w][j] & {$bits(cfe_uop_store_t) {s2_pos_way_q[p][w]}});
+          unit = unit | (data_rdata_i[w][j].unit & {4{s2_pos_way_q[p][w]}});
         end
-        uop.ftq_idx = s2_blk_q.ftq_idx;
-        uop.pred_taken = s2_blk_q.taken && (s2_off_q[i] == s2_blk_q.end_slot)
-            && (uop.unit == UnitBranch);
-        s2_uop[i] = uop;
-        s2_ph[i] = s2_sel_q[i] && (uop.unit == UnitUcode) && !s2_started_q[i];
-        if (s2_sel_q[i] && (s2_off_q[i] == s2_blk_q.end_slot) && (uop.unit == UnitBranch)) begin
+        s2_unit[i] = cfe_unit_e'(unit);
+        s2_ph[i]   = s2_sel_q[i] && (s2_unit[i] == UnitUcode) && !s2_started_q[i];
+        if (s2_sel_q[i] && (s2_off_q[i] == s2_blk_q.end_slot) && (s2_unit[i] == UnitBranch)) begin
           s2_branch_at_end = 1'b1;
         end
       end
@@ -88,23 +128,32 @@ module cfe_uc_stream
   end
 
   // MICROCODE STARTS
-  logic [Slots-1:0] s2_ph_first;
+  // A placeholder that waits for its start has not been handed on, so it is never
+  // below the lanes.
+  logic           [Slots-1:0] s2_ph_first;
+  logic           [Slots-1:0] ph_lane;
+  cfe_uop_store_t             ph_uop;
 
   always_comb begin
     s2_ph_first = '0;
-    start_o     = '0;
     for (int i = Slots - 1; i >= 0; i--) begin
       if (s2_ph[i]) begin
-        s2_ph_first     = '0;
-        s2_ph_first[i]  = 1'b1;
-        start_o.entry   = s2_uop[i].aux[UaddrW-1:0];
-        start_o.inst    = s2_uop[i].imm;
-        start_o.pc      = {s2_blk_q.pc[VaW-1:5], s2_uop[i].slot, 1'b0};
-        start_o.rvc     = s2_uop[i].rvc;
-        start_o.ftq_idx = s2_uop[i].ftq_idx;
-        start_o.slot    = s2_uop[i].slot;
+        s2_ph_first    = '0;
+        s2_ph_first[i] = 1'b1;
       end
     end
+    ph_lane = s2_ph_first >> (LineSlots * line_shift);
+    ph_uop  = '0;
+    for (int unsigned m = 0; m < Slots; m++) begin
+      ph_uop = ph_uop | (s2_lane[m] & {$bits(cfe_uop_store_t) {ph_lane[m]}});
+    end
+    start_o         = '0;
+    start_o.entry   = ph_uop.aux[UaddrW-1:0];
+    start_o.inst    = ph_uop.imm;
+    start_o.pc      = {s2_blk_q.pc[VaW-1:5], ph_uop.slot, 1'b0};
+    start_o.rvc     = ph_uop.rvc;
+    start_o.ftq_idx = s2_blk_q.ftq_idx;
+    start_o.slot    = ph_uop.slot;
   end
 
   // The compaction buffer may take the slots up to the first placeholder whose
@@ -162,19 +211,20 @@ module cfe_uc_stream
   assign s2_release = pk_valid && pk_ready;
 
   cfe_uc_compact #(
-      .Slots(Slots)
+      .Slots    (Slots),
+      .LineSlots(LineSlots)
   ) u_compact (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .kill_i     (kill_i),
       .pk_valid_i (pk_valid),
-      .pk_uop_i   (s2_uop),
-      .pk_window_i(s2_blk_q.pc[VaW-1:5]),
-      .pk_target_i(s2_blk_q.target),
+      .pk_uop_i   (s2_lane),
+      .pk_blk_i   (s2_blk_q),
       .pk_first_i (s2_first_q),
       .pk_count_i (s2_count_q),
       .pk_avail_i (s2_avail),
       .pk_ready_o (pk_ready),
+      .pk_base_o  (pk_base),
       .out_valid_o(uc_valid_o),
       .out_group_o(uc_group_o),
       .out_ready_i(uc_ready_i),
@@ -240,6 +290,9 @@ module cfe_uc_stream
       start_valid_o && !start_ready_i |=> start_valid_o && $stable(
       start_o
   ));
+  a_ph_in_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q |-> (s2_ph_first & ~({Slots{1'b1}} << (LineSlots * line_shift))) == '0);
   a_load_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> free_o);
   // verilator lint_on SYNCASYNCNET
