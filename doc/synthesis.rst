@@ -220,10 +220,12 @@ Results
 Figures are from a complete ``make synth`` at full size of the RTL as it stands,
 run at ``SYNTH_JOBS=2`` on a machine shared with other jobs. The design meets the
 clock with no failing end point, 840,752 cells, 89,393 flops and 123 macros. The
-worst flop end point is the micro-op cache's compaction carry
+worst flop end point was the micro-op cache's compaction carry
 (``u_stream.u_compact.carry_q``, +237.1 ps, 42 levels), reached from the redirect
 input through the micro-op queue. The decode clock gate's latch shows +35.7 ps,
-against its opening edge (see Closest paths).
+against its opening edge (see Closest paths). The ``u_uop_cache`` row is from
+``make synth-units`` after the changes under Micro-op cache area, and the other
+rows are from the full run.
 
 The same run on the tree before the conditional branch length fix, the two-entry
 return stack checkpoint, the loop predictor's slot order and the shared tag read
@@ -250,10 +252,10 @@ this work.
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 300,480
-     - 22,315
+     - 142,544
+     - 14,424
      - 48
-     - +237.1
+     - +563.0
      - 0
      - 0
    * - ``u_ftq``
@@ -365,6 +367,112 @@ data ways, 123 bits instead of 219). Reading the queue store through the RAM
 wrappers a cycle ahead then added the read registers, the write-first copies and
 a copy of the record before the head (121,422 cells and 15,225 flops).
 
+Micro-op cache area
+~~~~~~~~~~~~~~~~~~~
+
+In the full-size ``make synth`` of the design before the changes below, the
+micro-op cache logic was 300,480 cells and 22,315 flops beside its 48 macros,
+3.7 times the logic of the instruction cache. We broke it down by part with
+``syn/synth.tcl`` itself, naming each part as the top of a run of its own
+(``SYNTH_TOP=cfe_uop_cache`` with ``SYNTH_UNIT`` set to ``cfe_uop_cache`` and to
+``u_stream``, and ``SYNTH_TOP=cfe_uc_compact``). The store and fill buffer row is
+the rest of the unit. The structure columns count bits in Yosys' generic netlist with the
+hierarchy kept (``stat -width`` after ``memory_map``, before mapping), with a
+multiplexer counted in 2-input multiplexer bits. These runs are not kept in the
+repository.
+
+.. list-table:: Micro-op cache before the changes
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flops
+     - Mux bits
+     - Compare bits
+     - Largest structures
+   * - front end and S1 (``cfe_uop_cache`` logic)
+     - 8,573
+     - 236
+     - 2,282
+     - 602
+     - per-way slot predicates beside the tag compare
+   * - data stage S2 (``cfe_uc_stream``)
+     - 8,694
+     - 363
+     - 27,634
+     - 296
+     - way select of the 24 stored micro-ops
+   * - compaction (``cfe_uc_compact``)
+     - 135,340
+     - 3,303
+     - 89,672
+     - 2,103
+     - 15 lanes and carry entries that each select one of 24 full micro-ops
+       (219 bits), carry of 7 full micro-ops
+   * - store and fill buffer (``cfe_uc_store``, ``cfe_uc_fill_buffer``)
+     - 147,873
+     - 18,413
+     - 144,668
+     - 14,247
+     - source lines (11,264 flops and a 10-bit compare for each of 1,024
+       records), whole-array write multiplexers of the source lines, fill
+       buffer slots that each select one of 8 lanes, data write select
+   * - whole unit
+     - 300,480
+     - 22,315
+     - 264,256
+     - 17,248
+     - 48 macros
+
+The changes keep every feature, width and rate:
+
+* The source lines are kept as own and next records of way and set bits 7 to 5
+  (6 bits each, 4,608 bits in all), because the micro-op cache set gives the
+  other set bits (see the micro-op cache notes, Source lines). A record is
+  written with one enable per set and way.
+* The data stage and the compaction buffer move stored micro-ops. Five fields
+  that the cache never needs (``ftq_idx``, ``pred_taken``, ``fault``,
+  ``from_rom``, ``from_patch``) are written as zero by the fill buffer, so 111
+  bits of a micro-op are carried. The carry keeps its block once, and the 8
+  output lanes rebuild ``ftq_idx``, ``pred_taken``, ``pc`` and ``pred_target``.
+* S2 moves the packet down by whole lines through the one-hot way vectors of
+  its places, and the compaction buffer shifts the result by the slot offset
+  within a line (three stages instead of five). Lanes and carry pick from the
+  first 15 outputs.
+* The fill buffer rotates an incoming group to its fill count once, so each slot
+  takes one rotated lane.
+* The way select of S2 and the data write of a fill are one-hot AND-OR selects.
+
+The unit figures after the changes come from ``make synth-units
+SYNTH_UNITS=u_uop_cache`` in a copy of that full run. The compaction buffer and
+the fill buffer were mapped again alone as above, and the third row is the rest
+of the unit.
+
+With the new unit netlist, ``make synth-sta`` passes with no failing end point.
+The micro-op cache's worst end point is ``mark_age_q`` in the top of the unit
+(+563.0 ps, 36 levels), reached from ``redirect_i`` through the micro-op queue,
+and the design has 682,941 cells, 81,502 flops and 123 macros. The unit's logic
+is now 1.7 times that of the instruction cache.
+
+.. list-table:: Micro-op cache after the changes
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flops
+   * - compaction (``cfe_uc_compact``)
+     - 45,797
+     - 2,644
+   * - fill buffer (``cfe_uc_fill_buffer``)
+     - 24,349
+     - 5,548
+   * - front end, S1, S2 and store
+     - 72,398
+     - 6,232
+   * - whole unit
+     - 142,544
+     - 14,424
+
 Paths fixed since the first run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -423,8 +531,9 @@ cycle counts and TARGET lines as before.
 Closest paths
 ~~~~~~~~~~~~~
 
-* Micro-op cache ``u_stream.u_compact.carry_q`` (+237.1 ps, 42 levels), from
-  ``redirect_i`` through the micro-op queue.
+* Micro-op cache ``mark_age_q`` (+563.0 ps, 36 levels), from ``redirect_i``
+  through the micro-op queue. Before the area changes its closest end point was
+  ``u_stream.u_compact.carry_q`` (+237.1 ps, 42 levels) on the same path.
 * FTQ (+352.8 ps) and direction predictor (+365.2 ps), on the paths from the
   next-fetch predictor's P2 registers.
 * The decode clock gate's enable latch (``DLLx1``, open while the clock is low).
