@@ -826,6 +826,15 @@ that drive the ports and check the fill and lookup events.
    * - Flash against a complete fill
      - fence.i, sfence.vma or a patch swap 0 to 5 cycles after the fill.
      - No write up to 3 cycles, a miss afterwards, and one epoch step.
+   * - Back-invalidation of an older group in W1
+     - A group of 4 slots is cached from one line. A fill of 12 slots of the same
+       window from another line takes that group's way and a free one, and the
+       older group's line is back-invalidated in the W1 cycle.
+     - The fill is written, and a block of its 12 slots hits. After a
+       back-invalidation of the fill's line it misses.
+   * - Flash in W1
+     - fence.i, sfence.vma or a patch swap in the W1 cycle of a complete fill.
+     - No write, and the next lookup misses.
    * - Halt after a stream redirect
      - A hit whose predicted-taken end holds an ALU instruction, with the next
        block offered.
