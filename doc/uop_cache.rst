@@ -15,8 +15,10 @@ instruction cache data arrays.
    * - Module
      - Contents
    * - ``cfe_uop_cache``
-     - front end, lookup and decision (S1), instruction cache requests, epoch and
-       flash invalidation
+     - flush and flash, epoch and epoch age, end of a kept block, events
+   * - ``cfe_uc_lookup``
+     - front end, lookup and decision (S1), instruction cache requests, tag port
+       arbitration, delivery mode and build-path drain
    * - ``cfe_uc_store``
      - tag and data arrays, valid bits and source lines, replacement, fill write
        and back-invalidation
@@ -60,7 +62,8 @@ returns at 0x0a and another one that starts at 0x10 of the same window.
      - 64 x 8
      - flops, reset
    * - Source lines, two per way
-     - 64 x 8 x 2 x (valid, set, way)
+     - 64 x 8 x 2 x 6 bits (valid, way, set bits 7 to 5), of which 4,608 are
+       kept
      - flops, valid reset
    * - Recently-used bits
      - 64 x 8
@@ -68,14 +71,23 @@ returns at 0x0a and another one that starts at 0x10 of the same window.
 
 A cached micro-op is stored as ``cfe_uop_store_t`` (123 bits), which leaves out
 the ``pc`` and ``pred_target`` of ``cfe_uop_t`` (219 bits). The fill buffer
-packs each micro-op as it arrives, and S2 unpacks it. The ``pc`` follows from
-the window and the slot, and ``ftq_idx``, ``pred_taken`` and ``pred_target``
-are taken from the current block, so a cached window serves any block that
-enters it. Under ``SYNTHESIS`` the data RAM of a way maps to 4 macros of
-64x256 instead of 7, so the data takes 32 macros instead of 56, and the fill
-buffer's two entries hold 4,608 fewer flops. A microcoded instruction takes one slot that holds its
+packs each micro-op as it arrives, and the micro-ops stay in this form up to the
+output register of the compaction buffer. The ``pc`` follows from the window and
+the slot, and ``ftq_idx``, ``pred_taken`` and ``pred_target`` are taken from the
+current block, so a cached window serves any block that enters it. Under
+``SYNTHESIS`` the data RAM of a way maps to 4 macros of 64x256 instead of 7, so
+the data takes 32 macros instead of 56, and the fill buffer's two entries hold
+4,608 fewer flops. A microcoded instruction takes one slot that holds its
 ``UnitUcode`` placeholder (``imm`` is the instruction, ``aux[11:0]`` the entry
 address).
+
+The fill buffer writes five fields of the stored form as zero, and S2 keeps
+them zero, so no flop or select of the cache carries them:
+
+* ``ftq_idx`` and ``pred_taken``, which the compaction output takes from the
+  block,
+* ``fault``, because a group with a fault is not cached,
+* ``from_rom`` and ``from_patch``, which decode never sets.
 
 Tag fields
 ----------
@@ -126,9 +138,108 @@ Every way of a group carries the same window and context fields.
 
 A group covers the bytes from ``2 x grp_start`` up to ``grp_end``, and all its
 ways carry the same two fields, which also tell the groups of one window apart.
-The source lines (instruction cache set and way, a second one for a straddler
-into the next line) sit in flops beside the valid bits, because
-back-invalidation compares them every cycle.
+Source lines
+------------
+
+Every way records the instruction cache lines its micro-ops were decoded from,
+so that back-invalidation can find it. The records sit in flops beside the
+valid bits, because back-invalidation compares them in its own cycle. A window
+can only come from two lines:
+
+* its own line, which holds the window's bytes,
+* the next line, which holds the second half of a 32-bit instruction at
+  halfword 15 of the upper window of a line.
+
+Decode fuses pairs only inside one pre-decode group, which holds one fetch block
+of one window, so the first instruction of a fused pair is never in another
+window or line.
+
+The instruction cache set is PA[5+m:6] for m set bits, and PA[11:6] equals
+VA[11:6] for every page size. The micro-op cache set is VA[4+k:5] for k set
+bits. Its bits k-1 to 1 therefore give the low n = min(m, k - 1) set bits of the
+own line (n is 5 at the full size, with 256 instruction cache sets and 64
+micro-op cache sets, and 4 at the reduced size, with 16 and 64). The low n set
+bits of the next line are one higher, modulo 2^n, also across a page. Every way
+stores two records of fixed role, each with the line's way and the set bits of
+``cfe_line_id_t`` above n (bits 7 to 5 at the full size, and bits 7 to 4, all
+zero, at the reduced size).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Bits at full size
+     - Reconstructed line
+   * - own
+     - valid, way (2), set bits 7 to 5 (3)
+     - low set bits = micro-op cache set bits n to 1
+   * - next
+     - valid, way (2), set bits 7 to 5 (3)
+     - low set bits = micro-op cache set bits n to 1, plus 1 (only in a set
+       whose bit 0 is 1)
+
+At W1 each source line of the fill is sorted into its record by its low n set
+bits. Every way that W1 writes gets both records of the fill, and a way never
+keeps records of an older group. A fill with a line that fits neither record,
+or two lines for one record, is not written. This cannot happen for fills of
+one translation, and dropping such a fill keeps every written way findable.
+
+Of the coherence rules, this form touches only the subset of the instruction
+cache. A record names exactly one line, so back-invalidation removes the same
+ways as with whole line ids. Flash, the epoch check and fills racing redirects
+do not read the records.
+
+Flop storage
+------------
+
+Every register group outside the RAMs has a reason to exist, listed here. Bits
+are those of the RTL at the full size, before synthesis merges duplicate flops.
+A stored micro-op counts 111 bits, because the five fields written as zero are
+removed by synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Bits
+     - Reason
+   * - Valid bits
+     - 512
+     - a way holds a group, cleared by back-invalidation and flash in one cycle
+   * - Recently-used bits
+     - 512
+     - victim choice
+   * - Source records
+     - 4,608
+     - back-invalidation in its own cycle (see `Source lines`_). Own records in
+       all 64 sets and next records in the 32 sets whose bit 0 is 1, 6 bits
+       each. The RTL declares next records in every set, and synthesis removes
+       the 1,536 bits that are never written.
+   * - Fill buffer micro-ops, two entries
+     - 2 x 24 x 111
+     - one window assembles while the one before waits for the tag port
+   * - Fill buffer entry fields, two entries
+     - 2 x 112
+     - window, context, epoch, age, source lines, byte range and state of each
+       entry
+   * - S1 block and context
+     - 130
+     - the tag compare starts from flops, and the block is held while it waits
+   * - Front-end state
+     - 107
+     - routing mode, carried halfword, build-path drain, wait count, epoch, age
+       mark and last delivery
+   * - S2 block, slot fields and stream redirect
+     - 368
+     - the packet stays in the data RAM outputs, so S2 keeps only its block,
+       slot offsets, selection, started placeholders and the registered redirect
+   * - Compaction carry
+     - 7 x 111 + 102
+     - rest of a packet with its block (window, target, FTQ index, taken and
+       end slot)
+   * - Compaction output
+     - 8 x 219 + 8
+     - ``uc_group_o`` leaves flops
 
 Lookup and streaming
 --------------------
@@ -144,10 +255,11 @@ Lookup and streaming
      - tag compare, hit or miss, start and end slots, data read of the hit ways
        or request to the instruction cache
    * - S2
-     - 24 slots from the hit ways, block fields rewritten, microcode starts, check
-       of the predicted-taken end
+     - 24 stored micro-ops from the hit ways, microcode starts, check of the
+       predicted-taken end
    * - Compaction
-     - up to 8 micro-ops of whole instructions into an output register
+     - up to 8 micro-ops of whole instructions, with the block fields added,
+       into an output register
    * - Queue
      - write in the cycle the compaction output is valid, visible to rename in the
        next cycle
@@ -180,6 +292,33 @@ takes the carry and then the packet, cuts after the last whole instruction withi
 8 lanes or right after a placeholder, and moves the rest of the packet into the
 carry once it fits. Windows are joined, so 8 micro-ops per cycle are sustained
 when windows average 8 or more.
+
+Both the packet and the carry hold stored micro-ops. The carry is only refilled
+from a packet once it has emptied, so all its micro-ops belong to one block, and
+it keeps that block (``cfe_fetch_block_t``) once. An output group therefore mixes
+at most two blocks, the carry's and the packet's. Each of the 8 output lanes
+takes the block of its source and rebuilds the full micro-op before the output
+register:
+
+* ``ftq_idx`` is the block's,
+* ``pred_taken`` is set when the block is predicted taken, ``slot`` equals its
+  ``end_slot`` and the unit is ``UnitBranch``,
+* ``pc`` is the window with ``slot`` and a zero bit 0,
+* ``pred_target`` is the block's ``target`` when ``pred_taken`` is set, and zero
+  otherwise.
+
+The output register and ``uc_group_o`` keep the full ``cfe_uop_t``. The next
+packet slot (the first selected slot plus the slots already handed on) comes
+from flops. S2 moves the places of the packet down by the whole lines below
+that slot, which only moves the one-hot way vectors of the places, and the
+compaction buffer shifts the result by the offset of the slot within its line.
+The lanes and the carry select from the first 15 outputs, so no lane selects
+among all 24 slots. A placeholder that waits for its start has not been handed
+on, so S2 finds it in the moved packet (assertion ``a_ph_in_lanes``). The
+placeholder checks and the end check read the unit of every slot in its own
+place.
+The stored form touches no coherence rule, because it changes neither what is
+cached nor when a group is written, invalidated or streamed.
 
 S2 sends one ``cfe_seq_start_t`` per placeholder, in order, on ``start_o``. The
 compaction buffer takes slots only up to the first placeholder whose start has
@@ -256,9 +395,11 @@ Invalidation
 ------------
 
 * ``binv_i`` invalidates, in its own cycle, every way whose source lines include
-  that instruction cache line. Only the sets whose windows can come from that
-  line are compared: the two halves of the line and the window before it, whose
-  straddler may end in the line.
+  that instruction cache line. The own record is compared in the sets whose bits
+  n to 1 equal the line's low n set bits (two sets at the full size), and the
+  next record in the sets whose bit 0 is 1 and whose bits n to 1, plus 1, equal
+  them (one set at the full size). A record matches when its valid bit is set
+  and its way and upper set bits equal those of ``binv_i.line``.
 * ``redirect_i`` with ``RedirFenceI`` or ``RedirSfenceVma``, and
   ``patch_swap_i``, clear every valid bit (flash).
 * ``epoch_o`` steps at every flash and at every back-invalidation. A window that
@@ -316,8 +457,14 @@ Order of colliding requests
    * - Back-invalidation against a buffered fill
      - The fill dies in that cycle, also in its W1 cycle, where the write is
        suppressed.
+   * - Back-invalidation of another line in a W1 cycle
+     - The ways that W1 writes are valid after the cycle and hold the fill's
+       records, whatever line their old records named. Other matching ways are
+       cleared.
    * - Flash against a buffered fill
-     - The fill dies, and fills still in decode fail the epoch check.
+     - The fill dies, also in its W1 cycle, where the write is suppressed, so
+       every valid bit is clear after a flash cycle. Fills still in decode fail
+       the epoch check.
    * - Flash against a lookup
      - fence.i and sfence.vma arrive as back-end redirects, which empty the
        pipeline in the same cycle. After a patch swap the queue takes nothing
@@ -683,6 +830,15 @@ that drive the ports and check the fill and lookup events.
    * - Flash against a complete fill
      - fence.i, sfence.vma or a patch swap 0 to 5 cycles after the fill.
      - No write up to 3 cycles, a miss afterwards, and one epoch step.
+   * - Back-invalidation of an older group in W1
+     - A group of 4 slots is cached from one line. A fill of 12 slots of the same
+       window from another line takes that group's way and a free one, and the
+       older group's line is back-invalidated in the W1 cycle.
+     - The fill is written, and a block of its 12 slots hits. After a
+       back-invalidation of the fill's line it misses.
+   * - Flash in W1
+     - fence.i, sfence.vma or a patch swap in the W1 cycle of a complete fill.
+     - No write, and the next lookup misses.
    * - Halt after a stream redirect
      - A hit whose predicted-taken end holds an ALU instruction, with the next
        block offered.
