@@ -30,7 +30,7 @@ instruction cache data arrays.
      - 64-entry queue, source order, microcode hand-over, commit boundary,
        delivery mode and power enables
    * - ``cfe_uop_queue_store``
-     - entry and block-record banks of the queue, rebuild of full micro-ops
+     - entry banks of the queue
 
 Organisation
 ------------
@@ -360,15 +360,25 @@ an end byte of 34, the next sequential block is looked up from halfword 1.
 Micro-op queue
 --------------
 
-The queue has 64 entries in 8 banks by index, written 8 and read 8 per cycle.
-Every bank is a RAM wrapper (``cfe_ram_1r1w``) of its own with 8 rows, which
-is kept in flops at this size. On a write, bank b takes lane (b - write
-pointer) mod 8 and writes one row. The banks are read a cycle ahead. In every
-cycle each bank reads the row that holds its entry of the group at the next
-cycle's head pointer, and in that cycle one rotation by the group's start puts
-the 8 bank outputs in lane order. No lane selects among all 64 entries. The
-wrappers are built write-first, because an entry can be read in the cycle it is
-written. Such a read returns a copy of the write data.
+The queue holds 64 micro-ops in 8 banks by index, written 8 and read 8 per
+cycle. Every bank is a RAM wrapper (``cfe_ram_1r1w``) of its own. On a write,
+bank b takes lane (b - write pointer) mod 8 and writes one row. The banks are
+read a cycle ahead. In every cycle each bank reads the row that holds its entry
+of the group at the next cycle's head pointer, and in that cycle one rotation by
+the group's start puts the 8 bank outputs in lane order. No lane selects among
+all 64 entries. The wrappers are built write-first, because an entry can be read
+in the cycle it is written. Such a read returns a copy of the write data.
+
+A bank is as deep as the queue when a bank of that depth is over the 4,096 bits
+that the wrapper keeps in flops. At full size every bank then has 64 rows of
+218 bits, and the wrapper places it in four ``fakeregfile_64x64`` macros. A bank
+of 8 rows in flops costs about 50 cells per bit of its width, which the macros
+remove. In ``CfeSmallCfg`` a bank of 16 rows would stay in flops, so it keeps 2
+rows (16 entries over the 8 banks). The write and read pointers run over all
+the slots of the banks as a ring (512 at full size, 16 in ``CfeSmallCfg``), and
+at most ``uop_queue_entries`` of them are in use. The space check compares the
+entries in use with ``uop_queue_entries``, not with the ring size, so the queue
+still refuses a group that would take it past 64 micro-ops.
 
 ``uop_o`` comes from an output register of 8 lanes that shows a valid prefix
 with the lanes past it at zero. The next group always starts at the first entry
@@ -382,13 +392,33 @@ Micro-ops that wait behind others are loaded from the banks.
 A back-end redirect empties the queue in the next cycle. The group shown in
 the redirect cycle is not counted as taken, and rename discards it.
 
-Entries and block records
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Entries
+~~~~~~~
 
-An entry holds the compact micro-op (``cfe_uop_store_t``, 123 bits) and the
-index of a block record. The PC and the predicted target are kept once per
-record, in a ring of 16 records, and the full micro-op is rebuilt on its way to
-the output register.
+An entry holds the whole micro-op except ``pc[0]``. The PC and the predicted
+target are kept with every entry, not once per fetch block, so the queue fills
+to 64 micro-ops behind a rename stall whatever the shape of the windows, 64
+windows of one micro-op each included. A write needs room for its entries and
+nothing else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Reason
+   * - compact micro-op (``cfe_uop_store_t``)
+     - 123
+     - every field goes to rename
+   * - ``pc[47:1]``
+     - 47
+     - the PC of the micro-op. It is kept whole because the micro-ops of a
+       trap-entry routine carry the trap PC with the slot of the instruction
+       that the redirect named, so ``pc[4:1]`` can differ from ``slot``.
+       ``pc[0]`` is always zero and is not stored.
+   * - ``pred_target``
+     - 48
+     - the predicted target, zero unless ``pred_taken`` is set
 
 .. list-table::
    :header-rows: 1
@@ -397,63 +427,21 @@ the output register.
      - Size
      - Bits
    * - Entry banks
-     - 8 banks of 8 rows by 127 bits
-     - 1,016 each
-   * - Record banks
-     - 8 banks of 2 rows by 96 bits
-     - 192 each
-   * - Bank read registers and write-first copies
-     - two words and a flag per bank
-     - 3,584
-   * - Record before the head
-     - ``whole_pc`` and ``pc``
-     - 48
+     - 8 banks of 64 rows by 218 bits, four ``fakeregfile_64x64`` each (the
+       last 38 bits of the fourth macro are tied to zero and never read)
+     - 13,952 per bank
+   * - Write-first copies
+     - one word and a flag per bank
+     - 1,752
    * - Output register
      - 8 lanes by 219 bits
      - 1,752
 
-.. list-table:: Block record
-   :header-rows: 1
-
-   * - Field
-     - Width
-     - Meaning
-   * - ``whole_pc``
-     - 1
-     - the record belongs to sequencer micro-ops and holds their whole PC
-   * - ``pc``
-     - 47
-     - PC bits 47 to 1 of the lane that started the record
-   * - ``target``
-     - 48
-     - predicted target of the lane that started the record
-
-A lane starts a new record when its 32-byte window differs from that of the lane
-before it (for lane 0, from the last micro-op written), and a predicted-taken
-lane always starts one to hold its target. The PC of a micro-op from the cache
-or decode is the record's window with the micro-op's slot, and its target is the
-record's target when ``pred_taken`` is set and zero otherwise. An assertion at
-the write port checks that ``pc[4:1]`` equals ``slot`` and that a lane without
-``pred_taken`` carries no target, so the rebuilt fields are exact.
-
-Sequencer micro-ops get records of their own that keep the whole PC, because a
-trap-entry routine carries the trap PC together with the slot of the
-instruction that the redirect named.
-
-The head entry of a group uses either the record of the entry before it or the
-next record, so a group can need nine records. The record banks are read a cycle
-ahead with the entry banks, and they return the eight records after the one
-before the next head. The record before the head is kept in a register, without
-its target, because a lane that goes on in that record is never predicted taken.
-
-A record is freed once every entry that names it has moved to the output. The
-record of the last entry moved out is kept, since the next write may continue
-it. A write
-must find room for its entries and for the records it starts, so a long run of
-blocks with one or two micro-ops can hold the queue below 64 entries. A rolled
-back routine also takes its records back. With no visible entry waiting past the
-output, at most two records are in use (the last one moved out and that of a
-hidden routine), so a write always finds the 8 records it may need.
+Block records sized from the configuration instead would take 64 records of 96
+bits and a 6-bit record index in every entry, 6,528 bits against 6,080 for
+the PC and target per entry. It would also keep the record write selection (one
+of 8 starting lanes per record bank), the record read selection in every lane
+and the count of free records, which the per-entry scheme does not have.
 
 Write rules
 ~~~~~~~~~~~
@@ -486,8 +474,7 @@ One source writes entries per cycle, and only while its turn has come:
      - after a micro-op with ``serialize`` or a fault, no write until the next
        back-end redirect
    * - Space
-     - a group is written only if the queue has room for all of it and for the
-       block records it starts
+     - a group is written only if the queue has room for all of it
    * - Commit
      - with ``commit_pending_i``, once ``seq_idle_i`` and no routine partly
        written, ``commit_boundary_o`` is raised for one cycle, and nothing is
