@@ -365,6 +365,51 @@ data ways, 123 bits instead of 219). Reading the queue store through the RAM
 wrappers a cycle ahead then added the read registers, the write-first copies and
 a copy of the record before the head (121,422 cells and 15,225 flops).
 
+Micro-op queue breakdown
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` maps ``u_uop_queue`` flat, to 122,640 cells and 15,225 flops. For
+the split below we ran Yosys on ``cfe_uop_queue`` alone at full size with the
+steps of ``syn/synth.tcl`` and the hierarchy kept, which gives 125,983 cells
+because ABC cannot merge logic across the sub-module boundaries. The structures
+are read from the same run before mapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flops
+     - Main structures
+   * - Entry banks, 8 ``cfe_ram_1r1w`` of 8 x 127 bits
+     - 50,048
+     - 10,168
+     - 8,128 storage flops with their write enables, and per bank an 8-to-1 row
+       read, a read register and a write-first copy
+   * - Record banks, 8 ``cfe_ram_1r1w`` of 2 x 96 bits
+     - 14,368
+     - 3,080
+     - 1,536 storage flops, and per bank a read register and a write-first copy
+   * - ``cfe_uop_queue_store`` outside the banks
+     - 34,788
+     - 48
+     - write selection (8 banks, 8-to-1 of 219 bits), read rotation (8 lanes,
+       8-to-1 of 127 bits), record write selection (72 2-to-1 muxes of 96 bits),
+       record selection (8 lanes, 8-to-1 of 96 bits, 72 4-bit compares)
+   * - ``cfe_uop_queue``
+     - 26,779
+     - 1,929
+     - output register (1,752 flops), pass-through and source selection (64 2-to-1
+       muxes of 219 bits), window compares of the record starts (14 of 43 bits),
+       pointers and control
+   * - Total
+     - 125,983
+     - 15,225
+     -
+
+A bank of 8 rows in flops costs about 49 cells per bit of its width, so storage
+and its networks are four fifths of the queue.
+
 Paths fixed since the first run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
