@@ -140,9 +140,10 @@ Ports
 Micro-op output
 ---------------
 
-``uop_o`` is driven from flops, and no input reaches it in the same cycle.
-``uop_o.valid`` is a valid prefix: lane 0 is the oldest micro-op and no valid lane
-follows an invalid one. When ``uop_ready_i`` is high, rename takes every valid lane
+``uop_o`` is driven from the read registers of the micro-op queue through one
+8-way lane rotation, and no input reaches it in the same cycle. ``uop_o.valid``
+is a valid prefix: lane 0 is the oldest micro-op and no valid lane follows an
+invalid one. Lanes past the valid prefix have no meaning. When ``uop_ready_i`` is high, rename takes every valid lane
 and the next group appears in the next cycle. While ``uop_ready_i`` is low the
 group is held stable. Micro-ops arrive in program order. An instruction's
 micro-ops may be split across two groups only when they come from the microcode

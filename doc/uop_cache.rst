@@ -362,32 +362,49 @@ Micro-op queue
 
 The queue holds 64 micro-ops in 8 banks by index, written 8 and read 8 per
 cycle. Every bank is a RAM wrapper (``cfe_ram_1r1w``) of its own. On a write,
-bank b takes lane (b - write pointer) mod 8 and writes one row. The banks are
-read a cycle ahead. In every cycle each bank reads the row that holds its entry
-of the group at the next cycle's head pointer, and in that cycle one rotation by
-the group's start puts the 8 bank outputs in lane order. No lane selects among
-all 64 entries. The wrappers are built write-first, because an entry can be read
-in the cycle it is written. Such a read returns a copy of the write data.
+bank b takes lane (b - write pointer) mod 8 and writes one row.
+
+The registered read data of the banks is the output group. In a cycle in which
+the group on the output is taken, or the output is empty, each bank reads the
+row that holds its entry of the next group, which starts at the head pointer
+(the first entry not yet on the output). In the next cycle one rotation by the
+group's start puts the 8 bank outputs in lane order on ``uop_o``. No lane selects
+among all 64 entries. In any other cycle the banks do not read and hold their
+outputs, so the group stays stable while rename holds it. The wrappers are
+built write-first, and an entry written in the cycle of its read is returned
+from a copy of the write data. Each bank takes at most one write and one read
+per cycle, because the 8 lanes of a write or of a group fall in 8 different
+banks.
 
 A bank is as deep as the queue when a bank of that depth is over the 4,096 bits
 that the wrapper keeps in flops. At full size every bank then has 64 rows of
 218 bits, and the wrapper places it in four ``fakeregfile_64x64`` macros. A bank
 of 8 rows in flops costs about 50 cells per bit of its width, which the macros
 remove. In ``CfeSmallCfg`` a bank of 16 rows would stay in flops, so it keeps 2
-rows (16 entries over the 8 banks). The write and read pointers run over all
-the slots of the banks as a ring (512 at full size, 16 in ``CfeSmallCfg``), and
-at most ``uop_queue_entries`` of them are in use. The space check compares the
-entries in use with ``uop_queue_entries``, not with the ring size, so the queue
-still refuses a group that would take it past 64 micro-ops.
+rows (16 entries over the 8 banks).
 
-``uop_o`` comes from an output register of 8 lanes that shows a valid prefix
-with the lanes past it at zero. The next group always starts at the first entry
-not yet on the output, so ``uop_ready_i`` only enables the register. It loads
-when its group is taken or when it is empty, and holds otherwise. When no
-visible entry waits past the output, a write that becomes visible goes to the
-output register as well as to its entries, behind the hidden routine entries
-that it completes, so a micro-op can reach rename in the cycle after its write.
-Micro-ops that wait behind others are loaded from the banks.
+The write and read pointers run over all the slots of the banks as a ring (512
+at full size, 16 in ``CfeSmallCfg``) and carry one bit above the ring index, so
+the entries in use are the difference of the write and read pointers without
+ambiguity in both builds. At most ``uop_queue_entries`` slots are in use. The
+space check compares the entries in use with ``uop_queue_entries``, not with the
+ring size. The proof runs on ``CfeSmallCfg``, where the ring and the queue have
+the same size. The full-size ring is covered by the unit test and the top-level
+tests, with an assertion that the entries in use never exceed
+``uop_queue_entries``.
+
+The read address of the banks comes from the head pointer register alone.
+``uop_ready_i`` and ``redirect_i`` reach the read enable, and the write of the
+cycle reaches the write-first compare and the count of the next group. These
+paths end at ``ren_in`` of the 32 macros and at flops, and ``make synth`` times
+them (see Synthesis and timing).
+
+``uop_o.valid`` comes from a register of the group's count. The next group
+holds the visible entries from the head pointer, at most 8, counted after the
+write and the show of the read cycle. A write that becomes visible in that cycle
+therefore reaches rename in the next cycle, behind the entries that wait and
+behind the hidden routine entries that it completes. Lanes past the valid prefix
+show what their banks last read and have no meaning.
 
 A back-end redirect empties the queue in the next cycle. The group shown in
 the redirect cycle is not counted as taken, and rename discards it.
@@ -396,10 +413,15 @@ Entries
 ~~~~~~~
 
 An entry holds the whole micro-op except ``pc[0]``. The PC and the predicted
-target are kept with every entry, not once per fetch block, so the queue fills
-to 64 micro-ops behind a rename stall whatever the shape of the windows, 64
-windows of one micro-op each included. A write needs room for its entries and
-nothing else.
+target are kept with every entry, not once per fetch block, so a write needs
+room for its entries and nothing else. Behind a rename stall the queue takes
+groups of g micro-ops until fewer than g entries are free, whatever the shape of
+the windows. Groups of 1, 2, 4 or 8 micro-ops fill it to 64, 64 windows of one
+micro-op each included.
+
+In the fetch unit the FTQ holds at most 48 blocks, and no block commits while
+rename stalls, so blocks of one micro-op each stop the queue at 48 micro-ops.
+Blocks of two or more micro-ops fill it to 64.
 
 .. list-table::
    :header-rows: 1
@@ -433,15 +455,17 @@ nothing else.
    * - Write-first copies
      - one word and a flag per bank
      - 1,752
-   * - Output register
-     - 8 lanes by 219 bits
-     - 1,752
 
-Block records sized from the configuration instead would take 64 records of 96
-bits and a 6-bit record index in every entry, 6,528 bits against 6,080 for
-the PC and target per entry. It would also keep the record write selection (one
-of 8 starting lanes per record bank), the record read selection in every lane
-and the count of free records, which the per-entry scheme does not have.
+Block records sized from the configuration would need one record per entry in
+the worst case. The FTQ depth does not bound them, because a block that holds a
+microcoded instruction takes up to three records (the lanes before it, the
+routine with its whole PC and the lanes after it) and a trap-entry routine takes
+one with no block. 64 records of 96 bits in 8 banks that each take a write per
+cycle would be 16 more macros, and entries of 123 bits and a record index would
+still take three macros per bank, 40 macros against 32. The records would also
+keep the record write selection (one of 8 starting lanes per record bank), the
+record read selection in every lane and the count of free records, which the
+per-entry scheme does not have.
 
 Write rules
 ~~~~~~~~~~~
@@ -488,8 +512,12 @@ The sequencer drops its routine on a fetch-side flush. To keep the stream free
 of duplicates, the micro-ops of a routine are hidden from rename until its last
 micro-op is written, and a fetch-side flush that meets a partly written routine
 removes those micro-ops again. The refetched instruction then starts its routine
-anew. A routine longer than 60 micro-ops is shown early to avoid a deadlock, and
-is not removed by a flush.
+anew. A routine with more than ``uop_queue_entries`` - 4 micro-ops hidden (60 at
+full size, 12 in ``CfeSmallCfg``) is shown early to avoid a deadlock, and is not
+removed by a flush. A fetch-side flush after such a show would fetch the
+instruction again and repeat the micro-ops already shown. No ROM routine is that
+long at full size (the longest, trap entry, has 13 micro-ops), so only a patched
+routine of more than 60 micro-ops can meet this case.
 
 Because a routine is hidden until its last write, a routine of more than 8
 micro-ops needs two output groups after that write. It reaches rename one cycle
