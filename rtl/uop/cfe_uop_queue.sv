@@ -38,20 +38,23 @@ module cfe_uop_queue
 );
 
   // SIZES
+  // A bank is as deep as the queue when that depth takes it past the flop limit of
+  // the RAM wrapper and into a register-file macro. The pointers then run over all
+  // slots of the banks, of which at most Entries are in use.
   localparam int unsigned Entries = Cfg.uop_queue_entries;
   localparam int unsigned Banks = DeliverW;
-  localparam int unsigned IdxW = $clog2(Entries);
+  localparam int unsigned EntryW = $bits(cfe_uop_store_t) + (VaW - 1) + VaW;
+  localparam int unsigned Rows = cfe_ram_pkg::use_macro(
+      Entries, EntryW
+  ) ? Entries : Entries / Banks;
+  localparam int unsigned Slots = Banks * Rows;
+  localparam int unsigned IdxW = $clog2(Slots);
   localparam int unsigned PtrW = IdxW + 1;  // wrap bit on top
   localparam int unsigned LaneW = $clog2(DeliverW + 1);
   localparam int unsigned FtqN = Cfg.ftq_entries;
   localparam int unsigned FtqSelW = $clog2(FtqN);
-  localparam int unsigned Blocks = 16;  // block records, two rows per bank
-  localparam int unsigned BlockW = $clog2(Blocks);
-  localparam int unsigned KeyW = VaW;
 
   typedef logic [PtrW-1:0] ptr_t;
-  typedef logic [BlockW-1:0] block_idx_t;
-  typedef logic [KeyW-1:0] key_t;
 
   // DELIVERY MODE
   typedef enum logic {
@@ -63,23 +66,16 @@ module cfe_uop_queue
 
   assign stream_o = (mode_q == ModeStream);
 
-  // POINTER AND RECORD STATE
+  // POINTER STATE
   // Reset and a redirect both leave the queue empty.
   typedef struct packed {
-    ptr_t       wr_ptr;          // next entry to write
-    ptr_t       rd_ptr;          // oldest entry, on the output or behind it
-    ptr_t       head_ptr;        // first entry not yet on the output
-    ptr_t       vis_ptr;         // entries below this one are visible to rename
-    block_idx_t block_wr;        // next record to write
-    block_idx_t block_vis;       // next record to write at the visible point
-    block_idx_t block_done;      // record of the last entry moved to the output
-    key_t       last_key;
-    key_t       last_key_vis;
-    logic       last_valid;
-    logic       last_valid_vis;
+    ptr_t wr_ptr;    // next entry to write
+    ptr_t rd_ptr;    // oldest entry, on the output or behind it
+    ptr_t head_ptr;  // first entry not yet on the output
+    ptr_t vis_ptr;   // entries below this one are visible to rename
   } queue_state_t;
 
-  localparam queue_state_t EmptyQueue = '{block_done: BlockW'(Blocks - 1), default: '0};
+  localparam queue_state_t EmptyQueue = '0;
 
   queue_state_t state_q;
   queue_state_t state_d;
@@ -92,46 +88,18 @@ module cfe_uop_queue
   logic stop_q;  // serializing or fault micro-op written
   logic boundary_hold_q;  // commit boundary raised, waiting for the swap
 
-  // ENTRIES AND RECORDS IN USE
+  // ENTRIES IN USE
   ptr_t used;
   ptr_t free_entries;
-  logic [BlockW:0] block_used;
-  logic [BlockW:0] block_free;
 
   assign used = state_q.wr_ptr - state_q.rd_ptr;
   assign free_entries = ptr_t'(Entries) - used;
-
-  // A difference of zero means that all 16 records are in use.
-  assign block_used = {1'b0, state_q.block_wr - state_q.block_done};
-  assign block_free = (block_used == '0) ? '0 : (BlockW + 1)'(Blocks) - block_used;
 
   // SOURCE GROUPS
   // Index the done bits directly. A compare loop here maps to a priority chain of
   // FtqN muxes on the path from the FTQ pointers to uc_ready_o.
   function automatic logic p2_ok(logic [FtqIdxW-1:0] idx, logic [FtqN-1:0] done);
     return (idx < FtqIdxW'(FtqN)) && done[FtqSelW'(idx)];
-  endfunction
-
-  function automatic key_t key_of(logic [VaW-1:1] pc, logic whole_pc);
-    return whole_pc ? {1'b1, pc} : {1'b0, pc[VaW-1:SlotW+1], SlotW'(0)};
-  endfunction
-
-  // A lane starts a record when its window differs from the lane before, and a
-  // predicted-taken lane always starts one to carry its target.
-  function automatic logic [DeliverW-1:0] block_starts(cfe_uop_t [DeliverW-1:0] uops,
-                                                       logic [DeliverW-1:0] mask, logic whole_pc,
-                                                       logic last_valid, key_t last_key);
-    logic [DeliverW-1:0] starts;
-    for (int unsigned k = 0; k < DeliverW; k++) begin
-      logic same;
-      if (k == 0) begin
-        same = last_valid && (key_of(uops[k].pc[VaW-1:1], whole_pc) == last_key);
-      end else begin
-        same = (key_of(uops[k].pc[VaW-1:1], whole_pc) == key_of(uops[k-1].pc[VaW-1:1], whole_pc));
-      end
-      starts[k] = mask[k] && (uops[k].pred_taken || !same);
-    end
-    return starts;
   endfunction
 
   function automatic logic [LaneW-1:0] count_of(logic [DeliverW-1:0] mask);
@@ -193,33 +161,13 @@ module cfe_uop_queue
     end
   end
 
-  logic [DeliverW-1:0] uc_starts;
-  logic [DeliverW-1:0] dec_starts;
-  logic [DeliverW-1:0] seq_starts;
-  logic [   LaneW-1:0] uc_count;
-  logic [   LaneW-1:0] dec_count;
-  logic [   LaneW-1:0] seq_count;
+  logic [LaneW-1:0] uc_count;
+  logic [LaneW-1:0] dec_count;
+  logic [LaneW-1:0] seq_count;
 
-  assign uc_starts = block_starts(
-      uc_group_i.uop, uc_write_mask, 1'b0, state_q.last_valid, state_q.last_key
-  );
-  assign dec_starts = block_starts(
-      dec_group_i.uop, dec_write_mask, 1'b0, state_q.last_valid, state_q.last_key
-  );
-  assign seq_starts = block_starts(
-      seq_uop, seq_write_mask, 1'b1, state_q.last_valid, state_q.last_key
-  );
-  assign uc_count = count_of(uc_write_mask);
+  assign uc_count  = count_of(uc_write_mask);
   assign dec_count = count_of(dec_write_mask);
   assign seq_count = count_of(seq_write_mask);
-
-  logic [BlockW:0] uc_new_blocks;
-  logic [BlockW:0] dec_new_blocks;
-  logic [BlockW:0] seq_new_blocks;
-
-  assign uc_new_blocks  = (BlockW + 1)'(count_of(uc_starts));
-  assign dec_new_blocks = (BlockW + 1)'(count_of(dec_starts));
-  assign seq_new_blocks = (BlockW + 1)'(count_of(seq_starts));
 
   // WRITE SELECT
   logic                    can_write;
@@ -229,7 +177,6 @@ module cfe_uop_queue
   logic                    take_seq;
   logic                    do_write;
   logic     [DeliverW-1:0] wr_mask;
-  logic     [DeliverW-1:0] wr_starts;
   cfe_uop_t [DeliverW-1:0] wr_uop;
   logic     [   LaneW-1:0] wr_count;
 
@@ -240,11 +187,11 @@ module cfe_uop_queue
       && !boundary_now;
 
   assign take_seq = can_write && seq_mode_q && seq_valid_i && (trap_mode_q || seq_p2)
-      && (free_entries >= ptr_t'(seq_count)) && (block_free >= seq_new_blocks);
+      && (free_entries >= ptr_t'(seq_count));
   assign take_uc = can_write && !seq_mode_q && (mode_q == ModeStream) && uc_valid_i && uc_p2
-      && (free_entries >= ptr_t'(uc_count)) && (block_free >= uc_new_blocks);
+      && (free_entries >= ptr_t'(uc_count));
   assign take_dec = can_write && !seq_mode_q && (mode_q == ModeBuild) && dec_valid_i && dec_p2
-      && (free_entries >= ptr_t'(dec_count)) && (block_free >= dec_new_blocks);
+      && (free_entries >= ptr_t'(dec_count));
 
   assign seq_ready_o = take_seq;
   assign commit_boundary_o = boundary_now;
@@ -259,20 +206,17 @@ module cfe_uop_queue
 
   always_comb begin
     if (sel_seq) begin
-      wr_mask   = seq_write_mask;
-      wr_starts = seq_starts;
-      wr_count  = seq_count;
-      wr_uop    = seq_uop;
+      wr_mask  = seq_write_mask;
+      wr_count = seq_count;
+      wr_uop   = seq_uop;
     end else if (sel_dec) begin
-      wr_mask   = dec_write_mask;
-      wr_starts = dec_starts;
-      wr_count  = dec_count;
-      wr_uop    = dec_group_i.uop;
+      wr_mask  = dec_write_mask;
+      wr_count = dec_count;
+      wr_uop   = dec_group_i.uop;
     end else begin
-      wr_mask   = uc_write_mask;
-      wr_starts = uc_starts;
-      wr_count  = uc_count;
-      wr_uop    = uc_group_i.uop;
+      wr_mask  = uc_write_mask;
+      wr_count = uc_count;
+      wr_uop   = uc_group_i.uop;
     end
   end
 
@@ -320,34 +264,14 @@ module cfe_uop_queue
     end
   end
 
-  // RECORDS OF THE WRITE
-  block_idx_t [DeliverW-1:0] wr_block;
-  logic       [   LaneW-1:0] wr_new_blocks;
-  key_t                      wr_last_key;
-
-  always_comb begin
-    logic [LaneW-1:0] seen;
-    seen        = '0;
-    wr_last_key = state_q.last_key;
-    for (int unsigned k = 0; k < DeliverW; k++) begin
-      seen        = seen + LaneW'(wr_starts[k]);
-      wr_block[k] = state_q.block_wr + BlockW'(seen) - 1'b1;
-      if (wr_mask[k]) begin
-        wr_last_key = key_of(wr_uop[k].pc[VaW-1:1], sel_seq);
-      end
-    end
-    wr_new_blocks = seen;
-  end
-
   // POINTER UPDATE
-  ptr_t       wr_ptr_d;
-  ptr_t       vis_ptr_d;
-  block_idx_t block_wr_d;
-  logic       rollback;
-  logic       open_next;
-  logic       release_now;
-  logic       released_d;
-  logic       shown_d;
+  ptr_t wr_ptr_d;
+  ptr_t vis_ptr_d;
+  logic rollback;
+  logic open_next;
+  logic release_now;
+  logic released_d;
+  logic shown_d;
 
   // A fetch-side flush drops a routine that is partly written and still hidden, so
   // the refetched instruction starts its routine again without duplicates.
@@ -369,12 +293,10 @@ module cfe_uop_queue
   assign shown_d = !rollback && (!open_next || released_d);
 
   always_comb begin
-    wr_ptr_d   = state_q.wr_ptr + (do_write ? ptr_t'(wr_count) : '0);
-    block_wr_d = state_q.block_wr + (do_write ? BlockW'(wr_new_blocks) : '0);
-    vis_ptr_d  = state_q.vis_ptr;
+    wr_ptr_d  = state_q.wr_ptr + (do_write ? ptr_t'(wr_count) : '0);
+    vis_ptr_d = state_q.vis_ptr;
     if (rollback) begin
-      wr_ptr_d   = state_q.vis_ptr;
-      block_wr_d = state_q.block_vis;
+      wr_ptr_d = state_q.vis_ptr;
     end else if (shown_d) begin
       vis_ptr_d = wr_ptr_d;
     end
@@ -384,46 +306,30 @@ module cfe_uop_queue
   // The next group starts at the head pointer whether or not rename takes the
   // current one, so uop_ready_i only enables the output register. The store is
   // read a cycle ahead at the head pointer of the next cycle.
-  ptr_t                      stored_avail;
-  logic       [   LaneW-1:0] stored_count;
-  cfe_uop_t   [DeliverW-1:0] stored_uop;
-  block_idx_t [DeliverW-1:0] stored_block;
-  cfe_uop_t   [DeliverW-1:0] stored_group;
-  block_idx_t                stored_last_block;
+  ptr_t                    stored_avail;
+  logic     [   LaneW-1:0] stored_count;
+  cfe_uop_t [DeliverW-1:0] stored_uop;
+  cfe_uop_t [DeliverW-1:0] stored_group;
 
   assign stored_avail = state_q.vis_ptr - state_q.head_ptr;
   assign stored_count = (stored_avail >= ptr_t'(DeliverW)) ? LaneW'(DeliverW)
       : LaneW'(stored_avail);
 
   cfe_uop_queue_store #(
-      .Entries(Entries),
-      .Blocks (Blocks)
+      .Rows(Rows)
   ) u_store (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
       .write_i      (do_write),
       .wr_idx_i     (state_q.wr_ptr[IdxW-1:0]),
       .wr_mask_i    (wr_mask),
-      .wr_starts_i  (wr_starts),
       .wr_uop_i     (wr_uop),
-      .wr_block_i   (wr_block),
-      .wr_whole_pc_i(sel_seq),
-      .block_wr_i   (state_q.block_wr),
-      .new_blocks_i (wr_new_blocks),
       .rd_bank_i    (state_q.head_ptr[$clog2(Banks)-1:0]),
       .rd_next_idx_i(state_d.head_ptr[IdxW-1:0]),
-      .done_block_i (state_q.block_done),
-      .done_next_i  (state_d.block_done),
-      .rd_uop_o     (stored_uop),
-      .rd_block_o   (stored_block)
+      .rd_uop_o     (stored_uop)
   );
 
   always_comb begin
-    stored_last_block = state_q.block_done;
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      if (LaneW'(k) < stored_count) begin
-        stored_last_block = stored_block[k];
-      end
       stored_group[k] = (LaneW'(k) < stored_count) ? stored_uop[k] : '0;
     end
   end
@@ -432,13 +338,12 @@ module cfe_uop_queue
   // straight to the output register as well, so it reaches rename in the next
   // cycle. Entries of a hidden routine come first and are read from the banks, and
   // only a sequencer write can follow them.
-  logic                      pass_write;
-  ptr_t                      hidden;
-  logic       [   LaneW-1:0] pass_skip;
-  logic       [     LaneW:0] pass_total;
-  logic       [   LaneW-1:0] pass_count;
-  cfe_uop_t   [DeliverW-1:0] pass_uop;
-  block_idx_t                pass_last_block;
+  logic                    pass_write;
+  ptr_t                    hidden;
+  logic     [   LaneW-1:0] pass_skip;
+  logic     [     LaneW:0] pass_total;
+  logic     [   LaneW-1:0] pass_count;
+  cfe_uop_t [DeliverW-1:0] pass_uop;
 
   assign pass_write = (state_q.head_ptr == state_q.vis_ptr) && do_write && shown_d;
   assign hidden = state_q.wr_ptr - state_q.head_ptr;
@@ -448,35 +353,29 @@ module cfe_uop_queue
       : LaneW'(pass_total);
 
   always_comb begin
-    pass_last_block = state_q.block_done;
     for (int unsigned k = 0; k < DeliverW; k++) begin
       pass_uop[k] = '0;
       if (LaneW'(k) < pass_skip) begin
         pass_uop[k] = stored_uop[k];
-        pass_last_block = stored_block[k];
       end else if (pass_skip == '0) begin
         if (wr_mask[k]) begin
           pass_uop[k] = wr_uop[k];
-          pass_last_block = wr_block[k];
         end
       end else begin
         for (int unsigned j = 0; j < SeqLanes; j++) begin
           if ((LaneW'(j) + pass_skip == LaneW'(k)) && seq_write_mask[j]) begin
             pass_uop[k] = seq_uop[j];
-            pass_last_block = wr_block[j];
           end
         end
       end
     end
   end
 
-  logic       [LaneW-1:0] next_count;
-  block_idx_t             next_last_block;
-  ptr_t                   head_after_stored;
-  ptr_t                   head_after_pass;
+  logic [LaneW-1:0] next_count;
+  ptr_t             head_after_stored;
+  ptr_t             head_after_pass;
 
   assign next_count = pass_write ? pass_count : stored_count;
-  assign next_last_block = pass_write ? pass_last_block : stored_last_block;
 
   // Both sums are formed ahead of pass_write, which comes late, because the next
   // head also addresses the store.
@@ -517,33 +416,17 @@ module cfe_uop_queue
     end
   end
 
-  // POINTER AND RECORD UPDATE
+  // POINTER UPDATE
   always_comb begin
     state_d = state_q;
     if (redirect_i.valid) begin
       state_d = EmptyQueue;
     end else begin
-      state_d.wr_ptr   = wr_ptr_d;
-      state_d.vis_ptr  = vis_ptr_d;
-      state_d.block_wr = block_wr_d;
-      if (rollback) begin
-        state_d.last_key   = state_q.last_key_vis;
-        state_d.last_valid = state_q.last_valid_vis;
-      end else begin
-        if (do_write && (wr_mask != '0)) begin
-          state_d.last_key   = wr_last_key;
-          state_d.last_valid = 1'b1;
-        end
-        if (shown_d) begin
-          state_d.block_vis      = block_wr_d;
-          state_d.last_key_vis   = (do_write && (wr_mask != '0)) ? wr_last_key : state_q.last_key;
-          state_d.last_valid_vis = state_q.last_valid || (do_write && (wr_mask != '0));
-        end
-      end
+      state_d.wr_ptr  = wr_ptr_d;
+      state_d.vis_ptr = vis_ptr_d;
       if (out_load) begin
-        state_d.rd_ptr     = state_q.head_ptr;
-        state_d.head_ptr   = pass_write ? head_after_pass : head_after_stored;
-        state_d.block_done = next_last_block;
+        state_d.rd_ptr   = state_q.head_ptr;
+        state_d.head_ptr = pass_write ? head_after_pass : head_after_stored;
       end
     end
   end
@@ -660,26 +543,11 @@ module cfe_uop_queue
 
   logic [DeliverW:0] out_valid_ext;
   logic [DeliverW:0] wr_mask_ext;
-  logic              wr_fields_ok;
   ptr_t              visible;
 
   assign out_valid_ext = {1'b0, uop_o.valid};
   assign wr_mask_ext = {1'b0, wr_mask};
   assign visible = state_q.vis_ptr - state_q.rd_ptr;
-
-  // The PC of a fetch micro-op follows from its window and slot, and only the
-  // predicted-taken micro-op carries a target.
-  always_comb begin
-    wr_fields_ok = 1'b1;
-    for (int unsigned k = 0; k < DeliverW; k++) begin
-      if (wr_mask[k] && !sel_seq && (wr_uop[k].pc[SlotW:1] != wr_uop[k].slot)) begin
-        wr_fields_ok = 1'b0;
-      end
-      if (wr_mask[k] && !wr_uop[k].pred_taken && (wr_uop[k].pred_target != '0)) begin
-        wr_fields_ok = 1'b0;
-      end
-    end
-  end
 
   a_valid_prefix :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -688,9 +556,6 @@ module cfe_uop_queue
   a_write_prefix :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       do_write |-> ((wr_mask_ext + 1'b1) & wr_mask_ext) == '0);
-
-  a_write_fields :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) do_write |-> wr_fields_ok);
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -707,17 +572,6 @@ module cfe_uop_queue
   a_head_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q.head_ptr - state_q.rd_ptr) == ptr_t'(out_count_q) && (state_q.vis_ptr - state_q.head_ptr) <= visible);
-
-  a_records_in_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_load && !pass_write && (stored_count != '0)
-      |-> BlockW'(stored_last_block - stored_block[0]) < BlockW'(stored_count));
-
-  // With nothing visible waiting, only the last record moved out and that of a
-  // hidden routine are in use, so a write never waits for records forever.
-  a_records_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q.head_ptr == state_q.vis_ptr) |-> block_free >= (BlockW + 1)'(Blocks - 2));
 
   a_pass_after_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_write && (hidden != '0) |-> sel_seq);
