@@ -45,6 +45,27 @@ module tb_uq_check
   int cur_slot;
   logic [VaW-6:0] cur_window;
 
+  // Queue fill phase: every instruction has a window and an FTQ entry of its own and
+  // is predicted taken, and a group holds fill_group_insts of them.
+  logic fill_mode;
+  logic fill_redirect;  // empty the queue with a redirect in the next cycle
+  logic fill_stall;
+  logic fill_offer;
+  int fill_window_uops;
+  int fill_group_insts;
+  int fill_written;
+  int fill_last_id;
+  logic [31:0] fill_lfsr;
+
+  // The fill phase draws from a generator of its own, because $urandom would shift
+  // the random sequence of the micro-op cache test that runs beside it.
+  function automatic logic [31:0] fill_random();
+    fill_lfsr = fill_lfsr ^ (fill_lfsr << 13);
+    fill_lfsr = fill_lfsr ^ (fill_lfsr >> 17);
+    fill_lfsr = fill_lfsr ^ (fill_lfsr << 5);
+    return fill_lfsr;
+  endfunction
+
   // Expected PC and predicted target of every instruction by number
   logic [VaW-1:0] pc_of[int];
   logic [VaW-1:0] target_of[int];
@@ -79,24 +100,33 @@ module tb_uq_check
   task automatic gen_inst();
     inst_t in;
     int r;
-    r = $urandom_range(0, 99);
+    r = fill_mode ? 99 : $urandom_range(0, 99);
     in.id = next_id++;
-    if ($urandom_range(0, 99) < 30) begin
+    if (fill_mode) begin
+      cur_ftq = (cur_ftq == FtqIdxW'(Cfg.ftq_entries - 1)) ? '0 : cur_ftq + 1'b1;
+      cur_slot = int'(fill_random() % 15);
+      cur_window = (VaW - 5)'({fill_random(), fill_random()});
+    end else if ($urandom_range(0, 99) < 30) begin
       cur_ftq = (cur_ftq == FtqIdxW'(Cfg.ftq_entries - 1)) ? '0 : cur_ftq + 1'b1;
       cur_slot = $urandom_range(0, 3);
       cur_window = ($urandom_range(0, 3) == 0) ? cur_window : (VaW - 5)'({$urandom(), $urandom()});
     end
     in.ftq_idx = cur_ftq;
-    in.rvc = ($urandom_range(0, 1) == 0);
+    in.rvc = fill_mode ? ((fill_random() % 2) == 0) : ($urandom_range(0, 1) == 0);
     in.slot = 4'(cur_slot % 16);
     in.pc = {cur_window, in.slot, 1'b0};
     cur_slot = cur_slot + (in.rvc ? 1 : 2);
-    in.ucode = (r < 10);
-    in.uops = in.ucode ? $urandom_range(1, 10) : $urandom_range(1, 2);
-    in.stops = ($urandom_range(0, 999) < 8);
+    in.ucode = !fill_mode && (r < 10);
+    in.uops = fill_mode ? fill_window_uops :
+        in.ucode ? $urandom_range(1, 10) : $urandom_range(1, 2);
+    in.stops = !fill_mode && ($urandom_range(0, 999) < 8);
     in.trap = 1'b0;
-    in.taken = !in.ucode && ($urandom_range(0, 99) < 15);
-    in.target = in.taken ? VaW'({$urandom(), $urandom()}) : '0;
+    in.taken = fill_mode || (!in.ucode && ($urandom_range(0, 99) < 15));
+    if (fill_mode) begin
+      in.target = VaW'({fill_random(), fill_random()});
+    end else begin
+      in.target = in.taken ? VaW'({$urandom(), $urandom()}) : '0;
+    end
     pc_of[in.id] = in.pc;
     target_of[in.id] = in.target;
     prog.push_back(in);
@@ -124,6 +154,9 @@ module tb_uq_check
     while (present + n < prog.size()) begin
       inst_t in;
       int need;
+      if (fill_mode && (n == fill_group_insts)) begin
+        break;
+      end
       in   = prog[present+n];
       need = in.ucode ? 1 : in.uops;
       if (lane + need > DeliverW) begin
@@ -263,6 +296,13 @@ module tb_uq_check
     cur_window = '0;
     pending_mode_build = 1'b0;
     boundary_seen = 1'b0;
+    fill_mode = 1'b0;
+    fill_redirect = 1'b0;
+    fill_stall = 1'b0;
+    fill_offer = 1'b0;
+    fill_written = 0;
+    fill_last_id = 0;
+    fill_lfsr = 32'h2545f491;
     resume_at = -1;
     delivered = 0;
     restart_program(1'b0);
@@ -271,12 +311,7 @@ module tb_uq_check
     #1 rst_n = 1'b1;
 
     for (cycle = 0; cycle < Cycles; cycle++) begin
-      drive();
-      @(negedge clk_i);
-      sample ();
-      @(posedge clk_i);
-      #1;
-      update();
+      step();
     end
     $display(
         "queue test: %0d micro-ops delivered, writes uc %0d dec %0d seq %0d, redirects %0d, flushes %0d, boundaries %0d",
@@ -285,9 +320,76 @@ module tb_uq_check
     if (delivered < 20000 || stat_boundaries == 0 || stat_writes[2] == 0) begin
       fail("queue test did not reach its stimulus targets");
     end
+
+    // Window shapes behind a rename stall
+    fill_shape(1, 1);
+    fill_shape(1, 8);
+    fill_shape(2, 1);
+    fill_shape(2, 4);
+    fill_shape(1, 3);
+    fill_shape(2, 3);
     errors_o = errors;
     done_o   = 1'b1;
   end
+
+  task automatic step();
+    drive();
+    @(negedge clk_i);
+    sample ();
+    @(posedge clk_i);
+    #1;
+    update();
+  endtask
+
+  // The queue takes a group only when all of it fits, so groups of g micro-ops fill
+  // it to the largest multiple of g up to its depth.
+  task automatic fill_shape(int window_uops, int group_insts);
+    int group_uops;
+    int expected;
+    int held;
+    group_uops = window_uops * group_insts;
+    expected = (Cfg.uop_queue_entries / group_uops) * group_uops;
+    fill_mode = 1'b1;
+    fill_window_uops = window_uops;
+    fill_group_insts = group_insts;
+    fill_redirect = 1'b1;
+    fill_stall = 1'b1;
+    fill_offer = 1'b1;
+    for (int c = 0; c < 200; c++) begin
+      step();
+      cycle++;
+    end
+    held = fill_written;
+    if (held != expected) begin
+      fail($sformatf(
+           "windows of %0d micro-ops, %0d to a group: queue took %0d, expected %0d",
+           window_uops,
+           group_insts,
+           held,
+           expected
+           ));
+    end
+
+    // Drain, which checks order, PC and target of every micro-op
+    fill_offer = 1'b0;
+    fill_stall = 1'b0;
+    for (int c = 0; c < 40; c++) begin
+      step();
+      cycle++;
+    end
+    if ((out_id != fill_last_id + 1) || (out_uop != 0)) begin
+      fail($sformatf(
+           "windows of %0d micro-ops, %0d to a group: next delivery %0d.%0d, last written %0d",
+           window_uops,
+           group_insts,
+           out_id,
+           out_uop,
+           fill_last_id
+           ));
+    end
+    $display("queue fill: windows of %0d micro-ops, %0d to a group, %0d micro-ops held",
+             window_uops, group_insts, held);
+  endtask
 
   // Values offered in this cycle
   logic fire_uc;
@@ -309,7 +411,11 @@ module tb_uq_check
     flush = '0;
 
     // Back-end redirects and fetch-side flushes
-    if (resume_at == cycle) begin
+    if (fill_mode) begin
+      redirect.valid = fill_redirect;
+      redirect.kind  = RedirMispredict;
+      fill_redirect  = 1'b0;
+    end else if (resume_at == cycle) begin
       redirect.valid = 1'b1;
       redirect.kind = ($urandom_range(0, 3) == 0) ? RedirException : RedirResume;
       resume_at = -1;
@@ -325,7 +431,9 @@ module tb_uq_check
     end
 
     // Mode changes at group boundaries
-    if ((group_n == 0) && ($urandom_range(0, 99) < 5)) begin
+    if (fill_mode) begin
+      pending_mode_build = 1'b0;
+    end else if ((group_n == 0) && ($urandom_range(0, 99) < 5)) begin
       pending_mode_build = !pending_mode_build;
     end
     fe_build = pending_mode_build;
@@ -334,7 +442,9 @@ module tb_uq_check
     if (group_n == 0) begin
       logic can_offer;
       can_offer = !(prog.size() > 0 && prog[0].trap);
-      if (can_offer && ($urandom_range(0, 99) < 80)) begin
+      if (fill_mode ? (fill_offer && !redirect.valid) : (can_offer && ($urandom_range(
+              0, 99
+          ) < 80))) begin
         build_group(g, n);
         if (n != 0) begin
           group_n = n;
@@ -368,9 +478,15 @@ module tb_uq_check
     if (routine >= 0) begin
       build_seq(sg, seq_n);
       seq_group = sg;
-      seq_valid = (seq_n != 0) && ($urandom_range(0, 99) < 85);
+      seq_valid = (seq_n != 0) && !fill_mode && ($urandom_range(0, 99) < 85);
     end
     seq_idle = (routine < 0);
+
+    if (fill_mode) begin
+      p2_done   = '1;
+      uop_ready = !fill_stall;
+      return;
+    end
 
     // Commit requests
     if (!commit_pending && ($urandom_range(0, 999) < 4)) begin
@@ -427,6 +543,7 @@ module tb_uq_check
     end
 
     if (redirect.valid) begin
+      fill_written = 0;
       stat_redirects++;
       commit_pending = 1'b0;
       boundary_seen  = 1'b0;
@@ -440,7 +557,9 @@ module tb_uq_check
       inst_t last_in;
       stat_writes[fire_uc?0 : 1]++;
       last_in = prog[present+group_n-1];
-      ends_in_ph = last_in.ucode;
+      fill_written += $countones(fire_uc ? uc_group.valid : dec_group.valid);
+      fill_last_id = last_in.id;
+      ends_in_ph   = last_in.ucode;
       for (int i = 0; i < group_n; i++) begin
         if (!prog[present+i].ucode && prog[present+i].stops) begin
           stopped   = 1'b1;
