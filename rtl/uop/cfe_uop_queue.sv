@@ -280,8 +280,8 @@ module cfe_uop_queue
 
   // A routine too long to hide in the queue is shown early to avoid a deadlock.
   // Such a routine is no longer rolled back by a fetch-side flush. Both hidden
-  // counts are compared ahead of do_write, which comes late and also steers the
-  // store's read address through shown_d.
+  // counts are compared ahead of do_write, which comes late and also sets the
+  // count of the next output group through shown_d.
   logic hidden_over;
   logic written_over;
 
@@ -302,104 +302,43 @@ module cfe_uop_queue
     end
   end
 
-  // OUTPUT WINDOW
-  // The next group starts at the head pointer whether or not rename takes the
-  // current one, so uop_ready_i only enables the output register. The store is
-  // read a cycle ahead at the head pointer of the next cycle.
-  ptr_t                    stored_avail;
-  logic     [   LaneW-1:0] stored_count;
+  // OUTPUT GROUP
+  // The registered read data of the banks is the output group. The banks read the
+  // next group at the head pointer when the current one is taken or the output is
+  // empty, and hold their outputs otherwise.
+  logic     [DeliverW-1:0] out_valid_q;
+  logic     [   LaneW-1:0] out_count_q;
+  logic                    out_take;
+  logic                    out_load;
   cfe_uop_t [DeliverW-1:0] stored_uop;
-  cfe_uop_t [DeliverW-1:0] stored_group;
 
-  assign stored_avail = state_q.vis_ptr - state_q.head_ptr;
-  assign stored_count = (stored_avail >= ptr_t'(DeliverW)) ? LaneW'(DeliverW)
-      : LaneW'(stored_avail);
+  assign out_take = out_valid_q[0] && uop_ready_i && !redirect_i.valid;
+  assign out_load = out_take || !out_valid_q[0];
 
   cfe_uop_queue_store #(
       .Rows(Rows)
   ) u_store (
-      .clk_i        (clk_i),
-      .write_i      (do_write),
-      .wr_idx_i     (state_q.wr_ptr[IdxW-1:0]),
-      .wr_mask_i    (wr_mask),
-      .wr_uop_i     (wr_uop),
-      .rd_bank_i    (state_q.head_ptr[$clog2(Banks)-1:0]),
-      .rd_next_idx_i(state_d.head_ptr[IdxW-1:0]),
-      .rd_uop_o     (stored_uop)
+      .clk_i    (clk_i),
+      .write_i  (do_write),
+      .wr_idx_i (state_q.wr_ptr[IdxW-1:0]),
+      .wr_mask_i(wr_mask),
+      .wr_uop_i (wr_uop),
+      .read_i   (out_load),
+      .rd_idx_i (state_q.head_ptr[IdxW-1:0]),
+      .rd_bank_i(state_q.rd_ptr[$clog2(Banks)-1:0]),
+      .rd_uop_o (stored_uop)
   );
 
-  always_comb begin
-    for (int unsigned k = 0; k < DeliverW; k++) begin
-      stored_group[k] = (LaneW'(k) < stored_count) ? stored_uop[k] : '0;
-    end
-  end
-
-  // A write that becomes visible while nothing visible waits past the output goes
-  // straight to the output register as well, so it reaches rename in the next
-  // cycle. Entries of a hidden routine come first and are read from the banks, and
-  // only a sequencer write can follow them.
-  logic                    pass_write;
-  ptr_t                    hidden;
-  logic     [   LaneW-1:0] pass_skip;
-  logic     [     LaneW:0] pass_total;
-  logic     [   LaneW-1:0] pass_count;
-  cfe_uop_t [DeliverW-1:0] pass_uop;
-
-  assign pass_write = (state_q.head_ptr == state_q.vis_ptr) && do_write && shown_d;
-  assign hidden = state_q.wr_ptr - state_q.head_ptr;
-  assign pass_skip = (hidden >= ptr_t'(DeliverW)) ? LaneW'(DeliverW) : LaneW'(hidden);
-  assign pass_total = {1'b0, pass_skip} + {1'b0, wr_count};
-  assign pass_count = (pass_total >= (LaneW + 1)'(DeliverW)) ? LaneW'(DeliverW)
-      : LaneW'(pass_total);
-
-  always_comb begin
-    for (int unsigned k = 0; k < DeliverW; k++) begin
-      pass_uop[k] = '0;
-      if (LaneW'(k) < pass_skip) begin
-        pass_uop[k] = stored_uop[k];
-      end else if (pass_skip == '0) begin
-        if (wr_mask[k]) begin
-          pass_uop[k] = wr_uop[k];
-        end
-      end else begin
-        for (int unsigned j = 0; j < SeqLanes; j++) begin
-          if ((LaneW'(j) + pass_skip == LaneW'(k)) && seq_write_mask[j]) begin
-            pass_uop[k] = seq_uop[j];
-          end
-        end
-      end
-    end
-  end
-
-  logic [LaneW-1:0] next_count;
-  ptr_t             head_after_stored;
-  ptr_t             head_after_pass;
-
-  assign next_count = pass_write ? pass_count : stored_count;
-
-  // Both sums are formed ahead of pass_write, which comes late, because the next
-  // head also addresses the store.
-  assign head_after_stored = state_q.head_ptr + ptr_t'(stored_count);
-  assign head_after_pass = state_q.head_ptr + ptr_t'(pass_count);
-
-  // OUTPUT GROUP
-  logic     [DeliverW-1:0] out_valid_q;
-  cfe_uop_t [DeliverW-1:0] out_uop_q;
-  logic     [   LaneW-1:0] out_count_q;
-  logic                    out_take;
-  logic                    out_load;
-
   assign uop_o.valid = out_valid_q;
-  assign uop_o.uop = out_uop_q;
-  assign out_take = out_valid_q[0] && uop_ready_i && !redirect_i.valid;
-  assign out_load = out_take || !out_valid_q[0];
+  assign uop_o.uop   = stored_uop;
 
-  // Lanes past the valid prefix hold zero so the group is stable as a whole.
-  always_ff @(posedge clk_i) begin
-    if (out_load) begin
-      out_uop_q <= pass_write ? pass_uop : stored_group;
-    end
-  end
+  // The group counts the entries visible after this cycle's write and show, which
+  // the write-first banks return in the next cycle.
+  ptr_t             next_avail;
+  logic [LaneW-1:0] next_count;
+
+  assign next_avail = vis_ptr_d - state_q.head_ptr;
+  assign next_count = (next_avail >= ptr_t'(DeliverW)) ? LaneW'(DeliverW) : LaneW'(next_avail);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -426,7 +365,7 @@ module cfe_uop_queue
       state_d.vis_ptr = vis_ptr_d;
       if (out_load) begin
         state_d.rd_ptr   = state_q.head_ptr;
-        state_d.head_ptr = pass_write ? head_after_pass : head_after_stored;
+        state_d.head_ptr = state_q.head_ptr + ptr_t'(next_count);
       end
     end
   end
@@ -513,7 +452,7 @@ module cfe_uop_queue
   always_comb begin
     insts_taken = '0;
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      if (out_valid_q[k] && out_uop_q[k].last) begin
+      if (out_valid_q[k] && stored_uop[k].last) begin
         insts_taken = insts_taken + 4'd1;
       end
     end
@@ -572,9 +511,6 @@ module cfe_uop_queue
   a_head_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (state_q.head_ptr - state_q.rd_ptr) == ptr_t'(out_count_q) && (state_q.vis_ptr - state_q.head_ptr) <= visible);
-
-  a_pass_after_routine :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_write && (hidden != '0) |-> sel_seq);
 
   // Placeholder taken last, for the check of the routine that follows it
   logic [VaW-1:1] ph_pc_q;

@@ -9,9 +9,9 @@ module cfe_uop_queue_store
     input  logic     [$clog2(DeliverW * Rows)-1:0] wr_idx_i,
     input  logic     [               DeliverW-1:0] wr_mask_i,
     input  cfe_uop_t [               DeliverW-1:0] wr_uop_i,
-    // bank of the head and the next head
-    input  logic     [       $clog2(DeliverW)-1:0] rd_bank_i,
-    input  logic     [$clog2(DeliverW * Rows)-1:0] rd_next_idx_i,
+    input  logic                                   read_i,
+    input  logic     [$clog2(DeliverW * Rows)-1:0] rd_idx_i,
+    input  logic     [       $clog2(DeliverW)-1:0] rd_bank_i,  // first bank of the group read last
     output cfe_uop_t [               DeliverW-1:0] rd_uop_o
 );
 
@@ -33,8 +33,7 @@ module cfe_uop_queue_store
 
   // ENTRY BANKS
   // Bank b holds the entries whose index is b modulo 8, so the lanes of a write
-  // or of a read meet eight different banks. The banks are read a cycle ahead at
-  // the next head.
+  // or of a read meet eight different banks.
   entry_t [Banks-1:0]           bank_rdata;
   logic   [Banks-1:0]           bank_we;
   logic   [Banks-1:0][RowW-1:0] bank_wr_row;
@@ -55,7 +54,7 @@ module cfe_uop_queue_store
 
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
-      bank_rd_row[b] = RowW'(row_from(int'(rd_next_idx_i), b));
+      bank_rd_row[b] = RowW'(row_from(int'(rd_idx_i), b));
     end
   end
 
@@ -66,7 +65,7 @@ module cfe_uop_queue_store
         .WriteFirst(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
-        .re_i   (1'b1),
+        .re_i   (read_i),
         .raddr_i(bank_rd_row[b]),
         .rdata_o(bank_rdata[b]),
         .we_i   (bank_we[b]),
