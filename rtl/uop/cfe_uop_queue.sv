@@ -332,12 +332,17 @@ module cfe_uop_queue
   assign uop_o.valid = out_valid_q;
   assign uop_o.uop   = stored_uop;
 
-  // The group counts the entries visible after this cycle's write and show, which
-  // the write-first banks return in the next cycle.
+  // A write joins the next group only when no visible entry waits past the output,
+  // and then behind the hidden routine entries that it completes. The write-first
+  // banks return it in the next cycle. Behind waiting entries it waits for the
+  // following load, which keeps the group boundaries of the rename interface as
+  // they were with an output register.
+  logic             pass_write;
   ptr_t             next_avail;
   logic [LaneW-1:0] next_count;
 
-  assign next_avail = vis_ptr_d - state_q.head_ptr;
+  assign pass_write = (state_q.head_ptr == state_q.vis_ptr) && do_write && shown_d;
+  assign next_avail = (pass_write ? vis_ptr_d : state_q.vis_ptr) - state_q.head_ptr;
   assign next_count = (next_avail >= ptr_t'(DeliverW)) ? LaneW'(DeliverW) : LaneW'(next_avail);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
