@@ -209,8 +209,13 @@ Full-size mapping
      - 48 deep, the BTB metadata of a block
      - ``fakeregfile_64x64``, 1 x 5
      - 5
+   * - micro-op queue banks, ``u_uop_queue.u_store.g_bank[0..7].u_ram``
+     - 64 x 218
+     - ``fakeregfile_64x64``, 1 x 4
+     - 32
 
-That is 123 macros, as the netlist of the last run counts them. The indirect-predictor metadata (``u_rasind.u_meta``, 48 x 80) and
+That is 155 macros, as the netlists of the last full run and of the queue run
+after it (see Micro-op queue breakdown) count them. The indirect-predictor metadata (``u_rasind.u_meta``, 48 x 80) and
 the RAS checkpoints (``u_rasind.u_ras_ckpt``, 48 x 52, and ``u_rasind.u_ras_below``,
 48 x 47) are under 4,096 bits and stay in flops.
 
@@ -264,10 +269,10 @@ this work.
      - 0
      - 0
    * - ``u_uop_queue``
-     - 122,640
-     - 15,225
-     - 0
-     - +770.9
+     - 45,794
+     - 1,831
+     - 32
+     - +959.3
      - 0
      - 0
    * - ``u_icache``
@@ -356,7 +361,9 @@ this work.
      - 0
 
 Cells are standard cells only, macros are counted apart. There is no
-combinational path from an input to an output.
+combinational path from an input to an output. The ``u_uop_queue`` row is from
+``make synth-units SYNTH_UNITS=u_uop_queue`` on the current queue (see Micro-op
+queue breakdown), and the other rows are from the last complete run.
 
 Against the first run, the micro-op queue went from 181,678 to 109,037 cells and
 from 14,049 to 11,593 flops (banked storage of compact micro-ops, no array over
@@ -409,6 +416,56 @@ are read from the same run before mapping.
 
 A bank of 8 rows in flops costs about 49 cells per bit of its width, so storage
 and its networks are four fifths of the queue.
+
+With the PC and target in every entry, banks of 64 rows in register-file macros
+and the output taken from the bank read registers (see Micro-op cache and
+delivery, Micro-op queue), the same hierarchical run gives the figures below.
+They were taken before the last change to the group count, which adds 28 cells
+in the flat run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flops
+     - Macros
+     - Main structures
+   * - Entry banks, 8 ``cfe_ram_1r1w`` of 64 x 218 bits
+     - 9,776
+     - 1,752
+     - 32
+     - per bank a write-first copy, its compare and the read select
+   * - ``cfe_uop_queue_store`` outside the banks
+     - 27,295
+     - 0
+     - 0
+     - write selection (8 banks, 8-to-1 of 219 bits), read rotation (8 lanes,
+       8-to-1 of 218 bits)
+   * - ``cfe_uop_queue``
+     - 11,173
+     - 79
+     - 0
+     - source selection, pointers, counts and control
+   * - Total
+     - 48,244
+     - 1,831
+     - 32
+     -
+
+The block records, the record networks, the output register and the
+pass-through are gone. The two selections of 8 lanes are now most of the queue.
+
+``make synth-units SYNTH_UNITS=u_uop_queue`` on top of the last full run maps
+the queue flat to 45,794 cells, 1,831 flops and 32 ``fakeregfile_64x64`` macros,
+with no array left in flops. The whole design then has 764,031 cells, 75,999
+flops and 155 macros and meets the clock with no failing end point. The queue's
+worst end point is ``state_q`` with +959.3 ps, reached from ``redirect_i``, and
+no end point in the queue, the macro pins included, has less. The worst end point
+of the micro-op cache is still ``u_stream.u_compact.carry_q``, reached from
+``redirect_i`` through the queue, now with +384.5 ps (38 levels) against +237.1 ps
+(42 levels). The paths from ``uop_ready_i`` end at the read enables of the
+macros, and no port reaches their read addresses.
 
 Paths fixed since the first run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -400,11 +400,16 @@ paths end at ``ren_in`` of the 32 macros and at flops, and ``make synth`` times
 them (see Synthesis and timing).
 
 ``uop_o.valid`` comes from a register of the group's count. The next group
-holds the visible entries from the head pointer, at most 8, counted after the
-write and the show of the read cycle. A write that becomes visible in that cycle
-therefore reaches rename in the next cycle, behind the entries that wait and
-behind the hidden routine entries that it completes. Lanes past the valid prefix
-show what their banks last read and have no meaning.
+holds the entries that were visible from the head pointer at the start of the
+read cycle, at most 8. When none of them waits, a write that becomes visible in
+the read cycle joins the group instead, behind the hidden routine entries that
+it completes, and the write-first banks return it, so a micro-op can reach
+rename in the cycle after its write. A write behind waiting entries waits for
+the next read. This keeps the groups that rename sees as they were with an
+output register. The banks could also pack such a write behind the waiting
+entries, but two short routines then end in one group, and the routine rate
+measurement of the testbench cannot tell their micro-ops apart. Lanes past the
+valid prefix show what their banks last read and have no meaning.
 
 A back-end redirect empties the queue in the next cycle. The group shown in
 the redirect cycle is not counted as taken, and rename discards it.
@@ -737,6 +742,14 @@ against the values the testbench gave it. Blocks of the queue's stimulus share a
 window now and then, and trap-entry routines carry a PC whose bits 4 to 1 differ
 from their slot.
 
+After the random run the queue test fills the queue behind a rename stall of 200
+cycles, from empty, with windows of one or two micro-ops that each have an FTQ
+entry and a predicted-taken target of their own. A group holds 1, 3, 4 or 8 such
+windows. The queue must take exactly the largest multiple of the group size up
+to 64 (64, 63 or 60 micro-ops), and then deliver all of them in order with their
+PC and target. These phases draw from a generator of their own, so the random
+sequence of the cache test is unchanged.
+
 .. list-table::
    :header-rows: 1
 
@@ -752,7 +765,10 @@ from their slot.
      - 62, 747, 167
    * - Queue (20,000 cycles): micro-ops delivered, boundaries, redirects,
        fetch-side flushes
-     - 53,297, 75, 344, 378
+     - 55,339, 70, 314, 368
+   * - Queue fill: micro-ops held with windows of one micro-op in groups of 1,
+       8 and 3 windows, and with windows of two in groups of 1, 4 and 3
+     - 64, 64, 63 and 64, 64, 60
    * - Directed tests
      - 43 runs, no error
    * - Errors
