@@ -32,7 +32,7 @@ instruction cache data arrays.
      - 64-entry queue, source order, microcode hand-over, commit boundary,
        delivery mode and power enables
    * - ``cfe_uop_queue_store``
-     - entry and block-record banks of the queue, rebuild of full micro-ops
+     - entry banks of the queue
 
 Organisation
 ------------
@@ -510,35 +510,92 @@ an end byte of 34, the next sequential block is looked up from halfword 1.
 Micro-op queue
 --------------
 
-The queue has 64 entries in 8 banks by index, written 8 and read 8 per cycle.
-Every bank is a RAM wrapper (``cfe_ram_1r1w``) of its own with 8 rows, which
-is kept in flops at this size. On a write, bank b takes lane (b - write
-pointer) mod 8 and writes one row. The banks are read a cycle ahead. In every
-cycle each bank reads the row that holds its entry of the group at the next
-cycle's head pointer, and in that cycle one rotation by the group's start puts
-the 8 bank outputs in lane order. No lane selects among all 64 entries. The
-wrappers are built write-first, because an entry can be read in the cycle it is
-written. Such a read returns a copy of the write data.
+The queue holds 64 micro-ops in 8 banks by index, written 8 and read 8 per
+cycle. Every bank is a RAM wrapper (``cfe_ram_1r1w``) of its own. On a write,
+bank b takes lane (b - write pointer) mod 8 and writes one row.
 
-``uop_o`` comes from an output register of 8 lanes that shows a valid prefix
-with the lanes past it at zero. The next group always starts at the first entry
-not yet on the output, so ``uop_ready_i`` only enables the register. It loads
-when its group is taken or when it is empty, and holds otherwise. When no
-visible entry waits past the output, a write that becomes visible goes to the
-output register as well as to its entries, behind the hidden routine entries
-that it completes, so a micro-op can reach rename in the cycle after its write.
-Micro-ops that wait behind others are loaded from the banks.
+The registered read data of the banks is the output group. In a cycle in which
+the group on the output is taken, or the output is empty, each bank reads the
+row that holds its entry of the next group, which starts at the head pointer
+(the first entry not yet on the output). In the next cycle one rotation by the
+group's start puts the 8 bank outputs in lane order on ``uop_o``. No lane selects
+among all 64 entries. In any other cycle the banks do not read and hold their
+outputs, so the group stays stable while rename holds it. The wrappers are
+built write-first, and an entry written in the cycle of its read is returned
+from a copy of the write data. Each bank takes at most one write and one read
+per cycle, because the 8 lanes of a write or of a group fall in 8 different
+banks.
+
+A bank is as deep as the queue when a bank of that depth is over the 4,096 bits
+that the wrapper keeps in flops. At full size every bank then has 64 rows of
+218 bits, and the wrapper places it in four ``fakeregfile_64x64`` macros. A bank
+of 8 rows in flops costs about 50 cells per bit of its width, which the macros
+remove. In ``CfeSmallCfg`` a bank of 16 rows would stay in flops, so it keeps 2
+rows (16 entries over the 8 banks).
+
+The write and read pointers run over all the slots of the banks as a ring (512
+at full size, 16 in ``CfeSmallCfg``) and carry one bit above the ring index, so
+the entries in use are the difference of the write and read pointers without
+ambiguity in both builds. At most ``uop_queue_entries`` slots are in use. The
+space check compares the entries in use with ``uop_queue_entries``, not with the
+ring size. The proof runs on ``CfeSmallCfg``, where the ring and the queue have
+the same size. The full-size ring is covered by the unit test and the top-level
+tests, with an assertion that the entries in use never exceed
+``uop_queue_entries``.
+
+The read address of the banks comes from the head pointer register alone.
+``uop_ready_i`` and ``redirect_i`` reach the read enable, and the write of the
+cycle reaches the write-first compare and the count of the next group. These
+paths end at ``ren_in`` of the 32 macros and at flops, and ``make synth`` times
+them (see Synthesis and timing).
+
+``uop_o.valid`` comes from a register of the group's count. The next group
+holds the entries that were visible from the head pointer at the start of the
+read cycle, at most 8. When none of them waits, a write that becomes visible in
+the read cycle joins the group instead, behind the hidden routine entries that
+it completes, and the write-first banks return it, so a micro-op can reach
+rename in the cycle after its write. A write behind waiting entries waits for
+the next read. This keeps the groups that rename sees as they were with an
+output register. The banks could also pack such a write behind the waiting
+entries, but two short routines then end in one group, and the routine rate
+measurement of the testbench cannot tell their micro-ops apart. Lanes past the
+valid prefix show what their banks last read and have no meaning.
 
 A back-end redirect empties the queue in the next cycle. The group shown in
 the redirect cycle is not counted as taken, and rename discards it.
 
-Entries and block records
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Entries
+~~~~~~~
 
-An entry holds the compact micro-op (``cfe_uop_store_t``, 123 bits) and the
-index of a block record. The PC and the predicted target are kept once per
-record, in a ring of 16 records, and the full micro-op is rebuilt on its way to
-the output register.
+An entry holds the whole micro-op except ``pc[0]``. The PC and the predicted
+target are kept with every entry, not once per fetch block, so a write needs
+room for its entries and nothing else. Behind a rename stall the queue takes
+groups of g micro-ops until fewer than g entries are free, whatever the shape of
+the windows. Groups of 1, 2, 4 or 8 micro-ops fill it to 64, 64 windows of one
+micro-op each included.
+
+In the fetch unit the FTQ holds at most 48 blocks, and no block commits while
+rename stalls, so blocks of one micro-op each stop the queue at 48 micro-ops.
+Blocks of two or more micro-ops fill it to 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Reason
+   * - compact micro-op (``cfe_uop_store_t``)
+     - 123
+     - every field goes to rename
+   * - ``pc[47:1]``
+     - 47
+     - the PC of the micro-op. It is kept whole because the micro-ops of a
+       trap-entry routine carry the trap PC with the slot of the instruction
+       that the redirect named, so ``pc[4:1]`` can differ from ``slot``.
+       ``pc[0]`` is always zero and is not stored.
+   * - ``pred_target``
+     - 48
+     - the predicted target, zero unless ``pred_taken`` is set
 
 .. list-table::
    :header-rows: 1
@@ -547,63 +604,23 @@ the output register.
      - Size
      - Bits
    * - Entry banks
-     - 8 banks of 8 rows by 127 bits
-     - 1,016 each
-   * - Record banks
-     - 8 banks of 2 rows by 96 bits
-     - 192 each
-   * - Bank read registers and write-first copies
-     - two words and a flag per bank
-     - 3,584
-   * - Record before the head
-     - ``whole_pc`` and ``pc``
-     - 48
-   * - Output register
-     - 8 lanes by 219 bits
+     - 8 banks of 64 rows by 218 bits, four ``fakeregfile_64x64`` each (the
+       last 38 bits of the fourth macro are tied to zero and never read)
+     - 13,952 per bank
+   * - Write-first copies
+     - one word and a flag per bank
      - 1,752
 
-.. list-table:: Block record
-   :header-rows: 1
-
-   * - Field
-     - Width
-     - Meaning
-   * - ``whole_pc``
-     - 1
-     - the record belongs to sequencer micro-ops and holds their whole PC
-   * - ``pc``
-     - 47
-     - PC bits 47 to 1 of the lane that started the record
-   * - ``target``
-     - 48
-     - predicted target of the lane that started the record
-
-A lane starts a new record when its 32-byte window differs from that of the lane
-before it (for lane 0, from the last micro-op written), and a predicted-taken
-lane always starts one to hold its target. The PC of a micro-op from the cache
-or decode is the record's window with the micro-op's slot, and its target is the
-record's target when ``pred_taken`` is set and zero otherwise. An assertion at
-the write port checks that ``pc[4:1]`` equals ``slot`` and that a lane without
-``pred_taken`` carries no target, so the rebuilt fields are exact.
-
-Sequencer micro-ops get records of their own that keep the whole PC, because a
-trap-entry routine carries the trap PC together with the slot of the
-instruction that the redirect named.
-
-The head entry of a group uses either the record of the entry before it or the
-next record, so a group can need nine records. The record banks are read a cycle
-ahead with the entry banks, and they return the eight records after the one
-before the next head. The record before the head is kept in a register, without
-its target, because a lane that goes on in that record is never predicted taken.
-
-A record is freed once every entry that names it has moved to the output. The
-record of the last entry moved out is kept, since the next write may continue
-it. A write
-must find room for its entries and for the records it starts, so a long run of
-blocks with one or two micro-ops can hold the queue below 64 entries. A rolled
-back routine also takes its records back. With no visible entry waiting past the
-output, at most two records are in use (the last one moved out and that of a
-hidden routine), so a write always finds the 8 records it may need.
+Block records sized from the configuration would need one record per entry in
+the worst case. The FTQ depth does not bound them, because a block that holds a
+microcoded instruction takes up to three records (the lanes before it, the
+routine with its whole PC and the lanes after it) and a trap-entry routine takes
+one with no block. 64 records of 96 bits in 8 banks that each take a write per
+cycle would be 16 more macros, and entries of 123 bits and a record index would
+still take three macros per bank, 40 macros against 32. The records would also
+keep the record write selection (one of 8 starting lanes per record bank), the
+record read selection in every lane and the count of free records, which the
+per-entry scheme does not have.
 
 Write rules
 ~~~~~~~~~~~
@@ -636,8 +653,7 @@ One source writes entries per cycle, and only while its turn has come:
      - after a micro-op with ``serialize`` or a fault, no write until the next
        back-end redirect
    * - Space
-     - a group is written only if the queue has room for all of it and for the
-       block records it starts
+     - a group is written only if the queue has room for all of it
    * - Commit
      - with ``commit_pending_i``, once ``seq_idle_i`` and no routine partly
        written, ``commit_boundary_o`` is raised for one cycle, and nothing is
@@ -651,8 +667,12 @@ The sequencer drops its routine on a fetch-side flush. To keep the stream free
 of duplicates, the micro-ops of a routine are hidden from rename until its last
 micro-op is written, and a fetch-side flush that meets a partly written routine
 removes those micro-ops again. The refetched instruction then starts its routine
-anew. A routine longer than 60 micro-ops is shown early to avoid a deadlock, and
-is not removed by a flush.
+anew. A routine with more than ``uop_queue_entries`` - 4 micro-ops hidden (60 at
+full size, 12 in ``CfeSmallCfg``) is shown early to avoid a deadlock, and is not
+removed by a flush. A fetch-side flush after such a show would fetch the
+instruction again and repeat the micro-ops already shown. No ROM routine is that
+long at full size (the longest, trap entry, has 13 micro-ops), so only a patched
+routine of more than 60 micro-ops can meet this case.
 
 Because a routine is hidden until its last write, a routine of more than 8
 micro-ops needs two output groups after that write. It reaches rename one cycle
@@ -888,6 +908,14 @@ against the values the testbench gave it. Blocks of the queue's stimulus share a
 window now and then, and trap-entry routines carry a PC whose bits 4 to 1 differ
 from their slot.
 
+After the random run the queue test fills the queue behind a rename stall of 200
+cycles, from empty, with windows of one or two micro-ops that each have an FTQ
+entry and a predicted-taken target of their own. A group holds 1, 3, 4 or 8 such
+windows. The queue must take exactly the largest multiple of the group size up
+to 64 (64, 63 or 60 micro-ops), and then deliver all of them in order with their
+PC and target. These phases draw from a generator of their own, so the random
+sequence of the cache test is unchanged.
+
 .. list-table::
    :header-rows: 1
 
@@ -903,7 +931,10 @@ from their slot.
      - 62, 747, 167
    * - Queue (20,000 cycles): micro-ops delivered, boundaries, redirects,
        fetch-side flushes
-     - 53,297, 75, 344, 378
+     - 55,339, 70, 314, 368
+   * - Queue fill: micro-ops held with windows of one micro-op in groups of 1,
+       8 and 3 windows, and with windows of two in groups of 1, 4 and 3
+     - 64, 64, 63 and 64, 64, 60
    * - Directed tests
      - 43 runs, no error
    * - Errors
