@@ -61,6 +61,12 @@ module cfe_backend_bfm
   bit enabled = 0;
   bit verbose = 0;
 
+  // RETURN STACK STIMULUS
+  bit force_at_pc = 0;  // a forced event waits for the end of the instruction at force_pc
+  logic [VaW-1:0] force_pc;
+  int unsigned repeat_after = 0;  // the next redirect is sent again this many cycles later
+  bit exact_returns = 0;  // +exact_returns, set by start_test
+
   // STATE
   int unsigned ptr;
   cur_e cur;
@@ -90,6 +96,12 @@ module cfe_backend_bfm
   cfe_uop_group_t prev_group;
   bit prev_held;
   int unsigned stall_left;
+
+  int unsigned repeat_left;
+  cfe_redirect_t repeat_redir;
+  int unsigned repeat_ptr;
+  longint unsigned repeat_second;  // cycle of the last repeated redirect
+  logic [63:0] ret_expect[int unsigned];  // plain-stack target by trace line
 
   store_t store_q[$];
   int unsigned start_q[$];
@@ -126,6 +138,9 @@ module cfe_backend_bfm
   int unsigned max_live_blocks;
   longint unsigned n_wrong_path_redirects;
   longint unsigned n_blocks;  // correct-path blocks delivered
+  longint unsigned n_ret_checked;  // returns compared with the plain stack
+  longint unsigned n_ret_exact_wrong;  // of those, predicted to another target
+  longint unsigned n_ret_exact_missed;  // of those, not found by the BTB
 
   // Redirect-to-first-micro-op samples
   bit lat_open;
@@ -165,6 +180,7 @@ module cfe_backend_bfm
     stall_left = 0;
     discard_prev = 0;
     lat_open = 0;
+    repeat_left = 0;
     last_progress = cycle;
     model.reset_images();
   endfunction
@@ -179,6 +195,8 @@ module cfe_backend_bfm
 
   function automatic void start_test();
     verbose = $test$plusargs("verbose");
+    exact_returns = $test$plusargs("exact_returns");
+    if (exact_returns) model.ret_stack_targets(ret_expect);
     reset_state();
     done = 0;
     failed = 0;
@@ -262,7 +280,48 @@ module cfe_backend_bfm
     lat_start  = cycle;
     lat_kind   = pend.redir.kind;
     lat_source = 0;
+    if (repeat_after != 0) begin
+      repeat_redir = pend.redir;
+      repeat_ptr   = pend.next_ptr;
+      repeat_left  = repeat_after;
+      repeat_after = 0;
+    end
     pend.valid = 0;
+  endfunction
+
+  // The same redirect again, with nothing taken since the first
+  function automatic void repeat_redirect();
+    redirect_o <= repeat_redir;
+    redirect_now = 1;
+    n_redirects++;
+    last_redirect_cycle = cycle;
+    repeat_second = cycle;
+    ptr = repeat_ptr;
+    exp_q.delete();
+    cur = CurNone;
+    lat_open = 0;
+  endfunction
+
+  // A correct-path return predicted taken must go to the plain stack's entry. One that
+  // the BTB did not find is only counted, as for +max_ret_mispredicts.
+  function automatic void check_return(int unsigned idx);
+    if (!exact_returns || !ret_expect.exists(idx)) return;
+    n_ret_checked++;
+    if (!cur_pred_taken) begin
+      n_ret_exact_missed++;
+      return;
+    end
+    if (cur_pred_target == ret_expect[idx][VaW-1:0]) return;
+    n_ret_exact_wrong++;
+    if (n_ret_exact_wrong <= 5)
+      $display(
+          "[backend] %0d return at %0h (trace line %0d) predicted to %0h, plain stack %0h",
+          cycle,
+          model.trace[idx].pc,
+          idx,
+          cur_pred_target,
+          ret_expect[idx]
+      );
   endfunction
 
   // Software, timer or external interrupt. Below M mode half of them are S-level causes,
@@ -283,6 +342,14 @@ module cfe_backend_bfm
     return insn[1:0] == 2'b10 && insn[15:13] == 3'b100 && insn[11:7] != 0 && insn[6:2] == 0;
   endfunction
 
+  // A redirect that names a transfer carries its outcome, as a mispredict would
+  function automatic void set_outcome(int unsigned idx);
+    if (!model.is_ctrl(idx)) return;
+    pend.redir.br_kind = model.br_kind(idx);
+    pend.redir.taken = (pend.redir.br_kind != BrCond) ||
+        (model.trace[idx].next != model.fallthrough(idx));
+  endfunction
+
   // Every lane after a held redirect is dropped, as after any redirecting instruction
   function automatic void hold_forced();
     if (force_hold) begin
@@ -299,6 +366,7 @@ module cfe_backend_bfm
     int unsigned next_ptr = idx + 1;
     logic [VaW-1:0] next_pc = t.next[VaW-1:0];
     bit rvc = model.is_rvc(idx);
+    int unsigned forced = force_next;
 
     n_insts += cur_count;
     if (cur_count == 2) n_fused++;
@@ -362,6 +430,7 @@ module cfe_backend_bfm
     if (model.is_ctrl(idx)) begin
       bit taken = (next_pc != model.fallthrough(idx));
       cfe_br_e kind = model.br_kind(idx);
+      if (kind == BrRet) check_return(idx);
       if (kind == BrCond && model.branch_target(idx) == model.fallthrough(idx))
         taken = cur_pred_taken;
       if (kind != BrCond) taken = 1;
@@ -393,7 +462,8 @@ module cfe_backend_bfm
     end
 
     // Injected events
-    if (next_ptr < model.trace.size() && force_next == 1) begin
+    if (force_at_pc && t.pc[VaW-1:0] != force_pc) forced = 0;
+    if (next_ptr < model.trace.size() && forced == 1) begin
       schedule(RedirException, last_uop, rvc, next_pc, next_ptr, 0, "forced interrupt");
       set_interrupt();
       pend.expect_trap = 1;
@@ -403,21 +473,23 @@ module cfe_backend_bfm
       trap_slot = last_uop.slot;
       n_traps++;
       hold_forced();
-    end else if (next_ptr < model.trace.size() && force_next == 2) begin
+    end else if (next_ptr < model.trace.size() && forced == 2) begin
       schedule(RedirResume, last_uop, rvc, next_pc, next_ptr, 0, "forced resume");
       hold_forced();
-    end else if (next_ptr < model.trace.size() && force_next == 3) begin
+    end else if (next_ptr < model.trace.size() && forced == 3) begin
       schedule(RedirSfenceVma, last_uop, rvc, next_pc, next_ptr, 0, "forced sfence.vma");
       pend.redir.sfence_va = force_sfence.sfence_va;
       pend.redir.sfence_asid = force_sfence.sfence_asid;
       pend.redir.sfence_all_va = force_sfence.sfence_all_va;
       pend.redir.sfence_all_asid = force_sfence.sfence_all_asid;
       hold_forced();
-    end else if (next_ptr < model.trace.size() && force_next == 5) begin
+    end else if (next_ptr < model.trace.size() && forced == 5) begin
       schedule(RedirFenceI, last_uop, rvc, next_pc, next_ptr, 0, "forced fence.i");
       hold_forced();
     end else if (next_ptr < model.trace.size()) begin
-      if (rand_range(0, 999) < inject_interrupt_pm) begin
+      // An interrupt names an instruction that has not run, so it never follows a
+      // transfer, whose push or pop the resume would otherwise drop
+      if (rand_range(0, 999) < inject_interrupt_pm && !model.is_ctrl(idx)) begin
         schedule(RedirException, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
                  "injected interrupt");
         set_interrupt();
@@ -430,14 +502,17 @@ module cfe_backend_bfm
       end else if (rand_range(0, 999) < inject_fencei_pm) begin
         schedule(RedirFenceI, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
                  "injected fence.i");
+        set_outcome(idx);
       end else if (rand_range(0, 999) < inject_sfence_pm) begin
         schedule(RedirSfenceVma, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
                  "injected sfence.vma");
         pend.redir.sfence_all_va   = 1;
         pend.redir.sfence_all_asid = 1;
+        set_outcome(idx);
       end else if (rand_range(0, 999) < inject_resume_pm) begin
         schedule(RedirResume, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
                  "injected resume");
+        set_outcome(idx);
       end
     end
     ptr = next_ptr;
@@ -737,6 +812,10 @@ module cfe_backend_bfm
         if (pend.delay == 0) issue_redirect();
         else pend.delay--;
       end
+      if (repeat_left != 0 && !redirect_now) begin
+        repeat_left--;
+        if (repeat_left == 0) repeat_redirect();
+      end
 
       // Commit
       if (commit_want && !commit_hold) begin
@@ -749,7 +828,9 @@ module cfe_backend_bfm
       end
 
       // Rename backpressure for the next cycle
-      if (stall_left != 0) begin
+      if (repeat_left != 0) begin
+        uop_ready_o <= 1'b0;
+      end else if (stall_left != 0) begin
         stall_left--;
         uop_ready_o <= 1'b0;
       end else if (($urandom % 100) >= stall_pct) begin

@@ -540,6 +540,37 @@ package cfe_ref_model_pkg;
       return wrong;
     endfunction
 
+    // Target that the same plain stack gives each return of the trace, by trace line.
+    // Returns that pop an entry never written are left out.
+    function void ret_stack_targets(ref logic [63:0] target[int unsigned],
+                                    input int unsigned depth = 32);
+      logic [63:0] entry[$];
+      bit written[$];
+      int unsigned top = 0;
+      target.delete();
+      for (int unsigned k = 0; k < depth; k++) begin
+        entry.push_back('0);
+        written.push_back(0);
+      end
+      for (int unsigned i = 0; i < trace.size(); i++) begin
+        if (trace[i].cause != NoTrap || !is_ctrl(i)) continue;
+        case (br_kind(
+            i
+        ))
+          BrRet: begin
+            if (written[top]) target[i] = entry[top];
+            top = (top + depth - 1) % depth;
+          end
+          BrCall: begin
+            top = (top + 1) % depth;
+            entry[top] = fallthrough(i);
+            written[top] = 1;
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
     function bit is_fence_i(int unsigned idx);
       dec_result_t r;
       if (trace[idx].len == 0) return 0;
