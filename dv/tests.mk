@@ -284,6 +284,39 @@ $(eval $(call top_test,sweep_heavy_injection,redirects,$(call REVIEW_PROG,call_h
 TEST_ARGS_sweep_heavy_injection += +inject_interrupt=100 +inject_resume=100 +inject_fencei=20 \
   +inject_sfence=20 +wrong_path=100 +max_insts=8000
 
+# RETURN STACK, BLOCK-END LENGTHS AND QUEUE SHAPES
+# A wrong path that returns three times and calls, a resume repeated 1 to 7 cycles
+# later so that it meets a return in P0, P1 and P2, calls and jumps rewritten to the
+# other length at every halfword of a window, and the queue behind rename stalls on
+# chains of one- and two-micro-op windows and on a loop streamed from the micro-op cache.
+RAS_DEEP_PROG  = $(call REVIEW_PROG,ras_deep_wrong_path)
+END_SWAP_PROG  = $(call REVIEW_PROG,end_length_swap)
+
+$(eval $(call top_test,ras_deep_wrong_path_fast,smoke,$(RAS_DEEP_PROG),389))
+$(eval $(call top_test,ras_deep_wrong_path_random,random,$(RAS_DEEP_PROG),397))
+$(eval $(call top_test,ras_deep_wrong_path_resume,random,$(RAS_DEEP_PROG),401))
+TEST_ARGS_ras_deep_wrong_path_resume += +wrong_path=50
+$(eval $(call top_test,ras_stage_sweep,ras_stage,$(call REVIEW_PROG,ras_stage_sweep),409))
+$(foreach t,ras_deep_wrong_path_fast ras_deep_wrong_path_random ras_deep_wrong_path_resume \
+  ras_stage_sweep,$(eval TEST_ARGS_$(t) += +max_insts=100000 +exact_returns))
+
+$(eval $(call top_test,end_length_swap_fast,smoke,$(END_SWAP_PROG),419))
+$(eval $(call top_test,end_length_swap_random,random,$(END_SWAP_PROG),421))
+$(foreach t,end_length_swap_fast end_length_swap_random,\
+  $(eval TEST_ARGS_$(t) += +max_insts=100000 +max_ret_excess=0 +exact_returns))
+
+$(eval $(call top_test,queue_fill_one,queue_fill,$(call REVIEW_PROG,queue_chain_one),431))
+$(eval $(call top_test,queue_fill_two,queue_fill,$(call REVIEW_PROG,queue_chain_two),433))
+$(eval $(call top_test,queue_fill_mixed,queue_fill,$(call REVIEW_PROG,queue_chain_mixed),439))
+$(eval $(call top_test,queue_fill_loop,queue_fill,$(firstword $(LOOP_PROGS)),443))
+$(foreach t,queue_fill_one queue_fill_two queue_fill_mixed queue_fill_loop,\
+  $(eval TEST_ARGS_$(t) += +max_insts=100000))
+
+# RETURN STACK AGAINST A PLAIN STACK
+# Every redirects_ and ras_ test, including those added above, fails when more returns
+# go to a wrong target than a plain 32-entry stack gets wrong on the same trace.
+$(foreach t,$(filter redirects_% ras_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +max_ret_excess=0))
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 

@@ -1797,11 +1797,11 @@ module cfe_tb_top;
 
   // Micro-ops that a stalled queue must hold: those of the next blocks on the correct
   // path, as many blocks as the FTQ can hold beside the ones in flight, and at most a
-  // full queue less one write group. Blocks end at a taken transfer or a window end.
+  // full queue. Blocks end at a taken transfer or a window end.
   function automatic int unsigned queue_fill_bound(int unsigned blocks);
     int unsigned uops = 0;
     int unsigned count = 1;
-    int unsigned limit = QueueNearFull;
+    int unsigned limit = TbCfg.uop_queue_entries;
     for (int unsigned i = u_backend.ptr; i < u_backend.model.trace.size(); i++) begin
       cfe_uop_t q[$];
       string why;
@@ -1919,6 +1919,196 @@ module cfe_tb_top;
     end
   endtask
 
+  // RETURN STACK CHECKS
+  function automatic void check_return_targets();
+    if (!u_backend.exact_returns) return;
+    $display(
+        "[tb] %0d returns checked against the plain stack: %0d predicted to another target, %0d not predicted",
+        u_backend.n_ret_checked, u_backend.n_ret_exact_wrong, u_backend.n_ret_exact_missed);
+    if (u_backend.n_ret_checked == u_backend.n_ret_exact_missed)
+      fail("no predicted return checked against the plain stack");
+    else if (u_backend.n_ret_exact_wrong != 0)
+      fail($sformatf(
+           "%0d of %0d returns predicted to another target than the plain stack",
+           u_backend.n_ret_exact_wrong,
+           u_backend.n_ret_checked
+           ));
+  endfunction
+
+  // REDIRECT BESIDE A RETURN IN P0 TO P2
+  // The program returns at a window start behind three windows of straight code. A
+  // resume at the end of the window n before the return is sent again d cycles later.
+  // The first resume acts in cycle T, P0 runs its target in T+1, and the pipeline takes
+  // one block a cycle, so the second meets the return in P(d-1-n). The timing holds only
+  // when the pipeline does not stall, so a sample counts for its stage only with no
+  // override and no FTQ-full cycle between the two, and with commits held long enough
+  // that no training write can take a table port.
+  localparam int unsigned StageWarmup = 2000;
+  localparam int unsigned StageRounds = 8;
+  localparam int unsigned StageQuiet = 16;  // cycles without a commit before the first resume
+  localparam int unsigned StageTimeout = 3000;
+
+  longint unsigned stage_edge = 0;
+  longint unsigned stage_redirect_edges[$];
+  longint unsigned stage_override_edges[$];
+  longint unsigned stage_full_edges[$];
+  longint unsigned stage_commit_edge = 0;
+
+  // Edges at which the fetch unit samples a redirect or a commit, and at which events_o
+  // shows an override or a full FTQ of the cycle before
+  always @(posedge clk) begin
+    if (rst_n) begin
+      stage_edge++;
+      if (redirect.valid) stage_redirect_edges.push_back(stage_edge);
+      if (events.pred.overrides) stage_override_edges.push_back(stage_edge);
+      if (events.pred.ftq_full) stage_full_edges.push_back(stage_edge);
+      if (commit.valid) stage_commit_edge = stage_edge;
+    end
+  end
+
+  function automatic bit stage_seen(ref longint unsigned edges[$], input longint unsigned from,
+                                    input longint unsigned to);
+    foreach (edges[i]) if (edges[i] >= from && edges[i] <= to) return 1;
+    return 0;
+  endfunction
+
+  task automatic test_ras_stage();
+    int ret_line = -1;
+    logic [VaW-1:0] ret_pc;
+    int unsigned ret_lines[$];
+    int unsigned next_ret = 0;
+    int unsigned hits[3] = '{0, 0, 0};
+    int unsigned samples = 0;
+    int unsigned clean = 0;
+    int unsigned marks = 0;
+    int unsigned mark_tries = 0;
+    int unsigned busy = 0;  // samples with a commit too close to the first resume
+    int unsigned stalled = 0;
+    int unsigned quiet_min = 1 << 30;
+
+    // Return at a window start right behind a 32-bit instruction
+    for (int unsigned i = 1; i < u_backend.model.trace.size(); i++) begin
+      trace_entry_t t = u_backend.model.trace[i];
+      bit is_ret = u_backend.model.is_ctrl(i) && u_backend.model.br_kind(i) == BrRet;
+      bit behind_wide = u_backend.model.trace[i-1].pc == t.pc - 64'd4;
+      if (t.pc[4:0] == 5'd0 && is_ret && behind_wide) begin
+        ret_line = int'(i);
+        break;
+      end
+    end
+    if (ret_line < 0) begin
+      fail("program has no return at a window start behind a 32-bit instruction");
+      return;
+    end
+    ret_pc = u_backend.model.trace[ret_line].pc[VaW-1:0];
+    for (int unsigned i = 0; i < u_backend.model.trace.size(); i++)
+      if (u_backend.model.trace[i].pc[VaW-1:0] == ret_pc) ret_lines.push_back(i);
+
+    configure_fast();
+    limit_insts();
+    start_backend();
+    wait_cycles(StageWarmup);
+
+    for (int unsigned round = 0; round < StageRounds; round++) begin
+      for (int unsigned n = 0; n < 3; n++) begin
+        for (int unsigned d = 1; d <= n + 5; d++) begin
+          longint unsigned armed;
+          longint unsigned first;
+          longint unsigned second;
+          longint unsigned waited = 0;
+          longint unsigned last_commit;
+          longint unsigned settled;
+          int stage = int'(d) - 1 - int'(n);
+          bit quiet;
+          bit steady;
+          if (u_backend.done || u_backend.failed || test_failed) break;
+
+          // Arm once the back end has taken the return, a whole pass before the next site
+          while (next_ret < ret_lines.size() && ret_lines[next_ret] < u_backend.ptr) next_ret++;
+          if (next_ret >= ret_lines.size()) break;
+          while (!u_backend.done && !u_backend.failed && u_backend.ptr <= ret_lines[next_ret])
+          @(posedge clk);
+          if (u_backend.done || u_backend.failed) break;
+          next_ret++;
+          u_backend.commit_hold = 1;
+          u_backend.force_pc = ret_pc - VaW'(4 + 32 * n);
+          u_backend.force_at_pc = 1;
+          u_backend.repeat_after = d;
+          u_backend.force_next = 2;
+          armed = u_backend.repeat_second;
+
+          while (u_backend.repeat_second == armed && !u_backend.failed && !test_failed &&
+                 waited < StageTimeout) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (u_backend.failed || test_failed) break;
+          if (waited >= StageTimeout) begin
+            fail($sformatf("no resume at %0h within %0d cycles", u_backend.force_pc, StageTimeout));
+            break;
+          end
+          wait_cycles(8);
+          last_commit = stage_commit_edge;
+          u_backend.force_at_pc = 0;
+          u_backend.commit_hold = 0;
+
+          // The held blocks must be reported before the next hold, or the FTQ fills
+          waited = 0;
+          while (stage_commit_edge == last_commit && !u_backend.failed && waited < StageTimeout)
+          begin
+            @(posedge clk);
+            waited++;
+          end
+
+          // The pair as the fetch unit sampled it
+          second = stage_redirect_edges[$];
+          first  = 0;
+          foreach (stage_redirect_edges[i])
+          if (stage_redirect_edges[i] < second) first = stage_redirect_edges[i];
+          samples++;
+          if (second - first != d) begin
+            fail($sformatf("resumes %0d cycles apart, %0d intended", second - first, d));
+            break;
+          end
+          // Only a stall before the return has passed P2 moves it
+          quiet = first >= last_commit + StageQuiet;
+          if (first - last_commit < quiet_min) quiet_min = int'(first - last_commit);
+          settled = (second < first + 3 + n) ? second : first + 3 + n;
+          steady = !stage_seen(stage_override_edges, first + 2, settled) &&
+              !stage_seen(stage_full_edges, first + 2, settled);
+          if (!quiet) busy++;
+          else if (!steady) stalled++;
+          if (quiet && steady) begin
+            clean++;
+            if (stage >= 0 && stage <= 2) hits[stage]++;
+          end
+
+          // With the return first after the resume, P0 reads the stack before its repair,
+          // so the return overrides in P2 and events_o shows it one cycle later
+          if (n == 0 && d >= 4 && quiet && steady) begin
+            mark_tries++;
+            if (stage_seen(stage_override_edges, first + 4, first + 4)) marks++;
+          end
+          stage_override_edges.delete();
+          stage_full_edges.delete();
+          stage_redirect_edges.delete();
+        end
+      end
+    end
+    u_backend.force_at_pc = 0;
+    u_backend.commit_hold = 0;
+    $display(
+        "[tb] stage sweep %s: %0d resume pairs, %0d left out for a recent commit, %0d for a stall, return met in P0 %0d, P1 %0d, P2 %0d times",
+        label, samples, busy, stalled, hits[0], hits[1], hits[2]);
+    $display(
+        "[tb] stage sweep %s: return override at T+3 in %0d of %0d single-resume samples, at least %0d cycles without a commit",
+        label, marks, mark_tries, quiet_min);
+    if (!test_failed && (hits[0] == 0 || hits[1] == 0 || hits[2] == 0))
+      fail($sformatf(
+           "return not met in every stage (P0 %0d, P1 %0d, P2 %0d)", hits[0], hits[1], hits[2]));
+    run_to_end();
+  endtask
+
   // MAIN
   initial begin
     int loaded;
@@ -2023,6 +2213,7 @@ module cfe_tb_top;
         "ftq_hold": test_ftq_hold();
         "stall_bursts": test_stall_bursts();
         "queue_fill": test_queue_fill();
+        "ras_stage": test_ras_stage();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
@@ -2048,6 +2239,7 @@ module cfe_tb_top;
              u_backend.n_ret_mispredicts,
              stack_wrong
              ));
+      check_return_targets();
       if ($value$plusargs("max_mispredicts=%d", bound) &&
           u_backend.n_mispredicts - mispredicts_before > bound)
         fail($sformatf("%0d mispredicts after %0d instructions, expected at most %0d",
