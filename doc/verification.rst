@@ -335,6 +335,23 @@ Directed programs
      - a random branch three calls deep; on a mispredict the wrong path returns twice
        and calls a long leaf, so the correct path then returns through an entry that
        the wrong path overwrote, 600 passes, self-checking
+   * - ``ras_deep_wrong_path``
+     - as ``ras_wrong_path`` one level deeper: on a mispredict the wrong path returns
+       three times and then calls a leaf of 56 windows, more than the FTQ holds, so
+       it overwrites the third entry from the top before the redirect; 300 passes,
+       self-checking
+   * - ``ras_stage_sweep``
+     - a loop of 10 iterations, then three calls down to a 32-bit return that starts
+       a window, behind three windows of 32-bit ``addi``, 500 passes, self-checking
+   * - ``end_length_swap``
+     - 64 sites of 64 bytes, each with a call (``c.jalr`` or ``jalr ra``) or a jump
+       (``c.j`` or ``jal``) at one halfword of its first window, 16 halfwords by two
+       lengths by two kinds; after 12 passes the four bytes at every site are copied
+       from a shadow copy that holds the other length at the same halfword, then
+       ``fence.i`` and 12 more passes; self-checking
+   * - ``queue_chain_one``, ``queue_chain_two``, ``queue_chain_mixed``
+     - chains of 64 windows of one micro-op, of two, and of one and two in turn, as in
+       ``jump_chain`` (``lib/window_chain.inc``), 200 passes
 
 The paging programs share ``lib/page_split.inc``. The page tables map:
 
@@ -542,6 +559,10 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+max_ret_excess=N``
      - the run fails when more returns were predicted to a wrong target than the
        reference model's 32-entry circular stack gets wrong, plus N
+   * - ``+exact_returns``
+     - the run fails when a correct-path return whose plain-stack entry was written
+       is predicted to another target than that entry (see `Reference model`_); a
+       return that the BTB did not find is counted apart
    * - ``+expect_bus_error``
      - the run fails when no read got an error response
    * - ``+min_pd_redirects=N``
@@ -639,7 +660,12 @@ The model redirects as the core's back end would:
   ``RedirResume`` at the interrupted instruction), ``fence.i``, ``sfence.vma`` and
   resume redirects after random instructions. An interrupt is a software, timer or
   external one. In M mode it is an M-level cause taken in M. Below M mode it is either
-  an M-level cause taken in M or an S-level cause delegated to S, with equal chance. A
+  an M-level cause taken in M or an S-level cause delegated to S, with equal chance.
+  An injected interrupt never follows a call, return or other transfer, because the
+  interface names an interrupted instruction that has not run, and a resume after the
+  trap entry would then drop the transfer's push or pop. An injected ``fence.i``,
+  ``sfence.vma`` or resume that follows a transfer carries its ``br_kind`` and
+  ``taken``, as a mispredict names its instruction with the actual outcome. A
   test can also force an interrupt, a resume, a ``fence.i``, or an ``sfence.vma`` with
   the fields of ``force_sfence``, at the next instruction end with no delay
   (``force_next``), or a mispredict at the next control transfer. A forced mispredict
@@ -649,6 +675,10 @@ The model redirects as the core's back end would:
   what follows a redirecting instruction.
 - With ``commit_hold`` no block is reported on ``commit_i``. The model counts the
   correct-path blocks delivered after the last reported one (``live_blocks``).
+- With ``force_at_pc`` set, a forced interrupt, resume, ``sfence.vma`` or ``fence.i``
+  waits for the end of the instruction at ``force_pc``. With ``repeat_after`` set to
+  d, the next redirect is sent again, unchanged, d cycles after the first, and rename
+  is held not ready in between so that nothing is taken.
 - With ``wrong_path_pct`` set, a branch micro-op that arrives behind a pending
   redirect (and so is dropped) gets, with that chance, a ``RedirResume`` of its own to
   its fall-through address, as a back end that resolves a younger wrong-path branch
@@ -704,7 +734,9 @@ The model also counts the returns of the trace that a plain 32-entry circular re
 stack predicts to a wrong target (``ret_stack_wrong``). A call pushes its fall-through
 address, a return pops, an overflow overwrites the oldest entry, and a return that pops
 an entry never written counts as wrong. ``+max_ret_excess`` compares the design's count
-with this figure over the trace lines that the run reached.
+with this figure over the trace lines that the run reached. The same stack also gives
+the expected target of each return (``ret_stack_targets``), and with
+``+exact_returns`` the back-end model compares every correct-path return with it.
 
 Test list
 ---------
@@ -950,6 +982,23 @@ A failed testbench build fails every top-level test.
      - ``ras_wrong_path``
      - as ``smoke`` with no more returns predicted to a wrong target than the
        reference model's 32-entry stack gets wrong, and as ``random``
+   * - ``ras_deep_wrong_path_fast``, ``ras_deep_wrong_path_random``,
+       ``ras_deep_wrong_path_resume``
+     - ``ras_deep_wrong_path``
+     - as ``smoke``, ``random``, and ``random`` with ``+wrong_path=50``, with
+       ``+exact_returns``
+   * - ``ras_stage_sweep``
+     - ``ras_stage_sweep``
+     - the stage sweep below, with ``+exact_returns``
+   * - ``end_length_swap_fast``, ``end_length_swap_random``
+     - ``end_length_swap``
+     - as ``smoke`` and ``random`` over the whole trace, with ``+max_ret_excess=0`` and
+       ``+exact_returns``
+   * - ``queue_fill_one``, ``queue_fill_two``, ``queue_fill_mixed``,
+       ``queue_fill_loop``
+     - ``queue_chain_one``, ``queue_chain_two``, ``queue_chain_mixed``, first loop
+       program
+     - the queue fill test below
    * - ``sweep_rvc_fall``
      - ``rand_d101``
      - as ``random``, on a program whose blocks end at compressed branches that fall
@@ -978,7 +1027,8 @@ A failed testbench build fails every top-level test.
        instructions
 
 Tests of the new programs also run as ``random_NAME`` and ``redirects_NAME``, and those
-of ``fetch_error_jump`` with its error range.
+of ``fetch_error_jump`` with its error range. Every ``redirects_NAME`` and ``ras_``
+test runs with ``+max_ret_excess=0``.
 
 With ``+check_ports`` the testbench also checks, in every cycle:
 
@@ -1018,10 +1068,28 @@ cycles it measures micro-ops per cycle and per block. The testbench counts the
 micro-ops written to the queue (``events_o.uq``) less those taken
 (``events_o.uops_out``), from the third cycle after every back-end redirect. At the
 end of a stall with no redirect in the last 450 cycles the count must reach the
-micro-ops of the next 40 blocks of the trace, capped at 57, because a refused write
-group of 8 can leave 7 of the 64 entries free. A block ends at a taken transfer or a window end, and 40 blocks leave
-8 FTQ entries for blocks in flight. Every test prints the highest count and the cycles
-at 57 or more, which show how often the sequencer met a full queue.
+micro-ops of the next 40 blocks of the trace, capped at the 64 entries of the queue.
+A block ends at a taken transfer or a window end, and 40 blocks leave 8 FTQ entries
+for blocks in flight. The block term cannot be dropped, because no block is committed
+while rename is stopped, so the FTQ holds at most 48 blocks. Chains of single
+micro-op windows can therefore never fill the queue, and their bound is 40. Every test
+prints the highest count and the cycles at 57 or more, which show how often the
+sequencer met a full queue.
+
+The ``ras_stage`` test runs as ``smoke`` and finds the return at a window start of its
+program. A sample holds commits, forces a resume at the end of the instruction that
+closes window n before the return (n = 0 to 2), and sends the same resume again d
+cycles later (d = 1 to n + 5), eight rounds of every pair. The first resume acts in
+cycle T, P0 runs its target in T+1, and P0 takes one block a cycle, so the second
+resume meets the return in stage d - 1 - n (P0 to P2 for 0 to 2). That holds while the
+pipeline does not stall. A sample therefore counts for its stage only when
+``events_o`` shows no override and no full FTQ before the return passes P2, and when
+no commit was sent in the 16 cycles before the first resume, so that no training
+write can take a table port. With n = 0 the return is the first block after the
+resume, whose P0 reads the return stack before the repair, and P2 overrides it in
+T+3. ``events_o`` shows that override in T+4, which confirms the count of cycles at
+the ports. The test fails unless each of P0, P1 and P2 was met by a counted sample,
+and prints the counts.
 
 ``unit_uop_cache_routine_flush`` runs the micro-op cache unit binary with
 ``+routine_flush_only``, which runs only the directed queue test of the routine wait
