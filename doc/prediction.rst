@@ -327,7 +327,8 @@ block into the entry of that block:
 
 - history: pointer and the 18 folds,
 - loop predictor: all speculative counts, and the entry and slot the block hit,
-- return stack: top pointer and the top two values.
+- return stack: allocation pointer, depth, the top two values and the buffer
+  indices of the top three entries (below).
 
 Repair
 ~~~~~~
@@ -356,46 +357,189 @@ same way.
 Return stack and indirect targets
 ---------------------------------
 
-The return stack has 32 entries in flops and a top pointer. A call pushes at P2
-(overflow wraps and overwrites the oldest entry), a return pops. The push is
-written one cycle after P2 from a register, and the top read bypasses it.
+The return stack is kept in two parts. A committed stack of 32 entries
+(``ras_entries``) holds the return addresses of committed calls, indexed by
+call depth modulo 32 like a plain circular stack. A speculative buffer of 64
+entries holds the return addresses of calls that have passed P2 and not yet
+committed. Each buffer entry also holds the index of the entry below it, so
+the predicted path's stack is a linked list that starts at its top, runs
+through buffer entries and continues in the committed stack once it reaches a
+committed call.
 
-The blocks in P1 and P2 have not reached the stack when P0 reads the top for a
-return. P0 therefore applies the calls and returns that the micro-BTB gave those
-blocks, the P1 block last:
+.. list-table::
+   :header-rows: 1
 
-- a call in P1 gives its return address,
-- a return in P1 gives the entry below the top, or the top itself when P2 holds
-  a call,
-- otherwise a call in P2 gives its return address and a return in P2 the entry
-  below the top,
-- with neither, P0 takes the top.
+   * - Register
+     - Bits
+     - Use
+   * - committed stack
+     - 32 x 47
+     - return address bits 47:1 of committed calls, written at commit
+   * - buffer value
+     - 64 x 47
+     - return address of a call that has passed P2
+   * - buffer link
+     - 64 x 6
+     - index of the entry below, written with the value
+   * - allocation pointer
+     - 7
+     - next buffer entry to write, with a wrap bit
+   * - base pointer
+     - 7
+     - oldest buffer entry whose call has not committed, with a wrap bit
+   * - depth
+     - 5
+     - entries on the predicted path, modulo 32
+   * - top window
+     - 3 x 54
+     - value, buffer index and live bit of the top three entries
+
+Buffer entries from the base pointer up to the allocation pointer are live. A
+call at P2 writes its return address and the index of the current top into the
+entry at the allocation pointer and advances that pointer, so a push never
+overwrites a live entry. A return at P2 pops the top. An entry counts as live
+only if its live bit is set and its index lies between the two pointers. The
+link of a live entry E is followed only if it lies between the base pointer
+and E, because a link that fails this test names a slot that has been
+committed or allocated again since E was written. In both cases the entry
+below is a committed call, and its value is read from the committed stack at
+its depth. A push on top of a committed entry stores its own index as the
+link, which always fails the test.
+
+The top window holds the top three entries in registers, and the P0 and P2
+reads take their values from it. A push shifts the window down. A pop shifts it up and
+refills the third entry from the entry below it, which takes two chained reads
+of the buffer (link, then value) or one read of the committed stack, all from
+registers. The P2 push and pop only select among the three next states. The
+buffer write of a push is made one cycle later from a register, so the P2 walk
+does not drive the write enables of 64 entries. The entry it writes is the top,
+and the refill only reads entries two or more pushes older. A push also clears
+the live bit of any window entry that holds the index it allocates.
+
+Every block commit sets the base pointer to the allocation pointer in the
+block's checkpoint, plus one for a call, and a committed call writes its return
+address into the committed stack at the depth in its checkpoint. The commit
+runs from the training read of the FTQ entry, during the reset sweep too, and a
+copy of the depth and the allocation pointer sits in a third checkpoint array
+that only this read uses. The base pointer only moves forward (the wrap bits decide
+the direction), which matters after the redirect described next.
+
+A back-end redirect on a block the FTQ does not hold sets the base pointer to
+the allocation pointer. The buffer entries of the dropped blocks are then
+free, the window values stay as a hint, and entries below the window are read
+from the committed stack. Commits of older blocks that are still being trained
+do not move the base pointer back.
+
+Sizes
+~~~~~
+
+Every block in the FTQ pushes at most once, and a buffer entry stays live until
+its block commits, so at most 48 entries (``ftq_entries``) are live at any time.
+The buffer has the next power of two, 64 entries, and it cannot overflow. An
+assertion checks that a push never finds 64 live entries. The committed stack
+keeps the architectural 32 entries. A return whose call lies more than 32
+committed levels deep gets whatever the committed stack holds at that depth,
+as it would from a plain 32-entry stack on the correct path.
+
+P0 read
+~~~~~~~
+
+The blocks in P1 and P2 have not reached the stack when P0 reads it for a
+return. P0 therefore applies the calls and returns that the micro-BTB gave
+those blocks, first the P2 block and then the P1 block, to the window values
+``ras_top``, ``ras_below`` and ``ras_third`` (t0, t1, t2 below). A call adds its
+own return address (a1 for the call in P1, a2 for the call in P2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - P2 block
+     - P1 block: none
+     - P1 block: call
+     - P1 block: return
+   * - none
+     - t0
+     - a1
+     - t1
+   * - call
+     - a2
+     - a1
+     - t0
+   * - return
+     - t1
+     - a1
+     - t2
 
 When P2 changes a call or return of the micro-BTB, the override drops the P0
 block, so these micro-BTB operations are exact for every P0 block that stays.
-All inputs come from pipeline registers and the stack read, so the P2 walk does
-not reach the P0 top.
+All inputs come from pipeline registers and the window, so the P2 walk does not
+reach the P0 top.
 
-The checkpoint holds the top pointer, the top value and the entry below it. The
-entry below sits in an array of its own, so that both arrays stay under 4,096
-bits and in flops. A repair writes both values back and then replays the push or
-pop of the redirected block. Known limits:
+Checkpoint and repair
+~~~~~~~~~~~~~~~~~~~~~
 
-- returns more than 32 levels deep mispredict,
-- entries further down than the one below the checkpoint top are not restored,
-  so a wrong path that returns three times and then calls overwrites one of them
-  (two returns and a call, when the replay pops),
-- a return right behind two returns still in P1 and P2 would need the third
-  entry and costs an override,
-- P0 of the first block after a redirect runs in the repair cycle, before the
-  stack is restored, so a return in that block costs an override.
+At P2 each block checkpoints the stack before it. Because no live entry is
+overwritten, the pointers and indices restore the whole stack, and the values
+are stored only where a read of the arrays would be too late.
 
-On ``ras_overflow_fast`` (recursion 40 to 47 deep, with data-dependent branches
-and leaf calls on the way back up) a plain 32-entry stack on the correct path
-predicts 19 returns to a wrong target. With the top value alone in the
-checkpoint the design predicted 18, and with the entry below it 16. The second
-entry matters where wrong paths are frequent: ``random_ras_overflow`` fell from
-50 to 21 and ``random_call_heavy`` from 38 to 0.
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reason
+   * - top value
+     - 47
+     - top for the P0 block in the repair cycle, and the target of a missed
+       return that the FTQ reads
+   * - second value
+     - 47
+     - top for the P0 block in the repair cycle when the replay pops
+   * - indices of the top three entries
+     - 3 x 6
+     - window after the restore, links of later pushes and refills
+   * - live bits of the top three entries
+     - 3
+     - tell buffer entries from committed ones, whose index is stale
+   * - depth
+     - 5
+     - committed stack index of entries that have left the buffer
+   * - allocation pointer
+     - 7
+     - frees the entries of the wrong path, and sets the base pointer at commit
+
+The fields sit in two arrays of 48 entries, 66 bits (top value, depth,
+allocation pointer, first index and live bit) read by repairs and by the FTQ,
+and 61 bits read by repairs only. Both stay below 4,096 bits and in flops. The
+third array holds depth and allocation pointer again (12 bits) for the commit.
+
+A repair reads the checkpoint in its cycle and acts in the next, which is also
+the cycle in which P0 runs the first block after the redirect. In that cycle
+the P0 top comes straight from the read data: the return address of the
+replayed call, the second value if the replay pops, else the top value. At the
+end of the cycle the pointers, the depth and the window are loaded from the
+checkpoint with the replay applied. The window entries that the checkpoint
+holds no value for are read from the buffer or the committed stack by their
+index, with the same refill logic as a pop. A replayed call writes the buffer
+entry at the checkpoint's allocation pointer. A wrong path's pushes all went to
+entries at or above that pointer, so every live entry below the restored top is
+unchanged, and the restored stack equals the stack of the correct path at the
+redirected block, for any wrong path that fits in the FTQ. Nested redirects
+restore older checkpoints the same way.
+
+We looked at copying the whole 32-entry stack into every checkpoint, which
+would need 72,192 bits of RAM and a 1,504-bit restore. Copying the top two
+values, as before, left entries further down exposed to the wrong path's
+pushes. The buffer costs 3,392 bits of flops, and the three checkpoint arrays
+6,672 bits.
+
+Known limits:
+
+- a return whose call lies more than 32 committed levels deep mispredicts, as
+  with a plain stack,
+- after a back-end redirect on a block the FTQ does not hold, only the window
+  keeps the old top three values, and deeper entries come from the committed
+  stack.
 
 The indirect target table has 512 entries (a ``cfe_pred_table``), each with a
 valid bit, a 10-bit tag, a two-bit confidence and a 47-bit target. Index and tag
@@ -504,9 +648,10 @@ redirect until the flush.
 A back-end redirect counts as held when its entry lies between the commit and
 write pointers, has passed P2, and some instruction has been delivered since
 reset. Any other redirect (one before the first delivery after reset, or a
-resume after trap entry whose block was freed) leaves the history, loop counts
-and return stack as they are, because prediction state is only a hint. A
-mispredict must name a held entry, which an assertion checks.
+resume after trap entry whose block was freed) leaves the history and loop
+counts as they are, because prediction state is only a hint, and frees the
+return stack's buffer entries. A mispredict must name a held entry, which an
+assertion checks.
 
 Pre-decode and the micro-op cache report a missed return with target 0,
 because neither has a return stack. The FTQ takes the target from the return
