@@ -262,13 +262,26 @@ module cfe_ftq_redirect
   assign rw_fall_low    = {1'b0, rewrite.slot, 1'b0} + (rewrite.rvc ? 6'd2 : 6'd4);
   assign rw_fall_pc     = {rw_fall_low[5] ? rw_window_next : rw_window, rw_fall_low[4:0]};
 
+  // Call or return kept by a redirect that is not a mispredict
+  // The back end names the last instruction that ran. When that is the entry's
+  // call or return and fetch does not restart at it, its push or pop stays in
+  // the entry and the repair, or the return stack would lose it.
+  logic    be_keeps_end;
+  cfe_br_e rw_kind;
+
+  assign be_keeps_end = be_act && redirect_i.kind != RedirMispredict && rw_old.taken &&
+                        (rw_old.taken_kind == BrCall || rw_old.taken_kind == BrRet) &&
+                        rw_old.end_slot == rewrite.slot &&
+                        redirect_i.target != {rw_old.pc[VaW-1:5], rewrite.slot, 1'b0};
+  assign rw_kind = be_keeps_end ? rw_old.taken_kind : rewrite.kind;
+
   always_comb begin
     int unsigned n;
     rw_new            = rw_old;
     rw_new.end_slot   = rewrite.slot;
-    rw_new.taken      = rewrite.taken || rewrite.resume;
+    rw_new.taken      = rewrite.taken || rewrite.resume || be_keeps_end;
     rw_new.taken_rvc  = rewrite.rvc;
-    rw_new.taken_kind = rewrite.kind;
+    rw_new.taken_kind = rw_kind;
     rw_new.corrected  = !rewrite.resume;
     rw_new.mispredict = rewrite.mispredict;
     if (rewrite.no_branch) begin
@@ -298,8 +311,8 @@ module cfe_ftq_redirect
     repair_o.slot     = rewrite.slot;
     repair_o.is_cond  = (rewrite.kind == BrCond);
     repair_o.taken    = rewrite.taken;
-    repair_o.ras_push = (rewrite.kind == BrCall);
-    repair_o.ras_pop  = (rewrite.kind == BrRet);
+    repair_o.ras_push = (rw_kind == BrCall);
+    repair_o.ras_pop  = (rw_kind == BrRet);
     repair_o.ras_addr = rw_fall_pc;
   end
 
