@@ -418,17 +418,27 @@ the live bit of any window entry that holds the index it allocates.
 
 Every block commit sets the base pointer to the allocation pointer in the
 block's checkpoint, plus one for a call, and a committed call writes its return
-address into the committed stack at the depth in its checkpoint. The commit
-runs from the training read of the FTQ entry, during the reset sweep too, and a
-copy of the depth and the allocation pointer sits in a third checkpoint array
-that only this read uses. The base pointer only moves forward (the wrap bits decide
-the direction), which matters after the redirect described next.
+address into the committed stack at the depth in its checkpoint. The call flag
+and the return address (from the PC, end slot and length) are those of the final
+FTQ entry in the training request, after any rewrite, so a block whose call was
+cut off by a redirect neither moves the base pointer past it nor writes it. The
+commit acts in the cycle after the training read of the FTQ entry, during the
+reset sweep too, and the committed stack write and the base pointer move take
+effect together at the end of that cycle. A copy of the depth and the allocation
+pointer sits in a third checkpoint array that only this read uses. The base
+pointer only moves forward (the wrap bits decide the direction), which matters
+after the redirect described next.
 
 A back-end redirect on a block the FTQ does not hold sets the base pointer to
-the allocation pointer. The buffer entries of the dropped blocks are then
-free, the window values stay as a hint, and entries below the window are read
-from the committed stack. Commits of older blocks that are still being trained
-do not move the base pointer back.
+the allocation pointer, after any restore that acts in the same cycle. The
+buffer entries of the dropped blocks are then free, the window values stay as a
+hint, and entries below the window are read from the committed stack. Commits
+of older blocks that are still being trained do not move the base pointer back.
+Such a redirect can be followed by the repair of a committed block that has not
+been trained yet, whose allocation pointer lies below the base pointer. A
+restore therefore takes the base pointer back to the restored allocation
+pointer when it lies ahead of it. The entries in between belong to dropped
+blocks and are free.
 
 Sizes
 ~~~~~
@@ -533,6 +543,44 @@ values, as before, left entries further down exposed to the wrong path's
 pushes. The buffer costs 3,392 bits of flops, and the three checkpoint arrays
 6,672 bits.
 
+Before this scheme most wrong returns on the ``redirects_*`` tests came from a
+different cause. A fence.i, sfence.vma, resume or interrupt redirect that names
+a call or return rewrote the entry with no branch, so the repair replayed no
+push or pop although the instruction had run. On ``ras_nested_leaf`` a resume
+named the call at 0x800000d4, the stack lost its return address 0x800000d8, and
+the return at 0x800000a8 and the three returns below it all mispredicted. The
+FTQ now keeps such a call or return (see Redirects). The table gives the
+returns to a wrong target with seed 23 (``redirects_*``) and the test seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Before
+     - Now
+     - Plain 32-entry stack on the correct path
+   * - ``redirects_call_heavy``
+     - 99
+     - 0
+     - 0
+   * - ``redirects_ras_nested_leaf``
+     - 90
+     - 0
+     - 0
+   * - ``redirects_ras_overflow``
+     - 84
+     - 19
+     - 19
+   * - ``ras_overflow_fast``
+     - 16
+     - 19
+     - 19
+   * - ``ras_nested_leaf_fast``, ``ras_wrong_path_fast``,
+       ``ras_wrong_path_random``, ``random_call_heavy``
+     - 0
+     - 0
+     - 0
+
 Known limits:
 
 - a return whose call lies more than 32 committed levels deep mispredicts, as
@@ -599,10 +647,13 @@ pre-decode, P2 override.
        taken, else at the instruction address plus 2 or 4
    * - back end, fence.i, sfence.vma, resume
      - as above, with no branch at the end and prediction restarting at the
-       given target
+       given target, except that a call or return that ends the entry at the
+       named slot is kept, with its push or pop, when the target is not the
+       instruction's own address (the instruction has run)
    * - back end, exception
      - entry ends at the instruction; prediction and fetch stay idle until the
-       next back-end redirect of another kind
+       next back-end redirect of another kind; a call or return at the named
+       slot is kept under the same rule as for a resume
    * - back end, on a block the FTQ does not hold
      - no entry is rewritten and nothing is repaired; write and fetch pointers
        go to the oldest uncommitted entry, dropping every entry not yet
@@ -862,10 +913,14 @@ checked against models written from this document:
   nothing may leave P2 or be offered to fetch. The back end checks every delivered
   instruction against the program order, so a lost, repeated or wrong-path
   instruction fails. The history model follows the P2 blocks and the redirects
-  that act and checks the folds every cycle. A return stack model with the
-  checkpoint of top pointer and top value follows the same events, and every
-  pre-decode redirect for a missed return must restart at the top value of its
-  entry's checkpoint. The run fails if any of these cases never occurs. Each
+  that act and checks the folds every cycle. A return stack model follows the
+  same events and the commits. It keeps the predicted path's stack as its
+  entries by depth, each tagged with the block that pushed it, a full copy of
+  them per block, and a plain 32-entry stack written at commit. Every return at P2, every
+  micro-BTB return target formed at P0 and every restart of a missed return must
+  match the model's top. An entry of a committed block may instead read the
+  plain stack's value at its depth, and an entry of a block dropped without a
+  repair is not checked. The run fails if any of these cases never occurs. Each
   instance draws its stimulus from its own random stream seeded from the
   simulator seed, so the three programs do not disturb each other.
 - The whole prediction side at full size for 12,000 cycles on a loop kernel
@@ -883,6 +938,16 @@ checked against models written from this document:
   every not-taken block that starts at the window must carry both branches. A
   pick of the lowest pre-decode branch, held or not, fails this check (714
   errors with seed 1), because the first branch is picked again on every pass.
+- The return stack alone (``tb_pred_parts.sv``), with P2 blocks, repairs,
+  commits, redirects without repair and checkpoint reads driven directly, against
+  the same kind of model. The top, second and third entries are checked every
+  cycle, and the top alone in the repair cycle. Directed sequences come first: a
+  wrong path that returns three times and then calls, repairs whose replay pops
+  and pushes followed by returns, a younger and then an older block repaired in
+  consecutive cycles, a redirect without repair right after a repair and right
+  before the repair of a committed block, and a recursion 90 calls deep and
+  back. Then 30,000 cycles of random traffic follow, with the FTQ often full.
+  The run fails if any of these cases never occurs.
 - Directed checks (``tb_pred_parts.sv`` and the end of ``tb_dirp.sv``). A loop
   entry trained to a trip count of zero right after a reset that left an
   iteration in P2 must mark its exit in P0, and the same entry must be dropped

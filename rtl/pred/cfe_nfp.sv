@@ -46,6 +46,7 @@ module cfe_nfp
     // Return stack and indirect table
     input  logic          [    VaW-1:0]            ras_top_i,
     input  logic          [    VaW-1:0]            ras_below_i,
+    input  logic          [    VaW-1:0]            ras_third_i,
     input  logic                                   itt_hit_i,
     input  logic          [    VaW-1:0]            itt_target_i,
     // Training
@@ -234,8 +235,7 @@ module cfe_nfp
   // P0 RETURN STACK TOP
   // The stack moves when a block leaves P2, so P0 applies the calls and
   // returns that the micro-BTB gave the blocks in P1 and P2. If P2 changes one
-  // of them, the P0 block is dropped by the override. Two returns in flight
-  // would need the third entry, and that case is left to the override.
+  // of them, the P0 block is dropped by the override.
   logic           p1_call;
   logic           p1_return;
   logic           p2_call;
@@ -256,7 +256,7 @@ module cfe_nfp
     if (p1_call) begin
       p0_ras_top = p1_return_addr;
     end else if (p1_return) begin
-      p0_ras_top = p2_call ? ras_top_i : ras_below_i;
+      p0_ras_top = p2_call ? ras_top_i : p2_return ? ras_third_i : ras_below_i;
     end else if (p2_call) begin
       p0_ras_top = p2_return_addr;
     end else if (p2_return) begin

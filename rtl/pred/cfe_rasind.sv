@@ -22,6 +22,7 @@ module cfe_rasind
     input  cfe_fold_t                   itt_fold_i,
     output logic          [    VaW-1:0] ras_top_o,
     output logic          [    VaW-1:0] ras_below_o,
+    output logic          [    VaW-1:0] ras_third_o,
     // P2
     input  logic                        p2_fire_i,
     input  logic          [FtqIdxW-1:0] p2_idx_i,
@@ -29,6 +30,7 @@ module cfe_rasind
     output logic                        itt_hit_o,
     output logic          [    VaW-1:0] itt_target_o,
     // Repair and training
+    input  logic                        kill_i,
     input  cfe_repair_t                 repair_i,
     input  logic                        ckpt_rd_i,
     input  logic          [FtqIdxW-1:0] ckpt_rd_idx_i,
@@ -41,15 +43,44 @@ module cfe_rasind
 
   localparam int unsigned RasN = Cfg.ras_entries;
   localparam int unsigned RasPtrW = $clog2(RasN);
+  localparam int unsigned SpecN = 2 ** $clog2(Cfg.ftq_entries);  // one push per FTQ entry
+  localparam int unsigned SpecW = $clog2(SpecN);
+  localparam int unsigned Window = 3;
   localparam int unsigned IttN = Cfg.itt_entries;
   localparam int unsigned IttIdxW = $clog2(IttN);
   localparam int unsigned IttTagW = 10;
   localparam int unsigned FtqW = $clog2(Cfg.ftq_entries);
 
+  typedef logic [VaW-1:1] ras_addr_t;
+
   typedef struct packed {
-    logic [RasPtrW-1:0] ptr;
-    logic [VaW-1:1]     top;
+    ras_addr_t        value;
+    logic [SpecW-1:0] index;  // buffer entry, stale unless live
+    logic             live;
+  } ras_slot_t;
+
+  // Read by repairs and by the FTQ
+  typedef struct packed {
+    ras_addr_t          top;
+    logic [RasPtrW-1:0] depth;
+    logic [SpecW:0]     alloc;
+    logic [SpecW-1:0]   top_index;
+    logic               top_live;
   } ras_ckpt_t;
+
+  // Read by repairs only
+  typedef struct packed {
+    ras_addr_t        second;
+    logic [SpecW-1:0] second_index;
+    logic             second_live;
+    logic [SpecW-1:0] third_index;
+    logic             third_live;
+  } ras_ckpt_rest_t;
+
+  typedef struct packed {
+    logic [RasPtrW-1:0] depth;
+    logic [SpecW:0]     alloc;
+  } ras_commit_t;
 
   typedef struct packed {
     logic               valid;
@@ -65,37 +96,45 @@ module cfe_rasind
     itt_entry_t         entry;
   } itt_meta_t;
 
+  // Pointer a is at or ahead of pointer b
+  function automatic logic not_behind(logic [SpecW:0] a, logic [SpecW:0] b);
+    return (SpecW + 1)'(a - b) <= (SpecW + 1)'(SpecN);
+  endfunction
+
+  function automatic logic [SpecW-1:0] offset_of(logic [SpecW-1:0] index, logic [SpecW-1:0] base);
+    return index - base;
+  endfunction
+
+  function automatic logic is_live(logic [SpecW-1:0] index, logic live, logic [SpecW:0] base,
+                                   logic [SpecW:0] alloc);
+    return live && {1'b0, offset_of(index, base[SpecW-1:0])} < (SpecW + 1)'(alloc - base);
+  endfunction
+
   // RETURN STACK
-  // Overflow wraps onto the oldest entry. A checkpoint holds the top pointer
-  // and the top two values, so a repair restores both, and entries further
-  // down stay as the wrong path left them.
-  logic        [    VaW-1:1] stack_q       [RasN];
-  logic        [RasPtrW-1:0] ptr_q;
-  ras_ckpt_t                 ras_ckpt_rd;
-  logic        [    VaW-1:1] below_ckpt_rd;
-  logic                      repair_q;
+  // Calls that have passed P2 and not committed sit in a circular buffer, each
+  // with the index of the entry below. Under the buffer the committed stack is
+  // indexed by depth. The top three entries are kept in registers.
+  ras_addr_t                    committed_q     [ RasN];
+  ras_addr_t                    spec_value_q    [SpecN];
+  logic           [  SpecW-1:0] spec_link_q     [SpecN];
+  ras_slot_t      [ Window-1:0] window_q;
+  logic           [RasPtrW-1:0] depth_q;
+  logic           [    SpecW:0] alloc_q;
+  logic           [    SpecW:0] base_q;
+  logic                         repair_q;
   // verilator lint_off UNUSEDSIGNAL
-  cfe_repair_t               repair_info_q;
+  cfe_repair_t                  repair_info_q;
   // verilator lint_on UNUSEDSIGNAL
+  ras_ckpt_t                    ckpt_rd;
+  ras_ckpt_rest_t               ckpt_rest_rd;
+  ras_commit_t                  commit_rd;
+  logic                         commit_q;
 
-  // The P2 push is written to the stack a cycle late from a register, so the
-  // walk does not drive the write enables of every entry. Reads bypass it.
-  logic                      push_wr_q;
-  logic        [RasPtrW-1:0] push_ptr_q;
-  logic        [    VaW-1:1] push_addr_q;
-  logic        [    VaW-1:1] top;
-  logic        [    VaW-1:1] below;
-
-  // A pending push always lands on the top, so the entry below needs no bypass
-  assign top         = (push_wr_q && push_ptr_q == ptr_q) ? push_addr_q : stack_q[ptr_q];
-  assign below       = stack_q[RasPtrW'(ptr_q-1'b1)];
-  assign ras_top_o   = {top, 1'b0};
-  assign ras_below_o = {below, 1'b0};
-
-  logic           p2_push;
-  logic           p2_pop;
+  logic                         p2_push;
+  logic                         p2_pop;
   // verilator lint_off UNUSEDSIGNAL
-  logic [VaW-1:0] p2_ret_addr;
+  logic           [    VaW-1:0] p2_ret_addr;
+  logic           [    VaW-1:0] commit_ret_addr;
   // verilator lint_on UNUSEDSIGNAL
 
   assign p2_push = p2_fire_i && p2_blk_i.taken && p2_blk_i.taken_kind == BrCall;
@@ -103,69 +142,217 @@ module cfe_rasind
   assign p2_ret_addr = {p2_blk_i.pc[VaW-1:5], p2_blk_i.end_slot, 1'b0} +
                        (p2_blk_i.taken_rvc ? VaW'(2) : VaW'(4));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ptr_q <= '0;
-    end else if (repair_q) begin
-      if (repair_info_q.ras_push) begin
-        ptr_q <= ras_ckpt_rd.ptr + 1'b1;
-      end else if (repair_info_q.ras_pop) begin
-        ptr_q <= ras_ckpt_rd.ptr - 1'b1;
-      end else begin
-        ptr_q <= ras_ckpt_rd.ptr;
+  // Stack before this cycle's push or pop
+  // In the cycle after a repair it is the checkpoint. A base pointer that a
+  // redirect without repair left ahead of the checkpoint is taken back to it,
+  // so that the live test stays within one buffer length.
+  ras_slot_t [ Window-1:0] state_window;
+  logic      [RasPtrW-1:0] state_depth;
+  logic      [    SpecW:0] state_alloc;
+  logic      [    SpecW:0] state_base;
+  ras_slot_t               ckpt_third;
+
+  assign ckpt_third = '{
+          value: '0,
+          index: ckpt_rest_rd.third_index,
+          live: ckpt_rest_rd.third_live
+      };
+
+  always_comb begin
+    state_window = window_q;
+    state_depth  = depth_q;
+    state_alloc  = alloc_q;
+    state_base   = base_q;
+    if (repair_q) begin
+      state_depth = ckpt_rd.depth;
+      state_alloc = ckpt_rd.alloc;
+      if (!not_behind(ckpt_rd.alloc, base_q)) begin
+        state_base = ckpt_rd.alloc;
       end
-    end else if (p2_push) begin
-      ptr_q <= ptr_q + 1'b1;
-    end else if (p2_pop) begin
-      ptr_q <= ptr_q - 1'b1;
+      state_window[0] = '{value: ckpt_rd.top, index: ckpt_rd.top_index, live: ckpt_rd.top_live};
+      state_window[1] = '{
+          value: ckpt_rest_rd.second,
+          index: ckpt_rest_rd.second_index,
+          live: ckpt_rest_rd.second_live
+      };
+      state_window[2] = ckpt_third;
+      state_window[2].value = is_live(ckpt_third.index, ckpt_third.live, state_base, state_alloc) ?
+          spec_value_q[ckpt_third.index] : committed_q[RasPtrW'(ckpt_rd.depth-3)];
     end
   end
+
+  // Entry below the third
+  // Its link is followed only if it lies between the base pointer and the third
+  // entry, because any other link names a slot committed or allocated again
+  // since the third entry was written.
+  ras_slot_t             refill;
+  logic      [SpecW-1:0] refill_link;
+  logic                  refill_live;
+
+  assign refill_link = spec_link_q[state_window[2].index];
+  assign refill_live = is_live(
+      state_window[2].index, state_window[2].live, state_base, state_alloc
+  ) && offset_of(
+      refill_link, state_base[SpecW-1:0]
+  ) < offset_of(
+      state_window[2].index, state_base[SpecW-1:0]
+  );
+  assign refill.value = refill_live ? spec_value_q[refill_link] :
+                                      committed_q[RasPtrW'(state_depth-4)];
+  assign refill.index = refill_link;
+  assign refill.live = refill_live;
+
+  // Push or pop of the P2 block, or the replay of a repair
+  logic                    push;
+  logic                    pop;
+  ras_addr_t               push_addr;
+  logic      [  SpecW-1:0] push_link;
+  ras_slot_t [ Window-1:0] window_d;
+  logic      [RasPtrW-1:0] depth_d;
+  logic      [    SpecW:0] alloc_d;
+
+  assign push = repair_q ? repair_info_q.ras_push : p2_push;
+  assign pop = repair_q ? repair_info_q.ras_pop : p2_pop;
+  assign push_addr = repair_q ? repair_info_q.ras_addr[VaW-1:1] : p2_ret_addr[VaW-1:1];
+  assign push_link = is_live(
+      state_window[0].index, state_window[0].live, state_base, state_alloc
+  ) ? state_window[0].index : state_alloc[SpecW-1:0];
+
+  always_comb begin
+    window_d = state_window;
+    depth_d  = state_depth;
+    alloc_d  = state_alloc;
+    if (push) begin
+      window_d[0] = '{value: push_addr, index: state_alloc[SpecW-1:0], live: 1'b1};
+      window_d[1] = state_window[0];
+      window_d[2] = state_window[1];
+      for (int k = 1; k < Window; k++) begin
+        if (window_d[k].index == state_alloc[SpecW-1:0]) begin
+          window_d[k].live = 1'b0;
+        end
+      end
+      depth_d = state_depth + 1'b1;
+      alloc_d = state_alloc + 1'b1;
+    end else if (pop) begin
+      window_d[0] = state_window[1];
+      window_d[1] = state_window[2];
+      window_d[2] = refill;
+      depth_d     = state_depth - 1'b1;
+    end
+  end
+
+  // Base pointer
+  // A commit moves it to the block's allocation pointer, past its own call, but
+  // never back, so that blocks older than a redirect without repair cannot
+  // take back the buffer entries that the redirect freed.
+  logic [SpecW:0] commit_base;
+  logic           commit_call;
+  logic [SpecW:0] base_d;
+
+  assign commit_call = train_i.blk.taken && train_i.blk.taken_kind == BrCall;
+  assign commit_base = commit_rd.alloc + (SpecW + 1)'(commit_call);
+  assign commit_ret_addr = {train_i.blk.pc[VaW-1:5], train_i.blk.end_slot, 1'b0} +
+                           (train_i.blk.taken_rvc ? VaW'(2) : VaW'(4));
+
+  always_comb begin
+    base_d = state_base;
+    if (commit_q && not_behind(commit_base, state_base)) begin
+      base_d = commit_base;
+    end
+    if (kill_i && !repair_i.valid) begin
+      base_d = alloc_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= '0;
+      depth_q  <= '0;
+      alloc_q  <= '0;
+      base_q   <= '0;
+    end else begin
+      window_q <= window_d;
+      depth_q  <= depth_d;
+      alloc_q  <= alloc_d;
+      base_q   <= base_d;
+    end
+  end
+
+  // The buffer entry of a push is written a cycle late from a register, so the
+  // P2 walk does not drive the write enables of every entry. Until then only
+  // the window holds it.
+  logic                  push_wr_q;
+  logic      [SpecW-1:0] push_index_q;
+  ras_addr_t             push_value_q;
+  logic      [SpecW-1:0] push_link_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       push_wr_q <= 1'b0;
     end else begin
-      push_wr_q <= p2_push && !repair_q;
+      push_wr_q <= push;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (p2_push) begin
-      push_ptr_q  <= RasPtrW'(ptr_q + 1'b1);
-      push_addr_q <= p2_ret_addr[VaW-1:1];
+    if (push) begin
+      push_index_q <= state_alloc[SpecW-1:0];
+      push_value_q <= push_addr;
+      push_link_q  <= push_link;
+    end
+    if (push_wr_q) begin
+      spec_value_q[push_index_q] <= push_value_q;
+      spec_link_q[push_index_q]  <= push_link_q;
     end
   end
 
-  // A repair in the cycle after a push comes after it, so its writes win
+  // Committed stack, written in the cycle the base pointer passes the call
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < RasN; i++) begin
-        stack_q[i] <= '0;
+        committed_q[i] <= '0;
       end
-    end else begin
-      if (push_wr_q) begin
-        stack_q[push_ptr_q] <= push_addr_q;
-      end
-      if (repair_q) begin
-        stack_q[RasPtrW'(ras_ckpt_rd.ptr-1'b1)] <= below_ckpt_rd;
-        stack_q[ras_ckpt_rd.ptr] <= ras_ckpt_rd.top;
-        if (repair_info_q.ras_push) begin
-          stack_q[RasPtrW'(ras_ckpt_rd.ptr+1'b1)] <= repair_info_q.ras_addr[VaW-1:1];
-        end
-      end
+    end else if (commit_q && commit_call) begin
+      committed_q[commit_rd.depth] <= commit_ret_addr[VaW-1:1];
     end
   end
 
-  ras_ckpt_t            ras_ckpt_wr;
-  logic      [FtqW-1:0] ras_ckpt_raddr;
+  // P0 and P2 reads
+  // In the repair cycle P0 takes the top straight from the checkpoint read.
+  ras_addr_t restored_top;
 
-  assign ras_ckpt_wr.ptr = ptr_q;
-  assign ras_ckpt_wr.top = top;
+  assign restored_top = repair_info_q.ras_push ? repair_info_q.ras_addr[VaW-1:1] :
+                        repair_info_q.ras_pop ? ckpt_rest_rd.second : ckpt_rd.top;
+  assign ras_top_o = {repair_q ? restored_top : window_q[0].value, 1'b0};
+  assign ras_below_o = {window_q[1].value, 1'b0};
+  assign ras_third_o = {window_q[2].value, 1'b0};
+
+  // CHECKPOINTS
+  ras_ckpt_t                 ckpt_wr;
+  ras_ckpt_rest_t            ckpt_rest_wr;
+  ras_commit_t               commit_wr;
+  logic           [FtqW-1:0] ckpt_raddr;
+
+  assign ckpt_wr = '{
+          top: window_q[0].value,
+          depth: depth_q,
+          alloc: alloc_q,
+          top_index: window_q[0].index,
+          top_live: window_q[0].live
+      };
+  assign ckpt_rest_wr = '{
+          second: window_q[1].value,
+          second_index: window_q[1].index,
+          second_live: window_q[1].live,
+          third_index: window_q[2].index,
+          third_live: window_q[2].live
+      };
+  assign commit_wr = '{depth: depth_q, alloc: alloc_q};
 
   // The FTQ reads the checkpoint top ahead of a pre-decode return redirect. A
   // repair read wins the port, and every repair drops that redirect anyway.
-  assign ras_ckpt_raddr = repair_i.valid ? repair_i.ftq_idx[FtqW-1:0] : ckpt_rd_idx_i[FtqW-1:0];
-  assign ckpt_top_o = {ras_ckpt_rd.top, 1'b0};
+  assign ckpt_raddr = repair_i.valid ? repair_i.ftq_idx[FtqW-1:0] : ckpt_rd_idx_i[FtqW-1:0];
+  assign ckpt_top_o = {ckpt_rd.top, 1'b0};
 
   cfe_ram_1r1w #(
       .Depth(Cfg.ftq_entries),
@@ -173,33 +360,49 @@ module cfe_rasind
   ) u_ras_ckpt (
       .clk_i  (clk_i),
       .re_i   (repair_i.valid || ckpt_rd_i),
-      .raddr_i(ras_ckpt_raddr),
-      .rdata_o(ras_ckpt_rd),
+      .raddr_i(ckpt_raddr),
+      .rdata_o(ckpt_rd),
       .we_i   (p2_fire_i),
       .waddr_i(p2_idx_i[FtqW-1:0]),
-      .wdata_i(ras_ckpt_wr)
+      .wdata_i(ckpt_wr)
   );
 
-  // The entry below the top has an array of its own, so that both arrays stay
-  // small enough for flops and the top keeps its read timing
+  // The rest of the checkpoint and the commit copy have arrays of their own,
+  // so that every array stays small enough for flops
   cfe_ram_1r1w #(
       .Depth(Cfg.ftq_entries),
-      .Width(VaW - 1)
-  ) u_ras_below (
+      .Width($bits(ras_ckpt_rest_t))
+  ) u_ras_rest (
       .clk_i  (clk_i),
       .re_i   (repair_i.valid),
       .raddr_i(repair_i.ftq_idx[FtqW-1:0]),
-      .rdata_o(below_ckpt_rd),
+      .rdata_o(ckpt_rest_rd),
       .we_i   (p2_fire_i),
       .waddr_i(p2_idx_i[FtqW-1:0]),
-      .wdata_i(below)
+      .wdata_i(ckpt_rest_wr)
   );
 
+  cfe_ram_1r1w #(
+      .Depth(Cfg.ftq_entries),
+      .Width($bits(ras_commit_t))
+  ) u_ras_commit (
+      .clk_i  (clk_i),
+      .re_i   (train_rd_i),
+      .raddr_i(train_rd_idx_i[FtqW-1:0]),
+      .rdata_o(commit_rd),
+      .we_i   (p2_fire_i),
+      .waddr_i(p2_idx_i[FtqW-1:0]),
+      .wdata_i(commit_wr)
+  );
+
+  // The commit follows the training read, which also runs during the sweep
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       repair_q <= 1'b0;
+      commit_q <= 1'b0;
     end else begin
       repair_q <= repair_i.valid;
+      commit_q <= train_rd_i;
     end
   end
 
@@ -317,11 +520,18 @@ module cfe_rasind
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(p2_push && p2_pop));
   a_no_fire_in_repair :
   assert property (@(posedge clk_i) disable iff (!rst_ni) repair_q |-> !p2_fire_i);
-  a_push_on_top :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_wr_q |-> push_ptr_q == ptr_q);
   a_repair_one_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       repair_i.valid |-> !(repair_i.ras_push && repair_i.ras_pop));
+  // At most one live entry per FTQ entry, and the base never passes the allocation pointer
+  a_buffer_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) not_behind(alloc_q, base_q));
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push |-> (SpecW + 1)'(state_alloc - state_base) < (SpecW + 1)'(SpecN));
+  a_push_on_top :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_wr_q |-> window_q[0].live && window_q[0].index == push_index_q);
 `endif
 
 endmodule

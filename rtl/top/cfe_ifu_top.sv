@@ -158,6 +158,7 @@ module cfe_ifu_top
   logic                        [cfe_pred_pkg::PushMax-1:0]            p2_push_bits;
   logic                        [                  VaW-1:0]            ras_top;
   logic                        [                  VaW-1:0]            ras_below;
+  logic                        [                  VaW-1:0]            ras_third;
   logic                                                               itt_hit;
   logic                        [                  VaW-1:0]            itt_target;
   cfe_pred_pkg::cfe_repair_t                                          pred_repair;
@@ -255,6 +256,7 @@ module cfe_ifu_top
       .p2_push_bits_o (p2_push_bits),
       .ras_top_i      (ras_top),
       .ras_below_i    (ras_below),
+      .ras_third_i    (ras_third),
       .itt_hit_i      (itt_hit),
       .itt_target_i   (itt_target),
       .train_rd_i     (train_rd),
@@ -310,11 +312,13 @@ module cfe_ifu_top
       .itt_fold_i    (itt_fold),
       .ras_top_o     (ras_top),
       .ras_below_o   (ras_below),
+      .ras_third_o   (ras_third),
       .p2_fire_i     (p2_fire),
       .p2_idx_i      (p2_idx),
       .p2_blk_i      (p2_blk),
       .itt_hit_o     (itt_hit),
       .itt_target_o  (itt_target),
+      .kill_i        (pred_kill),
       .repair_i      (pred_repair),
       .ckpt_rd_i     (ckpt_rd),
       .ckpt_rd_idx_i (ckpt_rd_idx),

@@ -22,6 +22,7 @@ module cfe_eqv_rasind_env
     input  logic          [PushMax-1:0] p2_cond_loop_i,
     input  logic          [    VaW-1:0] ras_top_i,
     input  logic          [    VaW-1:0] ras_below_i,
+    input  logic          [    VaW-1:0] ras_third_i,
     input  logic                        itt_hit_i,
     input  logic          [    VaW-1:0] p0_pc_i,
     input  logic          [    VaW-1:0] itt_target_i,
@@ -38,6 +39,7 @@ module cfe_eqv_rasind_env
     output logic                        stall_o,
     output logic          [    VaW-1:0] ras_top_o,
     output logic          [    VaW-1:0] ras_below_o,
+    output logic          [    VaW-1:0] ras_third_o,
     output logic                        itt_hit_o,
     output logic          [    VaW-1:0] itt_target_o,
     output logic          [    VaW-1:0] ckpt_top_o

@@ -284,6 +284,7 @@ module tb_pred_side
   logic             [        PushMax-1:0]            p2_push_bits;
   logic             [            VaW-1:0]            ras_top;
   logic             [            VaW-1:0]            ras_below;
+  logic             [            VaW-1:0]            ras_third;
   logic                                              itt_hit;
   logic             [            VaW-1:0]            itt_target;
   cfe_repair_t                                       pred_repair;
@@ -381,6 +382,7 @@ module tb_pred_side
       .p2_push_bits_o (p2_push_bits),
       .ras_top_i      (ras_top),
       .ras_below_i    (ras_below),
+      .ras_third_i    (ras_third),
       .itt_hit_i      (itt_hit),
       .itt_target_i   (itt_target),
       .train_rd_i     (train_rd),
@@ -436,11 +438,13 @@ module tb_pred_side
       .itt_fold_i    (itt_fold),
       .ras_top_o     (ras_top),
       .ras_below_o   (ras_below),
+      .ras_third_o   (ras_third),
       .p2_fire_i     (p2_fire),
       .p2_idx_i      (p2_idx),
       .p2_blk_i      (p2_blk),
       .itt_hit_o     (itt_hit),
       .itt_target_o  (itt_target),
+      .kill_i        (pred_kill),
       .repair_i      (pred_repair),
       .ckpt_rd_i     (ckpt_rd),
       .ckpt_rd_idx_i (ckpt_rd_idx),
@@ -693,6 +697,7 @@ module tb_pred_side
         redirect.ftq_idx = FtqIdxW'(fi.ftq_idx);
         redirect.slot    = SlotW'(fi.slot);
         redirect.rvc     = (fi.len == 2);
+        redirect.target  = fi.pc;
         redirect.trap    = TrapIllegal;
         idle_wait        = 1'b1;
         idle_from        = now;
@@ -840,77 +845,164 @@ module tb_pred_side
   endtask
 
   // RETURN STACK MODEL
-  // Follows the P2 blocks and the repairs with the documented checkpoint of
-  // top pointer and the top two values. A pre-decode redirect for a missed
-  // return must restart at the top of its block's checkpoint, and a return at
-  // P2 must take the model's top.
+  // The predicted path's stack as its entries by depth, each with the P2 number
+  // of the block that pushed it, and a full copy of them as every block's
+  // checkpoint. Commits write a plain 32-entry stack at the depth of the call.
+  // An entry of a committed block may read its own value or the plain stack's,
+  // an entry of a block dropped without repair may read anything, and every
+  // other entry must read its own value. Returns at P2, the micro-BTB's return
+  // targets formed at P0, and the restart of a missed return are checked.
   typedef struct {
-    int             ptr;
-    logic [VaW-1:0] top;
-    logic [VaW-1:0] below;
+    logic [VaW-1:0] value;
+    longint         seq;
+  } ras_item_t;
+
+  typedef struct {
+    ras_item_t      stack[int];
+    int             depth;
+    longint         seq;
     logic [VaW-1:0] pc;
   } ras_ckpt_t;
 
-  logic      [VaW-1:0] ras_model   [Cfg.ras_entries];
-  int                  ras_ptr;
-  ras_ckpt_t           ras_ckpts   [int];
-  int                  ret_checks;
-  int                  ret_targets;
-
-  function automatic int ras_below_ptr(int ptr);
-    return (ptr + int'(Cfg.ras_entries) - 1) % int'(Cfg.ras_entries);
-  endfunction
+  ras_item_t ras_stack[int];  // by depth, valid below ras_depth
+  int ras_depth;
+  ras_ckpt_t ras_ckpts[int];
+  logic [VaW-1:0] ras_plain[Cfg.ras_entries];
+  bit ras_dropped[longint];
+  longint ras_seq;
+  longint ras_committed;
+  logic ras_train_q;
+  int ras_since_restart;  // P2 blocks since the last kill or override
+  logic ras_after_repair;  // that restart came with a repair
+  cfe_br_e ras_prev_kind[2];  // the two P2 blocks before, latest first
+  int ret_checks;
+  int ret_targets;
+  int ubtb_ret_checks;
+  int ubtb_ret_first[3];  // first, second and third block after a repair
+  int ubtb_ret_behind_two;  // behind two returns in P1 and P2
 
   task automatic ras_reset();
-    ras_ptr = 0;
+    ras_stack.delete();
+    ras_depth = 0;
     ras_ckpts.delete();
+    ras_dropped.delete();
+    ras_seq           = 0;
+    ras_committed     = -1;
+    ras_train_q       = 1'b0;
+    ras_since_restart = 0;
+    ras_after_repair  = 1'b0;
+    ras_prev_kind     = '{BrNone, BrNone};
     for (int i = 0; i < int'(Cfg.ras_entries); i++) begin
-      ras_model[i] = '0;
+      ras_plain[i] = '0;
     end
   endtask
+
+  function automatic logic ras_accepts(logic [VaW-1:0] actual);
+    ras_item_t item;
+    int        depth;
+    depth = ras_depth - 1;
+    if (!ras_stack.exists(depth)) begin
+      return 1'b1;
+    end
+    item = ras_stack[depth];
+    return ras_dropped.exists(
+        item.seq
+    ) || actual === item.value || (item.seq <= ras_committed && actual === ras_plain[ras_index(
+        depth
+    )]);
+  endfunction
+
+  // Committed stack entry of a depth, which wraps below zero like the stack
+  function automatic int ras_index(int depth);
+    return ((depth % int'(Cfg.ras_entries)) + int'(Cfg.ras_entries)) % int'(Cfg.ras_entries);
+  endfunction
+
+  function automatic logic [VaW-1:0] ras_model_top();
+    return ras_stack.exists(ras_depth - 1) ? ras_stack[ras_depth-1].value : '0;
+  endfunction
 
   task automatic observe_ras();
     ras_ckpt_t           ckpt;
     int                  idx;
     logic      [VaW-1:0] ret_addr;
+
+    // Commit from the training read of the last cycle, during the sweep too
+    if (ras_train_q && ras_ckpts.exists(int'(pred_train.ftq_idx))) begin
+      ckpt = ras_ckpts[int'(pred_train.ftq_idx)];
+      ras_committed = ckpt.seq;
+      if (pred_train.blk.taken && pred_train.blk.taken_kind == BrCall) begin
+        ras_plain[ras_index(ckpt.depth)] = {
+          pred_train.blk.pc[VaW-1:5], pred_train.blk.end_slot, 1'b0
+        } + (pred_train.blk.taken_rvc ? VaW'(2) : VaW'(4));
+      end
+    end
+    ras_train_q = train_rd;
+
     if (u_ftq.rewrite.valid) begin
       idx = int'(u_ftq.rewrite.idx);
+      ras_since_restart = 0;
+      ras_after_repair = 1'b1;
       if (!ras_ckpts.exists(idx)) begin
         return;
       end
       ckpt = ras_ckpts[idx];
+      ras_stack = ckpt.stack;
+      ras_depth = ckpt.depth;
       if (events.pd_redirect && pred_repair.ras_pop) begin
         ret_checks++;
-        if (!pred_restart_valid || pred_restart_pc !== ckpt.top) begin
+        if (!pred_restart_valid || !ras_accepts(pred_restart_pc)) begin
           errors++;
           $display(
               "ERROR pred side cycle %0d: missed return in entry %0d restarts at %h, return address %h",
-              now, idx, pred_restart_pc, ckpt.top);
+              now, idx, pred_restart_pc, ras_model_top());
         end
       end
-      ras_ptr = ckpt.ptr;
-      ras_model[ras_ptr] = ckpt.top;
-      ras_model[ras_below_ptr(ras_ptr)] = ckpt.below;
-      if (u_ftq.rewrite.kind == BrCall) begin
-        ret_addr = {ckpt.pc[VaW-1:5], u_ftq.rewrite.slot, 1'b0} +
-                   (u_ftq.rewrite.rvc ? VaW'(2) : VaW'(4));
-        ras_ptr = (ras_ptr + 1) % int'(Cfg.ras_entries);
-        ras_model[ras_ptr] = ret_addr;
-      end else if (u_ftq.rewrite.kind == BrRet) begin
-        ras_ptr = (ras_ptr + int'(Cfg.ras_entries) - 1) % int'(Cfg.ras_entries);
+      if (pred_repair.ras_push) begin
+        ras_stack[ras_depth] = '{value: pred_repair.ras_addr, seq: ckpt.seq};
+        ras_depth++;
+      end else if (pred_repair.ras_pop) begin
+        ras_depth--;
       end
+    end else if (pred_kill) begin
+      // Redirect without a repair: every block not yet committed is dropped
+      for (longint s = ras_committed + 1; s < ras_seq; s++) begin
+        ras_dropped[s] = 1'b1;
+      end
+      ras_since_restart = 0;
+      ras_after_repair  = 1'b0;
     end else if (p2_fire) begin
-      ckpt.ptr = ras_ptr;
-      ckpt.top = ras_model[ras_ptr];
-      ckpt.below = ras_model[ras_below_ptr(ras_ptr)];
-      ckpt.pc = p2_blk.pc;
+      ckpt.stack = ras_stack;
+      ckpt.depth = ras_depth;
+      ckpt.seq   = ras_seq;
+      ckpt.pc    = p2_blk.pc;
+      ras_seq++;
       if (p2_blk.taken && p2_blk.taken_kind == BrRet) begin
         ret_targets++;
-        if (p2_blk.target !== ckpt.top) begin
+        if (!ras_accepts(p2_blk.target)) begin
           errors++;
           if (errors < 10) begin
             $display("ERROR pred side cycle %0d: return in entry %0d predicted to %h, stack top %h",
-                     now, p2_idx, p2_blk.target, ckpt.top);
+                     now, p2_idx, p2_blk.target, ras_model_top());
+          end
+        end
+
+        // The micro-BTB took its return target from the P0 top
+        if (u_nfp.p2_ubtb_q.taken && u_nfp.p2_ubtb_q.taken_kind == BrRet &&
+            u_nfp.p2_ubtb_q.end_slot == p2_blk.end_slot) begin
+          ubtb_ret_checks++;
+          if (ras_after_repair && ras_since_restart < 3) begin
+            ubtb_ret_first[ras_since_restart]++;
+          end
+          if (ras_since_restart >= 2 && ras_prev_kind[0] == BrRet && ras_prev_kind[1] == BrRet) begin
+            ubtb_ret_behind_two++;
+          end
+          if (!ras_accepts(u_nfp.p2_ubtb_q.target)) begin
+            errors++;
+            if (errors < 10) begin
+              $display(
+                  "ERROR pred side cycle %0d: micro-BTB return in entry %0d to %h, stack top %h (block %0d after a restart)",
+                  now, p2_idx, u_nfp.p2_ubtb_q.target, ras_model_top(), ras_since_restart);
+            end
           end
         end
       end
@@ -918,10 +1010,17 @@ module tb_pred_side
       if (p2_blk.taken && p2_blk.taken_kind == BrCall) begin
         ret_addr = {p2_blk.pc[VaW-1:5], p2_blk.end_slot, 1'b0} +
                    (p2_blk.taken_rvc ? VaW'(2) : VaW'(4));
-        ras_ptr = (ras_ptr + 1) % int'(Cfg.ras_entries);
-        ras_model[ras_ptr] = ret_addr;
+        ras_stack[ras_depth] = '{value: ret_addr, seq: ckpt.seq};
+        ras_depth++;
       end else if (p2_blk.taken && p2_blk.taken_kind == BrRet) begin
-        ras_ptr = (ras_ptr + int'(Cfg.ras_entries) - 1) % int'(Cfg.ras_entries);
+        ras_depth--;
+      end
+      ras_prev_kind[1] = ras_prev_kind[0];
+      ras_prev_kind[0] = p2_blk.taken ? p2_blk.taken_kind : BrNone;
+      ras_since_restart++;
+      if (pred_override) begin
+        ras_since_restart = 0;
+        ras_after_repair  = 1'b0;
       end
     end
   endtask
@@ -1065,50 +1164,53 @@ module tb_pred_side
     end else begin
       build_program();
     end
-    rst_n          = 1'b0;
-    done_o         = 1'b0;
-    errors         = 0;
-    retired        = 0;
-    mispredicts    = 0;
-    exceptions     = 0;
-    pd_count       = 0;
-    len_redirects  = 0;
-    len_checks     = 0;
-    pair_checks    = 0;
-    pair_base      = 0;
-    overrides      = 0;
-    blocks         = 0;
-    exit_overrides = 0;
-    ret_overrides  = 0;
-    sweep_exits    = 0;
-    swept          = 1'b0;
-    expect_idx     = 0;
-    last_ftq       = -1;
-    idle_wait      = 1'b0;
-    repair_seen    = 1'b0;
-    hist_checks    = 0;
-    idle_checks    = 0;
-    restart_checks = 0;
-    idle_from      = 0;
-    ret_checks     = 0;
-    ret_targets    = 0;
-    held_resumes   = 0;
-    freed_resumes  = 0;
-    reset_resumes  = 0;
-    trap_free      = 1'b0;
-    trap_commit    = 1'b0;
-    reset_resume   = 1'b0;
-    carry_pc       = '0;
-    pd_sched       = '0;
-    pd_drop        = 1'b0;
-    pd_when        = 0;
-    redirect       = '0;
-    commit         = '0;
-    pd_redirect    = '0;
-    slot_wb        = '0;
-    patch_restart  = 1'b0;
-    deliver        = '0;
-    fetch_ready    = 1'b0;
+    rst_n               = 1'b0;
+    done_o              = 1'b0;
+    errors              = 0;
+    retired             = 0;
+    mispredicts         = 0;
+    exceptions          = 0;
+    pd_count            = 0;
+    len_redirects       = 0;
+    len_checks          = 0;
+    pair_checks         = 0;
+    pair_base           = 0;
+    overrides           = 0;
+    blocks              = 0;
+    exit_overrides      = 0;
+    ret_overrides       = 0;
+    sweep_exits         = 0;
+    swept               = 1'b0;
+    expect_idx          = 0;
+    last_ftq            = -1;
+    idle_wait           = 1'b0;
+    repair_seen         = 1'b0;
+    hist_checks         = 0;
+    idle_checks         = 0;
+    restart_checks      = 0;
+    idle_from           = 0;
+    ret_checks          = 0;
+    ret_targets         = 0;
+    ubtb_ret_checks     = 0;
+    ubtb_ret_first      = '{0, 0, 0};
+    ubtb_ret_behind_two = 0;
+    held_resumes        = 0;
+    freed_resumes       = 0;
+    reset_resumes       = 0;
+    trap_free           = 1'b0;
+    trap_commit         = 1'b0;
+    reset_resume        = 1'b0;
+    carry_pc            = '0;
+    pd_sched            = '0;
+    pd_drop             = 1'b0;
+    pd_when             = 0;
+    redirect            = '0;
+    commit              = '0;
+    pd_redirect         = '0;
+    slot_wb             = '0;
+    patch_restart       = 1'b0;
+    deliver             = '0;
+    fetch_ready         = 1'b0;
     for (int i = 0; i < NInst; i++) begin
       exec_count[i] = 0;
     end
@@ -1293,6 +1395,10 @@ module tb_pred_side
              held_resumes, freed_resumes, reset_resumes);
     $display("pred side: missed returns checked %0d, return targets checked %0d", ret_checks,
              ret_targets);
+    $display(
+        "pred side: micro-BTB returns checked %0d, first to third block after a repair %0d %0d %0d, behind two returns %0d",
+        ubtb_ret_checks, ubtb_ret_first[0], ubtb_ret_first[1], ubtb_ret_first[2],
+        ubtb_ret_behind_two);
     $display("pred side: return overrides after cycle %0d: %0d", WarmCycles, ret_overrides);
     if (SlotWb) begin
       $display("pred side: block ends at a compressed branch checked %0d, length redirects %0d",
