@@ -180,13 +180,15 @@ module tb_pred_side
 
   // Call kernel: a loop that calls short functions, so every return follows
   // its call closely. The return of f comes with its call in P1, that of g
-  // with its call in P2, and h returns right behind the return of its leaf.
-  // The functions lie 16 instructions apart to keep each window within the
-  // BTB's four branches.
+  // with its call in P2, and h calls m, which calls a leaf, so the returns of
+  // the leaf, m and h follow each other and the last one meets the other two
+  // in P1 and P2. The functions lie 16 instructions apart to keep each window
+  // within the BTB's four branches.
   localparam int FuncF = 16;
   localparam int FuncG = 32;
   localparam int FuncH = 48;
   localparam int FuncLeaf = 64;
+  localparam int FuncM = 80;
 
   task automatic build_call_program();
     lay_out_plain(13);
@@ -203,8 +205,11 @@ module tb_pred_side
     prog[FuncG+1].target  = FuncG + 3;
     prog[FuncG+3].kind    = KRet;
     prog[FuncH].kind      = KCall;
-    prog[FuncH].target    = FuncLeaf;
+    prog[FuncH].target    = FuncM;
     prog[FuncH+1].kind    = KRet;
+    prog[FuncM].kind      = KCall;
+    prog[FuncM].target    = FuncLeaf;
+    prog[FuncM+1].kind    = KRet;
     prog[FuncLeaf+1].kind = KRet;
   endtask
 
@@ -931,9 +936,8 @@ module tb_pred_side
       ckpt = ras_ckpts[int'(pred_train.ftq_idx)];
       ras_committed = ckpt.seq;
       if (pred_train.blk.taken && pred_train.blk.taken_kind == BrCall) begin
-        ras_plain[ras_index(ckpt.depth)] = {
-          pred_train.blk.pc[VaW-1:5], pred_train.blk.end_slot, 1'b0
-        } + (pred_train.blk.taken_rvc ? VaW'(2) : VaW'(4));
+        ras_plain[ras_index(ckpt.depth)] = {pred_train.blk.pc[VaW-1:5], pred_train.blk.end_slot,
+                                            1'b0} + (pred_train.blk.taken_rvc ? VaW'(2) : VaW'(4));
       end
     end
     ras_train_q = train_rd;
@@ -1417,6 +1421,10 @@ module tb_pred_side
     end
     $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
     $display("pred side: restarts checked %0d", restart_checks);
+    if (CallProg && ubtb_ret_behind_two == 0) begin
+      errors++;
+      $display("ERROR pred side: no micro-BTB return behind two returns was checked");
+    end
     if (!Kernel && (held_resumes == 0 || freed_resumes == 0 || reset_resumes == 0 ||
                       ret_checks == 0 || idle_checks == 0 || restart_checks == 0)) begin
       errors++;
