@@ -11,8 +11,11 @@ helpers, all in ``rtl/pred``.
    * - Module
      - Contents
    * - ``cfe_nfp``
-     - P0 to P2 pipeline, micro-BTB (``cfe_ubtb``), main BTB, final prediction
-       and the override request
+     - P0 to P2 pipeline, micro-BTB (``cfe_ubtb``), return stack top for P0,
+       main BTB (``cfe_btb``) and the override request
+   * - ``cfe_btb``
+     - main BTB read and tag match, final block walk at P2, metadata and
+       training
    * - ``cfe_dirp``
      - bimodal table, tagged tables, loop predictor (``cfe_loop_pred``),
        speculative global history (``cfe_ghist``), history checkpoints

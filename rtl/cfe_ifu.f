@@ -9,6 +9,7 @@ rtl/pred/cfe_pred_table.sv
 rtl/pred/cfe_ubtb.sv
 rtl/pred/cfe_ghist.sv
 rtl/pred/cfe_loop_pred.sv
+rtl/pred/cfe_btb.sv
 rtl/pred/cfe_nfp.sv
 rtl/pred/cfe_dirp.sv
 rtl/pred/cfe_rasind.sv

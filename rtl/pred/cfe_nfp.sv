@@ -1,4 +1,4 @@
-// Next-fetch predictor: micro-BTB, main BTB and the P0 to P2 prediction pipeline.
+// Next-fetch control: micro-BTB, the P0 to P2 prediction pipeline and the override.
 module cfe_nfp
   import cfe_pkg::*;
   import cfe_pred_pkg::*;
@@ -55,117 +55,6 @@ module cfe_nfp
     input  cfe_train_t                             train_i
     // verilator lint_on UNUSEDSIGNAL
 );
-
-  localparam int unsigned Sets = Cfg.btb_sets;
-  localparam int unsigned Ways = Cfg.btb_ways;
-  localparam int unsigned SetW = $clog2(Sets);
-  localparam int unsigned WayW = (Ways > 1) ? $clog2(Ways) : 1;
-  localparam int unsigned BtbTagW = 16;
-  localparam int unsigned BtbBrs = 2;
-  localparam int unsigned WinBrs = 2 * BtbBrs;  // branches of a window over its two entries
-
-  // BTB ENTRY
-  typedef struct packed {
-    logic             valid;
-    logic [SlotW-1:0] slot;
-    cfe_br_e          kind;
-    logic             rvc;
-    logic [VaW-1:1]   target;
-  } btb_br_t;
-
-  // A window's third and fourth branches sit in a second entry of the same set
-  // and tag, flagged as second. Its branches lie above those of the first.
-  typedef struct packed {
-    logic                 valid;
-    logic [BtbTagW-1:0]   tag;
-    logic                 second;
-    btb_br_t [BtbBrs-1:0] br;      // br[0] has the lower slot
-  } btb_entry_t;
-
-  typedef btb_br_t [WinBrs-1:0] btb_list_t;  // a window's branches in slot order
-
-  localparam int unsigned BtbEntryW = $bits(btb_entry_t);
-
-  typedef struct packed {
-    logic            hit;
-    logic [WayW-1:0] way;
-    btb_entry_t      entry;
-    logic            second_hit;
-    logic [WayW-1:0] second_way;
-    btb_entry_t      second_entry;
-  } btb_meta_t;
-
-  // Helpers take the whole address and read a field of it
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [SetW-1:0] btb_set(logic [VaW-1:0] pc);
-    return pc[5+:SetW];
-  endfunction
-
-  function automatic logic [BtbTagW-1:0] btb_tag(logic [VaW-1:0] pc);
-    return pc[5+SetW+:BtbTagW] ^ BtbTagW'(pc[VaW-1:5+SetW+BtbTagW]);
-  endfunction
-
-  // Adds one branch to a window's list, keeping the lowest slots in order
-  function automatic btb_list_t btb_insert(btb_list_t list, logic [SlotW-1:0] slot, cfe_br_e kind,
-                                           logic rvc, logic rvc_known, logic [VaW-1:0] target,
-                                           logic target_known);
-    btb_list_t result;
-    btb_br_t   item;
-    logic      placed;
-    int        below;
-    result = list;
-    placed = 1'b0;
-    below  = 0;
-    for (int b = 0; b < WinBrs; b++) begin
-      if (!placed && list[b].valid && list[b].slot == slot) begin
-        result[b].kind = kind;
-        if (rvc_known) begin
-          result[b].rvc = rvc;
-        end
-        if (target_known) begin
-          result[b].target = target[VaW-1:1];
-        end
-        placed = 1'b1;
-      end
-      if (list[b].valid && list[b].slot < slot) begin
-        below++;
-      end
-    end
-    if (!placed) begin
-      item.valid  = 1'b1;
-      item.slot   = slot;
-      item.kind   = kind;
-      item.rvc    = rvc_known ? rvc : 1'b0;
-      item.target = target_known ? target[VaW-1:1] : '0;
-      for (int b = 0; b < WinBrs; b++) begin
-        if (b == below) begin
-          result[b] = item;
-        end else if (b > below) begin
-          result[b] = list[b-1];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  // Removes the branch at a slot and closes the gap
-  function automatic btb_list_t btb_remove(btb_list_t list, logic [SlotW-1:0] slot);
-    btb_list_t result;
-    logic      found;
-    result = list;
-    found  = 1'b0;
-    for (int b = 0; b < WinBrs; b++) begin
-      if (list[b].valid && list[b].slot == slot) begin
-        found = 1'b1;
-      end
-      if (found) begin
-        result[b] = (b + 1 < WinBrs) ? list[(b+1)%WinBrs] : '0;
-      end
-    end
-    return result;
-  endfunction
-
-  // verilator lint_on UNUSEDSIGNAL
 
   // P0
   logic                    p0_valid_q;
@@ -224,7 +113,6 @@ module cfe_nfp
   cfe_pred_blk_t               p2_ubtb_q;  // the block as written at P1
   // verilator lint_on UNUSEDSIGNAL
   logic          [FtqIdxW-1:0] p2_idx_q;
-  btb_meta_t                   p2_btb_q;
   cfe_pred_blk_t               p2_final;
 
   assign p2_valid_o = p2_valid_q;
@@ -305,445 +193,43 @@ module cfe_nfp
     end
   end
 
-  // BTB READ
-  logic       [Ways-1:0] btb_block;
-  btb_entry_t [Ways-1:0] btb_rdata;
-  logic       [Ways-1:0] btb_wr;
-  logic       [SetW-1:0] btb_wr_set;
-  btb_entry_t [Ways-1:0] btb_wr_entry;
-
-  for (genvar w = 0; w < Ways; w++) begin : g_btb_way
-    cfe_pred_table #(
-        .Depth(Sets),
-        .Width(BtbEntryW)
-    ) u_way (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .sweep_i     (sweep_i),
-        .sweep_addr_i(SetW'(sweep_addr_i)),
-        .rd_req_i    (p0_req_o),
-        .rd_en_i     (p0_en_o),
-        .rd_addr_i   (btb_set(p0_pc_q)),
-        .rd_data_o   (btb_rdata[w]),
-        .rd_block_o  (btb_block[w]),
-        .wr_valid_i  (btb_wr[w]),
-        .wr_addr_i   (btb_wr_set),
-        .wr_data_i   (btb_wr_entry[w])
-    );
-  end
-
-  assign stall_o = |btb_block;
-
-  // P1 TAG MATCH
-  logic      [Ways-1:0] p1_match;
-  logic      [Ways-1:0] p1_empty;
-  btb_meta_t            p1_btb;
-  logic                 p1_sweep_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_sweep_q <= 1'b1;
-    end else if (adv_i) begin
-      p1_sweep_q <= sweep_i;
-    end
-  end
-
-  logic [Ways-1:0] p1_tag_match;
-  logic [Ways-1:0] p1_second_match;
-
-  for (genvar w = 0; w < Ways; w++) begin : g_match
-    assign p1_tag_match[w] = btb_rdata[w].valid && (btb_rdata[w].tag == btb_tag(p1_blk_q.pc));
-    assign p1_match[w] = p1_tag_match[w] && !btb_rdata[w].second;
-    assign p1_second_match[w] = p1_tag_match[w] && btb_rdata[w].second;
-    assign p1_empty[w] = !btb_rdata[w].valid;
-  end
-
-  // Victim: the first empty way, else a rotating way
-  logic [WayW-1:0] victim_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_q <= '0;
-    end else if (train_i.valid) begin
-      victim_q <= (victim_q == WayW'(Ways - 1)) ? '0 : victim_q + 1'b1;
-    end
-  end
-
-  // The second entry's victim is any way but the first entry's, and the
-  // first entry's rotating victim steps past a second entry that hit
-  always_comb begin
-    logic [WayW-1:0] rotate;
-    logic            empty_found;
-    empty_found         = 1'b0;
-    p1_btb.second_hit   = |p1_second_match && !p1_sweep_q;
-    p1_btb.second_way   = '0;
-    p1_btb.second_entry = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (p1_second_match[w]) begin
-        p1_btb.second_way   = WayW'(w);
-        p1_btb.second_entry = btb_rdata[w];
-      end
-    end
-    if (!p1_btb.second_hit) begin
-      p1_btb.second_entry = '0;
-    end
-
-    rotate = victim_q;
-    if (p1_btb.second_hit && rotate == p1_btb.second_way) begin
-      rotate = (rotate == WayW'(Ways - 1)) ? '0 : rotate + 1'b1;
-    end
-    p1_btb.hit   = |p1_match && !p1_sweep_q;
-    p1_btb.way   = rotate;
-    p1_btb.entry = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (p1_empty[w]) begin
-        p1_btb.way = WayW'(w);
-      end
-    end
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (p1_match[w]) begin
-        p1_btb.way   = WayW'(w);
-        p1_btb.entry = btb_rdata[w];
-      end
-    end
-    if (!p1_btb.hit) begin
-      p1_btb.entry = '0;
-    end
-
-    if (!p1_btb.second_hit) begin
-      rotate = victim_q;
-      if (rotate == p1_btb.way) begin
-        rotate = (rotate == WayW'(Ways - 1)) ? '0 : rotate + 1'b1;
-      end
-      p1_btb.second_way = rotate;
-      for (int w = 0; w < Ways; w++) begin
-        if (!empty_found && p1_empty[w] && WayW'(w) != p1_btb.way) begin
-          empty_found = 1'b1;
-          p1_btb.second_way = WayW'(w);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (p1_go) begin
-      p2_btb_q <= p1_btb;
-    end
-  end
-
-  // P2 FINAL PREDICTION
-  btb_list_t              p2_list;
-  logic      [WinBrs-1:0] p2_cand;
-
-  // A second entry left from an older split can hold slots at or below the
-  // first entry's, so those are passed over to keep the walk in slot order
-  logic                   p2_first_any;
-  logic      [ SlotW-1:0] p2_first_last;
-
-  assign p2_list = {p2_btb_q.second_entry.br, p2_btb_q.entry.br};
-  assign p2_first_any = p2_btb_q.hit && p2_btb_q.entry.br[0].valid;
-  assign p2_first_last = p2_btb_q.entry.br[1].valid ? p2_btb_q.entry.br[1].slot :
-                                                      p2_btb_q.entry.br[0].slot;
-
-  for (genvar b = 0; b < WinBrs; b++) begin : g_cand
-    if (b < BtbBrs) begin : g_first
-      assign p2_cand[b] = p2_btb_q.hit && p2_list[b].valid &&
-                          (p2_list[b].slot >= p2_ubtb_q.pc[4:1]);
-    end else begin : g_second
-      assign p2_cand[b] = p2_btb_q.second_hit && p2_list[b].valid &&
-                          (p2_list[b].slot >= p2_ubtb_q.pc[4:1]) &&
-                          !(p2_first_any && p2_list[b].slot <= p2_first_last);
-    end
-  end
-
-  // Conditional branches in slot order, for the direction predictor
-  always_comb begin
-    int unsigned n;
-    n = 0;
-    p2_cond_valid_o = '0;
-    p2_cond_slot_o = '0;
-    for (int b = 0; b < WinBrs; b++) begin
-      if (p2_cand[b] && p2_list[b].kind == BrCond && n < PushMax) begin
-        p2_cond_valid_o[n] = 1'b1;
-        p2_cond_slot_o[n]  = p2_list[b].slot;
-        n++;
-      end
-    end
-  end
-
-  always_comb begin
-    int unsigned n;
-    logic        done;
-    logic        take;
-    // verilator lint_off UNUSEDSIGNAL
-    btb_br_t     br;
-    // verilator lint_on UNUSEDSIGNAL
-    n                   = 0;
-    done                = 1'b0;
-    take                = 1'b0;
-    br                  = '0;
-    p2_final            = '0;
-    p2_final.pc         = p2_ubtb_q.pc;
-    p2_final.end_slot   = SlotW'(WinSlots - 1);
-    p2_final.taken_kind = BrNone;
-    p2_push_cnt_o       = '0;
-    p2_push_bits_o      = '0;
-    for (int b = 0; b < WinBrs; b++) begin
-      br = p2_list[b];
-      if (p2_cand[b] && !done) begin
-        if (br.kind == BrCond) begin
-          take                   = p2_cond_taken_i[n];
-          p2_final.cond_valid[n] = 1'b1;
-          p2_final.cond_slot[n]  = br.slot;
-          p2_push_bits_o[n]      = take;
-          p2_push_cnt_o          = 2'(n + 1);
-          if (take || n == PushMax - 1) begin
-            done                = 1'b1;
-            p2_final.end_slot   = br.slot;
-            p2_final.taken      = take;
-            p2_final.taken_rvc  = br.rvc;
-            p2_final.taken_kind = BrCond;
-            p2_final.target     = {br.target, 1'b0};
-          end
-          n++;
-        end else begin
-          done                = 1'b1;
-          p2_final.end_slot   = br.slot;
-          p2_final.taken      = 1'b1;
-          p2_final.taken_rvc  = br.rvc;
-          p2_final.taken_kind = br.kind;
-          p2_final.target     = {br.target, 1'b0};
-          if (br.kind == BrRet) begin
-            p2_final.target = ras_top_i;
-          end else if ((br.kind == BrIndir || br.kind == BrCall) && itt_hit_i) begin
-            p2_final.target = itt_target_i;
-          end
-        end
-      end
-    end
-  end
+  // MAIN BTB
+  cfe_btb #(
+      .Cfg(Cfg)
+  ) u_btb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .adv_i          (adv_i),
+      .sweep_i        (sweep_i),
+      .sweep_addr_i   (sweep_addr_i),
+      .stall_o        (stall_o),
+      .p0_pc_i        (p0_pc_q),
+      .p0_req_i       (p0_req_o),
+      .p0_en_i        (p0_en_o),
+      .p1_pc_i        (p1_blk_q.pc),
+      .p1_go_i        (p1_go),
+      .p2_valid_i     (p2_valid_q),
+      .p2_pc_i        (p2_ubtb_q.pc),
+      .p2_cond_valid_o(p2_cond_valid_o),
+      .p2_cond_slot_o (p2_cond_slot_o),
+      .p2_cond_taken_i(p2_cond_taken_i),
+      .p2_push_cnt_o  (p2_push_cnt_o),
+      .p2_push_bits_o (p2_push_bits_o),
+      .ras_top_i      (ras_top_i),
+      .itt_hit_i      (itt_hit_i),
+      .itt_target_i   (itt_target_i),
+      .p2_blk_o       (p2_final),
+      .p2_fire_i      (p2_fire_o),
+      .p2_idx_i       (p2_idx_q),
+      .train_rd_i     (train_rd_i),
+      .train_rd_idx_i (train_rd_idx_i),
+      .train_i        (train_i)
+  );
 
   assign p2_override_o = p2_valid_q && (
       p2_final.end_slot != p2_ubtb_q.end_slot || p2_final.taken != p2_ubtb_q.taken ||
       p2_final.taken_kind != p2_ubtb_q.taken_kind || p2_final.taken_rvc != p2_ubtb_q.taken_rvc ||
       (p2_final.taken && p2_final.target != p2_ubtb_q.target));
-
-  // METADATA
-  btb_meta_t train_meta;
-
-  cfe_ram_1r1w #(
-      .Depth(Cfg.ftq_entries),
-      .Width($bits(btb_meta_t))
-  ) u_meta (
-      .clk_i  (clk_i),
-      .re_i   (train_rd_i),
-      .raddr_i(train_rd_idx_i[$clog2(Cfg.ftq_entries)-1:0]),
-      .rdata_o(train_meta),
-      .we_i   (p2_fire_o),
-      .waddr_i(p2_idx_q[$clog2(Cfg.ftq_entries)-1:0]),
-      .wdata_i(p2_btb_q)
-  );
-
-  // BTB TRAINING
-  // The training request and the metadata read for it are registered first,
-  // because the chained inserts of the merge do not fit behind the FTQ's
-  // request logic in one cycle.
-  logic       train_req_valid_q;
-  // verilator lint_off UNUSEDSIGNAL
-  cfe_train_t train_req_q;
-  // verilator lint_on UNUSEDSIGNAL
-  btb_meta_t  train_read_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      train_req_valid_q <= 1'b0;
-    end else begin
-      train_req_valid_q <= train_i.valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (train_i.valid) begin
-      train_req_q  <= train_i;
-      train_read_q <= train_meta;
-    end
-  end
-
-  // The window's entries read at prediction are merged with the block's
-  // outcome as one list of branches in slot order, split again into the first
-  // and second entry, and each is written back only when it changes. The merge
-  // and the write take one cycle each, because the chained inserts and the
-  // compare do not fit in one. A window's fifth branch is not kept.
-  btb_list_t  train_old;
-  btb_list_t  train_new;
-  btb_entry_t train_first_old;
-  btb_entry_t train_second_old;
-  btb_entry_t train_first;
-  btb_entry_t train_second;
-
-  always_comb begin
-    cfe_pred_blk_t blk;
-    logic [SlotW-1:0] pd_slot;
-    logic pd_found;
-    logic [WinSlots-1:0] held;
-    logic end_rvc;
-    btb_br_t [BtbBrs-1:0] second_kept;
-    logic [SlotW-1:0] first_last;
-    blk = train_req_q.blk;
-    first_last = '0;
-    train_first_old = train_read_q.hit ? train_read_q.entry : '0;
-    train_second_old = train_read_q.second_hit ? train_read_q.second_entry : '0;
-    // The first entry can change while its second entry is away, so second
-    // entry branches at or below the first entry's last one are dropped and
-    // the list is closed up before the merge
-    second_kept = train_second_old.br;
-    if (train_first_old.br[0].valid) begin
-      first_last = train_first_old.br[1].valid ? train_first_old.br[1].slot :
-                                                 train_first_old.br[0].slot;
-      if (second_kept[0].valid && second_kept[0].slot <= first_last) begin
-        second_kept[0] = second_kept[1];
-        second_kept[1] = '0;
-      end
-      if (second_kept[0].valid && second_kept[0].slot <= first_last) begin
-        second_kept[0] = '0;
-      end
-    end
-    train_old = '0;
-    if (train_first_old.br[1].valid) begin
-      train_old = {second_kept, train_first_old.br};
-    end else if (train_first_old.br[0].valid) begin
-      train_old[BtbBrs:0] = {second_kept, train_first_old.br[0]};
-    end else begin
-      train_old[BtbBrs-1:0] = second_kept;
-    end
-    train_new = train_old;
-    if (train_req_q.no_branch) begin
-      train_new = btb_remove(train_new, train_req_q.no_branch_slot);
-    end
-    // Conditional branch lengths come from pre-decode, when it checked the block
-    for (int k = 0; k < PushMax; k++) begin
-      if (blk.cond_valid[k] && !(blk.taken_kind == BrCond && blk.cond_slot[k] == blk.end_slot)) begin
-        train_new = btb_insert(
-          train_new,
-          blk.cond_slot[k],
-          BrCond,
-          train_req_q.pd_cond_rvc[blk.cond_slot[k]],
-          train_req_q.pd_cond_mask[blk.cond_slot[k]],
-          '0,
-          1'b0
-        );
-      end
-    end
-    end_rvc = blk.taken_rvc;
-    if (blk.taken_kind == BrCond && train_req_q.pd_cond_mask[blk.end_slot]) begin
-      end_rvc = train_req_q.pd_cond_rvc[blk.end_slot];
-    end
-    if (blk.taken_kind != BrNone) begin
-      train_new =
-          btb_insert(train_new, blk.end_slot, blk.taken_kind, end_rvc, 1'b1, blk.target, blk.taken);
-    end
-
-    // Slots held after the merge
-    // The mask is built from the old list and the block's own slots, beside the
-    // insert chain, so the pick does not wait for the chain. It matches the merged
-    // list unless the list overflowed, and a full list takes no insert.
-    held = '0;
-    for (int b = 0; b < WinBrs; b++) begin
-      if (train_old[b].valid) begin
-        held[train_old[b].slot] = 1'b1;
-      end
-    end
-    if (train_req_q.no_branch) begin
-      held[train_req_q.no_branch_slot] = 1'b0;
-    end
-    for (int k = 0; k < PushMax; k++) begin
-      if (blk.cond_valid[k]) begin
-        held[blk.cond_slot[k]] = 1'b1;
-      end
-    end
-    if (blk.taken_kind != BrNone) begin
-      held[blk.end_slot] = 1'b1;
-    end
-
-    // Lowest pre-decode branch not held
-    pd_found = 1'b0;
-    pd_slot  = '0;
-    for (int s = WinSlots - 1; s >= 0; s--) begin
-      if (train_req_q.pd_cond_mask[s] && !held[s] && SlotW'(s) >= blk.pc[4:1] &&
-          SlotW'(s) < blk.end_slot) begin
-        pd_found = 1'b1;
-        pd_slot  = SlotW'(s);
-      end
-    end
-    if (pd_found && !train_new[WinBrs-1].valid) begin
-      train_new =
-          btb_insert(train_new, pd_slot, BrCond, train_req_q.pd_cond_rvc[pd_slot], 1'b1, '0, 1'b0);
-    end
-
-    // Split
-    train_first         = train_first_old;
-    train_first.valid   = 1'b1;
-    train_first.tag     = btb_tag(blk.pc);
-    train_first.second  = 1'b0;
-    train_first.br      = train_new[BtbBrs-1:0];
-    train_second        = train_second_old;
-    train_second.valid  = train_new[BtbBrs].valid;
-    train_second.tag    = btb_tag(blk.pc);
-    train_second.second = 1'b1;
-    train_second.br     = train_new[WinBrs-1:BtbBrs];
-  end
-
-  // Merged entries
-  logic                  train_valid_q;
-  logic                  train_hit_q;
-  logic                  train_second_hit_q;
-  logic       [WayW-1:0] train_way_q;
-  logic       [WayW-1:0] train_second_way_q;
-  logic       [SetW-1:0] train_set_q;
-  btb_entry_t            train_first_old_q;
-  btb_entry_t            train_first_q;
-  btb_entry_t            train_second_old_q;
-  btb_entry_t            train_second_q;
-  logic                  train_write;
-  logic                  train_second_write;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      train_valid_q <= 1'b0;
-    end else begin
-      train_valid_q <= train_req_valid_q && !sweep_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (train_req_valid_q) begin
-      train_hit_q        <= train_read_q.hit;
-      train_second_hit_q <= train_read_q.second_hit;
-      train_way_q        <= train_read_q.way;
-      train_second_way_q <= train_read_q.second_way;
-      train_set_q        <= btb_set(train_req_q.blk.pc);
-      train_first_old_q  <= train_first_old;
-      train_first_q      <= train_first;
-      train_second_old_q <= train_second_old;
-      train_second_q     <= train_second;
-    end
-  end
-
-  // Write back
-  assign train_write = train_valid_q && !sweep_i &&
-                       (train_first_q != train_first_old_q || !train_hit_q) &&
-                       (train_first_q.br[0].valid || train_hit_q);
-  assign train_second_write = train_valid_q && !sweep_i && Ways > 1 &&
-                              (train_second_q != train_second_old_q || !train_second_hit_q) &&
-                              (train_second_q.valid || train_second_hit_q);
-
-  for (genvar w = 0; w < Ways; w++) begin : g_btb_wr
-    assign btb_wr[w] = (train_write && train_way_q == WayW'(w)) ||
-                       (train_second_write && train_second_way_q == WayW'(w));
-    assign btb_wr_entry[w] = (train_write && train_way_q == WayW'(w)) ? train_first_q :
-                             train_second_q;
-  end
-  assign btb_wr_set = train_set_q;
 
   // MICRO-BTB UPDATE
   // Every P2 block trains the micro-BTB with the final prediction one cycle
@@ -782,22 +268,8 @@ module cfe_nfp
   a_override_from_p2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       override_i |-> p2_valid_q && p2_override_o);
-  a_btb_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p2_valid_q && p2_btb_q.hit && p2_btb_q.entry.br[1].valid |->
-      p2_btb_q.entry.br[0].valid && p2_btb_q.entry.br[0].slot < p2_btb_q.entry.br[1].slot);
-  a_btb_second_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p2_valid_q && p2_btb_q.second_hit && p2_btb_q.second_entry.br[1].valid |->
-      p2_btb_q.second_entry.br[0].valid &&
-      p2_btb_q.second_entry.br[0].slot < p2_btb_q.second_entry.br[1].slot);
-  a_btb_entries_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      train_write && train_second_write |-> train_way_q != train_second_way_q);
   a_no_read_in_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stall_o |-> !adv_i);
-  a_btb_writes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(btb_wr) <= 2);
 `endif
 
 endmodule
