@@ -11,8 +11,11 @@ helpers, all in ``rtl/pred``.
    * - Module
      - Contents
    * - ``cfe_nfp``
-     - P0 to P2 pipeline, micro-BTB (``cfe_ubtb``), main BTB, final prediction
-       and the override request
+     - P0 to P2 pipeline, micro-BTB (``cfe_ubtb``), return stack top for P0,
+       main BTB (``cfe_btb``) and the override request
+   * - ``cfe_btb``
+     - main BTB read and tag match, final block walk at P2, metadata and
+       training
    * - ``cfe_dirp``
      - bimodal table, tagged tables, loop predictor (``cfe_loop_pred``),
        speculative global history (``cfe_ghist``), history checkpoints
@@ -340,7 +343,8 @@ block into the entry of that block:
 
 - history: pointer and the 18 folds,
 - loop predictor: all speculative counts, and the entry and slot the block hit,
-- return stack: top pointer and the top two values.
+- return stack: allocation pointer, depth, the top two values and the buffer
+  indices of the top three entries (below).
 
 Repair
 ~~~~~~
@@ -369,46 +373,237 @@ same way.
 Return stack and indirect targets
 ---------------------------------
 
-The return stack has 32 entries in flops and a top pointer. A call pushes at P2
-(overflow wraps and overwrites the oldest entry), a return pops. The push is
-written one cycle after P2 from a register, and the top read bypasses it.
+The return stack is kept in two parts. A committed stack of 32 entries
+(``ras_entries``) holds the return addresses of committed calls, indexed by
+call depth modulo 32 like a plain circular stack. A speculative buffer of 64
+entries holds the return addresses of calls that have passed P2 and not yet
+committed. Each buffer entry also holds the index of the entry below it, so
+the predicted path's stack is a linked list that starts at its top, runs
+through buffer entries and continues in the committed stack once it reaches a
+committed call.
 
-The blocks in P1 and P2 have not reached the stack when P0 reads the top for a
-return. P0 therefore applies the calls and returns that the micro-BTB gave those
-blocks, the P1 block last:
+.. list-table::
+   :header-rows: 1
 
-- a call in P1 gives its return address,
-- a return in P1 gives the entry below the top, or the top itself when P2 holds
-  a call,
-- otherwise a call in P2 gives its return address and a return in P2 the entry
-  below the top,
-- with neither, P0 takes the top.
+   * - Register
+     - Bits
+     - Use
+   * - committed stack
+     - 32 x 47
+     - return address bits 47:1 of committed calls, written at commit
+   * - buffer value
+     - 64 x 47
+     - return address of a call that has passed P2
+   * - buffer link
+     - 64 x 6
+     - index of the entry below, written with the value
+   * - allocation pointer
+     - 7
+     - next buffer entry to write, with a wrap bit
+   * - base pointer
+     - 7
+     - oldest buffer entry whose call has not committed, with a wrap bit
+   * - depth
+     - 5
+     - entries on the predicted path, modulo 32
+   * - top window
+     - 3 x 54
+     - value, buffer index and live bit of the top three entries
+
+Buffer entries from the base pointer up to the allocation pointer are live. A
+call at P2 writes its return address and the index of the current top into the
+entry at the allocation pointer and advances that pointer, so a push never
+overwrites a live entry. A return at P2 pops the top. An entry counts as live
+only if its live bit is set and its index lies between the two pointers. The
+link of a live entry E is followed only if it lies between the base pointer
+and E, because a link that fails this test names a slot that has been
+committed or allocated again since E was written. In both cases the entry
+below is a committed call, and its value is read from the committed stack at
+its depth. A push on top of a committed entry stores its own index as the
+link, which always fails the test.
+
+The top window holds the top three entries in registers, and the P0 and P2
+reads take their values from it. A push shifts the window down. A pop shifts it up and
+refills the third entry from the entry below it, which takes two chained reads
+of the buffer (link, then value) or one read of the committed stack, all from
+registers. The P2 push and pop only select among the three next states. The
+buffer write of a push is made one cycle later from a register, so the P2 walk
+does not drive the write enables of 64 entries. The entry it writes is the top,
+and the refill only reads entries two or more pushes older. A push also clears
+the live bit of any window entry that holds the index it allocates.
+
+Every block commit sets the base pointer to the allocation pointer in the
+block's checkpoint, plus one for a call, and a committed call writes its return
+address into the committed stack at the depth in its checkpoint. The call flag
+and the return address (from the PC, end slot and length) are those of the final
+FTQ entry in the training request, after any rewrite, so a block whose call was
+cut off by a redirect neither moves the base pointer past it nor writes it. The
+commit acts in the cycle after the training read of the FTQ entry, during the
+reset sweep too, and the committed stack write and the base pointer move take
+effect together at the end of that cycle. A copy of the depth and the allocation
+pointer sits in a third checkpoint array that only this read uses. The base
+pointer only moves forward (the wrap bits decide the direction), which matters
+after the redirect described next.
+
+A back-end redirect on a block the FTQ does not hold sets the base pointer to
+the allocation pointer, after any restore that acts in the same cycle. The
+buffer entries of the dropped blocks are then free, the window values stay as a
+hint, and entries below the window are read from the committed stack. Commits
+of older blocks that are still being trained do not move the base pointer back.
+Such a redirect can be followed by the repair of a committed block that has not
+been trained yet, whose allocation pointer lies below the base pointer. A
+restore therefore takes the base pointer back to the restored allocation
+pointer when it lies ahead of it. The entries in between belong to dropped
+blocks and are free.
+
+Sizes
+~~~~~
+
+Every block in the FTQ pushes at most once, and a buffer entry stays live until
+its block commits, so at most 48 entries (``ftq_entries``) are live at any time.
+The buffer has the next power of two, 64 entries, and it cannot overflow. An
+assertion checks that a push never finds 64 live entries. The committed stack
+keeps the architectural 32 entries. A return whose call lies more than 32
+committed levels deep gets whatever the committed stack holds at that depth,
+as it would from a plain 32-entry stack on the correct path.
+
+P0 read
+~~~~~~~
+
+The blocks in P1 and P2 have not reached the stack when P0 reads it for a
+return. P0 therefore applies the calls and returns that the micro-BTB gave
+those blocks, first the P2 block and then the P1 block, to the window values
+``ras_top``, ``ras_below`` and ``ras_third`` (t0, t1, t2 below). A call adds its
+own return address (a1 for the call in P1, a2 for the call in P2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - P2 block
+     - P1 block: none
+     - P1 block: call
+     - P1 block: return
+   * - none
+     - t0
+     - a1
+     - t1
+   * - call
+     - a2
+     - a1
+     - t0
+   * - return
+     - t1
+     - a1
+     - t2
 
 When P2 changes a call or return of the micro-BTB, the override drops the P0
 block, so these micro-BTB operations are exact for every P0 block that stays.
-All inputs come from pipeline registers and the stack read, so the P2 walk does
-not reach the P0 top.
+All inputs come from pipeline registers and the window, so the P2 walk does not
+reach the P0 top.
 
-The checkpoint holds the top pointer, the top value and the entry below it. The
-entry below sits in an array of its own, so that both arrays stay under 4,096
-bits and in flops. A repair writes both values back and then replays the push or
-pop of the redirected block. Known limits:
+Checkpoint and repair
+~~~~~~~~~~~~~~~~~~~~~
 
-- returns more than 32 levels deep mispredict,
-- entries further down than the one below the checkpoint top are not restored,
-  so a wrong path that returns three times and then calls overwrites one of them
-  (two returns and a call, when the replay pops),
-- a return right behind two returns still in P1 and P2 would need the third
-  entry and costs an override,
-- P0 of the first block after a redirect runs in the repair cycle, before the
-  stack is restored, so a return in that block costs an override.
+At P2 each block checkpoints the stack before it. Because no live entry is
+overwritten, the pointers and indices restore the whole stack, and the values
+are stored only where a read of the arrays would be too late.
 
-On ``ras_overflow_fast`` (recursion 40 to 47 deep, with data-dependent branches
-and leaf calls on the way back up) a plain 32-entry stack on the correct path
-predicts 19 returns to a wrong target. With the top value alone in the
-checkpoint the design predicted 18, and with the entry below it 16. The second
-entry matters where wrong paths are frequent: ``random_ras_overflow`` fell from
-50 to 21 and ``random_call_heavy`` from 38 to 0.
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reason
+   * - top value
+     - 47
+     - top for the P0 block in the repair cycle, and the target of a missed
+       return that the FTQ reads
+   * - second value
+     - 47
+     - top for the P0 block in the repair cycle when the replay pops
+   * - indices of the top three entries
+     - 3 x 6
+     - window after the restore, links of later pushes and refills
+   * - live bits of the top three entries
+     - 3
+     - tell buffer entries from committed ones, whose index is stale
+   * - depth
+     - 5
+     - committed stack index of entries that have left the buffer
+   * - allocation pointer
+     - 7
+     - frees the entries of the wrong path, and sets the base pointer at commit
+
+The fields sit in two arrays of 48 entries, 66 bits (top value, depth,
+allocation pointer, first index and live bit) read by repairs and by the FTQ,
+and 61 bits read by repairs only. Both stay below 4,096 bits and in flops. The
+third array holds depth and allocation pointer again (12 bits) for the commit.
+
+A repair reads the checkpoint in its cycle and acts in the next, which is also
+the cycle in which P0 runs the first block after the redirect. In that cycle
+the P0 top comes straight from the read data: the return address of the
+replayed call, the second value if the replay pops, else the top value. At the
+end of the cycle the pointers, the depth and the window are loaded from the
+checkpoint with the replay applied. The window entries that the checkpoint
+holds no value for are read from the buffer or the committed stack by their
+index, with the same refill logic as a pop. A replayed call writes the buffer
+entry at the checkpoint's allocation pointer. A wrong path's pushes all went to
+entries at or above that pointer, so every live entry below the restored top is
+unchanged, and the restored stack equals the stack of the correct path at the
+redirected block, for any wrong path that fits in the FTQ. Nested redirects
+restore older checkpoints the same way.
+
+We looked at copying the whole 32-entry stack into every checkpoint, which
+would need 72,192 bits of RAM and a 1,504-bit restore. Copying the top two
+values, as before, left entries further down exposed to the wrong path's
+pushes. The buffer costs 3,392 bits of flops, and the three checkpoint arrays
+6,672 bits.
+
+Before this scheme most wrong returns on the ``redirects_*`` tests came from a
+different cause. A fence.i, sfence.vma, resume or interrupt redirect that names
+a call or return rewrote the entry with no branch, so the repair replayed no
+push or pop although the instruction had run. On ``ras_nested_leaf`` a resume
+named the call at 0x800000d4, the stack lost its return address 0x800000d8, and
+the return at 0x800000a8 and the three returns below it all mispredicted. The
+FTQ now keeps such a call or return (see Redirects). The table gives the
+returns to a wrong target with seed 23 (``redirects_*``) and the test seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Before
+     - Now
+     - Plain 32-entry stack on the correct path
+   * - ``redirects_call_heavy``
+     - 99
+     - 0
+     - 0
+   * - ``redirects_ras_nested_leaf``
+     - 90
+     - 0
+     - 0
+   * - ``redirects_ras_overflow``
+     - 84
+     - 19
+     - 19
+   * - ``ras_overflow_fast``
+     - 16
+     - 19
+     - 19
+   * - ``ras_nested_leaf_fast``, ``ras_wrong_path_fast``,
+       ``ras_wrong_path_random``, ``random_call_heavy``
+     - 0
+     - 0
+     - 0
+
+Known limits:
+
+- a return whose call lies more than 32 committed levels deep mispredicts, as
+  with a plain stack,
+- after a back-end redirect on a block the FTQ does not hold, only the window
+  keeps the old top three values, and deeper entries come from the committed
+  stack.
 
 The indirect target table has 512 entries (a ``cfe_pred_table``), each with a
 valid bit, a 10-bit tag, a two-bit confidence and a 47-bit target. Index and tag
@@ -468,10 +663,13 @@ pre-decode, P2 override.
        taken, else at the instruction address plus 2 or 4
    * - back end, fence.i, sfence.vma, resume
      - as above, with no branch at the end and prediction restarting at the
-       given target
+       given target, except that a call or return that ends the entry at the
+       named slot is kept, with its push or pop, when the target is not the
+       instruction's own address (the instruction has run)
    * - back end, exception
      - entry ends at the instruction; prediction and fetch stay idle until the
-       next back-end redirect of another kind
+       next back-end redirect of another kind; a call or return at the named
+       slot is kept under the same rule as for a resume
    * - back end, on a block the FTQ does not hold
      - no entry is rewritten and nothing is repaired; write and fetch pointers
        go to the oldest uncommitted entry, dropping every entry not yet
@@ -517,9 +715,10 @@ redirect until the flush.
 A back-end redirect counts as held when its entry lies between the commit and
 write pointers, has passed P2, and some instruction has been delivered since
 reset. Any other redirect (one before the first delivery after reset, or a
-resume after trap entry whose block was freed) leaves the history, loop counts
-and return stack as they are, because prediction state is only a hint. A
-mispredict must name a held entry, which an assertion checks.
+resume after trap entry whose block was freed) leaves the history and loop
+counts as they are, because prediction state is only a hint, and frees the
+return stack's buffer entries. A mispredict must name a held entry, which an
+assertion checks.
 
 Pre-decode and the micro-op cache report a missed return with target 0,
 because neither has a return stack. The FTQ takes the target from the return
@@ -730,10 +929,14 @@ checked against models written from this document:
   nothing may leave P2 or be offered to fetch. The back end checks every delivered
   instruction against the program order, so a lost, repeated or wrong-path
   instruction fails. The history model follows the P2 blocks and the redirects
-  that act and checks the folds every cycle. A return stack model with the
-  checkpoint of top pointer and top value follows the same events, and every
-  pre-decode redirect for a missed return must restart at the top value of its
-  entry's checkpoint. The run fails if any of these cases never occurs. Each
+  that act and checks the folds every cycle. A return stack model follows the
+  same events and the commits. It keeps the predicted path's stack as its
+  entries by depth, each tagged with the block that pushed it, a full copy of
+  them per block, and a plain 32-entry stack written at commit. Every return at P2, every
+  micro-BTB return target formed at P0 and every restart of a missed return must
+  match the model's top. An entry of a committed block may instead read the
+  plain stack's value at its depth, and an entry of a block dropped without a
+  repair is not checked. The run fails if any of these cases never occurs. Each
   instance draws its stimulus from its own random stream seeded from the
   simulator seed, so the three programs do not disturb each other.
 - The whole prediction side at full size for 12,000 cycles on a loop kernel
@@ -751,6 +954,16 @@ checked against models written from this document:
   every not-taken block that starts at the window must carry both branches. A
   pick of the lowest pre-decode branch, held or not, fails this check (714
   errors with seed 1), because the first branch is picked again on every pass.
+- The return stack alone (``tb_pred_parts.sv``), with P2 blocks, repairs,
+  commits, redirects without repair and checkpoint reads driven directly, against
+  the same kind of model. The top, second and third entries are checked every
+  cycle, and the top alone in the repair cycle. Directed sequences come first: a
+  wrong path that returns three times and then calls, repairs whose replay pops
+  and pushes followed by returns, a younger and then an older block repaired in
+  consecutive cycles, a redirect without repair right after a repair and right
+  before the repair of a committed block, and a recursion 90 calls deep and
+  back. Then 30,000 cycles of random traffic follow, with the FTQ often full.
+  The run fails if any of these cases never occurs.
 - Directed checks (``tb_pred_parts.sv`` and the end of ``tb_dirp.sv``). A loop
   entry trained to a trip count of zero right after a reset that left an
   iteration in P2 must mark its exit in P0, and the same entry must be dropped
