@@ -121,8 +121,10 @@ always takes the full flush.
 
 After a back-end redirect that restarts prediction the micro-op cache reads its
 tags in the next cycle from the registered restart address and takes the first
-block's prediction straight from P1. The second block waits for its own P2
-before it is accepted. An exception restarts no prediction and starts no lookup.
+block's prediction straight from P1. Every later block waits for its own P2
+before it is accepted, until the first micro-op is delivered. An override that
+flushes the first block starts the early lookup again from the block's entry. An
+exception restarts no prediction and starts no lookup.
 
 A 32-bit instruction that starts at byte 30 ends 2 bytes into the next window.
 Both paths start the next sequential block after those 2 bytes, and the delivery

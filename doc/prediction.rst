@@ -72,6 +72,15 @@ After a back-end redirect in cycle T, ``flush_o`` is high in T+1 and P0 runs the
 new address in T+1. The new block is offered to fetch from P1 in T+2, before its
 FTQ write has completed, and its ``p2_done`` bit is set at the end of T+3.
 
+Until the first micro-op after the redirect is delivered, every later block is
+offered only once its P2 has written its entry. An override of such a block then
+rewrites an offer that fetch has not taken, and the first block is not flushed.
+Only an override of the first block itself can flush it. The FTQ then rewinds to
+the first block's entry and raises ``first_valid_o`` again in the flush cycle,
+with the entry's start on ``first_pc_o`` and the rewritten block on
+``first_blk_o``, so the micro-op cache reads its tags a cycle ahead as it did
+after the redirect.
+
 We looked at offering the first block from P0 instead. P0 holds the new address
 only in T+1, which is the flush cycle, and every fetch-side unit drops the work
 it took in that cycle. An offer from P0 would therefore need either a flush that

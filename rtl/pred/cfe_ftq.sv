@@ -411,23 +411,60 @@ module cfe_ftq
 
   // FIRST BLOCK AFTER A REDIRECT
   // The restart address is given to the fetch side a cycle ahead of its block, so
-  // that the micro-op cache reads the tags while the block is still in P1. The
-  // second block is held until its P2 has written it, because an override of it
-  // would otherwise flush the first block as well.
-  logic           first_q;
-  logic [VaW-1:0] first_pc_q;
-  logic           lead_q;  // the next block taken is the first after a redirect
-  logic           second_q;  // the next block taken is the second
+  // that the micro-op cache reads the tags while the block is still in P1. Every
+  // later block is held until its P2 has written it, as long as nothing has been
+  // delivered since the redirect, because an override of it would otherwise flush
+  // the first block as well.
+  logic                       first_q;
+  logic             [VaW-1:0] first_pc_q;
+  logic                       lead_q;  // the next block taken is the first after a redirect
+  logic                       second_q;  // the next block taken is the second
+  logic                       waiting_q;  // nothing delivered since the redirect
+  logic                       refetch;  // override flush that sends the first block again
+  logic                       refetch_q;
+  logic                       from_copy_q;  // first block comes from first_copy_q, not P1
+  cfe_fetch_block_t           first_copy_q;
+
+  // An override of the first block before delivery rewinds to its entry. Its
+  // start is known then, so the tags are read early again as after the redirect.
+  assign refetch = flush_d.valid && (flush_d.src == FlushOverride) && waiting_q && dp_fresh_q
+      && !deliver_i.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q    <= 1'b0;
-      first_pc_q <= '0;
-      lead_q     <= 1'b0;
-      second_q   <= 1'b0;
+      first_q      <= 1'b0;
+      first_pc_q   <= '0;
+      refetch_q    <= 1'b0;
+      from_copy_q  <= 1'b0;
+      first_copy_q <= '0;
+      lead_q       <= 1'b0;
+      second_q     <= 1'b0;
+      waiting_q    <= 1'b0;
     end else begin
-      first_q    <= be_act && restart_valid_o;
-      first_pc_q <= restart_pc_o;
+      first_q    <= (be_act && restart_valid_o) || refetch;
+      first_pc_q <= refetch ? dp_entry.pc : restart_pc_o;
+      refetch_q  <= refetch;
+
+      // Entry of the refetched block, read in the flush cycle
+      if (refetch_q) begin
+        first_copy_q.ftq_idx    <= FtqIdxW'(dp_idx_q);
+        first_copy_q.pc         <= dp_entry.pc;
+        first_copy_q.end_slot   <= dp_entry.end_slot;
+        first_copy_q.taken      <= dp_entry.taken;
+        first_copy_q.taken_rvc  <= dp_entry.taken_rvc;
+        first_copy_q.taken_kind <= dp_entry.taken_kind;
+        first_copy_q.target     <= {target_q[dp_idx_q], 1'b0};
+      end
+      if (first_q) begin
+        from_copy_q <= refetch_q;
+      end
+
+      if (be_act) begin
+        waiting_q <= restart_valid_o;
+      end else if (deliver_i.valid && !(flush_q.valid && !keep_q)) begin
+        waiting_q <= 1'b0;
+      end
+
       if (be_act) begin
         lead_q   <= restart_valid_o;
         second_q <= 1'b0;
@@ -443,8 +480,8 @@ module cfe_ftq
 
   assign first_valid_o = first_q;
 
-  // The first block comes from P1 alone, so the micro-op cache's compare in its
-  // arrival cycle does not wait for the entry read
+  // The first block comes from P1 or a copy alone, so the micro-op cache's compare
+  // in its arrival cycle does not wait for the entry read
   always_comb begin
     first_blk_o            = '0;
     first_blk_o.ftq_idx    = FtqIdxW'(fptr_q.idx);
@@ -454,6 +491,9 @@ module cfe_ftq
     first_blk_o.taken_rvc  = p1_blk_i.taken_rvc;
     first_blk_o.taken_kind = p1_blk_i.taken_kind;
     first_blk_o.target     = p1_blk_i.target;
+    if (from_copy_q) begin
+      first_blk_o = first_copy_q;
+    end
   end
   assign first_pc_o = first_pc_q;
 
@@ -490,7 +530,7 @@ module cfe_ftq
   end
 
   assign fetch_valid_o = !fetch_idle && (!fetch_bypass || (p1_valid_i && adv_o))
-      && !(second_q && (fetch_bypass || !p2_done_q[fptr_q.idx]));
+      && !((second_q || (waiting_q && !lead_q)) && (fetch_bypass || !p2_done_q[fptr_q.idx]));
   assign fetch_take = fetch_valid_o && fetch_ready_i;
 
   always_comb begin
