@@ -1515,73 +1515,73 @@ lands in one of the eight groups below.
      - Status
    * - micro-op cache hit
      - plain
-     - 641
-     - 9
-     - 6.8
+     - 642
+     - 8
+     - 6.6
      - 9
      - met
    * - micro-op cache hit
      - microcoded
-     - 564
-     - 11
-     - 8.9
+     - 552
+     - 10
+     - 8.7
      - 9
      - missed
    * - micro-op cache hit
      - patched
-     - 515
-     - 11
+     - 510
+     - 10
      - 8.9
      - 9
      - missed
    * - micro-op cache hit
      - straddler
-     - 573
+     - 564
      - 5
      - 5.0
      - 9
      - met
    * - instruction cache hit
      - plain
-     - 337
-     - 15
-     - 11.5
+     - 346
+     - 11
+     - 10.6
      - 13
-     - missed
+     - met
    * - instruction cache hit
      - microcoded
-     - 403
-     - 17
-     - 13.3
+     - 402
      - 13
-     - missed
+     - 12.5
+     - 13
+     - met
    * - instruction cache hit
      - patched
      - 339
-     - 17
-     - 13.6
      - 13
-     - missed
+     - 12.7
+     - 13
+     - met
    * - instruction cache hit
      - straddler
-     - 344
+     - 353
      - 24
-     - 13.2
+     - 13.1
      - 13
      - missed
 
-The slow samples share two causes, which the tests print beside the first three slow
+The slow samples have two causes, which the tests print beside the first three slow
 samples of each group.
 
-* P2 overrides between the redirect and the first micro-op delay it. On a micro-op
-  cache hit, plain targets then take 9 cycles instead of 5, and microcoded and patched
-  targets 11 instead of 7. About half of the hits see an override. On an instruction
-  cache hit, most microcoded and patched samples see one and take 14 cycles instead of
-  10 or 11. A few samples with three overrides take 15 cycles (plain) and 17 cycles
-  (microcoded and patched).
-* A straddler on an instruction cache hit takes 22 to 24 cycles when a pre-decode
-  redirect comes before its first micro-op (8 of 344 samples, inside a line and across
-  lines alike). The others take 12 or 13.
+* A P2 override of the first block flushes it, because fetch has already taken it. The
+  override comes from the return at the end of the target, whose P0 runs before the
+  return stack is restored. On a micro-op cache hit, plain targets then take 8 cycles
+  instead of 5, and microcoded and patched targets 10 instead of 7. Later blocks wait
+  for their P2 until the first micro-op, so further overrides no longer flush.
+* A straddler on an instruction cache hit takes 22 to 24 cycles when the window that
+  completes it also raises a pre-decode redirect for the next block.
+  The full flush drops the straddler and fetch starts again at the straddler's block.
+  The others take 12 or 13.
 
 Both tests are in the known failures until the design meets the limits.
 
