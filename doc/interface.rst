@@ -145,9 +145,9 @@ Micro-op output
 is a valid prefix: lane 0 is the oldest micro-op and no valid lane follows an
 invalid one. Lanes past the valid prefix have no meaning. When ``uop_ready_i`` is high, rename takes every valid lane
 and the next group appears in the next cycle. While ``uop_ready_i`` is low the
-group is held stable. Micro-ops arrive in program order. An instruction's
-micro-ops may be split across two groups only when they come from the microcode
-sequencer.
+group is held stable. Micro-ops arrive in program order. The two micro-ops of a
+cracked instruction, like the micro-ops of a routine, may be split across two
+groups, so rename must not expect an instruction to end within a group.
 
 A group shown in a cycle with ``redirect_i.valid`` is not taken, whatever
 ``uop_ready_i`` is. Rename must discard it, and the block does not count it in
