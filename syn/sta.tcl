@@ -137,8 +137,12 @@ set cross_wns inf
 set cross_tns 0.0
 set cross_failing 0
 set cross_rows {}
-foreach path [find_timing_paths -path_delay max -from $launch -through $boundary_pins \
-                -endpoint_path_count 1 -group_path_count 1000000 -sort_by_slack] {
+set cross_paths {}
+if {[llength $boundary_pins] > 0} {
+  set cross_paths [find_timing_paths -path_delay max -from $launch -through $boundary_pins \
+                     -endpoint_path_count 1 -group_path_count 1000000 -sort_by_slack]
+}
+foreach path $cross_paths {
   set row [path_row $path]
   lassign $row slack depth start end via
   if {[owner $end] eq "ports"} {
@@ -210,7 +214,9 @@ if {[dict get $wns design] ne "inf" && [dict get $wns design] < 0} {
   puts $summary "negative slack"
   set result fail
 }
-if {[llength $port_paths] > 0} {
+# Only the outputs of the whole fetch unit must leave flops. A unit run alone
+# keeps its combinational port paths, which its port budgets time.
+if {[llength $port_paths] > 0 && $top eq "cfe_ifu_top"} {
   puts $summary "combinational path from an input to an output"
   set result fail
 }

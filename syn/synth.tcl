@@ -33,23 +33,40 @@ hierarchy -check -top $top
 # UNIT SELECTION
 # Every unit instance is mapped by a run of its own. Its module gets the
 # plain name of its source module in every run, so that the netlists link.
-# A wrapper around a single instance (cfe_ifu_small) is passed through, so
-# that the units are the instances inside it.
+# A wrapper that holds nothing but a single instance (cfe_ifu_small) is
+# passed through, so that the units are the instances inside it.
 set module_list [split [string trim [tee -q -s result.string select -list-mod *]] "\n"]
 set parent $top
 set path $top
 set direct [lsearch -all -inline -regexp $module_list "^\[^\$\]+\\\$$top\\.\[^.\]+\$"]
-if {[llength $direct] == 1} {
+set top_cells [tee -q -s result.string select -count $top/c:* $top/p:*]
+if {[llength $direct] == 1 && [regexp {^1 objects} [string trim $top_cells]]} {
   set parent [lindex $direct 0]
   regexp {\$(.*)$} $parent -> path
 }
-set unit_modules [dict create]
+set unit_sources [dict create]
 foreach module $module_list {
   if {[regexp "^(\[^\$\]+)\\\$[string map {. \\.} $path]\\.(\[^.\]+)\$" $module -> base instance]} {
-    yosys rename $module $base
-    chtype -set $base $parent/$instance
-    dict set unit_modules $instance $base
+    dict set unit_sources $instance [list $module $base]
   }
+}
+
+# Two instances of one source module (the RAM wrappers of a predictor, for
+# example) differ in their parameters, so each keeps its instance name in its
+# module name to avoid a clash.
+set base_count [dict create]
+dict for {instance entry} $unit_sources {
+  dict incr base_count [lindex $entry 1]
+}
+set unit_modules [dict create]
+dict for {instance entry} $unit_sources {
+  lassign $entry module base
+  if {[dict get $base_count $base] > 1} {
+    set base ${base}_$instance
+  }
+  yosys rename $module $base
+  chtype -set $base $parent/$instance
+  dict set unit_modules $instance $base
 }
 
 if {$unit eq $top} {
@@ -58,7 +75,9 @@ if {$unit eq $top} {
     puts $report "$instance $base"
   }
   close $report
-  blackbox {*}[dict values $unit_modules]
+  if {[dict size $unit_modules] > 0} {
+    blackbox {*}[dict values $unit_modules]
+  }
   set module $top
 } elseif {[dict exists $unit_modules $unit]} {
   set module [dict get $unit_modules $unit]
