@@ -51,6 +51,10 @@ module cfe_dirp
   localparam int unsigned LoopCountW = 10;
   localparam int unsigned LoopIdxW = $clog2(LoopEntries);
   localparam int unsigned ProvW = $clog2(TageMaxTables + 1);
+  localparam int unsigned TableBanks = 2;
+  localparam int unsigned TableBufDepth = 2;
+  localparam int unsigned BufCountW = $clog2(TableBufDepth + 1);
+  localparam int unsigned BufSlotW = $clog2(TableBufDepth);
 
   // TABLE FORMATS
   typedef struct packed {
@@ -172,6 +176,8 @@ module cfe_dirp
   cfe_pred_table #(
       .Depth    (BimRows),
       .Width    ($bits(bim_row_t)),
+      .Banks    (TableBanks),
+      .BufDepth (TableBufDepth),
       .SweepData({8{2'b01}})
   ) u_bimodal (
       .clk_i       (clk_i),
@@ -191,8 +197,10 @@ module cfe_dirp
   for (genvar t = 0; t < TageMaxTables; t++) begin : g_tage
     if (t < Tables) begin : g_table
       cfe_pred_table #(
-          .Depth(Rows),
-          .Width(TageRowBits)
+          .Depth   (Rows),
+          .Width   (TageRowBits),
+          .Banks   (TableBanks),
+          .BufDepth(TableBufDepth)
       ) u_table (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
@@ -212,7 +220,60 @@ module cfe_dirp
     end
   end
 
-  assign stall_o = |table_block;
+  // TRAINING BUFFER STATE
+  // A table forces the oldest write of a full training buffer onto its port.
+  // The read stalls on any full buffer whatever its bank, which keeps p0_pc_i
+  // out of stall_o at the cost of a cycle on some reads of the other bank.
+  // The buffers are followed here from the pushes and drains that the tables
+  // see, with the bank of each write in order.
+  logic [Tables:0]                    buf_push;
+  logic [Tables:0]                    buf_drain;
+  logic [Tables:0]                    buf_full;
+  logic [Tables:0]                    rd_bank;
+  logic [Tables:0]                    wr_bank;
+  logic [Tables:0][    BufCountW-1:0] buf_count_q;
+  logic [Tables:0][TableBufDepth-1:0] buf_bank_q;  // oldest write in bit 0
+
+  for (genvar t = 0; t <= Tables; t++) begin : g_buf
+    if (t < Tables) begin : g_tage_buf
+      assign buf_push[t] = tage_wr[t] && !sweep_i;
+      assign rd_bank[t]  = p0_idx[t][0];
+      assign wr_bank[t]  = train_meta.idx[t][0];
+    end else begin : g_bim_buf
+      assign buf_push[t] = bim_wr && !sweep_i;
+      assign rd_bank[t]  = p0_bim_idx[0];
+      assign wr_bank[t]  = bim_wr_idx[0];
+    end
+
+    assign buf_full[t] = buf_count_q[t] == BufCountW'(TableBufDepth);
+    assign buf_drain[t] = buf_count_q[t] != '0 && !sweep_i &&
+                          (buf_full[t] || !p0_en_i || buf_bank_q[t][0] != rd_bank[t]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        buf_count_q[t] <= '0;
+      end else begin
+        buf_count_q[t] <= buf_count_q[t] + BufCountW'(buf_push[t]) - BufCountW'(buf_drain[t]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      logic [TableBufDepth-1:0] banks;
+      logic [    BufCountW-1:0] count;
+      banks = buf_bank_q[t];
+      count = buf_count_q[t];
+      if (buf_drain[t]) begin
+        banks = banks >> 1;
+        count = count - 1'b1;
+      end
+      if (buf_push[t]) begin
+        banks[BufSlotW'(count)] = wr_bank[t];
+      end
+      buf_bank_q[t] <= banks;
+    end
+  end
+
+  assign stall_o = p0_req_i && |buf_full;
 
   // P1 AND P2 REGISTERS
   logic                                p1_sweep_q;
@@ -447,6 +508,12 @@ module cfe_dirp
   initial assert (RowW >= SlotW);
   a_repair_not_with_fire :
   assert property (@(posedge clk_i) disable iff (!rst_ni) repair_q |-> !p2_fire_i);
+  initial assert (TableBanks == 2);
+  // A table's own stall must be covered by the tracked state
+  for (genvar t = 0; t <= Tables; t++) begin : g_buf_check
+    a_block_when_full :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) table_block[t] |-> buf_full[t]);
+  end
   a_push_within_conds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       p2_fire_i && p2_push_cnt_i != 2'd0 |-> p2_cond_valid_i[0]);
