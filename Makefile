@@ -94,7 +94,7 @@ SYNTH_ENV      := TMPDIR=/tmp SYNTH_TOP=$(TOP) SYNTH_OUT=$(abspath $(SYNTH_DIR))
                   SYNTH_STDCELL_LIBS="$(patsubst %,$(abspath $(SYNTH_DIR))/lib/asap7sc7p5t_%.lib,$(SYNTH_STDCELLS))" \
                   SYNTH_MACRO_LIBS="$(patsubst %,$(ASAP7_LIB)/%.lib,$(SYNTH_MACROS))"
 
-.PHONY: synth synth-sta synth-units pnr
+.PHONY: synth synth-sta synth-units budgets pnr
 
 synth:
 	rm -rf $(SYNTH_DIR)
@@ -129,6 +129,15 @@ synth-sta:
 	cat $(SYNTH_DIR)/summary.txt
 	grep -qx 'result pass' $(SYNTH_DIR)/summary.txt
 
+# budgets: the port budgets of every unit from the boundary times of a full-size
+# make synth, written to syn/budgets for the layout runs
+budgets:
+	test -s $(SYNTH_DIR)/summary.txt && test "$(TOP)" = cfe_ifu_top
+	rm -rf $(SYNTH_DIR)/budgets
+	cd $(SYNTH_DIR)/src && $(SYNTH_ENV) sta -no_init -no_splash -exit $(abspath syn/budgets.tcl) > ../budgets.log
+	mkdir -p syn/budgets
+	cp $(SYNTH_DIR)/budgets/*.tcl syn/budgets/
+
 # LAYOUT (outside CI)
 PNR_DESIGNS   ?= cfe_predecode cfe_useq cfe_rasind cfe_ftq cfe_nfp cfe_patch cfe_decode \
                  cfe_uop_queue cfe_icache cfe_uop_cache cfe_dirp
@@ -156,6 +165,13 @@ pnr:
 	    laid_out="$$laid_out $$design"; \
 	  else \
 	    status=1; \
+	  fi; \
+	done; \
+	for design in $$laid_out; do \
+	  if [ -e $(BUILD)/pnr/results/asap7/$$design/base/4_cts.odb ]; then \
+	    $(PNR_FLOW) DESIGN_NAME=$$design run RUN_SCRIPT=$(abspath syn/pnr_clock.tcl) \
+	      RUN_LOG_NAME_STEM=cfe_clock > /dev/null && \
+	    cat $(PNR_REPORTS)/$$design/base/cfe_clock.txt || status=1; \
 	  fi; \
 	done; \
 	if [ "$(PNR_TARGET)" = finish ]; then \

@@ -2,15 +2,25 @@
 export PLATFORM            = asap7
 export DESIGN_NAME        ?= cfe_ifu_small
 export DESIGN_NICKNAME     = $(DESIGN_NAME)
-export VERILOG_FILES       = $(shell sed 's|^|$(CFE_ROOT)/|' $(CFE_ROOT)/rtl/cfe_ifu.f) $(CFE_ROOT)/syn/cfe_ifu_small.sv
+export VERILOG_FILES       = $(shell sed 's|^|$(CFE_ROOT)/|' $(CFE_ROOT)/rtl/cfe_ifu.f) \
+                             $(CFE_ROOT)/syn/cfe_layout_pkg.sv $(CFE_ROOT)/syn/cfe_ifu_small.sv
 export SDC_FILE            = $(CFE_ROOT)/syn/constraints.sdc
+export CFE_ROOT
 
-# Unit runs at the reduced size
-# The direction predictor is laid out at full size instead. At the reduced size
-# its tables and checkpoint RAMs fall under the macro threshold, and the flop
-# arrays take it to 76,154 cells, while at full size they are macros.
+# UNIT SIZES
+# Units run at the reduced size unless listed here. The direction predictor is
+# laid out at full size, because at the reduced size its tables and checkpoint
+# RAMs fall under the macro threshold and the flop arrays take it to 76,154
+# cells, while at full size they are macros. The I-cache takes the layout size
+# of cfe_layout_pkg (full-size RAMs, small ITLB and miss buffers), because the
+# reduced size puts its arrays in flops and the full size has 82,214 cells.
+# The wrapper sets its own size and the decode lanes have no configuration.
 CFE_FULL_SIZE_UNITS        = cfe_dirp
-ifeq ($(filter $(DESIGN_NAME),cfe_ifu_small $(CFE_FULL_SIZE_UNITS)),)
+CFE_LAYOUT_SIZE_UNITS      = cfe_icache
+CFE_PLAIN_UNITS            = cfe_ifu_small cfe_decode_one cfe_rvc_expand
+ifneq ($(filter $(DESIGN_NAME),$(CFE_LAYOUT_SIZE_UNITS)),)
+export VERILOG_TOP_PARAMS  = Cfg cfe_layout_pkg::CfeLayoutCfg
+else ifeq ($(filter $(DESIGN_NAME),$(CFE_FULL_SIZE_UNITS) $(CFE_PLAIN_UNITS)),)
 export VERILOG_TOP_PARAMS  = Cfg cfe_pkg::CfeSmallCfg
 endif
 
