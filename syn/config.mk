@@ -42,6 +42,15 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 export MACRO_PLACE_HALO    = 2 2
+
+# The direction predictor's 26 macros are placed in rows, and CTS puts clock
+# buffers near their clock pins in the 4 um channels, which the halos block
+# completely. The detailed placement inside CTS then found no site for three of
+# them. Wider spacing with a thinner blockage leaves free sites in the channels.
+ifeq ($(DESIGN_NAME),cfe_dirp)
+export MACRO_PLACE_HALO    = 4 4
+export MACRO_BLOCKAGE_HALO = 1
+endif
 export GDS_ALLOW_EMPTY     = fake.*
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
