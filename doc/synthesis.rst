@@ -70,8 +70,14 @@ placement, so its recovery paths are not timed (``set_false_path -from rst_ni``
 in ``syn/sta.tcl`` only). Clocks are ideal and no wire load is applied.
 
 One unit can still be synthesized alone by naming it as the top, for example
-``make synth TOP=cfe_nfp BUILD=build/synth/unit_nfp``. Its submodule instances then
-become the units, and its ports get the port budgets of ``syn/constraints.sdc``.
+``make synth TOP=cfe_nfp BUILD=build/unit_nfp``. Its direct submodule instances then
+become the units, and its ports get its own port budgets (see Port budgets below).
+When two instances share a source module, as the checkpoint and metadata RAMs of
+the direction predictor do, each module is named after its instance
+(``cfe_ram_1r1w_u_ckpt``), because their parameters differ. A unit may have
+combinational paths from its inputs to its outputs. They are listed in
+``port_paths.txt`` and timed against the budgets, and only the top of the fetch
+unit fails on them.
 
 ``make pnr`` lays the units out at the reduced size (see Layout below). It is not
 part of CI.

@@ -12,9 +12,10 @@ export CFE_ROOT
 # laid out at full size, because at the reduced size its tables and checkpoint
 # RAMs fall under the macro threshold and the flop arrays take it to 76,154
 # cells, while at full size they are macros. The I-cache takes the layout size
-# of cfe_layout_pkg (full-depth RAMs, small ITLB, miss buffers and ways), because the
-# reduced size puts its arrays in flops and the full size has 82,214 cells.
-# The wrapper sets its own size and the decode lanes have no configuration.
+# of cfe_layout_pkg (full-depth RAMs with the small ITLB, miss buffers and
+# ways), because the reduced size puts its arrays in flops and the full size
+# has 82,214 cells. The wrapper sets its own size and the decode lanes have no
+# configuration.
 CFE_FULL_SIZE_UNITS        = cfe_dirp
 CFE_LAYOUT_SIZE_UNITS      = cfe_icache
 CFE_PLAIN_UNITS            = cfe_ifu_small cfe_decode_one cfe_rvc_expand
