@@ -14,11 +14,10 @@ export CFE_ROOT
 # cells, while at full size they are macros. The I-cache takes the layout size
 # of cfe_layout_pkg (full-depth RAMs with the small ITLB, miss buffers and
 # ways), because the reduced size puts its arrays in flops and the full size
-# has 82,214 cells. The wrapper sets its own size and the decode lanes have no
-# configuration.
+# has 82,214 cells. The wrapper sets its own size.
 CFE_FULL_SIZE_UNITS        = cfe_dirp
 CFE_LAYOUT_SIZE_UNITS      = cfe_icache
-CFE_PLAIN_UNITS            = cfe_ifu_small cfe_decode_one cfe_rvc_expand
+CFE_PLAIN_UNITS            = cfe_ifu_small
 ifneq ($(filter $(DESIGN_NAME),$(CFE_LAYOUT_SIZE_UNITS)),)
 export VERILOG_TOP_PARAMS  = Cfg cfe_layout_pkg::CfeLayoutCfg
 else ifeq ($(filter $(DESIGN_NAME),$(CFE_FULL_SIZE_UNITS) $(CFE_PLAIN_UNITS)),)
