@@ -27,17 +27,14 @@ if {![regexp {set_clock_uncertainty (\d+)} $sdc_text -> uncertainty]} {
   error "constraints.sdc: no clock uncertainty"
 }
 
-# BOUNDARY TIME PER PORT BIT
-# A boundary bit gets the arrival time of its worst path plus a share of that
-# path's slack, and each side keeps one clock uncertainty because both are laid
-# out with it. The rest of the slack first gives each side up to 200 ps for
-# the wires and buffers that layout adds whatever the logic depth, and what is
-# left is shared in proportion to the delay on each side. A bit with no
-# constrained path gets no time.
-set layout_margin 200
-
-proc boundary_time {pin_name direction} {
-  global period uncertainty layout_margin
+# BOUNDARY WINDOW PER PORT BIT
+# A bit has the arrival time of its worst path at the boundary and that path's
+# slack. Its boundary time must leave one clock uncertainty to the launch side
+# and fit the capture side before the path's required time, so it lies between
+# the arrival plus the uncertainty and the arrival plus the slack. A bit with
+# no constrained path has no window.
+proc bit_window {pin_name direction} {
+  global uncertainty
   set arrival -1
   set slack inf
   foreach pin [get_pins -quiet -of_objects [get_nets -quiet $pin_name]] {
@@ -62,47 +59,68 @@ proc boundary_time {pin_name direction} {
   if {$arrival < 0 || $slack eq "inf"} {
     return ""
   }
-  set path_delay [expr {max($period - $uncertainty - $slack, 1.0)}]
-  set spare [expr {$slack - $uncertainty}]
+  return [list [expr {$arrival + $uncertainty}] [expr {$arrival + $slack}]]
+}
+
+# BOUNDARY TIME IN A WINDOW
+# Each side first gets up to 200 ps of the window for the wires and buffers
+# that layout adds whatever the logic depth, and the rest is shared in
+# proportion to the time spent before and after the window.
+set layout_margin 200
+
+proc window_time {earliest latest} {
+  global period layout_margin
+  set spare [expr {$latest - $earliest}]
   if {$spare <= 2 * $layout_margin} {
-    set shared [expr {$spare / 2}]
-  } else {
-    set shared [expr {$layout_margin + ($spare - 2 * $layout_margin) * min($arrival / $path_delay, 1.0)}]
+    return [expr {$earliest + $spare / 2}]
   }
-  return [expr {$arrival + $uncertainty + $shared}]
+  set before [expr {max($earliest, 1.0)}]
+  set after [expr {max($period - $latest, 1.0)}]
+  return [expr {$earliest + $layout_margin + ($spare - 2 * $layout_margin) * $before / ($before + $after)}]
 }
 
 # PORT TIMES PER UNIT MODULE
-# An input takes the latest time of its bits and an output the earliest.
+# A bus gets one time in the window common to its bits. Where the bits have no
+# common window (a late bit with a short path beside an early bit with a deep
+# one), every bit gets a time of its own.
 file mkdir $out/budgets
 dict for {instance module} $units {
-  set times [dict create]
+  set windows [dict create]
   foreach pin [get_pins $instance/*] {
     set bit [get_name $pin]
     regsub {\[\d+\]$} $bit {} port
     if {$port in {clk_i rst_ni}} {
       continue
     }
-    set direction [get_property $pin direction]
     # Inputs are read at their loads inside the unit, outputs at their drivers
-    set time [boundary_time $instance/$bit \
-                [expr {$direction eq "input" ? "input" : "output"}]]
-    if {$time eq ""} {
+    set window [bit_window $instance/$bit [get_property $pin direction]]
+    if {$window ne ""} {
+      dict lappend windows $port [list $bit {*}$window]
+    }
+  }
+  set times {}
+  set bit_times {}
+  foreach port [lsort [dict keys $windows]] {
+    set earliest -inf
+    set latest inf
+    foreach entry [dict get $windows $port] {
+      lassign $entry bit bit_earliest bit_latest
+      set earliest [expr {max($earliest, $bit_earliest)}]
+      set latest [expr {min($latest, $bit_latest)}]
+    }
+    if {$earliest <= $latest} {
+      lappend times $port [window_time $earliest $latest]
       continue
     }
-    if {![dict exists $times $port]} {
-      dict set times $port [list $direction $time]
-    } elseif {$direction eq "input"} {
-      dict set times $port [list $direction [expr {max([lindex [dict get $times $port] 1], $time)}]]
-    } else {
-      dict set times $port [list $direction [expr {min([lindex [dict get $times $port] 1], $time)}]]
+    foreach entry [lsort -dictionary -index 0 [dict get $windows $port]] {
+      lassign $entry bit bit_earliest bit_latest
+      lappend bit_times $bit [window_time $bit_earliest $bit_latest]
     }
   }
   set budget [open $out/budgets/$module.tcl w]
   puts $budget "set port_times {"
-  foreach port [lsort [dict keys $times]] {
-    lassign [dict get $times $port] direction time
-    puts $budget [format "  %-24s %6.0f" $port $time]
+  foreach {port time} [concat $times $bit_times] {
+    puts $budget [format "  %-28s %6.0f" [list $port] $time]
   }
   puts $budget "}"
   close $budget

@@ -1,12 +1,12 @@
 set port_times {
-  flush_i                    1090
-  inst_group_o               1420
-  inst_ready_i                963
-  inst_valid_o               1321
-  pd_keep_o                  1429
-  pd_redirect_o               426
-  slot_wb_o                   613
-  win_i                      2762
-  win_ready_o                2600
-  win_valid_i                1574
+  flush_i                        1153
+  inst_group_o                   1781
+  inst_ready_i                    963
+  pd_keep_o                      1474
+  pd_redirect_o                   506
+  slot_wb_o                       759
+  win_i                          1619
+  win_ready_o                    2568
+  win_valid_i                    1573
+  inst_valid_o                   1321
 }
