@@ -1,7 +1,7 @@
 set port_times {
   flush_i                        2790
   itt_fold_o                     1346
-  p0_en_i                        2263
+  p0_en_i                        2266
   p0_go_i                        2667
   p0_loop_exit_o                 1826
   p0_loop_reach_i                2632
@@ -13,7 +13,7 @@ set port_times {
   p2_cond_slot_i                  980
   p2_cond_taken_o                1450
   p2_cond_valid_i                1058
-  p2_fire_i                      2327
+  p2_fire_i                      2329
   p2_idx_i                       2186
   p2_push_bits_i                 2451
   p2_push_cnt_i                  2298

@@ -1,32 +1,37 @@
 set port_times {
-  adv_o                          1765
+  adv_o                          1771
   boot_addr_i                    2353
   ckpt_rd_idx_o                  1475
   ckpt_rd_o                      1725
   ckpt_top_i                     1653
   commit_i                       1701
-  deliver_i                      2639
-  fetch_blk_o                     811
-  fetch_valid_o                  2334
-  first_blk_o                     811
-  flush_keep_o                    413
-  flush_o                         480
-  kill_o                         1864
+  deliver_i                      2640
+  fetch_blk_o                    1495
+  fetch_ready_i                  2572
+  fetch_valid_o                  1991
+  first_blk_o                    1151
+  first_pc_o                      711
+  first_valid_o                   661
+  flush_keep_o                    423
+  flush_o                         497
+  keep_idx_o                     1039
+  keep_slot_o                     876
+  kill_o                         1865
   override_o                     2311
-  p1_blk_i                       1128
+  p1_blk_i                        538
   p1_valid_i                      619
   p2_blk_i                       2403
-  p2_done_o                      1095
+  p2_done_o                       916
   p2_idx_i                        834
   p2_override_i                  2167
   p2_valid_i                      723
-  patch_restart_i                1660
+  patch_restart_i                1663
   pd_keep_i                      1474
   pd_redirect_i                   506
   redirect_i                     1322
   repair_o                       2341
   restart_pc_o                   2682
-  restart_valid_o                2734
+  restart_valid_o                2735
   slot_wb_i                       759
   stall_i                        1247
   sweep_addr_o                   1414
@@ -34,9 +39,10 @@ set port_times {
   train_o                        1157
   train_rd_idx_o                 1427
   train_rd_o                     1908
-  wptr_o                          526
+  uc_redirect_i                   473
+  wptr_o                          409
   {events_o[0]}                  2152
-  {events_o[1]}                  2553
+  {events_o[1]}                  2554
   {events_o[2]}                  1194
   {events_o[3]}                  2311
 }

@@ -1,24 +1,24 @@
 set port_times {
-  adv_i                          1765
+  adv_i                          1771
   itt_hit_i                       481
   itt_target_i                    510
-  kill_i                         1864
+  kill_i                         1865
   override_i                     2311
-  p0_en_o                        2263
+  p0_en_o                        2266
   p0_go_o                        2667
   p0_loop_exit_i                 1826
   p0_loop_reach_o                2632
   p0_loop_slot_i                 1605
   p0_pc_o                         339
   p0_req_o                        760
-  p1_blk_o                        565
+  p1_blk_o                        438
   p1_go_o                        2655
   p1_valid_o                      619
   p2_cond_loop_i                 2582
   p2_cond_slot_o                  980
   p2_cond_taken_i                1450
   p2_cond_valid_o                1058
-  p2_fire_o                      2327
+  p2_fire_o                      2329
   p2_idx_o                        834
   p2_override_o                  2167
   p2_push_bits_o                 2451
@@ -27,7 +27,7 @@ set port_times {
   ras_below_i                    1843
   ras_top_i                      1089
   restart_pc_i                   2682
-  restart_valid_i                2734
+  restart_valid_i                2735
   stall_o                         879
   sweep_addr_i                   1449
   sweep_i                         578
