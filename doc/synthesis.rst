@@ -449,62 +449,241 @@ Layout
 ``syn/config.mk`` and ``syn/constraints.sdc``. The flow's synthesis of the
 reduced-size wrapper ``cfe_ifu_small`` gives 589,294 cells and 36 macros, far past
 40,000 cells, so the units are laid out one by one. Each run takes the unit
-module as ``DESIGN_NAME`` and sets its ``Cfg`` parameter to ``CfeSmallCfg`` through the
-flow's ``VERILOG_TOP_PARAMS``. Every unit port gets the port budgets of the SDC, a
-third of the cycle as the maximum delay and 40 ps as the minimum. Paths that cross
-units are therefore timed by ``make synth`` only.
+module as ``DESIGN_NAME`` and sets its ``Cfg`` parameter through the flow's
+``VERILOG_TOP_PARAMS``, at the size given in the table.
 
-The direction predictor is laid out at full size instead (``CFE_FULL_SIZE_UNITS``
-in ``syn/config.mk``). At the reduced size its twelve tagged table banks, two
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Reason
+   * - ``cfe_predecode``, ``cfe_useq``, ``cfe_ftq``, ``cfe_rasind``, ``cfe_nfp``,
+       ``cfe_patch``, ``cfe_uop_queue``, ``cfe_uop_cache``
+     - reduced (``CfeSmallCfg``)
+     - under 40,000 cells at that size
+   * - ``cfe_dirp``
+     - full (``CfeDefaultCfg``)
+     - its arrays are macros only at full size (27,481 cells, 26 macros)
+   * - ``cfe_icache``
+     - layout size (``CfeLayoutCfg`` in ``syn/cfe_layout_pkg.sv``)
+     - full-depth RAMs as macros, ITLB, miss buffers and ways at the reduced size
+   * - ``cfe_decode``
+     - not laid out
+     - 42,527 cells at every size, see below
+
+At the reduced size the direction predictor's twelve tagged table banks, two
 bimodal banks and the checkpoint and metadata RAMs are all under 4,096 bits, so
 they stay in flops. The flow's synthesis then gives 76,154 cells, 12,538 of them
-flops. A Yosys run that keeps the hierarchy puts 58 % of the unit's logic in these
-arrays and 25 % in the global history, which has the same size in both
-configurations. At full size the arrays are 26 macros and the unit has 27,481
-cells, under the limit, and the layout covers the design as it is built.
+flops. At full size the arrays are 26 macros and the layout covers the design as
+it is built.
+
+The I-cache has 117,616 cells at the reduced size, where its tag and data arrays
+are flops, and 82,214 at full size. A unit-alone ``make synth TOP=cfe_icache``
+puts 20,673 of them in the cache itself (with 16 macros), 25,282 in the 48-entry
+ITLB, 24,240 in the eight miss buffers and 11,736 in the response queue. The
+layout size keeps the full-size sets (256, so the tag and data RAMs stay macros)
+and takes the ITLB entries, miss buffers and ways of ``CfeSmallCfg`` (4, 2 and 2).
+The flow's synthesis then gives 31,494 cells and 8 macros. With four ways it gave
+41,621 cells.
+
+The decode unit has no size parameter. Each of its six lanes holds a
+``cfe_rvc_expand`` and a ``cfe_decode_one``, which has 1,066 cells with its
+``cfe_decode_vec``, and most of the 42,527 cells are in the decode stages around
+the lanes. A layout
+of that rest with the lanes as black boxes needs their abstracts from the flow's
+hierarchical mode, which we have not set up, so the unit is not laid out.
 
 * ``make pnr`` lays out the units of ``PNR_DESIGNS`` in turn, smallest first. A unit
   with more than ``PNR_MAX_CELLS`` (40,000) cells after synthesis is not laid out
   and fails the target, because 60,000 cells take about 18 GB in the router.
 * ``make pnr PNR_DESIGNS=cfe_ftq`` lays out one unit, and ``PNR_DESIGNS=cfe_ifu_small``
   takes the whole wrapper.
-* ``make pnr PNR_TARGET=synth`` stops every run after the flow's synthesis.
+* ``make pnr PNR_TARGET=synth`` stops every run after the flow's synthesis, and
+  ``PNR_TARGET=cts`` after clock tree synthesis.
 * ``PNR_CORES`` (default 4) sets the threads of the flow.
 
 The flow writes its logs, reports and results under ``build/pnr/*/asap7/UNIT/base``.
-When every unit has run, ``syn/pnr_report.tcl`` is run in OpenROAD for each of them.
-It loads the final database with its extracted parasitics and writes the cells,
-macros, area, routed nets, router DRC count, and the setup and hold worst slack and
-TNS at the WC and BC corners to ``cfe_summary.txt`` in the unit's report folder,
-which the target prints. The DRC count is read from the router's report and must
-match the last count in the router's log. Only nets with two or more pins count as
-nets to route. The target fails after the last unit on a missing file, a line of
-the DRC report it cannot parse, an unrouted net, a DRC violation or negative slack.
-The worst paths of a failing check are written to ``cfe_failing_paths.rpt``.
+When every unit has run, ``syn/pnr_clock.tcl`` reports the clock insertion delay
+of each unit that reached CTS (``cfe_clock.txt``, earliest and latest sink at each
+corner), and ``syn/pnr_report.tcl`` is run for each complete layout. It loads the
+final database with its extracted parasitics and writes the cells, macros, area,
+routed nets, router DRC count, and the setup and hold worst slack and TNS at the WC
+and BC corners to ``cfe_summary.txt`` in the unit's report folder, which the target
+prints. The DRC count is read from the router's report and must match the last
+count in the router's log. Only nets with two or more pins count as nets to route.
+The target fails after the last unit on a missing file, a line of the DRC report
+it cannot parse, an unrouted net, a DRC violation or negative slack. The worst
+paths of a failing check are written to ``cfe_failing_paths.rpt``.
+
+Port budgets
+~~~~~~~~~~~~
+
+The top of the fetch unit keeps a third of the cycle at every port, because the
+back end and L2 launch and capture in flops. A unit laid out alone gets budgets
+that add up with those of its neighbours along the real paths instead.
+``make budgets``, run after a full-size ``make synth``, reads the linked netlists
+in OpenSTA (``syn/budgets.tcl``) and gives every unit port a boundary time, which
+it writes to ``syn/budgets/UNIT.tcl``. The SDC sets the maximum input delay of an
+input port to its boundary time and the maximum output delay of an output port to
+the cycle less its boundary time, so the launch side and the capture side of a
+cross-unit path sum to the cycle. A port with no timed path in the full design
+keeps a third of the cycle.
+
+For each bit the script takes the arrival time at the boundary and the slack of
+the worst path through it (at the loads inside the unit for an input, at the
+driver for an output). Each side of the boundary keeps one clock uncertainty,
+because both are laid out with it. Of the slack left, each side first gets up to
+200 ps for the wires and buffers that layout adds whatever the logic depth, and
+the rest is shared in proportion to the delay on each side. A bus takes one time
+in the window common to its bits, and where its bits have none (a late bit with a
+short path beside an early bit with a deep one) each bit gets its own.
+
+A unit whose output is combinational from an input gets the budget of that path
+between its two boundary times. The two ends take their times from their own
+worst paths, though, so the time between them can be shorter than the path
+through the unit, and where the whole path has little slack each of the three
+segments needs its own clock uncertainty. The unit-alone synthesis below shows
+where this happens.
+
+The full design is timed with ideal clocks, while a layout propagates its own
+tree. On the chip the flops of the neighbouring units sit on trees balanced with
+this one, so in layout every boundary time moves later by the unit's earliest
+clock insertion delay at the slow corner (inputs later, outputs earlier, the sum
+still the cycle). Synthesis alone moves nothing.
+
+Clock trees and hold
+~~~~~~~~~~~~~~~~~~~~
+
+The minimum input delay of a unit is the clock insertion delay of the launching
+flop, taken as the earliest sink of the unit's own tree at the fast corner. The
+launching flop's clock-to-output time is left out as margin. The figures come
+from ``cfe_clock.txt`` of a run to CTS and are written in the SDC with the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC insertion (ps)
+     - BC insertion (ps)
+     - Run
+   * - ``cfe_patch``
+     - 195.5 to 286.6
+     - 150.0 to 206.5
+     - the layout below
+   * - ``cfe_dirp``
+     - 338.8 to 501.5
+     - 250.8 to 388.3
+     - a run to CTS on the RTL before the new stall, with the 2 um halo
+
+A unit without a figure keeps 40 ps, against trees of 100 ps and more, and needs
+hold buffers on most input bits.
 
 Flow settings
 ~~~~~~~~~~~~~
 
-Three settings differ from the flow's defaults:
+These settings differ from the flow's defaults:
 
 * ``SYNTH_MEMORY_MAX_BITS`` is 19,456. Yosys turns the four case tables of the
   microcode ROM into read-only memories of up to 512 x 38 bits, which map to logic.
   The RAM wrappers put every writable array over 4,096 bits in macros.
 * Timing repair may add hold buffers up to the instance count instead of 20 % of it
-  (``syn/pnr_hold.tcl``, run before CTS and global routing). Every data input
-  reaches its flops with the 40 ps minimum delay against a propagated clock tree
-  of 100 to 170 ps, so hold repair puts a chain of buffers on most input bits. The
-  pre-decoder needed 3,605 of them, and the default limit stopped at 2,474.
+  (``syn/pnr_hold.tcl``, run before CTS and global routing), for the units that
+  keep the 40 ps minimum input delay. With it the pre-decoder needed 3,605 hold
+  buffers (24 % of its area), and the default limit stopped at 2,474.
 * ``HOLD_SLACK_MARGIN`` is 15 ps, because hold is repaired on estimated parasitics
   and the detailed routes can take a few picoseconds off the fast-corner slack.
+* The direction predictor's macros are placed with a 4 um halo and a 1 um
+  placement blockage. With the 2 um halo of the other units its macros sat in
+  rows with 4 um channels, fully blocked, and the detailed placement inside CTS
+  found no site for three clock buffers near their clock pins.
 
 Results
 ~~~~~~~
 
-Figures are from ``make pnr`` on the RTL as it stands, on a machine shared with other
-jobs. Cells are standard cells after layout, hold buffers included, and the area
-is their own area without the macros. Slack is the worst slack in ps, with the TNS
-after it.
+Figures are from ``make pnr`` on a machine shared with other jobs. Cells are
+standard cells after layout, hold buffers included, and the area is their own
+area without the macros. Slack is the worst slack in ps, with the TNS after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and target
+     - Cells (synthesis / last stage)
+     - Macros
+     - Last stage
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``cfe_patch``, ``make pnr PNR_DESIGNS=cfe_patch PNR_CORES=2``
+     - 11,329 / 20,377
+     - 8
+     - detailed routing, stopped
+     - +327.7 / 0
+     - +94.6 / 0
+     - +697.0 / 0
+     - +4.4 / 0
+   * - ``cfe_dirp``, ``make pnr PNR_DESIGNS=cfe_dirp PNR_CORES=3``
+     - 28,142 / 48,073
+     - 26
+     - CTS done, global routing running
+     - -236.8 / -1,123.2
+     - -126.0 / -126.0
+     - +45.4 / 0
+     - -46.8 / -104.3
+   * - ``cfe_icache``, ``make pnr PNR_DESIGNS=cfe_icache PNR_TARGET=synth``
+     - 31,494 / -
+     - 8
+     - flow synthesis
+     - -
+     - -
+     - -
+     - -
+
+Neither layout has detailed routes, so there is no routed net or DRC count. The
+slack figures are those of ``syn/pnr_report.tcl`` on the global routing database
+of the patch unit and of the same commands on the CTS database of the direction
+predictor, with parasitics estimated from placement.
+
+The patch unit's layout was already running with the earlier SDC (a third of the
+cycle on every port and 40 ps minimum input delay). Hold repair inserted 6,496
+buffers at CTS and 6 after global routing, which is 57 % of the synthesized cell
+count. Global routing with its timing repair took 38 min. Its detailed routing
+was stopped in the first pass, 25 min in, because the machine's available memory
+had fallen to 2 GB, and it could not have finished in the time.
+
+The direction predictor ran on the RTL with the new stall and with the port
+budgets and clock tree figures of this change. The budgets were computed before
+the micro-op cache netlist of the full run was in, and differ from the committed
+ones by 3 ps on ``p0_en_i`` and ``p2_fire_i``. Hold repair inserted 8,260 buffers
+at CTS for 2,688 end points. At the fast corner the tree reaches its sinks from
+250.8 to 388.3 ps, so an input that ends on a late sink still needs buffers for
+that spread, the 60 ps uncertainty and the 15 ps margin.
+The tree of this run reaches its sinks from 361.8 to 504.6 ps at the slow corner
+and from 263.9 to 391.1 ps at the fast corner, later than in the run to CTS whose
+figures are in the SDC, so the SDC stays below the tree.
+
+After CTS the worst setup path is the combinational path from ``p2_cond_slot_i``
+to ``p2_cond_taken_o`` (-236.8 ps at WC). Its boundary times are 980 and 1,450 ps,
+which leaves 410 ps for the path through the unit, and the unit-alone synthesis
+times it at +24.4 ps with ideal wires. In layout the path takes 646 ps. The path runs from the next-fetch predictor's P2 walk through the
+direction lookup and back into its P2 block, so it cannot close in separate
+layouts and must be registered, which moves the P2 direction a cycle later and
+belongs to the next-fetch predictor as much as to this unit. The worst hold path
+is ``flush_i`` to ``u_loop.p2_hit_q`` (-126.0 ps at WC, one end point), where the
+slow-corner tree sits later than the fast-corner figure of the minimum input
+delay.
+
+The flow's synthesis of the I-cache at the layout size ran, and its layout was
+not started, because two layouts were already running and neither would have
+left room for it in the time.
+
+Earlier runs
+~~~~~~~~~~~~
+
+These layouts ran on earlier RTL with a third of the cycle on every port and the
+40 ps minimum input delay.
 
 .. list-table::
    :header-rows: 1
@@ -592,55 +771,136 @@ loaded.
 Units without a complete layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Figures after global routing are the flow's own (``5_global_route.rpt``), with
-parasitics estimated from the global routes.
-
-* ``cfe_dirp`` at full size (27,481 cells and 26 macros after synthesis) reached
-  detailed routing. The router had grown to 9.1 GB in its first pass, with two
-  other layouts on the machine, and the run was stopped there. After global routing
-  the unit had 39,736 cells, hold was met with +13.4 ps and setup missed by 11.9 ps
-  (TNS -24.4 ps) at the slow corner. The two failing end points are the outputs
-  ``stall_o`` and ``p0_loop_exit_o``.
+* ``cfe_patch`` and ``cfe_dirp``, see Results above.
+* ``cfe_icache`` at the layout size, after the flow's synthesis (31,494 cells).
+* ``cfe_decode``, see the unit sizes above.
 * ``cfe_rasind`` (20,514 cells after synthesis) met setup with +597.0 ps and hold
-  with +15.0 ps after global routing. Its detailed routing reached 7.9 GB with
-  5,322 violations after the first pass and was stopped to free the machine.
-* ``cfe_decode`` (44,010 cells) and ``cfe_icache`` (117,616) are over
-  ``PNR_MAX_CELLS`` after the flow's synthesis at the reduced size. The flow's
-  synthesis of ``cfe_uop_cache`` was stopped to free the machine.
-* ``cfe_nfp``, ``cfe_patch`` and ``cfe_uop_queue`` were not reached in the time.
+  with +15.0 ps after global routing in an earlier run with the flat budgets. Its
+  detailed routing reached 7.9 GB with 5,322 violations after the first pass and
+  was stopped to free the machine.
+* ``cfe_nfp``, ``cfe_uop_queue`` and ``cfe_uop_cache`` were not laid out, because
+  their RTL is changing.
 * The whole wrapper ``cfe_ifu_small`` (589,294 cells). Its synthesis in the flow
   took 113 min, most of it in ABC.
+
+Unit-alone synthesis
+~~~~~~~~~~~~~~~~~~~~
+
+Every unit of the top except the micro-op cache was synthesized alone with
+``make synth TOP=UNIT BUILD=build/unit_UNIT`` and timed against the committed
+budgets, and so was the loop predictor. Every run maps its unit and its
+submodules and links. Cells include the unit's own
+submodule runs. The failures are all on port budgets, on combinational paths
+through the unit or through its neighbour and back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack (ps)
+     - Worst path
+   * - ``cfe_dirp``
+     - 27,819
+     - +24.4
+     - ``p2_cond_slot_i`` to ``p2_cond_taken_o``
+   * - ``cfe_loop_pred`` (a third of the cycle on its ports)
+     - 5,170
+     - +206.6
+     - ``p0_pc_i`` to ``p0_exit_o``
+   * - ``cfe_predecode``
+     - 12,824
+     - +23.4
+     - ``s1_taken_q`` to ``inst_valid_o``
+   * - ``cfe_patch``
+     - 38,506
+     - +40.3
+     - ``cam_addr_i`` to ``cam_result_o``
+   * - ``cfe_clock_gate``
+     - 3
+     - 0.0
+     - the enable latch
+   * - ``cfe_decode``
+     - 42,527
+     - -29.9
+     - ``inst_valid_i`` to ``idle_o``
+   * - ``cfe_useq``
+     - 17,943
+     - -127.4
+     - ``fetch_pc_q`` to ``cam_addr_o``, which returns through the patch CAM
+   * - ``cfe_icache``
+     - 81,931
+     - -184.6
+     - ``redirect_i`` to ``win_o``
+   * - ``cfe_nfp``
+     - 57,625
+     - -202.0
+     - ``p2_cond_taken_i`` to ``p2_blk_o``
+   * - ``cfe_uop_queue``
+     - 120,385
+     - -263.3
+     - ``seq_group_i`` to ``seq_ready_o``
+   * - ``cfe_rasind``
+     - 67,003
+     - -513.0
+     - ``itt_fold_i`` to ``stall_o``
+   * - ``cfe_ftq``
+     - 84,594
+     - -705.4
+     - ``redirect_i`` to ``repair_o``
+   * - ``cfe_uop_cache``
+     - not run
+     -
+     - stopped to keep memory for the layouts
 
 Direction predictor timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both failing outputs are combinational from ``p0_pc_i``. The table read stall
-compares the bank of each P0 table index with the head of a full training write
-buffer, and the loop predictor's exit mark follows its P0 tag match. With a third
-of the cycle as the port budget on each side, these paths have 1,002 ps for their
-logic, and after CTS the worst of them had 1.4 ps left.
+The earlier layout missed setup on ``stall_o`` and ``p0_loop_exit_o``, which were
+both combinational from ``p0_pc_i``. With a third of the cycle as the port budget
+on each side these paths had 1,002 ps for their logic, and hold repair put part
+of the 350 ps of buffers that each input bit needed against the 40 ps minimum
+input delay on ``p0_pc_i``, ahead of its branches.
 
-The clock reaches the macros and registers up to 517 ps after the clock pin at the
-slow corner and about 320 ps at the fast corner, against 183 to 224 ps at the slow
-corner in the sequencer. The macro clock tree has sink wires of 288 um on average,
-and CTS delays the register tree to match it. An input bit then needs about 350 ps
-of hold buffers at the fast corner against the 40 ps minimum input delay. Repair placed some of them on ``p0_pc_i`` ahead of
-its branches, and that took the two outputs below zero. Smaller macro clusters
-(``-macro_clustering_size 2``, a diameter of 30 um) made the skew worse, and
-``-delay_buffer_derate 0`` did not change the tree.
+The table read stall compared the bank of each P0 table index with the head of a
+full training buffer. It now stalls a P0 read on any full buffer whatever its
+bank. The direction predictor follows every table's buffer from the same pushes
+and drains as the table sees (a count and the bank of each write in order), so
+``stall_o`` comes from registers and ``p0_req_i`` only. A read of the other bank
+then waits a cycle while the forced write drains. An assertion checks that every
+stall of a table finds its buffer full in the tracked state. ``make unit-dirp``
+passes, and so do the top-level tests of the loop predictor and the stalls:
 
-In the full design the same paths run from the next-fetch predictor's P0 logic
-back into it, and ``make synth`` times them end to end with positive slack. We see
-two ways to pass the unit layout without touching the budgets:
+.. list-table::
+   :header-rows: 1
 
-* stall a read on a full write buffer whatever its bank, which takes ``p0_pc_i``
-  out of ``stall_o`` and costs a cycle on some reads,
-* keep a setup margin in hold repair, so that hold buffers go on the branches to
-  the registers and not on the shared input nets.
+   * - Test
+     - Result
+   * - ``smoke``, ``trip_count_fast``, ``random_trip_count``, ``redirects_trip_count``
+     - pass
+   * - ``random_loop_alu``, ``redirects_loop_alu``, ``stall_bursts_loop``,
+       ``ftq_hold_loop``, ``unit_dirp_seed8``
+     - pass
+   * - ``rate_loop_alu``
+     - pass, 7.33 micro-ops per cycle over 20,000 cycles
+   * - ``latency_loop``
+     - pass, worst 7 and mean 5.0 cycles
+   * - ``shared_window_share``
+     - pass, 100.0 % of micro-ops from the micro-op cache
+
+The loop predictor's exit mark still follows its P0 tag match on ``p0_pc_i``. The
+next-fetch predictor uses it in the same cycle to take the loop branch out of the
+micro-BTB lookup, so a registered mark would apply to the wrong block, and moving
+the match a cycle earlier needs the next P0 address from ``cfe_nfp``. The path
+starts at the next-fetch predictor's ``p0_pc_q`` and now gets the budget of the
+whole path, from a boundary time of 473 ps at ``p0_pc_i`` to 1,826 ps at
+``p0_loop_exit_o``. The unit-alone synthesis gives it +567.8 ps.
 
 What was not run
 ----------------
 
-* Layout of the units under Units without a complete layout.
-* The fast corner, hold timing and reset recovery.
+* Detailed routing with the new budgets, and the layouts under Units without a
+  complete layout.
+* The unit-alone synthesis of the micro-op cache.
+* The fast corner, hold timing and reset recovery in ``make synth``.
 * The flow's complete ABC script at full size.
