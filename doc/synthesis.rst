@@ -656,21 +656,21 @@ had fallen to 2 GB, and it could not have finished in the time.
 The direction predictor ran on the RTL with the new stall and with the port
 budgets and clock tree figures of this change. The budgets were computed before
 the micro-op cache netlist of the full run was in, and differ from the committed
-ones by 3 ps on ``p0_en_i`` and ``p2_fire_i``. Hold repair inserted 8,260 buffers
-at CTS for 2,688 end points. At the fast corner the tree reaches its sinks from
-250.8 to 388.3 ps, so an input that ends on a late sink still needs buffers for
-that spread, the 60 ps uncertainty and the 15 ps margin.
-The tree of this run reaches its sinks from 361.8 to 504.6 ps at the slow corner
-and from 263.9 to 391.1 ps at the fast corner, later than in the run to CTS whose
-figures are in the SDC, so the SDC stays below the tree.
+ones by 3 ps on ``p0_en_i`` and ``p2_fire_i``. The tree of this run reaches its
+sinks from 361.8 to 504.6 ps at the slow corner and from 263.9 to 391.1 ps at the
+fast corner, later than in the run to CTS whose figures are in the SDC, so the
+SDC stays below the tree. Hold repair inserted 8,260 buffers at CTS for 2,688
+end points, because an input that ends on a late sink still needs buffers for
+the spread of the tree, the 60 ps uncertainty and the 15 ps margin.
 
 After CTS the worst setup path is the combinational path from ``p2_cond_slot_i``
 to ``p2_cond_taken_o`` (-236.8 ps at WC). Its boundary times are 980 and 1,450 ps,
 which leaves 410 ps for the path through the unit, and the unit-alone synthesis
-times it at +24.4 ps with ideal wires. In layout the path takes 646 ps. The path runs from the next-fetch predictor's P2 walk through the
-direction lookup and back into its P2 block, so it cannot close in separate
-layouts and must be registered, which moves the P2 direction a cycle later and
-belongs to the next-fetch predictor as much as to this unit. The worst hold path
+times it at +24.4 ps with ideal wires. In layout the path takes 646 ps. It runs
+from the next-fetch predictor's P2 walk through the direction lookup and back
+into its P2 block, so it cannot close in separate layouts and must be
+registered. That moves the P2 direction a cycle later and changes the next-fetch
+predictor as much as this unit. The worst hold path
 is ``flush_i`` to ``u_loop.p2_hit_q`` (-126.0 ps at WC, one end point), where the
 slow-corner tree sits later than the fast-corner figure of the minimum input
 delay.
