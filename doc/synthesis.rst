@@ -670,7 +670,9 @@ times it at +24.4 ps with ideal wires. In layout the path takes 646 ps. It runs
 from the next-fetch predictor's P2 walk through the direction lookup and back
 into its P2 block, so it cannot close in separate layouts and must be
 registered. That moves the P2 direction a cycle later and changes the next-fetch
-predictor as much as this unit. The worst hold path
+predictor as much as this unit. The other failing setup end points are the read
+addresses of the checkpoint RAM (-68.3 ps), which ``repair_i`` reaches at its
+boundary time of 2,641 ps. The worst hold path
 is ``flush_i`` to ``u_loop.p2_hit_q`` (-126.0 ps at WC, one end point), where the
 slow-corner tree sits later than the fast-corner figure of the minimum input
 delay.
@@ -894,7 +896,8 @@ micro-BTB lookup, so a registered mark would apply to the wrong block, and movin
 the match a cycle earlier needs the next P0 address from ``cfe_nfp``. The path
 starts at the next-fetch predictor's ``p0_pc_q`` and now gets the budget of the
 whole path, from a boundary time of 473 ps at ``p0_pc_i`` to 1,826 ps at
-``p0_loop_exit_o``. The unit-alone synthesis gives it +567.8 ps.
+``p0_loop_exit_o``. The unit-alone synthesis gives it +605.3 ps, and after CTS
+the layout has +238.6 ps on ``p0_loop_exit_o`` and +279.0 ps on ``stall_o`` at WC.
 
 What was not run
 ----------------
