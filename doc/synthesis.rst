@@ -625,13 +625,13 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
      - +697.0 / 0
      - +4.4 / 0
    * - ``cfe_dirp``, ``make pnr PNR_DESIGNS=cfe_dirp PNR_CORES=3``
-     - 28,142 / 48,073
+     - 28,142 / 47,992
      - 26
-     - CTS done, global routing running
-     - -236.8 / -1,123.2
-     - -126.0 / -126.0
-     - +45.4 / 0
-     - -46.8 / -104.3
+     - global routing, detailed routing stopped
+     - -233.5 / -527.5
+     - -179.7 / -3,844.7
+     - +74.9 / 0
+     - -100.2 / -2,861.5
    * - ``cfe_icache``, ``make pnr PNR_DESIGNS=cfe_icache PNR_TARGET=synth``
      - 31,494 / -
      - 8
@@ -642,16 +642,20 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
      - -
 
 Neither layout has detailed routes, so there is no routed net or DRC count. The
-slack figures are those of ``syn/pnr_report.tcl`` on the global routing database
-of the patch unit and of the same commands on the CTS database of the direction
-predictor, with parasitics estimated from placement.
+slack figures are those of ``syn/pnr_report.tcl`` and of the same commands on the
+global routing databases, with parasitics estimated from placement. The flow's
+own report after global routing, with parasitics from the global routes, gives
+the direction predictor -251.5 ps of setup slack (TNS -564.0 ps) and one hold
+violation of -105.5 ps at WC. Both detailed routings were stopped because they
+could not finish in the time and the router of a unit this size takes 7 to 9 GB,
+more than the machine had to spare.
 
 The patch unit's layout was already running with the earlier SDC (a third of the
 cycle on every port and 40 ps minimum input delay). Hold repair inserted 6,496
 buffers at CTS and 6 after global routing, which is 57 % of the synthesized cell
 count. Global routing with its timing repair took 38 min. Its detailed routing
-was stopped in the first pass, 25 min in, because the machine's available memory
-had fallen to 2 GB, and it could not have finished in the time.
+was stopped in the first pass, 25 min in, when the machine's available memory
+had fallen to 2 GB.
 
 The direction predictor ran on the RTL with the new stall and with the port
 budgets and clock tree figures of this change. The budgets were computed before
@@ -663,8 +667,8 @@ SDC stays below the tree. Hold repair inserted 8,260 buffers at CTS for 2,688
 end points, because an input that ends on a late sink still needs buffers for
 the spread of the tree, the 60 ps uncertainty and the 15 ps margin.
 
-After CTS the worst setup path is the combinational path from ``p2_cond_slot_i``
-to ``p2_cond_taken_o`` (-236.8 ps at WC). Its boundary times are 980 and 1,450 ps,
+After CTS and after global routing the worst setup path is the combinational
+path from ``p2_cond_slot_i`` to ``p2_cond_taken_o`` (-236.8 and -233.5 ps at WC). Its boundary times are 980 and 1,450 ps,
 which leaves 410 ps for the path through the unit, and the unit-alone synthesis
 times it at +24.4 ps with ideal wires. In layout the path takes 646 ps. It runs
 from the next-fetch predictor's P2 walk through the direction lookup and back
