@@ -674,10 +674,10 @@ times it at +24.4 ps with ideal wires. In layout the path takes 646 ps. It runs
 from the next-fetch predictor's P2 walk through the direction lookup and back
 into its P2 block, so it cannot close in separate layouts and must be
 registered. That moves the P2 direction a cycle later and changes the next-fetch
-predictor as much as this unit. The other failing setup end points are the read
-addresses of the checkpoint RAM (-68.3 ps), which ``repair_i`` reaches at its
-boundary time of 2,641 ps. The worst hold path
-is ``flush_i`` to ``u_loop.p2_hit_q`` (-126.0 ps at WC, one end point), where the
+predictor as much as this unit. After CTS the other failing setup end points were the
+read addresses of the checkpoint RAM (-68.3 ps), which ``repair_i`` reaches at
+its boundary time of 2,641 ps. The worst hold path
+is ``flush_i`` to ``u_loop.p2_hit_q`` at WC (-126.0 ps after CTS), where the
 slow-corner tree sits later than the fast-corner figure of the minimum input
 delay.
 
