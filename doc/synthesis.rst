@@ -681,9 +681,10 @@ is ``flush_i`` to ``u_loop.p2_hit_q`` at WC (-126.0 ps after CTS), where the
 slow-corner tree sits later than the fast-corner figure of the minimum input
 delay.
 
-The flow's synthesis of the I-cache at the layout size ran, and its layout was
-not started, because two layouts were already running and neither would have
-left room for it in the time.
+After the patch unit was stopped, the I-cache started a run to CTS at the layout
+size (``make pnr PNR_DESIGNS=cfe_icache PNR_TARGET=cts SKIP_CTS_REPAIR_TIMING=1``)
+to give its clock tree figure for the SDC. It was in global placement at the end
+of this round.
 
 Earlier runs
 ~~~~~~~~~~~~
