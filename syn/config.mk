@@ -2,15 +2,25 @@
 export PLATFORM            = asap7
 export DESIGN_NAME        ?= cfe_ifu_small
 export DESIGN_NICKNAME     = $(DESIGN_NAME)
-export VERILOG_FILES       = $(shell sed 's|^|$(CFE_ROOT)/|' $(CFE_ROOT)/rtl/cfe_ifu.f) $(CFE_ROOT)/syn/cfe_ifu_small.sv
+export VERILOG_FILES       = $(shell sed 's|^|$(CFE_ROOT)/|' $(CFE_ROOT)/rtl/cfe_ifu.f) \
+                             $(CFE_ROOT)/syn/cfe_layout_pkg.sv $(CFE_ROOT)/syn/cfe_ifu_small.sv
 export SDC_FILE            = $(CFE_ROOT)/syn/constraints.sdc
+export CFE_ROOT
 
-# Unit runs at the reduced size
-# The direction predictor is laid out at full size instead. At the reduced size
-# its tables and checkpoint RAMs fall under the macro threshold, and the flop
-# arrays take it to 76,154 cells, while at full size they are macros.
+# UNIT SIZES
+# Units run at the reduced size unless listed here. The direction predictor is
+# laid out at full size, because at the reduced size its tables and checkpoint
+# RAMs fall under the macro threshold and the flop arrays take it to 76,154
+# cells, while at full size they are macros. The I-cache takes the layout size
+# of cfe_layout_pkg (full-depth RAMs with the small ITLB, miss buffers and
+# ways), because the reduced size puts its arrays in flops and the full size
+# has 82,214 cells. The wrapper sets its own size.
 CFE_FULL_SIZE_UNITS        = cfe_dirp
-ifeq ($(filter $(DESIGN_NAME),cfe_ifu_small $(CFE_FULL_SIZE_UNITS)),)
+CFE_LAYOUT_SIZE_UNITS      = cfe_icache
+CFE_PLAIN_UNITS            = cfe_ifu_small
+ifneq ($(filter $(DESIGN_NAME),$(CFE_LAYOUT_SIZE_UNITS)),)
+export VERILOG_TOP_PARAMS  = Cfg cfe_layout_pkg::CfeLayoutCfg
+else ifeq ($(filter $(DESIGN_NAME),$(CFE_FULL_SIZE_UNITS) $(CFE_PLAIN_UNITS)),)
 export VERILOG_TOP_PARAMS  = Cfg cfe_pkg::CfeSmallCfg
 endif
 
@@ -32,6 +42,15 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 export MACRO_PLACE_HALO    = 2 2
+
+# The direction predictor's 26 macros are placed in rows, and CTS puts clock
+# buffers near their clock pins in the 4 um channels, which the halos block
+# completely. The detailed placement inside CTS then found no site for three of
+# them. Wider spacing with a thinner blockage leaves free sites in the channels.
+ifeq ($(DESIGN_NAME),cfe_dirp)
+export MACRO_PLACE_HALO    = 4 4
+export MACRO_BLOCKAGE_HALO = 1
+endif
 export GDS_ALLOW_EMPTY     = fake.*
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
