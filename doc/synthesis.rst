@@ -683,7 +683,7 @@ delay.
 
 After the patch unit was stopped, the I-cache started a run to CTS at the layout
 size (``make pnr PNR_DESIGNS=cfe_icache PNR_TARGET=cts SKIP_CTS_REPAIR_TIMING=1``)
-to give its clock tree figure for the SDC. It was in global placement at the end
+to give its clock tree figure for the SDC. It was in detailed placement at the end
 of this round.
 
 Earlier runs
