@@ -285,6 +285,86 @@ design and has its test.
      - A lookup of the set that a fill reads in its first write cycle takes the
        same read, and the drain wait counts 24 cycles without a delivery.
      - ``routine_rate_patch``, ``routine_rate_vector``
+   * - A fence.i, sfence.vma, resume or interrupt redirect names a call or return
+       that has run. The FTQ rewrote its entry with no branch, so the repair
+       replayed no push or pop, and every return of the frames below went to a
+       wrong target (99, 90 and 84 wrong returns on the ``redirects_*`` runs of
+       ``call_heavy``, ``ras_nested_leaf`` and ``ras_overflow``).
+     - high
+     - Such a redirect keeps the entry's call or return and its push or pop
+       when fetch does not restart at it.
+     - ``redirects_call_heavy``, ``redirects_ras_nested_leaf``,
+       ``redirects_ras_overflow`` (every ``redirects_*`` and ``ras_*`` test
+       fails above the plain-stack count)
+   * - The back-end model injected interrupts right after calls and returns,
+       although an interrupt names an instruction that has not run.
+     - medium (testbench)
+     - Interrupts are no longer injected after a transfer. Other injected
+       redirects that name a transfer carry its kind and direction.
+     - ``redirects_*``
+   * - A predicted-taken block end whose instruction has the other length (a
+       compressed call where the BTB holds a 32-bit one) pushed a wrong return
+       address.
+     - medium
+     - Pre-decode and the micro-op cache redirect it with the block's own
+       prediction and the real length, so the repair pushes the right address
+       and the BTB learns the length.
+     - ``end_length_swap_fast``, ``end_length_swap_random``, ``unit-decode``
+       slot program (96 cases), ``unit-uop_cache`` taken end length
+   * - Decode not ready in a pre-decode redirect cycle. Pre-decode offered the
+       kept head only if decode took it, so ``inst_valid_o`` depended on
+       ``inst_ready_i``.
+     - low
+     - The head is offered whatever the ready is and held until taken or
+       flushed. ``pd_keep_o`` is set only if decode takes it in the redirect
+       cycle.
+     - ``unit-decode`` (held head), ``a_pd_hold`` and the hold assertions at the
+       top level
+   * - Windows of one or two micro-ops used up the queue's 16 block records and
+       held it at 16 micro-ops behind a rename stall.
+     - medium (performance)
+     - Every queue entry keeps its own PC and predicted target, and the records
+       are gone.
+     - ``queue_fill_chain``, ``queue_fill_one``, ``queue_fill_two``,
+       ``queue_fill_mixed``, ``queue_fill_loop``, queue unit test fill phases
+   * - An override flush of the first block after a redirect also cleared the
+       hold on the second block, so the second block's own override flushed the
+       first again (17 cycles to the first micro-op on an instruction cache hit).
+     - medium (target 2)
+     - Until the first micro-op after a redirect is delivered, every block after
+       the first waits for its P2.
+     - ``latency_targets_ic``
+   * - A first block fetched again after an override lost the early tag read of
+       the micro-op cache.
+     - low
+     - The FTQ repeats the early read from the entry.
+     - ``latency_targets_uc``, ``latency_targets_ic``
+   * - A straddler whose completing window raises a pre-decode redirect for the
+       next block is dropped by the full flush and fetched again (22 to 24
+       cycles on an instruction cache hit).
+     - medium (target 2)
+     - Open.
+     - ``latency_targets_ic`` (known failure)
+   * - The direction predictor's ``stall_o`` was combinational from ``p0_pc_i``
+       and missed setup by 11.9 ps in its unit layout.
+     - medium (timing)
+     - A P0 read stalls on any full training buffer, tracked in the unit from
+       its own pushes and drains.
+     - ``a_block_when_full``, ``unit-dirp``, loop tests
+   * - A flat third of the cycle on every unit port does not add up along the
+       paths between units.
+     - medium (timing)
+     - Port budgets are taken from the boundary times of the full-size
+       synthesis (``make budgets``), and the minimum input delay from the unit's
+       own clock tree.
+     - unit-alone ``make synth``, ``make pnr``
+   * - The interface notes said that only sequencer micro-ops may be split
+       across two output groups. A check in the back-end model showed that the
+       two micro-ops of a cracked instruction are split too, in the queue before
+       and after its rework.
+     - low
+     - The interface notes allow the split, as for routines.
+     - none (the check was removed with the rule)
 
 Review of the kept head and the early lookup
 --------------------------------------------
@@ -341,3 +421,160 @@ below, which are now written out as the RTL behaves.
      - low
      - An exception restarts no prediction and starts no lookup.
      - ``redirects_kept_head``
+
+Review of the return stack buffer
+---------------------------------
+
+The return stack with a speculative buffer over a committed stack changed the
+checkpoint and repair scheme, so its notes were reviewed before its RTL, from
+the requirements, the interface notes and the changed prediction notes alone.
+The reviewer worked wrong paths of calls and returns (three returns and a
+call, a call and returns past the committed top), overflow of both stacks, a
+redirect in P0, P1 and P2 of a call and of a return, a return in the first
+block after a redirect, a return behind two returns in flight, nested
+mispredicts, a commit meeting a repair, and reset, and found no fault in these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A held redirect and a redirect on a block the FTQ does not hold meet in
+       consecutive cycles, and the base pointer passes the allocation pointer.
+     - medium
+     - A restore takes the base pointer back to the restored allocation pointer
+       when it is ahead, and a redirect without repair takes the allocation
+       pointer after any restore in its cycle.
+     - ``unit-dirp`` directed cases for both orders and random redirects without
+       repair, ``a_buffer_bound``
+   * - The notes did not give the cycle of the committed stack write against the
+       base pointer move, nor the source of the committed return address.
+     - low
+     - Both act at the end of the commit cycle, and the address comes from the
+       final entry's PC, end slot and length.
+     - ``unit-dirp`` 90-deep recursion and deep random phases
+   * - The notes did not say whether a commit takes its call from the P2
+       prediction or from the rewritten entry.
+     - low
+     - From the rewritten entry in the training request.
+     - ``unit-dirp`` repairs of call blocks with each replay kind
+
+Review of the micro-op cache storage
+------------------------------------
+
+The narrow source line records and the stored micro-op form up to the output
+lanes changed how the micro-op cache holds and moves its data, so the notes were
+reviewed before the RTL in the same way. The reviewer worked straddlers (also
+across pages), aliased set bits, a back-invalidation that hits a way in each
+candidate set, a fill racing a back-invalidation of its own line, fills that fit
+neither record, compaction with the PC and target rebuilt at the lanes, a taken
+branch in mid-line and a mispredict in a fill cycle, and found no fault in these.
+Three later changes were not reviewed again: five fields written as zero and
+kept per block, the block context in the compaction, and S2 moving the packet
+by whole lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A back-invalidation of an older group's line clears ways that the fill
+       writes in the same cycle and leaves a broken group.
+     - high
+     - The fill's write sets its ways after the clear, and the collision table
+       of the notes says so.
+     - ``unit-uop_cache`` (``dir_binv_in_w1``, fails with the order reversed),
+       ``a_uc_binv_clears``
+   * - The notes did not order a flash against a fill write in the same cycle.
+     - high as written
+     - The write is suppressed, as the RTL already did, and the notes say so.
+     - ``unit-uop_cache`` (``dir_flash_in_w1`` for fence.i, sfence.vma and a
+       patch swap, ``dir_flash_buffered``), ``a_uc_no_stale_fill``
+   * - The record rule held only while the micro-op cache index covers exactly
+       the instruction cache set bits 4 to 0, which the reduced size breaks.
+     - high at the reduced size
+     - The rule is written for any index width, and the RTL takes that width
+       from the configuration.
+     - ``uop_cache`` proof at the reduced size
+   * - The notes did not say which ways of a group get the records.
+     - low
+     - Every written way gets both records of its fill.
+     - ``a_uc_binv_clears``, ``dir_binv_in_w1``
+   * - A fused pair across a window edge would belong to no record.
+     - low
+     - None needed, because decode fuses only within one window. The notes say
+       so.
+     - ``dir_fused_head``, ``unit-decode``
+
+Review of the micro-op queue entries
+------------------------------------
+
+Keeping the PC and predicted target in every queue entry, with banks as deep as
+the queue in register-file macros, was reviewed from the notes before its RTL.
+A later change that drives ``uop_o`` from the bank read registers through one
+rotation, without the output register, was built before its review and reviewed
+from the notes afterwards. The second review found no fault in a held group with
+writes arriving, a write in the take cycle, an empty queue, a redirect while a
+group is shown, the rotation at every head bank and across the ring wrap, reset,
+or the sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Behind a rename stall nothing commits, so the 48-entry FTQ stops windows
+       of one micro-op at 48 blocks, and a queue of 64 cannot fill with them.
+     - low
+     - The notes give the bound. Groups of two or more micro-ops fill the queue
+       to 64, and the tests expect the smaller of 64 and what the next 40
+       blocks hold.
+     - queue unit test fill phases, ``queue_fill_one``, ``queue_fill_two``
+   * - A fixed release threshold of 60 and a space limit of 64 hang the reduced
+       size with its 16 entries.
+     - high as written
+     - Both come from the configuration, as the RTL already did.
+     - ``make formal`` (queue cover), queue unit test
+   * - Full and empty look the same when the ring is as large as the queue.
+     - low
+     - The pointers carry one bit above the ring index.
+     - queue proof, ``a_no_overflow``
+   * - A bank load could take stale rows written in the load cycle.
+     - low
+     - The banks read in the load cycle with write-first.
+     - queue unit test, queue proof
+   * - ``uop_ready_i`` reached the read addresses of the macros.
+     - low
+     - The read address comes from the head register, and the ready reaches only
+       the read enables.
+     - ``make synth-units SYNTH_UNITS=u_uop_queue``
+   * - The two micro-ops of a cracked instruction can be split across output
+       groups, against the interface notes.
+     - high as written
+     - The interface notes allow the split (see Faults found later).
+     - none
+   * - The notes did not say that the write-first copy and its flag load only
+       in a read cycle and hold otherwise.
+     - low
+     - Held groups are checked lane by lane by the back-end model, which fails a
+       group that changes while ``uop_ready_i`` is low.
+     - every top-level test
+   * - Lanes past the valid prefix are no longer zero.
+     - low
+     - The interface notes say that they have no meaning.
+     - none
+   * - A routine with more than 60 hidden micro-ops (12 at the reduced size) is
+       shown early, and a fetch-side flush of its instruction after that would
+       deliver the shown micro-ops twice. A patch routine can be that long.
+     - high if the flush can occur
+     - Open. Listed as a known issue.
+     - none
