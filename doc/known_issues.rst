@@ -15,9 +15,28 @@ Missed targets
    * - Target
      - Best figure
      - Reason
+   * - Target 2, micro-op cache hit, microcoded and patched targets
+     - worst 10 cycles against 9, mean 7.5, over 568 and 514 samples
+       (``make test``, ``latency_targets_uc``)
+     - The first block after the redirect is predicted at P0 by the micro-BTB,
+       and when P2 overrides it after fetch has taken it, the override flushes
+       it and fetches it again (3 cycles). Plain and straddler targets stay
+       within 9 (worst 8 and 5). Rewriting the entry without a flush when the
+       override changes neither its start nor its end slot would save those 3
+       cycles, because the queue already waits for the block's P2. That change
+       of scheme is not built.
+   * - Target 2, instruction cache hit, straddler targets
+     - worst 24 cycles against 13, mean 13.1, over 347 samples
+       (``make test``, ``latency_targets_ic``)
+     - When the window that completes a straddler also raises a pre-decode
+       redirect for the next block (a return the BTB misses), the straddler is
+       not handed over with the redirect and the full flush drops it, so fetch
+       restarts at its block. 8 of 347 samples take 22 to 24 cycles. Plain,
+       microcoded and patched targets on this path stay within 13 (worst 11, 13
+       and 13).
    * - Count loops at 4 micro-ops per cycle
      - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
-       4.9 in 2.3 cycles after the previous instruction, against 2.5 and 1.5
+       4.9 in 2.2 cycles after the previous instruction, against 2.5 and 1.5
        (``make test``, ``routine_rate_*``)
      - The sequencer hands each routine out in ceil(n/4) consecutive cycles
        (0 of 50 instances late in both tests), and once a loop streams from the
@@ -28,93 +47,113 @@ Missed targets
        has drained (about 80 cycles). Capping how many blocks build mode sends
        ahead of delivery would shorten that phase; it is not built.
    * - Layout at the slow and fast corners
-     - ``cfe_predecode``, ``cfe_ftq`` and ``cfe_useq`` pass (every net routed, no DRC, no
-       negative setup or hold slack at WC and BC). The other units do not have
-       a complete layout (``make pnr``, see below).
+     - ``cfe_predecode``, ``cfe_ftq`` and ``cfe_useq`` passed on older RTL (every
+       net routed, no DRC, no negative setup or hold slack at WC and BC). No
+       unit has a complete layout of the current RTL (``make pnr``, see below).
      - See Layout below.
 
 Layout
 ~~~~~~
 
-``make pnr`` lays out the units one by one at the reduced size, and the direction
-predictor at full size, from one config and SDC. Two rounds of runs gave these
-results. The figures are in the layout section of the synthesis notes.
+``make pnr`` lays out the units one by one from one config and SDC, the
+direction predictor at full size, the instruction cache at the layout size
+``CfeLayoutCfg`` and the others at the reduced size. The figures are in the
+layout section of the synthesis notes. Port budgets now come from the
+boundary times of the full-size synthesis (``make budgets``), and the minimum
+input delay from the unit's own clock tree.
 
-- ``cfe_predecode``: pass, WC setup +166.9 and hold +92.1 ps, BC setup +846.5 and
-  hold +13.5 ps.
-- ``cfe_ftq``: pass, 22,147 cells, WC setup +20.9 and hold +62.6 ps, BC setup
-  +534.4 and hold +12.2 ps.
-- ``cfe_dirp`` at full size: setup misses by 11.9 ps at WC after global routing, on
-  the outputs ``stall_o`` and ``p0_loop_exit_o``, which are combinational from
-  ``p0_pc_i`` and get a third of the cycle under the port budgets. Detailed
-  routing was stopped at 9.1 GB. The full design times these paths end to end
-  with positive slack (``make synth``).
-- ``cfe_useq``: pass, 26,225 cells, WC setup +35.1 and hold +20.0 ps, BC setup
-  +563.2 and hold +10.4 ps.
-- ``cfe_rasind`` (20,514 cells after synthesis): setup +597.0 and hold +15.0 ps
-  after global routing. Its detailed routing was stopped to free memory for
-  other runs.
-- ``cfe_decode`` (44,010 cells) and ``cfe_icache`` (117,616) are over the
-  40,000-cell limit at the reduced size. The flow's synthesis of
-  ``cfe_uop_cache`` was stopped to free the machine, and ``cfe_nfp``,
-  ``cfe_patch`` and ``cfe_uop_queue`` were not reached.
-- The layouts ran on the design before the conditional branch length fix and
-  the later prediction changes, the pre-decoder's on an earlier one still.
+- ``cfe_predecode`` (WC setup +166.9 and hold +92.1 ps, BC setup +846.5 and
+  hold +13.5 ps), ``cfe_ftq`` (22,147 cells, WC +20.9 and +62.6 ps, BC +534.4
+  and +12.2 ps) and ``cfe_useq`` (26,225 cells, WC +35.1 and +20.0 ps, BC
+  +563.2 and +10.4 ps) passed with the earlier flat budgets, on RTL older than
+  the current pre-decoder and FTQ.
+- ``cfe_dirp`` at full size: after global routing with the new budgets, WC
+  setup misses by 233.5 ps (total -527.5 ps) on ``p2_cond_slot_i`` to
+  ``p2_cond_taken_o``, a path from the next-fetch predictor through the
+  direction predictor and back, which needs a register in ``cfe_nfp``. WC hold
+  is -179.7 ps on ``flush_i`` to ``u_loop.p2_hit_q``. ``stall_o`` (+279.0 ps)
+  and ``p0_loop_exit_o`` (+238.6 ps) now meet setup. Routing was stopped for
+  memory.
+- ``cfe_patch`` (11,329 cells after synthesis): +327.7 ps WC setup, +94.6 ps
+  WC hold, +697.0 and +4.4 ps at BC on placement parasitics, with the old flat
+  budgets. Hold repair added 6,502 buffers. It was stopped in detailed routing
+  when the machine ran short of memory.
+- ``cfe_icache`` at the layout size (31,494 cells) reached placement only.
+- ``cfe_decode`` is 42,527 cells at every size and needs the flow's
+  hierarchical mode for its lanes. It is not laid out.
+- ``cfe_rasind`` (+597.0 and +15.0 ps after global routing on the old return
+  stack), ``cfe_nfp``, ``cfe_uop_cache`` and ``cfe_uop_queue`` have no layout of
+  their current RTL.
+- Unit-alone ``make synth TOP=...`` now maps and links every unit, but misses
+  its port budgets on combinational paths through the unit or a neighbour,
+  because the two ends of such a budget come from different worst paths
+  (``cfe_ftq`` -705.4, ``cfe_rasind`` -513.0, ``cfe_uop_queue`` -263.3,
+  ``cfe_nfp`` -202.0, ``cfe_icache`` -184.6, ``cfe_useq`` -127.4,
+  ``cfe_decode`` -29.9 ps, on the RTL before the queue and return stack
+  changes). The micro-op cache was not run alone.
 
 Failing tests
 -------------
 
-- ``queue_fill_chain`` (``make test``): after 300-cycle rename stalls on windows
-  of one or two micro-ops the queue holds 15 to 16 micro-ops, against at least 57.
-  Every such window takes one or two of the queue's 16 block records, so a write
-  runs out of records long before the queue is full. With ``loop_alu`` the same
-  test holds 58 or more. Fetch runs 2.00, 1.02 and 1.51 micro-ops per cycle on
-  two-, one- and mixed-micro-op windows, one block per cycle.
-- ``commit_redirect`` on seed 102, which is not in the test list, ends with
-  only 4 of 16 fence.i redirects meeting a pending commit. The old and the
-  fixed sequencer give the same counts, so this looks like a limit of that
-  seed's stimulus.
+- ``latency_targets_uc`` and ``latency_targets_ic`` (``make test``): the target 2
+  misses above.
+- ``queue_fill_loop`` (``make test``): behind 300-cycle rename stalls on a loop
+  streamed from the micro-op cache, the queue holds 58 micro-ops in 6 of 12
+  stalls, against 64. The queue takes a write group only whole, so a group of
+  up to 8 micro-ops can leave up to 7 entries free. Chains of one-micro-op
+  windows stop at 48 blocks, because nothing commits behind the stall and the
+  FTQ holds 48, and the tests expect the smaller of 64 and what the next 40
+  blocks hold. Chains of two-micro-op windows fill the queue to 64.
+- ``commit_redirect`` on seed 102, which is not in the test list, ended with
+  only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
+  This looks like a limit of that seed's stimulus.
 
-No other test in ``make test`` or ``make coverage`` fails. A sweep of 2,254 runs
-outside the test list (other seeds, stress options of the bus models and the back
-end, and 150 new branch-heavy random programs) found no data corruption and no
-hang other than the block-end length fault, which is fixed. Every case of that
-fault passed with the fix alone (521 runs), before the later prediction changes
-were merged.
+No other test in ``make test`` fails (232 of 235 pass).
 
 Features not complete
 ---------------------
 
 - Layout, above.
-- ``make gate-test`` passes with each of the eleven unit netlists in the RTL of
-  the other units (3,413 cycles, as the RTL), and ``make gate-xstart`` passes on
-  the whole netlist. These netlists were synthesized from the design before the
-  conditional branch length fix and the return stack, loop predictor and shared
-  tag read changes, and have not been run again since. The earlier miss at cycle
-  139 came from Verilator's blocking evaluation of the PDK's flop models, and
-  nonblocking models of the sequential cells fix it without an RTL change. The
-  whole netlist in one Verilator build does not fit in this machine's memory.
+- The gate-level checks were not run on the current RTL. On the design before
+  the return stack, micro-op cache and queue changes, ``make gate-test``
+  passed with each of the eleven unit netlists in the RTL of the other units,
+  and ``make gate-xstart`` passed on the whole netlist.
 - ``make formal`` proves the micro-op queue, the FTQ, the instruction cache
   miss registers, the micro-op cache arrays and fill buffer, and the patch
   commit. The lookup side of the micro-op cache has no proof, and the front
   end's epoch age count is an assumption of the micro-op cache proof. The
-  queue, FTQ and miss register proofs are bounded (7, 12 and 20 cycles).
+  queue, FTQ and miss register proofs are bounded (7, 12 and 20 cycles). The
+  return stack has no proof.
 
 Weaknesses found
 ----------------
 
-- Target 2 is met with no margin: worst 9 of 9 cycles on a micro-op cache hit
-  and 13 of 13 for a microcoded target on the instruction cache path. The
-  instruction cache path gets only 1 to 28 samples per test. An override of
-  the first block after a redirect still flushes it, and the second block
-  after a back-end redirect waits for its P2, which costs about 0.4% on
-  ``rate_loop_alu``.
-- A predicted-taken block end whose instruction has the other length is not
-  redirected, except a straddler at the window's end. Its only effect is a
-  wrong return address pushed for a call, which the back end corrects. Training
-  takes the length of a conditional end from pre-decode.
-- In a redirect cycle, pre-decode offers a kept head only if decode takes it,
-  so ``inst_valid_o`` depends on decode's registered ready in that cycle.
+- A routine with more than 60 hidden micro-ops (12 at the reduced size, where
+  the 13-micro-op trap entry qualifies) is shown to rename before its end. A
+  fetch-side flush of its instruction after that would deliver the shown
+  micro-ops twice. No ROM routine is that long at full size, but a patch
+  routine can be. No test covers it, and whether such a flush can reach the
+  instruction has not been worked out.
+- The FTQ rewrites an offered fetch block in place when P2 overrides it before
+  fetch takes it, and a window waiting at the instruction cache output takes
+  new ``installed`` and ``epoch`` values. Both are exceptions to the handshake
+  rule, stated in the interface notes and in the top-level assertions.
+- In pre-decode, a 32-bit instruction at halfword 15 held as 16-bit is still cut
+  as a not-taken end. A jump or return there is redirected again from its upper
+  half, and an indirect call is left to the back end.
+- After a back-end redirect on a block the FTQ does not hold, the return stack
+  keeps only its top three values as a hint. Deeper entries come from the
+  committed stack, which lacks calls whose commit has not been trained yet.
+- The two micro-ops of a cracked instruction can be split across two output
+  groups. The interface notes said only routines could be, and now allow it.
+- Three changes to the micro-op cache made after its storage review were not
+  reviewed again: five fields written as zero and kept per block, the block
+  context in the compaction, and S2 moving the packet by whole lines.
+- The queue's output now comes from the bank read registers through one
+  rotation, not from an output register. This was reviewed from the notes
+  after it was built.
+- ``routine_rate`` in the testbench attributes the micro-ops of two routines
+  that end in one output group to the last one.
 - Rows 21 and 34 of the mutant table are proved equivalent rather than killed,
   each by a miter of the unit against its faulty copy from the same all-zero
   start, at the small size.
@@ -129,24 +168,11 @@ Weaknesses found
   pre-decode and micro-op cache redirects never naming a committed block (which
   the fetch side keeps). Its proof states both as constraints on its inputs, and
   a run with free inputs breaks the pointer order without them.
-- The return stack checkpoints its top pointer and its top two entries. A wrong
-  path that returns three times and then calls still corrupts an entry below
-  the restored top. A return right behind two returns that are still in P1 and
-  P2 is overridden at P2, and so is a return in the first block after a
-  redirect, whose P0 runs before the stack is restored. The second checkpoint
-  array adds about 20,700 cells to ``cfe_rasind`` at full size.
-- On the ``redirects_*`` tests of ``call_heavy``, ``ras_nested_leaf`` and
-  ``ras_overflow`` 110, 103 and 91 returns go to a wrong target, where a plain
-  32-entry stack on the correct path gets 0, 0 and 19. The cause has not been
-  traced.
 - The instruction cache picks its victim with an LFSR, not pseudo-LRU, and a
   miss's window leaves only after the whole line has arrived.
 - The reference model cannot see decode group boundaries, so it accepts an
   eligible pair fused or unfused.
-- The 40 ps minimum delay on every input against a clock tree of 100 to 170 ps
-  needs hold buffers on nearly every input bit in layout (4,736 in the
-  pre-decoder, 24% of its area).
-- ``make synth TOP=cfe_dirp`` and ``TOP=cfe_rasind`` stop on a Yosys assertion
-  once two ``cfe_ram_1r1w`` instances of the unit are renamed to the same
-  module, and ``TOP=cfe_loop_pred`` gives an empty netlist. The full-size
-  ``make synth`` and the layout flow are not affected.
+- Hold repair still adds thousands of buffers in layout (6,502 in the patch
+  unit with the old 40 ps minimum, 8,260 in the direction predictor at CTS with
+  the clock-tree minimum). Only the direction predictor and the patch unit have
+  a clock tree figure in the SDC.

@@ -228,29 +228,17 @@ the RAS checkpoints (``u_rasind.u_ras_ckpt``, 48 x 52, and ``u_rasind.u_ras_belo
 Results
 -------
 
-Figures are from a complete ``make synth`` at full size of the RTL as it stands,
-run at ``SYNTH_JOBS=2`` on a machine shared with other jobs. The design meets the
-clock with no failing end point, 840,752 cells, 89,393 flops and 123 macros. The
-worst flop end point was the micro-op cache's compaction carry
-(``u_stream.u_compact.carry_q``, +237.1 ps, 42 levels), reached from the redirect
-input through the micro-op queue. The decode clock gate's latch shows +35.7 ps,
-against its opening edge (see Closest paths). The ``u_uop_cache`` row is from
-``make synth-units`` after the changes under Micro-op cache area, and the other
-rows are from the full run.
-
-The same run on the tree before the conditional branch length fix, the two-entry
-return stack checkpoint, the loop predictor's slot order and the shared tag read
-gave +4.7 ps at the latch and +265.3 ps at the FTQ's ``pd_held_q`` as its worst
-flop end point, with 809,749 cells. The second checkpoint array adds about 20,700
-cells to ``u_rasind``. Before the queue's ready was fixed, the full run missed the
-clock by 60.5 ps, with a total of -5,680.3 ps over 562 end points. The run before the redirect latency
-changes (first lookup from the restart address, kept head of a pre-decode
-redirect), the queue store behind the RAM wrappers and the tagged table index
-change met timing with +46.2 ps, no failing end point and 794,329 cells. On that run the same path had +106.4 ps at
-``pd_held_q``. The run before the predictor and fill buffer changes below gave
--442.2 ps, a total of -2,757,415.4 ps and 8,993 failing end points. The earlier
-flow, one Yosys process for the whole design, reported -776.2 ps on the RTL before
-this work.
+Figures are from a complete ``make synth`` at full size of the RTL before the
+return stack buffer, the BTB split, the first-block hold after a redirect and
+the direction predictor's stall change, with ``make synth-units
+SYNTH_UNITS="u_rasind u_nfp u_dirp u_ftq"`` then mapping those four units again
+from the current RTL into the same run, so every row is of the current RTL. The
+design meets the clock with no failing end point, 638,784 cells, 73,212 flops
+and 155 macros. The worst flop end point is in the direction predictor
+(+374.7 ps). The decode clock gate's latch shows +0.3 ps against its opening
+edge with no time borrowed (see Closest paths). The complete run alone gave
+606,307 cells, and the new return stack adds 26,939 cells and 4,960 flops to
+``u_rasind``.
 
 .. list-table::
    :header-rows: 1
@@ -263,17 +251,38 @@ this work.
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 142,544
-     - 14,424
+     - 142,008
+     - 14,425
      - 48
-     - +563.0
+     - +536.6
      - 0
      - 0
    * - ``u_ftq``
-     - 78,821
-     - 8,724
+     - 83,584
+     - 8,837
      - 0
-     - +352.8
+     - +477.1
+     - 0
+     - 0
+   * - ``u_rasind``
+     - 96,510
+     - 15,588
+     - 4
+     - +455.0
+     - 0
+     - 0
+   * - ``u_icache``
+     - 82,214
+     - 13,021
+     - 16
+     - +655.3
+     - 0
+     - 0
+   * - ``u_nfp``
+     - 57,871
+     - 5,994
+     - 21
+     - +407.5
      - 0
      - 0
    * - ``u_uop_queue``
@@ -283,32 +292,11 @@ this work.
      - +959.3
      - 0
      - 0
-   * - ``u_icache``
-     - 82,214
-     - 13,021
-     - 16
-     - +649.3
-     - 0
-     - 0
-   * - ``u_nfp``
-     - 56,740
-     - 5,994
-     - 21
-     - +396.5
-     - 0
-     - 0
-   * - ``u_rasind``
-     - 69,571
-     - 10,628
-     - 4
-     - +438.6
-     - 0
-     - 0
    * - ``u_decode``
-     - 42,485
+     - 42,882
      - 4,622
      - 0
-     - +678.1
+     - +637.2
      - 0
      - 0
    * - ``u_patch``
@@ -319,10 +307,10 @@ this work.
      - 0
      - 0
    * - ``u_dirp``
-     - 27,451
-     - 2,045
+     - 27,536
+     - 2,073
      - 26
-     - +365.2
+     - +374.7
      - 0
      - 0
    * - ``u_useq``
@@ -333,24 +321,24 @@ this work.
      - 0
      - 0
    * - ``u_predecode``
-     - 12,879
-     - 875
+     - 12,914
+     - 877
      - 0
-     - +1,174.0
+     - +1,076.0
      - 0
      - 0
    * - ``u_dec_clk_gate``
      - 3
      - 0
      - 0
-     - +35.7
+     - +0.3
      - 0
      - 0
    * - top-level logic
      - 81
      - 38
      - 0
-     - +723.2
+     - +804.8
      - 0
      - 0
    * - outputs (``ports``)
@@ -361,17 +349,15 @@ this work.
      - 0
      - 0
    * - whole design
-     - 809,904
-     - 86,287
-     - 123
-     - 0.0
+     - 638,784
+     - 73,212
+     - 155
+     - +0.3
      - 0
      - 0
 
 Cells are standard cells only, macros are counted apart. There is no
-combinational path from an input to an output. The ``u_uop_queue`` row is from
-``make synth-units SYNTH_UNITS=u_uop_queue`` on the current queue (see Micro-op
-queue breakdown), and the other rows are from the last complete run.
+combinational path from an input to an output.
 
 Against the first run, the micro-op queue went from 181,678 to 109,037 cells and
 from 14,049 to 11,593 flops (banked storage of compact micro-ops, no array over

@@ -1174,10 +1174,12 @@ general checks. Measured means the test prints the figure as met or missed (see
      - stream only; an inexact repair costs accuracy, which no test bounds
      - exercised
    * - Return stack of 32 entries, checkpointed per block
-     - ``ras_overflow_fast``, ``ras_nested_leaf_fast``, ``unit_dirp``
+     - every ``redirects_NAME`` and ``ras_*`` test, ``ras_deep_wrong_path_*``,
+       ``ras_stage_sweep``, ``end_length_swap_*``, ``unit_dirp``
      - no more returns to a wrong target than a 32-entry stack on the correct path,
-       both checkpointed entries restored after a wrong path that returns twice and
-       calls, and no override for a return right behind its call (unit test)
+       the whole stack restored after a wrong path that returns three times and
+       calls, a redirect meeting a return in P0, P1 and P2, and the unit test's
+       own stack model on repairs, nested repairs and deep recursion
      - tested
    * - Indirect target table
      - ``indirect_pattern_fast``, ``switch_table`` and ``call_heavy`` tests
