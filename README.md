@@ -130,16 +130,16 @@ that check it.
 | --- | --- | --- |
 | Full-size timing at 3,125 ps, slow corner | `make synth`, then `make synth-units` for four units | met, no failing end point, worst flop end point +374.7 ps, 638,784 cells (micro-op cache 142,008, micro-op queue 45,794) |
 | Combinational paths from an input to an output | `make synth` | none |
-| Formal proofs | `make formal` | FORMAL_RESULT |
-| Mutants | `make mutants` | MUTANT_RESULT |
-| Line and branch coverage, cover points | `make coverage` | COVERAGE_RESULT |
+| Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 12 and 20 cycles |
+| Mutants | `make mutants` | 41 rows: 37 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
+| Line and branch coverage, cover points | `make coverage` | 98.3% of lines, 99.3% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | fails: no unit has a complete layout of the current RTL; the direction predictor misses setup by 233.5 ps after global routing; see the known issues |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL |
 | Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL |
 
 The gate-level checks passed on netlists of the design before the return stack,
 micro-op cache and micro-op queue changes, and were not run since. The CI run
-(`.ci/run`) took CI_MINUTES minutes. Because `make pnr` does not pass and
+(`.ci/run`) took 32 minutes on this machine. Because `make pnr` does not pass and
 target 2 is missed, the block is not released yet.
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
