@@ -163,13 +163,27 @@ then. After raising the redirect the pre-decode drops every window until
 ``flush_i.valid``. Instructions handed over before the redirect are on the
 correct path and stay valid.
 
+A window that completes a straddler of the block before it can also need a
+redirect of its own block. A group holds one block, so the straddler is offered
+as the head in the redirect cycle instead of the window's own instructions, with
+the fields of its own block. When decode takes it in that cycle, the redirect
+goes out with ``pd_keep_o`` and ``pd_straddler_o`` set, and nothing of the
+redirected block is handed over. The FTQ then fetches the redirected block
+again from its first instruction after the straddler. The straddler thus
+reaches decode once and ahead of everything that follows it. A straddler that
+decode does not take in the redirect cycle is held and then discarded like any
+other head, and the FTQ fetches both blocks again from the delivery point. A
+straddler that needs a redirect itself (a missed jump or return, or a window
+that does not follow) is not handed over, and the redirect names its own block.
+
 ``slot_wb_o`` pulses once for every block whose window was checked without a
 redirect (not for extra windows or faulting windows), with the conditional
 branches (``cond_mask``), the compressed ones among them (``cond_rvc``) and
 the other control transfers (``other_mask``) among the block's instruction
 starts. It also pulses with a redirect whose head is kept (``pd_keep_o``),
 covering the slots up to the redirect slot, because that block is not fetched
-again. A straddler at halfword 15 is classified by
+again. A redirect that keeps only a straddler writes nothing back, because its
+block is fetched again. A straddler at halfword 15 is classified by
 its lower half, which holds the opcode.
 
 Decode
@@ -234,22 +248,25 @@ Interface
 
 ``cfe_predecode``:
 
-================= === =====================================================
-Port              Dir Use
-================= === =====================================================
-``flush_i``       in  discards the window, held half, carried end, output
-                      register and drop state at the end of the cycle
-``win_*``         in  one window per handshake, taken only when the
-                      align stage is free or finishes in this cycle
-``inst_*``        out instruction group, valid prefix, one block, held
-                      while ``inst_ready_i`` is low, driven from the
-                      align stage registers, ``inst_valid_o`` independent
-                      of ``inst_ready_i``
-``pd_redirect_o`` out one-cycle pulse, registered
-``pd_keep_o``     out with ``pd_redirect_o``, decode took the head up to
-                      the redirect slot in the redirect cycle
-``slot_wb_o``     out one-cycle pulse per checked block, registered
-================= === =====================================================
+================== === =====================================================
+Port               Dir Use
+================== === =====================================================
+``flush_i``        in  discards the window, held half, carried end, output
+                       register and drop state at the end of the cycle
+``win_*``          in  one window per handshake, taken only when the
+                       align stage is free or finishes in this cycle
+``inst_*``         out instruction group, valid prefix, one block, held
+                       while ``inst_ready_i`` is low, driven from the
+                       align stage registers, ``inst_valid_o`` independent
+                       of ``inst_ready_i``
+``pd_redirect_o``  out one-cycle pulse, registered
+``pd_keep_o``      out with ``pd_redirect_o``, decode took the head up to
+                       the redirect slot in the redirect cycle
+``pd_straddler_o`` out with ``pd_keep_o``, the head that decode took is
+                       the straddler of the block before the redirected one,
+                       and nothing of the redirected block
+``slot_wb_o``      out one-cycle pulse per checked block, registered
+================== === =====================================================
 
 ``cfe_decode``:
 

@@ -770,6 +770,14 @@ its PC at the return, so the return is fetched again and takes its target from
 the return stack. A flush already under way in the pick cycle ends the keeping,
 and the flush is then a full one.
 
+With ``pd_straddler_i`` also set, the kept head is the straddler at slot 15 of
+the entry before the rewritten one, and nothing of the rewritten entry was
+handed over. The flush names that earlier entry and slot 15, and the fetch
+pointer stays on the rewritten entry. Its PC is moved two bytes on when the
+entry starts at its window, as in the rewind after a straddler, because
+pre-decode forgets the carried halfword in the flush. ``pd_straddler_i`` is
+held with the keep through the extra cycle of a missed return.
+
 Commit and training
 ~~~~~~~~~~~~~~~~~~~
 
