@@ -134,9 +134,14 @@ PdWrongEnd     predicted taken, the instruction at     ``slot = end_slot``, ``rv
 A return is ``jalr`` with ``rs1`` x1 or x5 and ``rd`` neither x1 nor x5, or
 ``c.jr`` with ``rs1`` x1 or x5. ``c.jal`` does not exist in RV64C. For a
 wrong end, the slot is that of the 32-bit instruction covering ``end_slot``
-(``rvc = 0``). When no instruction of the block covers it (the block starts
-after ``end_slot``), the slot is ``end_slot`` with ``rvc = 1``, so the block
-is cut at that halfword. The return stack supplies the target of a return,
+(``rvc = 0``). A block can also start after its ``end_slot``, for example
+when a straddler of the block before covers halfword 0 and the prediction
+ends the block there. The block is then cut after its first instruction, with
+the slot and ``rvc`` of that instruction and its end as ``target``. Cutting it
+at ``end_slot`` would leave a block that starts after its end, and its
+refetch would raise the same redirect again without end. Only when the
+window holds no start of the block at all is the slot ``end_slot`` with
+``rvc = 1``. The return stack supplies the target of a return,
 so its ``target`` field is 0.
 
 A predicted-taken end of the wrong length keeps its prediction, so the FTQ
@@ -159,7 +164,11 @@ the return is not, because its target comes from the return stack. The FTQ
 fetches the block again from the return. Otherwise no instruction of the offending window is handed over.
 A straddling jump or return at halfword 15 is checked when its upper half
 arrives, and the instructions of its block before it have been handed over by
-then. After raising the redirect the pre-decode drops every window until
+then. ``pd_keep_o`` is low whenever the instruction at the redirect slot is
+not part of the head, except for the missed return. This covers the 32-bit
+instruction at halfword 15 that was predicted as 16-bit and the straddling
+missed jump, whose block the full flush then fetches again from the
+straddler. After raising the redirect the pre-decode drops every window until
 ``flush_i.valid``. Instructions handed over before the redirect are on the
 correct path and stay valid.
 

@@ -15,6 +15,7 @@ module cfe_predecode
     input  logic              inst_ready_i,
     output cfe_pd_redirect_t  pd_redirect_o,
     output logic              pd_keep_o,
+    output logic              pd_straddler_o,
     output cfe_slot_wb_t      slot_wb_o
 );
 
@@ -70,6 +71,8 @@ module cfe_predecode
   slot_mask_t s1_jump_q;  // direct jump or return
   slot_mask_t s1_sent_q;
   logic s1_strad_q;  // a 32-bit instruction at the last slot waits for its upper half
+  logic s1_lead_valid_q;  // the block's first instruction starts in this window
+  logic [SlotW-1:0] s1_lead_q;  // its slot, also when it lies after end_slot
 
   // Straddler completed by this window
   logic sg_valid_q;
@@ -99,6 +102,7 @@ module cfe_predecode
   logic hold_q;  // kept head of a redirect still offered to decode
   cfe_pd_redirect_t redirect_q;
   logic redirect_keep_q;  // the instructions up to the redirect slot went to decode
+  logic redirect_straddler_q;  // only the straddler of the block before went to decode
   cfe_slot_wb_t slot_wb_q;
 
   logic unused_flush_src;
@@ -267,6 +271,7 @@ module cfe_predecode
     logic fall_by_len;
     logic len_fall;
     logic len_taken;
+    logic lead_cut;
     win_redirect = '0;
     win_redirect_valid = 1'b0;
     jumps = s1_starts_q & s1_jump_q & ~((s1_taken_q ? slot_mask_t'(1) : '0) << s1_end_q);
@@ -278,6 +283,7 @@ module cfe_predecode
     len_taken = s1_taken_q && s1_starts_q[s1_end_q] && s1_cti_q[s1_end_q] && !len_mismatch
         && (s1_len32_q[s1_end_q] == s1_taken_rvc_q);
     sel = s1_end_q;
+    lead_cut = 1'b0;
     win_redirect.kind = PdNoBranch;
     for (int k = WinSlots - 1; k >= 0; k--) begin
       if (jumps[k]) sel = SlotW'(k);
@@ -288,6 +294,11 @@ module cfe_predecode
       win_redirect.kind = PdWrongEnd;
       if ((s1_end_q != '0) && s1_starts_q[s1_end_q-1'b1] && s1_len32_q[s1_end_q-1'b1]) begin
         sel = s1_end_q - 1'b1;
+      end else if ((s1_starts_q == '0) && s1_lead_valid_q) begin
+        // A block that starts after its end is cut after its first instruction, so
+        // that the block fetched again holds one and is not redirected again.
+        sel = s1_lead_q;
+        lead_cut = 1'b1;
       end
     end else if (len_mismatch || len_fall || len_taken) begin
       win_redirect.kind = PdWrongEnd;
@@ -300,7 +311,7 @@ module cfe_predecode
     pc = {s1_base_q, sel, 1'b0};
     win_redirect.ftq_idx = s1_ftq_q;
     win_redirect.slot = sel;
-    win_redirect.rvc = !s1_len32_q[sel] || !s1_starts_q[sel];
+    win_redirect.rvc = !s1_len32_q[sel] || (!s1_starts_q[sel] && !lead_cut);
     if (win_redirect.kind == PdMissedJump) begin
       win_redirect.taken = 1'b1;
       if (!s1_len32_q[sel]) begin
@@ -337,6 +348,8 @@ module cfe_predecode
   // return stays behind and is fetched again. A straddler needs the next window and
   // redirects the whole block.
   logic keep_fits;
+  logic straddler_fits;
+  logic head_fits;
   logic keep;
   logic keep_ret;
   logic head_wait;
@@ -349,12 +362,18 @@ module cfe_predecode
       && !((win_redirect.slot == LastSlot) && s1_len32_q[LastSlot]);
   assign keep_mask = ~((slot_mask_t'('1) << win_redirect.slot) << 1);
 
+  // A straddler of the block before is the head of its completing window's own
+  // redirect, because a group holds one block. The redirected block is then
+  // fetched again from its start after the straddler.
+  assign straddler_fits = win_redirect_valid && sg_valid_q && !sg_redir_q;
+  assign head_fits = keep_fits || straddler_fits;
+
   // The head is offered whatever decode's ready is, and counts as kept only if
   // decode takes it in the redirect cycle. A head not taken then is still offered
   // until decode takes it or the flush comes, and the full flush that follows the
   // redirect without keep discards it in decode.
-  assign keep = redirect_now && keep_fits && inst_ready_i;
-  assign head_wait = redirect_now && keep_fits && !inst_ready_i;
+  assign keep = redirect_now && head_fits && inst_ready_i;
+  assign head_wait = redirect_now && head_fits && !inst_ready_i;
 
   // Slot write-back of the window's branches within mask
   function automatic cfe_slot_wb_t slot_wb_of(slot_mask_t mask);
@@ -369,7 +388,7 @@ module cfe_predecode
 
   // The group goes to decode 1 straight from the align stage. Decode takes it into
   // its skid register when it cannot start on it, so the ready comes from a register.
-  assign can_emit = s1_valid_q && (hold_q || (!drop_q && (!redirect_now || keep_fits)));
+  assign can_emit = s1_valid_q && (hold_q || (!drop_q && (!redirect_now || head_fits)));
   assign offer = can_emit && (sg_valid_q || (|remaining));
   assign emit = offer && inst_ready_i;
   always_comb begin
@@ -456,6 +475,7 @@ module cfe_predecode
       hold_q <= 1'b0;
       redirect_q <= '0;
       redirect_keep_q <= 1'b0;
+      redirect_straddler_q <= 1'b0;
       slot_wb_q <= '0;
     end else if (flush_i.valid) begin
       s1_valid_q <= 1'b0;
@@ -468,10 +488,12 @@ module cfe_predecode
       hold_q <= 1'b0;
       redirect_q <= '0;
       redirect_keep_q <= 1'b0;
+      redirect_straddler_q <= 1'b0;
       slot_wb_q <= '0;
     end else begin
       redirect_q <= '0;
       redirect_keep_q <= 1'b0;
+      redirect_straddler_q <= 1'b0;
       slot_wb_q <= '0;
 
       // Redirect and drop until the flush
@@ -479,12 +501,13 @@ module cfe_predecode
         redirect_q <= sg_valid_q && sg_redir_q ? sg_redirect_q : win_redirect;
         redirect_q.valid <= 1'b1;
         redirect_keep_q <= keep;
+        redirect_straddler_q <= keep && sg_valid_q;
         drop_q <= 1'b1;
         hold_q <= head_wait;
         ph_valid_q <= 1'b0;
         carry_valid_q <= 1'b0;
         // A kept head is not fetched again, so its slots are written back now
-        if (keep) begin
+        if (keep && !sg_valid_q) begin
           slot_wb_q <= slot_wb_of(keep_mask);
         end
       end else if (s1_valid_q && s1_fresh_q && s1_check_q && !drop_q) begin
@@ -553,6 +576,8 @@ module cfe_predecode
       s1_cti_q <= in_cti;
       s1_jump_q <= in_jump;
       s1_strad_q <= in_strad;
+      s1_lead_valid_q <= !start[EndW-1];
+      s1_lead_q <= start[SlotW-1:0];
 
       // Straddler assembled from the held half
       sg_inst_q <= '0;
@@ -620,11 +645,12 @@ module cfe_predecode
     end
   end
 
-  assign inst_valid_o  = offer;
-  assign inst_group_o  = group;
-  assign pd_redirect_o = redirect_q;
-  assign pd_keep_o     = redirect_keep_q;
-  assign slot_wb_o     = slot_wb_q;
+  assign inst_valid_o   = offer;
+  assign inst_group_o   = group;
+  assign pd_redirect_o  = redirect_q;
+  assign pd_keep_o      = redirect_keep_q;
+  assign pd_straddler_o = redirect_straddler_q;
+  assign slot_wb_o      = slot_wb_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -655,6 +681,13 @@ module cfe_predecode
   assert property (drop_q && !hold_q |-> !emit);
   a_hold_after_redirect :
   assert property (hold_q |-> drop_q && s1_valid_q && inst_valid_o);
+  a_straddler_kept :
+  assert property (pd_straddler_o |-> pd_keep_o && pd_redirect_o.valid);
+  // The straddler's block is the FTQ entry right before the redirected one
+  a_straddler_entry :
+  assert property (redirect_now && straddler_fits |->
+      (s1_ftq_q == sg_inst_q.ftq_idx + 1'b1) ||
+      (sg_inst_q.ftq_idx == FtqIdxW'(Cfg.ftq_entries - 1) && s1_ftq_q == '0));
   a_sent_subset :
   assert property (s1_valid_q |-> (s1_sent_q & ~s1_starts_q) == '0);
 `endif

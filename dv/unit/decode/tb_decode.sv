@@ -23,6 +23,7 @@ module tb_decode;
   cfe_inst_group_t                   pd_group;
   cfe_pd_redirect_t                  pd_redirect;
   logic                              pd_keep;
+  logic                              pd_straddler;
   cfe_slot_wb_t                      slot_wb;
   cfe_enc_match_t    [EncMatchN-1:0] enc_match;
   logic              [     GenW-1:0] gen;
@@ -37,18 +38,19 @@ module tb_decode;
   logic                              idle;
 
   cfe_predecode u_predecode (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .flush_i      (flush),
-      .win_valid_i  (win_valid),
-      .win_i        (win),
-      .win_ready_o  (win_ready),
-      .inst_valid_o (pd_valid),
-      .inst_group_o (pd_group),
-      .inst_ready_i (pd_ready),
-      .pd_redirect_o(pd_redirect),
-      .pd_keep_o    (pd_keep),
-      .slot_wb_o    (slot_wb)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .flush_i       (flush),
+      .win_valid_i   (win_valid),
+      .win_i         (win),
+      .win_ready_o   (win_ready),
+      .inst_valid_o  (pd_valid),
+      .inst_group_o  (pd_group),
+      .inst_ready_i  (pd_ready),
+      .pd_redirect_o (pd_redirect),
+      .pd_keep_o     (pd_keep),
+      .pd_straddler_o(pd_straddler),
+      .slot_wb_o     (slot_wb)
   );
 
   // Decoder clock gated as in the top level while the micro-op cache streams
@@ -1575,6 +1577,13 @@ module tb_decode;
         if (prog[cands[$]].pc[4:1] == 4'hF && $urandom_range(1)) pick = cands[$];
       end
     end
+    // End slot before the block's first instruction, as after a straddler of the
+    // block before
+    if (choice == 0 && !slot_prog && prog[first].pc[4:1] != 4'h0 && $urandom_range(
+            99
+        ) < inject_pct) begin
+      choice = 7;
+    end
     // Taken end predicted with the other length
     if (choice == 0 && !slot_prog && b.taken && !(b.end_slot == 4'hF && !b.taken_rvc)
         && $urandom_range(
@@ -1657,6 +1666,25 @@ module tb_decode;
         blk[ftq].exp_redirect.target = b.target;
         wrong_mode = 1;
         wrong_pc = b.target;
+      end
+      7: begin
+        hit("inject_end_before_start");
+        if (first > 0 && !prog[first-1].rvc && prog[first-1].pc[4:1] == 4'hF
+            && prog[first-1].pc[VaW-1:5] + 1'b1 == wa)
+          hit("inject_end_before_start_straddle");
+        blk[ftq].exp_redirect.kind = PdWrongEnd;
+        blk[ftq].exp_redirect.slot = prog[first].pc[4:1];
+        blk[ftq].exp_redirect.rvc = prog[first].rvc;
+        blk[ftq].exp_redirect.br_kind = BrNone;
+        blk[ftq].exp_redirect.taken = 0;
+        blk[ftq].exp_redirect.target = prog[first].pc + (prog[first].rvc ? 2 : 4);
+        b.taken = 0;
+        b.end_slot = 4'($urandom_range(int'(prog[first].pc[4:1]) - 1));
+        b.taken_kind = BrNone;
+        b.target = '0;
+        last = first;
+        wrong_mode = 1;
+        wrong_pc = {wa + 1'b1, 5'b0};
       end
       4: begin
         hit("inject_length");
@@ -2092,6 +2120,8 @@ module tb_decode;
   bit reset_done;
 
   bit win_taken;
+  bit lone_straddler;  // the group taken in the cycle before was a straddler alone
+  int lone_straddler_ftq;
   int last_deliver;
   int stall;
   bit stuck;
@@ -2100,6 +2130,7 @@ module tb_decode;
     winq.delete();
     win_valid = 0;
     win_taken = 0;
+    lone_straddler = 0;
     exp_uops.delete();
     starts.delete();
     holders_passed = 0;
@@ -2228,6 +2259,30 @@ module tb_decode;
             if (starts_taken < holders_passed) hit("start_after_group");
             starts_taken++;
           end
+          // A straddler handed over in its completing window's redirect cycle is kept
+          if (pd_redirect.valid && lone_straddler
+              && int'(pd_redirect.ftq_idx) == (lone_straddler_ftq + 1) % 64) begin
+            if (!pd_keep || !pd_straddler)
+              fail($sformatf(
+                   "straddler of block %0d handed over with the redirect of block %0d, keep %0d straddler %0d",
+                   lone_straddler_ftq,
+                   pd_redirect.ftq_idx,
+                   pd_keep,
+                   pd_straddler
+                   ));
+            else hit("straddler_kept");
+          end else if (pd_straddler) begin
+            fail($sformatf(
+                 "pd_straddler_o without a straddler of the block before %0d in the redirect cycle",
+                 pd_redirect.ftq_idx
+                 ));
+          end
+          if (pd_straddler && !(pd_redirect.valid && pd_keep))
+            fail("pd_straddler_o without a kept redirect");
+          lone_straddler = pd_valid && pd_ready && pd_group.valid == DecodeW'(1)
+              && !pd_group.inst[0].rvc && pd_group.inst[0].slot == 4'hF
+              && pd_group.inst[0].fault == FaultNone;
+          lone_straddler_ftq = int'(pd_group.inst[0].ftq_idx);
           if (pd_valid && pd_ready) check_pd_group(pd_group);
           if (dec_valid && dec_ready) check_dec_group(dec_group, fill, fill_valid);
           else if (fill_valid) fail("fill without a decode handshake");
@@ -2257,15 +2312,20 @@ module tb_decode;
           if (pd_redirect.valid && pd_valid && !pd_keep) hit("held_head");
           if (pd_redirect.valid && pd_valid && pd_keep)
             fail("a kept head is offered again after its redirect");
-          // A kept head writes back its slots up to the redirect slot
-          if (pd_redirect.valid && pd_keep && !(slot_wb.valid && slot_wb.ftq_idx == pd_redirect.ftq_idx))
+          // A kept head writes back its slots up to the redirect slot, a kept straddler
+          // nothing, because its completing block is fetched again
+          if (pd_redirect.valid && pd_keep && !pd_straddler
+              && !(slot_wb.valid && slot_wb.ftq_idx == pd_redirect.ftq_idx))
             fail($sformatf("kept head of block %0d without slot write-back", pd_redirect.ftq_idx));
+          if (pd_redirect.valid && pd_straddler && slot_wb.valid)
+            fail($sformatf("slot write-back of block %0d with a kept straddler", slot_wb.ftq_idx));
           if (slot_wb.valid) begin
             int f;
             bit kept;
             logic [WinSlots-1:0] upto;
             f = int'(slot_wb.ftq_idx);
-            kept = pd_redirect.valid && pd_keep && (pd_redirect.ftq_idx == slot_wb.ftq_idx);
+            kept = pd_redirect.valid && pd_keep && !pd_straddler
+                && (pd_redirect.ftq_idx == slot_wb.ftq_idx);
             upto = kept ? ~(16'hffff << pd_redirect.slot << 1) : 16'hffff;
             hit(kept ? "slot_wb_kept" : "slot_wb");
             if (!blk[f].used || blk[f].wrong || blk[f].fault
@@ -2348,10 +2408,13 @@ module tb_decode;
           "inject_taken_length_call_rvc",
           "inject_taken_length_call_32",
           "inject_taken_length_return",
+          "inject_end_before_start",
+          "inject_end_before_start_straddle",
           "held_head",
           "redirect",
           "slot_wb",
           "slot_wb_kept",
+          "straddler_kept",
           "random_flush",
           "decode_group_full",
           "pred_taken_branch",
