@@ -688,8 +688,10 @@ pre-decode, P2 override.
      - fetch pointer rewinds to the delivery point; entries and prediction stay;
        ignored in a cycle with a back-end redirect
    * - pre-decode (``pd_redirect_i`` or ``uc_redirect_i``)
-     - as a mispredict, with ``FlushPredecode``, in the cycle after it is
-       picked (below); picked once its entry has passed P2, and for a return
+     - entry, write pointer, repair and restart as for a mispredict, with
+       ``FlushPredecode``, in the cycle after it is picked (below), but the
+       delivery point stays as recorded and the flush sets the fetch pointer
+       from it (see Rewind); picked once its entry has passed P2, and for a return
        one cycle later; dropped when a back-end redirect, patch restart or
        override flushes the fetch side (pre-decode raises it again on the
        refetch); ignored in a flush cycle, while idle, or for an entry outside
@@ -772,8 +774,8 @@ and the flush is then a full one.
 
 With ``pd_straddler_i`` also set, the kept head is the straddler at slot 15 of
 the entry before the rewritten one, and nothing of the rewritten entry was
-handed over. The flush names that earlier entry and slot 15, and the fetch
-pointer stays on the rewritten entry. Its PC is moved two bytes on when the
+handed over. The flush names that earlier entry (entry 47 when the rewritten
+one is entry 0) and slot 15, and the fetch pointer stays on the rewritten entry. Its PC is moved two bytes on when the
 entry starts at its window, as in the rewind after a straddler, because
 pre-decode forgets the carried halfword in the flush. ``pd_straddler_i`` is
 held with the keep through the extra cycle of a missed return.

@@ -63,6 +63,7 @@ module cfe_fv_ftq
       .fetch_blk_o    (fetch_blk),
       .fetch_ready_i  (fetch_ready_i),
       .pd_keep_i      (1'b0),
+      .pd_straddler_i (1'b0),
       .flush_keep_o   (),
       .keep_idx_o     (),
       .keep_slot_o    (),

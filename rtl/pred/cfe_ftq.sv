@@ -16,6 +16,7 @@ module cfe_ftq
     input  cfe_commit_t                            commit_i,
     input  cfe_pd_redirect_t                       pd_redirect_i,
     input  logic                                   pd_keep_i,
+    input  logic                                   pd_straddler_i,
     input  cfe_pd_redirect_t                       uc_redirect_i,
     input  cfe_slot_wb_t                           slot_wb_i,
     input  logic                                   patch_restart_i,
@@ -185,6 +186,7 @@ module cfe_ftq
       .redirect_i     (redirect_i),
       .pd_redirect_i  (pd_redirect_i),
       .pd_keep_i      (pd_keep_i),
+      .pd_straddler_i (pd_straddler_i),
       .uc_redirect_i  (uc_redirect_i),
       .patch_restart_i(patch_restart_i),
       .deliver_i      (deliver_i),
@@ -576,6 +578,13 @@ module cfe_ftq
       if (be_act) begin
         fptr_q         <= be_next;
         fstart_valid_q <= 1'b0;
+      end else if (keep_act && rewrite.straddler) begin
+        // Only the straddler of the entry before is kept. Its carried halfword is
+        // skipped here, because pre-decode drops the carried end in the flush.
+        fptr_q         <= ptr_of(IdxW'(rewrite.idx), cptr_q);
+        fstart_valid_q <= 1'b1;
+        fstart_cond_q  <= 1'b1;
+        fstart_pc_q    <= {entry_q[IdxW'(rewrite.idx)].pc[VaW-1:5], 5'd2};
       end else if (keep_act && (rewrite.kind == BrRet)) begin
         fptr_q         <= ptr_of(IdxW'(rewrite.idx), cptr_q);
         fstart_valid_q <= 1'b1;
@@ -628,6 +637,10 @@ module cfe_ftq
       keep_q      <= keep_act;
       keep_idx_q  <= FtqIdxW'(rewrite.idx);
       keep_slot_q <= (rewrite.kind == BrRet) ? rewrite.slot - 1'b1 : rewrite.slot;
+      if (rewrite.straddler) begin
+        keep_idx_q  <= (rewrite.idx == '0) ? FtqIdxW'(N - 1) : FtqIdxW'(rewrite.idx - 1'b1);
+        keep_slot_q <= SlotW'(WinSlots - 1);
+      end
     end
   end
 
@@ -741,6 +754,9 @@ module cfe_ftq
       flush_q.valid || (fetch_valid_o && $stable(
       fetch_blk_o
   )));
+  a_keep_idx_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_keep_o |-> keep_idx_o < FtqIdxW'(N));
   a_first_bypass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       first_q ##1 fetch_valid_o |-> fetch_blk_o == first_blk_o);

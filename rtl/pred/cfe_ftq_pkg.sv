@@ -32,6 +32,7 @@ package cfe_ftq_pkg;
     logic               mispredict;
     logic               no_branch;
     logic               keep;        // decode already holds the block up to the slot
+    logic               straddler;   // decode holds only the straddler of the entry before
   } cfe_ftq_rewrite_t;
 
   // Distance of an entry from the oldest one in a queue of n entries

@@ -13,6 +13,7 @@ module cfe_ftq_redirect
     input  cfe_redirect_t                          redirect_i,
     input  cfe_pd_redirect_t                       pd_redirect_i,
     input  logic                                   pd_keep_i,
+    input  logic                                   pd_straddler_i,
     input  cfe_pd_redirect_t                       uc_redirect_i,
     input  logic                                   patch_restart_i,
     input  cfe_deliver_t                           deliver_i,
@@ -69,6 +70,7 @@ module cfe_ftq_redirect
   cfe_pd_redirect_t pd_new;
   cfe_pd_redirect_t pd_cand;
   logic             pd_cand_keep;
+  logic             pd_cand_straddler;
 
   assign be_act    = redirect_i.valid;
   assign patch_act = patch_restart_i && !be_act;
@@ -117,15 +119,20 @@ module cfe_ftq_redirect
   // younger blocks streamed past it, and those need the full flush.
   logic pd_new_keep;
   logic pd_held_keep_q;
+  logic pd_held_straddler_q;
 
-  assign pd_new_keep  = pd_keep_i && pd_redirect_i.valid && !uc_redirect_i.valid;
+  assign pd_new_keep = pd_keep_i && pd_redirect_i.valid && !uc_redirect_i.valid;
   assign pd_cand_keep = pd_held_q.valid ? (pd_held_keep_q && !pd_new.valid) : pd_new_keep;
+  assign pd_cand_straddler = pd_held_q.valid ? pd_held_straddler_q : pd_straddler_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pd_held_keep_q <= 1'b0;
+      pd_held_keep_q      <= 1'b0;
+      pd_held_straddler_q <= 1'b0;
     end else begin
       pd_held_keep_q <= !pd_held_q.valid && pd_new_keep && (pd_redirect_i.br_kind == BrRet);
+      pd_held_straddler_q <= !pd_held_q.valid && pd_new_keep && (pd_redirect_i.br_kind == BrRet)
+                             && pd_straddler_i;
     end
   end
 
@@ -182,6 +189,7 @@ module cfe_ftq_redirect
     pd_rw_d.target    = (pd_cand.br_kind == BrRet) ? ckpt_top_i : pd_cand.target;
     pd_rw_d.no_branch = (pd_cand.kind == PdNoBranch);
     pd_rw_d.keep      = pd_cand_keep;
+    pd_rw_d.straddler = pd_cand_keep && pd_cand_straddler;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

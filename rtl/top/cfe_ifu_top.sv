@@ -43,6 +43,7 @@ module cfe_ifu_top
   logic              [Cfg.ftq_entries-1:0] p2_done;
   cfe_pd_redirect_t                        pd_redirect;
   logic                                    pd_keep;
+  logic                                    pd_straddler;
   cfe_pd_redirect_t                        uc_redirect;
   cfe_slot_wb_t                            slot_wb;
   cfe_deliver_t                            deliver;
@@ -179,6 +180,7 @@ module cfe_ifu_top
       .commit_i       (commit_i),
       .pd_redirect_i  (pd_redirect),
       .pd_keep_i      (pd_keep),
+      .pd_straddler_i (pd_straddler),
       .uc_redirect_i  (uc_redirect),
       .slot_wb_i      (slot_wb),
       .patch_restart_i(patch_swap),
@@ -449,18 +451,19 @@ module cfe_ifu_top
   cfe_predecode #(
       .Cfg(Cfg)
   ) u_predecode (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (fetch_flush),
-      .win_valid_i  (win_valid),
-      .win_i        (win),
-      .win_ready_o  (win_ready),
-      .inst_valid_o (pd_valid),
-      .inst_group_o (pd_group),
-      .inst_ready_i (pd_ready),
-      .pd_redirect_o(pd_redirect),
-      .pd_keep_o    (pd_keep),
-      .slot_wb_o    (slot_wb)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (fetch_flush),
+      .win_valid_i   (win_valid),
+      .win_i         (win),
+      .win_ready_o   (win_ready),
+      .inst_valid_o  (pd_valid),
+      .inst_group_o  (pd_group),
+      .inst_ready_i  (pd_ready),
+      .pd_redirect_o (pd_redirect),
+      .pd_keep_o     (pd_keep),
+      .pd_straddler_o(pd_straddler),
+      .slot_wb_o     (slot_wb)
   );
 
   cfe_decode #(
