@@ -308,7 +308,9 @@ instructions (segment loads and stores, fences, ``mret``, ``sret``), padded
 to the window start with ``c.nop``, so a whole pre-decode group is
 placeholders. A model of the FTQ and the
 instruction cache presents the blocks, extra windows, random faults, and on
-purpose wrong predictions of all redirect kinds. A last program puts ``c.j``,
+purpose wrong predictions of all redirect kinds, among them an end slot before
+the block's first instruction (also in the window that completes a
+straddler). A last program puts ``c.j``,
 ``c.jalr``, ``c.jr ra``, ``jal x0``, ``jal x1``, ``jalr x1`` and ``ret`` at
 every halfword of a window, each predicted taken with the other length until
 its redirect is seen, and the run fails unless all 96 cases of halfword,
@@ -335,20 +337,25 @@ immediate scrambles as written in the table. The testbench checks every
 pre-decode instruction, every micro-op field, each sequencer start against
 its placeholder, every fill, every redirect and every slot write-back, and
 the group rules. It fails when a listed case (straddlers, upper-half faults,
-each redirect and fusion kind, placeholders, a group of 6 placeholders, a
+each redirect and fusion kind, a straddler kept with the redirect of its
+completing window, placeholders, a group of 6 placeholders, a
 start accepted after its group has left the pre-decode, matches, cracks, a
 reset in mid-traffic) was never reached.
 
 ============================== ========================================
 Run                            Result
 ============================== ========================================
-``make unit-decode``           PASS, 7 programs, 10,334 cycles,
-                               363 flushes, 74 groups of 6 placeholders,
-                               96 of 96 slot program cases, 25 heads
-                               offered past their redirect cycle
-seeds 9, 11 and 22             PASS, 9,535, 9,993 and 9,686 cycles
+``make unit-decode``           PASS, 7 programs, 11,131 cycles,
+                               470 flushes, 67 groups of 6 placeholders,
+                               96 of 96 slot program cases, 61 heads
+                               offered past their redirect cycle, 49
+                               straddlers kept with the redirect of
+                               their completing window, 104 ends before
+                               the first instruction (43 of them right
+                               after a straddler)
+seeds 9, 11 and 22             PASS, 9,753, 10,465 and 10,214 cycles
                                (``unit_decode_seed*`` in ``make test``)
-seeds 2 to 8 and 10            PASS, 9,792 to 10,498 cycles each
+seeds 2 to 8 and 10            PASS, 10,243 to 12,209 cycles each
 the same testbench with the    FAIL, first error 3,145 ns in, a block
 taken-end length check         delivered past its missing redirect
 removed from pre-decode
