@@ -313,6 +313,14 @@ would carry the committed count past 1,023 drops the entry. With full confidence
 the loop predictor decides the branch at P2 (not taken when the speculative
 count equals the trip count).
 
+The slots of the block's conditional branches are known only late in P2, from
+the BTB's final walk. The direction predictor therefore gives each branch
+position a direction for every one of the 16 slots, with the bimodal counter of
+that slot's pair and the loop predictor's decision where a confident entry sits
+at that slot. The walk selects each branch's direction by its slot. The slots
+still reach the direction predictor, where they update the speculative loop
+counts when the block fires.
+
 P0 looks the loop predictor up ahead of the micro-BTB select. The estimate is
 the speculative count corrected for the blocks in P1 and P2 that hold the loop
 branch (``p0_loop_reach``): each adds one iteration, and a marked exit among

@@ -8,36 +8,36 @@ module cfe_btb
 ) (
     // Shared structs are read in part
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   adv_i,
-    input  logic                                   sweep_i,
-    input  logic          [ SweepW-1:0]            sweep_addr_i,
-    output logic                                   stall_o,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      adv_i,
+    input  logic                                      sweep_i,
+    input  logic          [ SweepW-1:0]               sweep_addr_i,
+    output logic                                      stall_o,
     // P0 read and P1 tag match
-    input  logic          [    VaW-1:0]            p0_pc_i,
-    input  logic                                   p0_req_i,
-    input  logic                                   p0_en_i,
-    input  logic          [    VaW-1:0]            p1_pc_i,
-    input  logic                                   p1_go_i,
+    input  logic          [    VaW-1:0]               p0_pc_i,
+    input  logic                                      p0_req_i,
+    input  logic                                      p0_en_i,
+    input  logic          [    VaW-1:0]               p1_pc_i,
+    input  logic                                      p1_go_i,
     // P2 final block
-    input  logic                                   p2_valid_i,
-    input  logic          [    VaW-1:0]            p2_pc_i,
-    output logic          [PushMax-1:0]            p2_cond_valid_o,
-    output logic          [PushMax-1:0][SlotW-1:0] p2_cond_slot_o,
-    input  logic          [PushMax-1:0]            p2_cond_taken_i,
-    output logic          [        1:0]            p2_push_cnt_o,
-    output logic          [PushMax-1:0]            p2_push_bits_o,
-    input  logic          [    VaW-1:0]            ras_top_i,
-    input  logic                                   itt_hit_i,
-    input  logic          [    VaW-1:0]            itt_target_i,
-    output cfe_pred_blk_t                          p2_blk_o,
+    input  logic                                      p2_valid_i,
+    input  logic          [    VaW-1:0]               p2_pc_i,
+    output logic          [PushMax-1:0]               p2_cond_valid_o,
+    output logic          [PushMax-1:0][   SlotW-1:0] p2_cond_slot_o,
+    input  logic          [PushMax-1:0][WinSlots-1:0] p2_slot_taken_i,
+    output logic          [        1:0]               p2_push_cnt_o,
+    output logic          [PushMax-1:0]               p2_push_bits_o,
+    input  logic          [    VaW-1:0]               ras_top_i,
+    input  logic                                      itt_hit_i,
+    input  logic          [    VaW-1:0]               itt_target_i,
+    output cfe_pred_blk_t                             p2_blk_o,
     // Metadata and training
-    input  logic                                   p2_fire_i,
-    input  logic          [FtqIdxW-1:0]            p2_idx_i,
-    input  logic                                   train_rd_i,
-    input  logic          [FtqIdxW-1:0]            train_rd_idx_i,
-    input  cfe_train_t                             train_i
+    input  logic                                      p2_fire_i,
+    input  logic          [FtqIdxW-1:0]               p2_idx_i,
+    input  logic                                      train_rd_i,
+    input  logic          [FtqIdxW-1:0]               train_rd_idx_i,
+    input  cfe_train_t                                train_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -339,7 +339,7 @@ module cfe_btb
       br = p2_list[b];
       if (p2_cand[b] && !done) begin
         if (br.kind == BrCond) begin
-          take                   = p2_cond_taken_i[n];
+          take                   = p2_slot_taken_i[n][br.slot];
           p2_blk_o.cond_valid[n] = 1'b1;
           p2_blk_o.cond_slot[n]  = br.slot;
           p2_push_bits_o[n]      = take;

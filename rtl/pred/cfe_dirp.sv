@@ -8,36 +8,35 @@ module cfe_dirp
 ) (
     // Shared structs are read in part
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 sweep_i,
-    input  logic        [ SweepW-1:0]            sweep_addr_i,
-    output logic                                 stall_o,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     sweep_i,
+    input  logic        [  SweepW-1:0]               sweep_addr_i,
+    output logic                                     stall_o,
     // P0
-    input  logic        [    VaW-1:0]            p0_pc_i,
-    input  logic                                 p0_req_i,
-    input  logic                                 p0_en_i,
-    input  logic                                 p0_go_i,
-    input  logic                                 p1_go_i,
-    input  logic                                 flush_i,
-    input  logic                                 p0_loop_reach_i,
-    output logic                                 p0_loop_exit_o,
-    output logic        [  SlotW-1:0]            p0_loop_slot_o,
-    output cfe_fold_t                            itt_fold_o,
+    input  logic        [     VaW-1:0]               p0_pc_i,
+    input  logic                                     p0_req_i,
+    input  logic                                     p0_en_i,
+    input  logic                                     p0_go_i,
+    input  logic                                     p1_go_i,
+    input  logic                                     flush_i,
+    input  logic                                     p0_loop_reach_i,
+    output logic                                     p0_loop_exit_o,
+    output logic        [   SlotW-1:0]               p0_loop_slot_o,
+    output cfe_fold_t                                itt_fold_o,
     // P2
-    input  logic                                 p2_fire_i,
-    input  logic        [FtqIdxW-1:0]            p2_idx_i,
-    input  logic        [PushMax-1:0]            p2_cond_valid_i,
-    input  logic        [PushMax-1:0][SlotW-1:0] p2_cond_slot_i,
-    output logic        [PushMax-1:0]            p2_cond_taken_o,
-    output logic        [PushMax-1:0]            p2_cond_loop_o,
-    input  logic        [        1:0]            p2_push_cnt_i,
-    input  logic        [PushMax-1:0]            p2_push_bits_i,
+    input  logic                                     p2_fire_i,
+    input  logic        [ FtqIdxW-1:0]               p2_idx_i,
+    input  logic        [ PushMax-1:0][   SlotW-1:0] p2_cond_slot_i,
+    output logic        [ PushMax-1:0][WinSlots-1:0] p2_slot_taken_o,
+    output logic        [WinSlots-1:0]               p2_slot_loop_o,
+    input  logic        [         1:0]               p2_push_cnt_i,
+    input  logic        [ PushMax-1:0]               p2_push_bits_i,
     // Repair and training
-    input  cfe_repair_t                          repair_i,
-    input  logic                                 train_rd_i,
-    input  logic        [FtqIdxW-1:0]            train_rd_idx_i,
-    input  cfe_train_t                           train_i
+    input  cfe_repair_t                              repair_i,
+    input  logic                                     train_rd_i,
+    input  logic        [ FtqIdxW-1:0]               train_rd_idx_i,
+    input  cfe_train_t                               train_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -313,9 +312,12 @@ module cfe_dirp
   end
 
   // P2 DIRECTIONS
-  logic [PushMax-1:0] loop_use;
-  logic [PushMax-1:0] loop_taken;
-  logic [PushMax-1:0] tage_taken;
+  // The k-th conditional branch of the block gets a direction for every slot
+  // it can sit in, and the BTB selects by its slot. The slot reaches P2 late,
+  // and a slot sent here and a direction sent back did not fit in the cycle.
+  logic [WinSlots-1:0]               loop_use;
+  logic [WinSlots-1:0]               loop_taken;
+  logic [ PushMax-1:0][WinSlots-1:0] tage_taken;
 
   always_comb begin
     meta_t             meta;
@@ -323,17 +325,22 @@ module cfe_dirp
     logic              unused_alt;
     logic  [ProvW-1:0] unused_provider;
     for (int k = 0; k < PushMax; k++) begin
-      meta = p2_meta_q;
-      meta.bim_row[0] = p2_meta_q.bim_row[p2_cond_slot_i[k][SlotW-1:1]];
-      tage_lookup(meta, k, pred, unused_provider, unused_alt);
-      tage_taken[k] = pred && !p2_sweep_q;
+      for (int s = 0; s < WinSlots; s++) begin
+        meta = p2_meta_q;
+        meta.bim_row[0] = p2_meta_q.bim_row[s/2];
+        tage_lookup(meta, k, pred, unused_provider, unused_alt);
+        tage_taken[k][s] = pred && !p2_sweep_q;
+      end
     end
   end
 
   for (genvar k = 0; k < PushMax; k++) begin : g_dir
-    assign p2_cond_taken_o[k] = loop_use[k] ? loop_taken[k] : tage_taken[k];
-    assign p2_cond_loop_o[k]  = loop_use[k];
+    for (genvar s = 0; s < WinSlots; s++) begin : g_slot
+      assign p2_slot_taken_o[k][s] = loop_use[s] ? loop_taken[s] : tage_taken[k][s];
+    end
   end
+
+  assign p2_slot_loop_o = loop_use;
 
   // LOOP PREDICTOR
   logic [LoopEntries-1:0][LoopCountW-1:0] loop_counts;
@@ -354,7 +361,6 @@ module cfe_dirp
       .p0_reach_i        (p0_loop_reach_i),
       .p0_exit_o         (p0_loop_exit_o),
       .p0_slot_o         (p0_loop_slot_o),
-      .p2_cond_valid_i   (p2_cond_valid_i),
       .p2_cond_slot_i    (p2_cond_slot_i),
       .p2_use_o          (loop_use),
       .p2_taken_o        (loop_taken),
@@ -514,9 +520,6 @@ module cfe_dirp
     a_block_when_full :
     assert property (@(posedge clk_i) disable iff (!rst_ni) table_block[t] |-> buf_full[t]);
   end
-  a_push_within_conds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      p2_fire_i && p2_push_cnt_i != 2'd0 |-> p2_cond_valid_i[0]);
 `endif
 
 endmodule

@@ -9,39 +9,38 @@ module cfe_loop_pred
 ) (
     // Shared structs are read in part
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
     // P0 lookup and the exit mark
-    input  logic       [    VaW-1:0]             p0_pc_i,
-    input  logic                                 p0_go_i,
-    input  logic                                 p1_go_i,
-    input  logic                                 flush_i,             // P0 and P1 blocks dropped
-    input  logic                                 p0_reach_i,          // P0 block holds the branch
-    output logic                                 p0_exit_o,
-    output logic       [  SlotW-1:0]             p0_slot_o,
-    // P2 prediction and speculative update
-    input  logic       [PushMax-1:0]             p2_cond_valid_i,
-    input  logic       [PushMax-1:0][ SlotW-1:0] p2_cond_slot_i,
-    output logic       [PushMax-1:0]             p2_use_o,
-    output logic       [PushMax-1:0]             p2_taken_o,
-    input  logic                                 p2_fire_i,
-    input  logic       [        1:0]             p2_push_cnt_i,
-    input  logic       [PushMax-1:0]             p2_push_bits_i,
+    input  logic       [     VaW-1:0]             p0_pc_i,
+    input  logic                                  p0_go_i,
+    input  logic                                  p1_go_i,
+    input  logic                                  flush_i,             // P0 and P1 blocks dropped
+    input  logic                                  p0_reach_i,          // P0 block holds the branch
+    output logic                                  p0_exit_o,
+    output logic       [   SlotW-1:0]             p0_slot_o,
+    // P2 prediction per slot and speculative update
+    input  logic       [ PushMax-1:0][ SlotW-1:0] p2_cond_slot_i,
+    output logic       [WinSlots-1:0]             p2_use_o,
+    output logic       [WinSlots-1:0]             p2_taken_o,
+    input  logic                                  p2_fire_i,
+    input  logic       [         1:0]             p2_push_cnt_i,
+    input  logic       [ PushMax-1:0]             p2_push_bits_i,
     // Checkpoint of the speculative counts before the P2 block
-    output logic       [Entries-1:0][CountW-1:0] ckpt_counts_o,
-    output logic                                 ckpt_hit_o,
-    output logic       [   IdxW-1:0]             ckpt_idx_o,
-    output logic       [  SlotW-1:0]             ckpt_slot_o,
-    input  logic                                 repair_i,
-    input  logic       [Entries-1:0][CountW-1:0] repair_counts_i,
-    input  logic                                 repair_hit_i,
-    input  logic       [   IdxW-1:0]             repair_idx_i,
-    input  logic       [  SlotW-1:0]             repair_ckpt_slot_i,
-    input  logic       [  SlotW-1:0]             repair_slot_i,
-    input  logic                                 repair_is_cond_i,
-    input  logic                                 repair_taken_i,
+    output logic       [ Entries-1:0][CountW-1:0] ckpt_counts_o,
+    output logic                                  ckpt_hit_o,
+    output logic       [    IdxW-1:0]             ckpt_idx_o,
+    output logic       [   SlotW-1:0]             ckpt_slot_o,
+    input  logic                                  repair_i,
+    input  logic       [ Entries-1:0][CountW-1:0] repair_counts_i,
+    input  logic                                  repair_hit_i,
+    input  logic       [    IdxW-1:0]             repair_idx_i,
+    input  logic       [   SlotW-1:0]             repair_ckpt_slot_i,
+    input  logic       [   SlotW-1:0]             repair_slot_i,
+    input  logic                                  repair_is_cond_i,
+    input  logic                                  repair_taken_i,
     // Training at commit
-    input  cfe_train_t                           train_i
+    input  cfe_train_t                            train_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -195,9 +194,11 @@ module cfe_loop_pred
   assign p2_entry     = entry_q[p2_idx_q];
   assign p2_confident = p2_hit_q && valid_q[p2_idx_q] && p2_entry.conf == ConfMax;
 
-  for (genvar k = 0; k < PushMax; k++) begin : g_p2
-    assign p2_use_o[k]   = p2_confident && p2_cond_valid_i[k] && p2_cond_slot_i[k] == p2_entry.slot;
-    assign p2_taken_o[k] = (spec_q[p2_idx_q] != p2_entry.trip);
+  // The slots of the block come from the BTB late in P2, so the prediction is
+  // given for every slot and the BTB selects it.
+  for (genvar s = 0; s < WinSlots; s++) begin : g_p2
+    assign p2_use_o[s]   = p2_confident && p2_entry.slot == SlotW'(s);
+    assign p2_taken_o[s] = (spec_q[p2_idx_q] != p2_entry.trip);
   end
 
   // Outcome of the loop branch in the P2 block, if the block reaches it

@@ -8,51 +8,50 @@ module cfe_nfp
 ) (
     // Shared structs are read in part
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Pipeline control from the fetch target queue
-    input  logic                                   adv_i,
-    input  logic                                   kill_i,
-    input  logic                                   restart_valid_i,
-    input  logic          [    VaW-1:0]            restart_pc_i,
-    input  logic                                   override_i,
-    input  logic          [FtqIdxW-1:0]            wptr_i,
-    input  logic                                   sweep_i,
-    input  logic          [ SweepW-1:0]            sweep_addr_i,
-    output logic                                   stall_o,
+    input  logic                                       adv_i,
+    input  logic                                       kill_i,
+    input  logic                                       restart_valid_i,
+    input  logic          [     VaW-1:0]               restart_pc_i,
+    input  logic                                       override_i,
+    input  logic          [ FtqIdxW-1:0]               wptr_i,
+    input  logic                                       sweep_i,
+    input  logic          [  SweepW-1:0]               sweep_addr_i,
+    output logic                                       stall_o,
     // P1 write and P2 result
-    output logic                                   p1_valid_o,
-    output cfe_pred_blk_t                          p1_blk_o,
-    output logic                                   p2_valid_o,
-    output logic          [FtqIdxW-1:0]            p2_idx_o,
-    output cfe_pred_blk_t                          p2_blk_o,
-    output logic                                   p2_override_o,
-    output logic                                   p2_fire_o,
-    output logic                                   p0_go_o,
-    output logic                                   p1_go_o,
+    output logic                                       p1_valid_o,
+    output cfe_pred_blk_t                              p1_blk_o,
+    output logic                                       p2_valid_o,
+    output logic          [ FtqIdxW-1:0]               p2_idx_o,
+    output cfe_pred_blk_t                              p2_blk_o,
+    output logic                                       p2_override_o,
+    output logic                                       p2_fire_o,
+    output logic                                       p0_go_o,
+    output logic                                       p1_go_o,
     // Direction predictor
-    output logic          [    VaW-1:0]            p0_pc_o,
-    output logic                                   p0_req_o,
-    output logic                                   p0_en_o,
-    input  logic                                   p0_loop_exit_i,
-    input  logic          [  SlotW-1:0]            p0_loop_slot_i,
-    output logic                                   p0_loop_reach_o,
-    output logic          [PushMax-1:0]            p2_cond_valid_o,
-    output logic          [PushMax-1:0][SlotW-1:0] p2_cond_slot_o,
-    input  logic          [PushMax-1:0]            p2_cond_taken_i,
-    input  logic          [PushMax-1:0]            p2_cond_loop_i,
-    output logic          [        1:0]            p2_push_cnt_o,
-    output logic          [PushMax-1:0]            p2_push_bits_o,
+    output logic          [     VaW-1:0]               p0_pc_o,
+    output logic                                       p0_req_o,
+    output logic                                       p0_en_o,
+    input  logic                                       p0_loop_exit_i,
+    input  logic          [   SlotW-1:0]               p0_loop_slot_i,
+    output logic                                       p0_loop_reach_o,
+    output logic          [ PushMax-1:0][   SlotW-1:0] p2_cond_slot_o,
+    input  logic          [ PushMax-1:0][WinSlots-1:0] p2_slot_taken_i,
+    input  logic          [WinSlots-1:0]               p2_slot_loop_i,
+    output logic          [         1:0]               p2_push_cnt_o,
+    output logic          [ PushMax-1:0]               p2_push_bits_o,
     // Return stack and indirect table
-    input  logic          [    VaW-1:0]            ras_top_i,
-    input  logic          [    VaW-1:0]            ras_below_i,
-    input  logic          [    VaW-1:0]            ras_third_i,
-    input  logic                                   itt_hit_i,
-    input  logic          [    VaW-1:0]            itt_target_i,
+    input  logic          [     VaW-1:0]               ras_top_i,
+    input  logic          [     VaW-1:0]               ras_below_i,
+    input  logic          [     VaW-1:0]               ras_third_i,
+    input  logic                                       itt_hit_i,
+    input  logic          [     VaW-1:0]               itt_target_i,
     // Training
-    input  logic                                   train_rd_i,
-    input  logic          [FtqIdxW-1:0]            train_rd_idx_i,
-    input  cfe_train_t                             train_i
+    input  logic                                       train_rd_i,
+    input  logic          [ FtqIdxW-1:0]               train_rd_idx_i,
+    input  cfe_train_t                                 train_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -194,6 +193,9 @@ module cfe_nfp
   end
 
   // MAIN BTB
+  logic [PushMax-1:0] p2_cond_valid;
+  logic [PushMax-1:0] p2_cond_loop;
+
   cfe_btb #(
       .Cfg(Cfg)
   ) u_btb (
@@ -210,9 +212,9 @@ module cfe_nfp
       .p1_go_i        (p1_go),
       .p2_valid_i     (p2_valid_q),
       .p2_pc_i        (p2_ubtb_q.pc),
-      .p2_cond_valid_o(p2_cond_valid_o),
+      .p2_cond_valid_o(p2_cond_valid),
       .p2_cond_slot_o (p2_cond_slot_o),
-      .p2_cond_taken_i(p2_cond_taken_i),
+      .p2_slot_taken_i(p2_slot_taken_i),
       .p2_push_cnt_o  (p2_push_cnt_o),
       .p2_push_bits_o (p2_push_bits_o),
       .ras_top_i      (ras_top_i),
@@ -238,10 +240,14 @@ module cfe_nfp
   // pass and the exit mark covers the exit.
   logic p2_loop_exit;
 
+  for (genvar k = 0; k < PushMax; k++) begin : g_cond_loop
+    assign p2_cond_loop[k] = p2_cond_valid[k] && p2_slot_loop_i[p2_cond_slot_o[k]];
+  end
+
   always_comb begin
     p2_loop_exit = 1'b0;
     for (int k = 0; k < PushMax; k++) begin
-      if (k < int'(p2_push_cnt_o) && p2_cond_loop_i[k] && !p2_push_bits_o[k]) begin
+      if (k < int'(p2_push_cnt_o) && p2_cond_loop[k] && !p2_push_bits_o[k]) begin
         p2_loop_exit = 1'b1;
       end
     end
@@ -268,6 +274,9 @@ module cfe_nfp
   a_override_from_p2 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       override_i |-> p2_valid_q && p2_override_o);
+  a_push_within_conds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p2_fire_o && p2_push_cnt_o != 2'd0 |-> p2_cond_valid[0]);
   a_no_read_in_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stall_o |-> !adv_i);
 `endif

@@ -24,32 +24,31 @@ module tb_dirp;
   always #5 clk = !clk;
 
   // DUT
-  logic                                 sweep;
-  logic        [ SweepW-1:0]            sweep_addr;
-  logic                                 stall;
-  logic        [    VaW-1:0]            p0_pc;
-  logic                                 p0_req;
-  logic                                 p0_en;
-  logic                                 p0_go;
-  logic                                 p1_go;
-  logic                                 flush;
-  logic                                 p0_loop_exit;
-  logic        [  SlotW-1:0]            p0_loop_slot;
-  cfe_fold_t                            itt_fold;
-  logic                                 p2_fire;
-  logic        [FtqIdxW-1:0]            p2_idx;
-  logic        [PushMax-1:0]            p2_cond_valid;
-  logic        [PushMax-1:0][SlotW-1:0] p2_cond_slot;
-  logic        [PushMax-1:0]            p2_cond_taken;
-  logic        [PushMax-1:0]            p2_cond_loop;
-  logic        [        1:0]            p2_push_cnt;
-  logic        [PushMax-1:0]            p2_push_bits;
-  cfe_repair_t                          repair;
-  logic                                 train_rd;
-  logic        [FtqIdxW-1:0]            train_rd_idx;
-  cfe_train_t                           train;
-  logic                                 p0_want;
-  logic                                 p0_reach;
+  logic                                     sweep;
+  logic        [  SweepW-1:0]               sweep_addr;
+  logic                                     stall;
+  logic        [     VaW-1:0]               p0_pc;
+  logic                                     p0_req;
+  logic                                     p0_en;
+  logic                                     p0_go;
+  logic                                     p1_go;
+  logic                                     flush;
+  logic                                     p0_loop_exit;
+  logic        [   SlotW-1:0]               p0_loop_slot;
+  cfe_fold_t                                itt_fold;
+  logic                                     p2_fire;
+  logic        [ FtqIdxW-1:0]               p2_idx;
+  logic        [ PushMax-1:0][   SlotW-1:0] p2_cond_slot;
+  logic        [ PushMax-1:0][WinSlots-1:0] p2_slot_taken;
+  logic        [WinSlots-1:0]               p2_slot_loop;
+  logic        [         1:0]               p2_push_cnt;
+  logic        [ PushMax-1:0]               p2_push_bits;
+  cfe_repair_t                              repair;
+  logic                                     train_rd;
+  logic        [ FtqIdxW-1:0]               train_rd_idx;
+  cfe_train_t                               train;
+  logic                                     p0_want;
+  logic                                     p0_reach;
 
   assign p0_req = p0_want && !sweep;
   assign p0_en  = p0_req && !stall;
@@ -74,10 +73,9 @@ module tb_dirp;
       .itt_fold_o     (itt_fold),
       .p2_fire_i      (p2_fire),
       .p2_idx_i       (p2_idx),
-      .p2_cond_valid_i(p2_cond_valid),
       .p2_cond_slot_i (p2_cond_slot),
-      .p2_cond_taken_o(p2_cond_taken),
-      .p2_cond_loop_o (p2_cond_loop),
+      .p2_slot_taken_o(p2_slot_taken),
+      .p2_slot_loop_o (p2_slot_loop),
       .p2_push_cnt_i  (p2_push_cnt),
       .p2_push_bits_i (p2_push_bits),
       .repair_i       (repair),
@@ -338,19 +336,18 @@ module tb_dirp;
 
   // STIMULUS
   task automatic idle_inputs();
-    p0_want       = 1'b0;
-    p0_reach      = 1'b0;
-    p0_go         = 1'b0;
-    p1_go         = 1'b0;
-    flush         = 1'b0;
-    p2_fire       = 1'b0;
-    p2_cond_valid = '0;
-    p2_cond_slot  = '0;
-    p2_push_cnt   = '0;
-    p2_push_bits  = '0;
-    repair        = '0;
-    train_rd      = 1'b0;
-    train         = '0;
+    p0_want      = 1'b0;
+    p0_reach     = 1'b0;
+    p0_go        = 1'b0;
+    p1_go        = 1'b0;
+    flush        = 1'b0;
+    p2_fire      = 1'b0;
+    p2_cond_slot = '0;
+    p2_push_cnt  = '0;
+    p2_push_bits = '0;
+    repair       = '0;
+    train_rd     = 1'b0;
+    train        = '0;
   endtask
 
   // A random block: up to two conditional branches, ending at a taken one or
@@ -366,13 +363,11 @@ module tb_dirp;
     b.idx = next_idx;
     b.n = 0;
     b.end_slot = WinSlots - 1;
-    p2_cond_valid = '0;
     p2_cond_slot = '0;
     p2_push_bits = '0;
     for (int k = 0; k < n_cond; k++) begin
       b.slot[k] = (k == 0) ? s0 : s1;
       b.bits[k] = $urandom_range(0, 1);
-      p2_cond_valid[k] = 1'b1;
       p2_cond_slot[k] = SlotW'(b.slot[k]);
       p2_push_bits[k] = b.bits[k];
       b.n++;

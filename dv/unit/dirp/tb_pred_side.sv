@@ -240,65 +240,64 @@ module tb_pred_side
   endfunction
 
   // DUT
-  logic                                              rst_n;
-  cfe_redirect_t                                     redirect;
-  cfe_commit_t                                       commit;
-  cfe_pd_redirect_t                                  pd_redirect;
-  cfe_slot_wb_t                                      slot_wb;
-  logic                                              patch_restart;
-  cfe_deliver_t                                      deliver;
-  logic                                              fetch_valid;
-  cfe_fetch_block_t                                  fetch_blk;
-  logic                                              fetch_ready;
-  cfe_flush_t                                        flush;
-  logic             [Cfg.ftq_entries-1:0]            p2_done;
-  cfe_pred_events_t                                  events;
+  logic                                                 rst_n;
+  cfe_redirect_t                                        redirect;
+  cfe_commit_t                                          commit;
+  cfe_pd_redirect_t                                     pd_redirect;
+  cfe_slot_wb_t                                         slot_wb;
+  logic                                                 patch_restart;
+  cfe_deliver_t                                         deliver;
+  logic                                                 fetch_valid;
+  cfe_fetch_block_t                                     fetch_blk;
+  logic                                                 fetch_ready;
+  cfe_flush_t                                           flush;
+  logic             [Cfg.ftq_entries-1:0]               p2_done;
+  cfe_pred_events_t                                     events;
 
-  logic                                              pred_adv;
-  logic                                              pred_kill;
-  logic                                              pred_restart_valid;
-  logic             [            VaW-1:0]            pred_restart_pc;
-  logic                                              pred_override;
-  logic             [        FtqIdxW-1:0]            pred_wptr;
-  logic                                              pred_sweep;
-  logic             [         SweepW-1:0]            pred_sweep_addr;
-  logic                                              nfp_stall;
-  logic                                              dirp_stall;
-  logic                                              rasind_stall;
-  logic                                              p1_valid;
-  cfe_pred_blk_t                                     p1_blk;
-  logic                                              p2_valid;
-  logic             [        FtqIdxW-1:0]            p2_idx;
-  cfe_pred_blk_t                                     p2_blk;
-  logic                                              p2_override;
-  logic                                              p2_fire;
-  logic                                              p0_go;
-  logic                                              p1_go;
-  logic             [            VaW-1:0]            p0_pc;
-  logic                                              p0_req;
-  logic                                              p0_en;
-  logic                                              p0_loop_exit;
-  logic             [          SlotW-1:0]            p0_loop_slot;
-  logic                                              p0_loop_reach;
-  cfe_fold_t                                         itt_fold;
-  logic             [        PushMax-1:0]            p2_cond_valid;
-  logic             [        PushMax-1:0][SlotW-1:0] p2_cond_slot;
-  logic             [        PushMax-1:0]            p2_cond_taken;
-  logic             [        PushMax-1:0]            p2_cond_loop;
-  logic             [                1:0]            p2_push_cnt;
-  logic             [        PushMax-1:0]            p2_push_bits;
-  logic             [            VaW-1:0]            ras_top;
-  logic             [            VaW-1:0]            ras_below;
-  logic             [            VaW-1:0]            ras_third;
-  logic                                              itt_hit;
-  logic             [            VaW-1:0]            itt_target;
-  cfe_repair_t                                       pred_repair;
-  logic                                              ckpt_rd;
-  logic             [        FtqIdxW-1:0]            ckpt_rd_idx;
-  logic             [            VaW-1:0]            ckpt_top;
-  logic                                              train_rd;
-  logic             [        FtqIdxW-1:0]            train_rd_idx;
-  cfe_train_t                                        pred_train;
+  logic                                                 pred_adv;
+  logic                                                 pred_kill;
+  logic                                                 pred_restart_valid;
+  logic             [            VaW-1:0]               pred_restart_pc;
+  logic                                                 pred_override;
+  logic             [        FtqIdxW-1:0]               pred_wptr;
+  logic                                                 pred_sweep;
+  logic             [         SweepW-1:0]               pred_sweep_addr;
+  logic                                                 nfp_stall;
+  logic                                                 dirp_stall;
+  logic                                                 rasind_stall;
+  logic                                                 p1_valid;
+  cfe_pred_blk_t                                        p1_blk;
+  logic                                                 p2_valid;
+  logic             [        FtqIdxW-1:0]               p2_idx;
+  cfe_pred_blk_t                                        p2_blk;
+  logic                                                 p2_override;
+  logic                                                 p2_fire;
+  logic                                                 p0_go;
+  logic                                                 p1_go;
+  logic             [            VaW-1:0]               p0_pc;
+  logic                                                 p0_req;
+  logic                                                 p0_en;
+  logic                                                 p0_loop_exit;
+  logic             [          SlotW-1:0]               p0_loop_slot;
+  logic                                                 p0_loop_reach;
+  cfe_fold_t                                            itt_fold;
+  logic             [        PushMax-1:0][   SlotW-1:0] p2_cond_slot;
+  logic             [        PushMax-1:0][WinSlots-1:0] p2_slot_taken;
+  logic             [       WinSlots-1:0]               p2_slot_loop;
+  logic             [                1:0]               p2_push_cnt;
+  logic             [        PushMax-1:0]               p2_push_bits;
+  logic             [            VaW-1:0]               ras_top;
+  logic             [            VaW-1:0]               ras_below;
+  logic             [            VaW-1:0]               ras_third;
+  logic                                                 itt_hit;
+  logic             [            VaW-1:0]               itt_target;
+  cfe_repair_t                                          pred_repair;
+  logic                                                 ckpt_rd;
+  logic             [        FtqIdxW-1:0]               ckpt_rd_idx;
+  logic             [            VaW-1:0]               ckpt_top;
+  logic                                                 train_rd;
+  logic             [        FtqIdxW-1:0]               train_rd_idx;
+  cfe_train_t                                           pred_train;
 
   cfe_ftq #(
       .Cfg(Cfg)
@@ -379,10 +378,9 @@ module tb_pred_side
       .p0_loop_exit_i (p0_loop_exit),
       .p0_loop_slot_i (p0_loop_slot),
       .p0_loop_reach_o(p0_loop_reach),
-      .p2_cond_valid_o(p2_cond_valid),
       .p2_cond_slot_o (p2_cond_slot),
-      .p2_cond_taken_i(p2_cond_taken),
-      .p2_cond_loop_i (p2_cond_loop),
+      .p2_slot_taken_i(p2_slot_taken),
+      .p2_slot_loop_i (p2_slot_loop),
       .p2_push_cnt_o  (p2_push_cnt),
       .p2_push_bits_o (p2_push_bits),
       .ras_top_i      (ras_top),
@@ -415,10 +413,9 @@ module tb_pred_side
       .itt_fold_o     (itt_fold),
       .p2_fire_i      (p2_fire),
       .p2_idx_i       (p2_idx),
-      .p2_cond_valid_i(p2_cond_valid),
       .p2_cond_slot_i (p2_cond_slot),
-      .p2_cond_taken_o(p2_cond_taken),
-      .p2_cond_loop_o (p2_cond_loop),
+      .p2_slot_taken_o(p2_slot_taken),
+      .p2_slot_loop_o (p2_slot_loop),
       .p2_push_cnt_i  (p2_push_cnt),
       .p2_push_bits_i (p2_push_bits),
       .repair_i       (pred_repair),
