@@ -108,14 +108,23 @@ module cfe_loop_pred
 
   // In-flight iterations and marked exits in P1 and P2 that the counts do
   // not hold yet
-  logic                           p1_hit_q;
-  logic [   IdxW-1:0]             p1_idx_q;
-  logic                           p1_iter_q;
-  logic                           p1_exit_q;
-  logic                           p2_hit_q;
-  logic [   IdxW-1:0]             p2_idx_q;
-  logic                           p2_iter_q;
-  logic                           p2_exit_q;
+  logic            p1_hit_q;
+  logic [IdxW-1:0] p1_idx_q;
+  logic            p1_iter_q;
+  logic            p1_exit_q;
+  logic            p2_hit_q;
+  logic [IdxW-1:0] p2_idx_q;
+  logic            p2_iter_q;
+  logic            p2_exit_q;
+  logic            flush_q;
+  logic            p1_hit;
+  logic            p2_hit;
+
+  // The flush is registered and masks the hit flags a cycle later, which
+  // gives the same flags as clearing them. Only flush_q then loads flush_i,
+  // so hold buffers on it do not delay the go inputs or the P0 match.
+  assign p1_hit = p1_hit_q && !flush_q;
+  assign p2_hit = p2_hit_q && !flush_q;
 
   // Exit estimate per entry
   // Every entry compares its own estimate with its trip count from registers
@@ -127,14 +136,14 @@ module cfe_loop_pred
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       estimate[i] = spec_q[i];
-      if (p2_hit_q && p2_idx_q == IdxW'(i)) begin
+      if (p2_hit && p2_idx_q == IdxW'(i)) begin
         if (p2_exit_q) begin
           estimate[i] = '0;
         end else if (p2_iter_q) begin
           estimate[i] = estimate[i] + 1'b1;
         end
       end
-      if (p1_hit_q && p1_idx_q == IdxW'(i)) begin
+      if (p1_hit && p1_idx_q == IdxW'(i)) begin
         if (p1_exit_q) begin
           estimate[i] = '0;
         end else if (p1_iter_q) begin
@@ -156,18 +165,22 @@ module cfe_loop_pred
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      flush_q  <= 1'b0;
       p1_hit_q <= 1'b0;
       p2_hit_q <= 1'b0;
     end else begin
-      if (flush_i) begin
-        p1_hit_q <= 1'b0;
-      end else if (p0_go_i) begin
+      flush_q <= flush_i;
+      if (p0_go_i) begin
         p1_hit_q <= p0_hit;
       end else if (p1_go_i) begin
         p1_hit_q <= 1'b0;
+      end else begin
+        p1_hit_q <= p1_hit;
       end
-      if (p1_go_i || p2_fire_i || flush_i) begin
-        p2_hit_q <= p1_go_i && !flush_i && p1_hit_q;
+      if (p1_go_i || p2_fire_i) begin
+        p2_hit_q <= p1_go_i && p1_hit;
+      end else begin
+        p2_hit_q <= p2_hit;
       end
     end
   end
@@ -192,7 +205,7 @@ module cfe_loop_pred
   logic   p2_confident;
 
   assign p2_entry     = entry_q[p2_idx_q];
-  assign p2_confident = p2_hit_q && valid_q[p2_idx_q] && p2_entry.conf == ConfMax;
+  assign p2_confident = p2_hit && valid_q[p2_idx_q] && p2_entry.conf == ConfMax;
 
   // The slots of the block come from the BTB late in P2, so the prediction is
   // given for every slot and the BTB selects it.
@@ -217,7 +230,7 @@ module cfe_loop_pred
   end
 
   assign ckpt_counts_o = spec_q;
-  assign ckpt_hit_o    = p2_hit_q && valid_q[p2_idx_q];
+  assign ckpt_hit_o    = p2_hit && valid_q[p2_idx_q];
   assign ckpt_idx_o    = p2_idx_q;
   assign ckpt_slot_o   = p2_entry.slot;
 
@@ -337,7 +350,7 @@ module cfe_loop_pred
         spec_q[repair_idx_i] <= repair_taken_i ? repair_counts_i[repair_idx_i] + 1'b1 : '0;
       end
     end else begin
-      if (p2_fire_i && p2_hit_q && p2_reached) begin
+      if (p2_fire_i && p2_hit && p2_reached) begin
         spec_q[p2_idx_q] <= p2_outcome ? spec_q[p2_idx_q] + 1'b1 : '0;
       end
       if (allocate && !victim_kept) begin
@@ -349,7 +362,7 @@ module cfe_loop_pred
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_use_needs_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |p2_use_o |-> p2_hit_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |p2_use_o |-> p2_hit);
   a_exit_needs_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p0_exit_o |-> p0_hit);
   a_one_first :
