@@ -113,10 +113,12 @@ synth:
 	$(MAKE) synth-sta
 
 # synth-units: maps only the instances in SYNTH_UNITS again from the current rtl/,
-# into a synth folder that a full run filled, then times the whole design again
+# into a synth folder that a full run filled, then times the whole design again.
+# The top's own name maps the logic between the units, which must be mapped again
+# when the ports between two units change.
 synth-units:
 	test -n "$(SYNTH_UNITS)" && test -s $(SYNTH_DIR)/unit_names.txt
-	printf '%s\n' $(SYNTH_UNITS) | grep -vxF -f $(SYNTH_DIR)/unit_names.txt | (! grep .)
+	printf '%s\n' $(SYNTH_UNITS) | grep -vxF -f $(SYNTH_DIR)/unit_names.txt | grep -vx '$(TOP)' | (! grep .)
 	rm -rf $(SYNTH_DIR)/src && mkdir -p $(SYNTH_DIR)/src && cp -r rtl syn $(SYNTH_DIR)/src/
 	rm -f $(patsubst %,$(SYNTH_DIR)/netlist/%.v,$(SYNTH_UNITS))
 	cd $(SYNTH_DIR)/src && printf '%s\n' $(SYNTH_UNITS) | \
