@@ -1101,6 +1101,38 @@ whole path, from a boundary time of 473 ps at ``p0_pc_i`` to 1,826 ps at
 ``p0_loop_exit_o``. The unit-alone synthesis gives it +605.3 ps, and after CTS
 the layout has +238.6 ps on ``p0_loop_exit_o`` and +279.0 ps on ``stall_o`` at WC.
 
+The layout missed setup on the combinational path from ``p2_cond_slot_i`` to
+``p2_cond_taken_o``, which ran from the BTB's final walk in the next-fetch
+predictor through the direction lookup and back into the walk. The direction
+predictor now gives each of the two branch positions a direction for all 16
+slots (``p2_slot_taken_o``) and the loop predictor's decision per slot
+(``p2_slot_loop_o``), from its P2 registers alone, and the walk selects them by
+slot. The slots still go to the direction predictor, for the speculative loop
+counts that are written at the end of the cycle. Every prediction is the same in
+every cycle.
+
+The layout also missed hold from ``flush_i`` to ``u_loop.p2_hit_q``. In the CTS
+log this end point stays at -126.0 ps through every iteration of the hold repair,
+which ends unable to repair all hold checks within the margin. The flush arrives
+at 3,128 ps at the latest (boundary time 2,790 ps and the 338 ps insertion) and
+at 250 ps at the earliest, and the clock reaches that flop at 324 ps at WC. The
+repair only adds a buffer where the driver has the setup slack for it, and both
+nets on the way were shared with paths of little slack. The input buffer of
+``flush_i`` also drove ``p1_hit_q`` (74.9 ps of setup slack at BC), and the last
+gate before ``p2_hit_q`` also took ``p1_go_i`` (95.7 ps at WC), both with
+parasitics estimated from placement on the global routing database. The minimum
+input delay cannot rise, because 250 ps is already the earliest sink at the fast
+corner and one figure serves both corners. The loop predictor now registers the
+flush and masks both hit flags with it a cycle later, which gives the same flags
+in every cycle, so ``flush_i`` loads a single flop whose setup slack leaves room
+for the buffers.
+
+``make synth-units`` on the full-size run with ``u_dirp``, ``u_nfp`` and the logic
+of the top mapped again (the top's own name in ``SYNTH_UNITS``, because the ports
+between the two units changed) gives 639,241 cells and no failing end point. The
+direction predictor has 27,705 cells and +304.5 ps, the next-fetch predictor
+58,159 cells and +459.0 ps. The budgets in ``syn/budgets`` come from this run.
+
 What was not run
 ----------------
 
