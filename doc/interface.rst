@@ -147,7 +147,9 @@ invalid one. Lanes past the valid prefix have no meaning. When ``uop_ready_i`` i
 and the next group appears in the next cycle. While ``uop_ready_i`` is low the
 group is held stable. Micro-ops arrive in program order. The two micro-ops of a
 cracked instruction, like the micro-ops of a routine, may be split across two
-groups, so rename must not expect an instruction to end within a group.
+groups, so rename must not expect an instruction to end within a group. The
+queue's own writes may split a cracked pair as well, but the queue shows the
+first micro-op to rename only once the second one is written.
 
 A group shown in a cycle with ``redirect_i.valid`` is not taken, whatever
 ``uop_ready_i`` is. Rename must discard it, and the block does not count it in
@@ -235,7 +237,11 @@ follows two rules:
 * a valid never depends on the ready of the same interface within the cycle.
 
 A ready may depend on its valid. A flush may drop a valid in the flush cycle
-itself. The top level checks the first rule with one assertion per internal
+itself. On ``dec_*``, ``uc_*`` and ``seq_*`` the micro-op queue may write the
+leading lanes of a group while it keeps ready low, when it has room for part of
+the group only. The source keeps offering the whole group unchanged, and the
+queue writes the rest from the lane where it stopped and raises ready in the
+cycle it writes the last lanes. The top level checks the first rule with one assertion per internal
 pair, with the flush below.
 
 .. list-table::

@@ -569,10 +569,9 @@ Entries
 
 An entry holds the whole micro-op except ``pc[0]``. The PC and the predicted
 target are kept with every entry, not once per fetch block, so a write needs
-room for its entries and nothing else. Behind a rename stall the queue takes
-groups of g micro-ops until fewer than g entries are free, whatever the shape of
-the windows. Groups of 1, 2, 4 or 8 micro-ops fill it to 64, 64 windows of one
-micro-op each included.
+room for its entries and nothing else. Because a group that does not fit is
+written in part (see Partial writes), the queue fills to 64 behind a rename
+stall whatever the shape of the windows and groups.
 
 In the fetch unit the FTQ holds at most 48 blocks, and no block commits while
 rename stalls, so blocks of one micro-op each stop the queue at 48 micro-ops.
@@ -627,9 +626,10 @@ Write rules
 
 One source writes entries per cycle, and only while its turn has come:
 
-* The cache source in stream mode and the decoders in build mode, a whole group
-  at a time. A group with a placeholder writes the lanes before it, and the
-  queue then takes sequencer groups until one with ``last``.
+* The cache source in stream mode and the decoders in build mode, one group at
+  a time, in part when it does not fit. A group with a placeholder writes the
+  lanes before it, and the queue then takes sequencer groups until one with
+  ``last``.
 * A group that holds nothing but a placeholder writes no entry. It is taken in
   the same cycle as the sequencer group that ends the routine before it, as
   long as that group has no ``serialize`` or fault micro-op. Back-to-back
@@ -653,7 +653,9 @@ One source writes entries per cycle, and only while its turn has come:
      - after a micro-op with ``serialize`` or a fault, no write until the next
        back-end redirect
    * - Space
-     - a group is written only if the queue has room for all of it
+     - a group is taken once the queue has room for all of its lanes not yet
+       written. With less room the queue writes as many of them as fit and
+       keeps ready low
    * - Commit
      - with ``commit_pending_i``, once ``seq_idle_i`` and no routine partly
        written, ``commit_boundary_o`` is raised for one cycle, and nothing is
@@ -662,6 +664,75 @@ One source writes entries per cycle, and only while its turn has come:
    * - Delivery point
      - ``deliver_o`` names the youngest instruction whose last micro-op was
        written this cycle, end byte = 2 x slot + 2 or 4
+
+Partial writes
+~~~~~~~~~~~~~~
+
+A source offers a group and holds it with its data until the queue raises
+ready, as every handshake of the block does. When the lanes of the group not
+yet written do not fit, the queue writes the leading ones that fit into the free
+entries and leaves ready low. It counts the lanes already written in a register
+(``part_q``), and the next write of the same group starts at that lane. Bank b
+then takes lane (b - write pointer + ``part_q``) mod 8, and its row is computed
+from the write pointer as before. The queue raises ready in the cycle it writes
+the last lanes, and clears ``part_q`` then.
+
+The source therefore never moves the rest of a group. A source that shifted its
+rest down to lane 0 would put a shifter into the compaction output of the
+micro-op cache, on the S2 path, and into decode and the sequencer. In the queue
+the lane offset comes from a register, and the take check compares the count of
+the group with the free entries plus ``part_q``, a sum of registers, so the
+paths from the source groups get no deeper.
+
+Only one source writes until its group is taken, so one ``part_q`` serves all
+three. The sources drop their groups on a back-end redirect and on every flush
+that reaches the queue, and the queue clears ``part_q`` in those cycles. A
+pre-decode flush that keeps its block's head reaches neither the queue nor the
+group on the cache or decode output, so the count stays valid across it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - One free entry
+     - the lane at ``part_q`` is written and ``part_q`` steps by one. The rest
+       is written once rename frees entries, in as many parts as the room allows
+   * - Back-end redirect after a split
+     - the queue empties in the next cycle and ``part_q`` is cleared. The source
+       drops its group in the redirect cycle
+   * - Fetch-side flush after a split
+     - the written lanes stay, because they hold whole instructions that moved
+       the delivery point, and the FTQ presents again from that point. A hidden
+       first micro-op of a cracked instruction is removed (see below)
+   * - Split across a hand-over
+     - the queue moves to build only when the cache output is empty, so the rest
+       of a split cache group is written first. The front end returns to stream
+       only once the delivery point has reached the end of the last built block
+       and decode is idle, so the rest of a split decoder group is written first
+   * - Sequencer
+     - groups of up to 4 micro-ops split in the same way. Their entries are
+       hidden until the routine's last micro-op is written anyway. The routine
+       ends, and a group that holds only a placeholder is taken beside it, only
+       in the cycle that takes the group with ``last``
+   * - Commit boundary
+     - nothing is written from the boundary cycle on, and the ``FlushPatch``
+       flush drops the rest of the group like any fetch-side flush
+   * - Serialize or fault
+     - the stop starts with the write that holds the micro-op. Lanes behind it
+       in the same group are then never written, which changes nothing for
+       rename, because nothing follows such a micro-op until a back-end redirect
+
+A write may split the two micro-ops of a cracked instruction. Rename sees
+entries only up to the end of the last whole instruction written (the last lane
+with ``last``), so the first micro-op stays hidden until the second one is
+written, as the micro-ops of a routine do. The delivery point moves only on a
+micro-op with ``last`` in any case. A fetch-side flush that meets such a hidden
+micro-op moves the write pointer back to the visible pointer, and the FTQ
+presents the instruction again from the delivery point, so neither micro-op is
+lost or repeated. A back-end redirect empties the queue anyway. At most one
+micro-op is hidden this way, and it never holds up the output, because the
+entries ahead of it stay visible.
 
 The sequencer drops its routine on a fetch-side flush. To keep the stream free
 of duplicates, the micro-ops of a routine are hidden from rename until its last
