@@ -1422,82 +1422,29 @@ module tb_uop_cache;
     dir_flush();
   endtask
 
-  // Not-taken block end at a conditional branch
-  // The 16-bit branch at slot 2 is predicted as 16 or 32 bits. The wrong length
-  // must redirect to the fall-through of the real instruction, at byte 6, with
-  // the block's kind and taken clear. The right length raises nothing.
-  task automatic dir_not_taken_length(logic wrong);
-    int w;
+  // Block end of the wrong or the right length
+  // The 16-bit branch at slot 2 ends the block and is predicted as 16 or 32 bits.
+  // The wrong length must redirect with the block's kind and taken bit and the
+  // given target, the fall-through of the real instruction when not taken. The
+  // right length raises nothing.
+  task automatic dir_end_length(string name, logic wrong, int w, int way, cfe_br_e kind,
+                                logic taken, logic [VaW-1:0] target);
     int redirects;
     int hits;
     cfe_fetch_block_t blk;
     cfe_pd_redirect_t seen;
-    logic [VaW-1:0] fall_through;
-    string name;
-    name = wrong ? "not-taken end of the wrong length" : "not-taken end of the right length";
     dir_reset();
-    w = wrong ? 48 : 49;
-    dir_fill_window(w, 2, dir_line(line_of(w) % IcSets, 3));
+    dir_fill_window(w, 2, dir_line(line_of(w) % IcSets, way));
     dir_flush();
     redirects = dir_redirects;
     hits = dir_hits;
     blk = dir_block(w, 0, 2);
-    blk.taken_kind = BrCond;
+    blk.taken = taken;
+    blk.taken_kind = kind;
     blk.taken_rvc = !wrong;
-    dir_fetch(blk);
-    dir_step(12);
-    if (dir_hits == hits) begin
-      fail($sformatf("%s: the block did not hit", name));
+    if (taken) begin
+      blk.target = target;
     end
-    if (!wrong) begin
-      if (dir_redirects != redirects) begin
-        fail($sformatf("%s: stream redirect for a block of the right length", name));
-      end
-    end else if (dir_redirects != redirects + 1) begin
-      fail($sformatf("%s: %0d stream redirects, expected 1", name, dir_redirects - redirects));
-    end else begin
-      seen = dir_last_redirect;
-      fall_through = win_base(w) + VaW'(6);
-      if (seen.kind != PdWrongEnd || seen.ftq_idx != blk.ftq_idx || seen.slot != SlotW'(2) ||
-          !seen.rvc || seen.br_kind != BrCond || seen.taken || seen.target != fall_through) begin
-        fail($sformatf(
-             "%s: redirect kind %s ftq %0d slot %0d rvc %b br_kind %s taken %b target %h",
-             name,
-             seen.kind.name(),
-             seen.ftq_idx,
-             seen.slot,
-             seen.rvc,
-             seen.br_kind.name(),
-             seen.taken,
-             seen.target
-             ));
-      end
-    end
-    dir_flush();
-  endtask
-
-  // Predicted-taken block end at a call
-  // The 16-bit branch at slot 2 is predicted taken as a call of 16 or 32 bits. The
-  // wrong length must redirect with the block's own prediction and the real length.
-  task automatic dir_taken_length(logic wrong);
-    int w;
-    int redirects;
-    int hits;
-    cfe_fetch_block_t blk;
-    cfe_pd_redirect_t seen;
-    string name;
-    name = wrong ? "taken end of the wrong length" : "taken end of the right length";
-    dir_reset();
-    w = wrong ? 50 : 51;
-    dir_fill_window(w, 2, dir_line(line_of(w) % IcSets, 2));
-    dir_flush();
-    redirects = dir_redirects;
-    hits = dir_hits;
-    blk = dir_block(w, 0, 2);
-    blk.taken = 1'b1;
-    blk.taken_kind = BrCall;
-    blk.taken_rvc = !wrong;
-    blk.target = win_base(w + 7);
     dir_fetch(blk);
     dir_step(12);
     if (dir_hits == hits) begin
@@ -1512,7 +1459,7 @@ module tb_uop_cache;
     end else begin
       seen = dir_last_redirect;
       if (seen.kind != PdWrongEnd || seen.ftq_idx != blk.ftq_idx || seen.slot != SlotW'(2) ||
-          !seen.rvc || seen.br_kind != BrCall || !seen.taken || seen.target != blk.target) begin
+          !seen.rvc || seen.br_kind != kind || seen.taken != taken || seen.target != target) begin
         fail($sformatf(
              "%s: redirect kind %s ftq %0d slot %0d rvc %b br_kind %s taken %b target %h",
              name,
@@ -1699,6 +1646,7 @@ module tb_uop_cache;
   endtask
 
   task automatic run_directed();
+    logic [VaW-1:0] fall_through;
     dir_epoch_wrap(0);
     dir_epoch_wrap(16);
     dir_epoch_wrap(17);
@@ -1724,10 +1672,14 @@ module tb_uop_cache;
     end
     dir_halt_after_redirect();
     dir_branch_at_end();
-    dir_not_taken_length(1'b0);
-    dir_not_taken_length(1'b1);
-    dir_taken_length(1'b0);
-    dir_taken_length(1'b1);
+    // Not-taken ends at a conditional branch fall through to byte 6, and taken
+    // ends at a call keep the block's own target
+    fall_through = win_base(49) + VaW'(6);
+    dir_end_length("not-taken end of the right length", 1'b0, 49, 3, BrCond, 1'b0, fall_through);
+    fall_through = win_base(48) + VaW'(6);
+    dir_end_length("not-taken end of the wrong length", 1'b1, 48, 3, BrCond, 1'b0, fall_through);
+    dir_end_length("taken end of the right length", 1'b0, 51, 2, BrCall, 1'b1, win_base(58));
+    dir_end_length("taken end of the wrong length", 1'b1, 50, 2, BrCall, 1'b1, win_base(57));
     dir_quiet_after_flush();
     dir_fused_head(1'b0);
     dir_fused_head(1'b1);
