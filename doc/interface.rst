@@ -278,15 +278,20 @@ pair, with the flush below.
    * - ``uc_*``
      - micro-op cache
      - micro-op queue
-     - FTQ flush or back-end redirect
+     - FTQ flush that does not keep a pre-decode head, or back-end redirect
    * - ``uc_start_*``
      - micro-op cache
      - sequencer
-     - FTQ flush or back-end redirect
+     - FTQ flush that does not keep a pre-decode head, or back-end redirect
    * - ``seq_*``
      - sequencer
      - micro-op queue
      - as ``dec_*``, or back-end redirect
+
+Every back-end redirect is followed in the next cycle by an FTQ flush
+(``FlushBackend``), which never keeps a pre-decode head. It drops ``dec_*`` and
+``dec_start_*`` a cycle after the redirect, and the micro-op queue writes
+nothing in the redirect cycle or in the flush cycle.
 
 Two exceptions are part of the design. A P2 override of a block that fetch has
 not taken rewrites the FTQ entry in place with no flush, so the offer changes

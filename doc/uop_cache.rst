@@ -492,7 +492,9 @@ mode, which says which source it drains (``stream_o``).
   window end and decode has been idle for two cycles, because then the missing
   half of a straddler may only come with this very block. A loop of microcoded
   instructions can hold several iterations in the build path, which take longer
-  than 24 cycles to drain while they still deliver.
+  than 24 cycles to drain while they still deliver. A hit that stops waiting
+  is sent to the instruction cache like a miss and never switches the mode, so
+  only a drained build path returns the front end to stream.
 * Any flush or back-end redirect returns both to stream, except a flush that
   keeps (``flush_keep_i``), which reaches neither the queue nor decode and leaves
   the mode to the drain check.
@@ -684,6 +686,12 @@ the lane offset comes from a register, and the take check compares the count of
 the group with the free entries plus ``part_q``, a sum of registers, so the
 paths from the source groups get no deeper.
 
+The count of a group is its lanes that write entries. A placeholder writes
+none, so a group with a placeholder is taken, and ``part_q`` cleared, in the
+cycle that writes its last lane before the placeholder, and a group that holds
+only a placeholder is taken with no free entry. The sequencer's first group of
+a routine therefore always starts at lane 0.
+
 Only one source writes until its group is taken, so one ``part_q`` serves all
 three. The sources drop their groups on a back-end redirect and on every flush
 that reaches the queue, and the queue clears ``part_q`` in those cycles. A
@@ -699,8 +707,9 @@ group on the cache or decode output, so the count stays valid across it.
      - the lane at ``part_q`` is written and ``part_q`` steps by one. The rest
        is written once rename frees entries, in as many parts as the room allows
    * - Back-end redirect after a split
-     - the queue empties in the next cycle and ``part_q`` is cleared. The source
-       drops its group in the redirect cycle
+     - the queue empties in the next cycle and ``part_q`` is cleared. The cache
+       and the sequencer drop their groups in the redirect cycle, decode in the
+       cycle of the FTQ flush that follows, and the queue writes in neither
    * - Fetch-side flush after a split
      - the written lanes stay, because they hold whole instructions that moved
        the delivery point, and the FTQ presents again from that point. A hidden
@@ -709,7 +718,9 @@ group on the cache or decode output, so the count stays valid across it.
      - the queue moves to build only when the cache output is empty, so the rest
        of a split cache group is written first. The front end returns to stream
        only once the delivery point has reached the end of the last built block
-       and decode is idle, so the rest of a split decoder group is written first
+       and decode is idle, so the rest of a split decoder group is written first.
+       A hit that stops waiting for the drain goes to the instruction cache and
+       does not switch (see Delivery mode)
    * - Sequencer
      - groups of up to 4 micro-ops split in the same way. Their entries are
        hidden until the routine's last micro-op is written anyway. The routine
@@ -719,9 +730,13 @@ group on the cache or decode output, so the count stays valid across it.
      - nothing is written from the boundary cycle on, and the ``FlushPatch``
        flush drops the rest of the group like any fetch-side flush
    * - Serialize or fault
-     - the stop starts with the write that holds the micro-op. Lanes behind it
-       in the same group are then never written, which changes nothing for
-       rename, because nothing follows such a micro-op until a back-end redirect
+     - the stop starts with the write that holds the micro-op, and the rest of
+       its group is never written. The group stays offered and untaken until
+       the back-end redirect or a fetch-side flush. A serialize micro-op ends its
+       routine and so its sequencer group, and pre-decode sends nothing after a
+       fetch fault. Lanes behind an illegal instruction in a decoder group are
+       written with it when they share its write, as they were before partial
+       writes
 
 A write may split the two micro-ops of a cracked instruction. Rename sees
 entries only up to the end of the last whole instruction written (the last lane
