@@ -321,6 +321,12 @@ module cfe_uop_cache
   a_keep_older :
   assert property (@(posedge clk_i) disable iff (!rst_ni) keep_now |-> !streamed_after_q);
 
+  // The queue does not see a flush that keeps, so the group on the cache output,
+  // which the queue may have written in part, must stay offered
+  a_keep_holds_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep_now && uc_valid_o && !uc_ready_i |=> uc_valid_o);
+
   a_start_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || kill)
       start_valid_o && !start_ready_i |=> start_valid_o && $stable(

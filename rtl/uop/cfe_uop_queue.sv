@@ -87,6 +87,7 @@ module cfe_uop_queue
   logic released_q;  // open routine made visible early because the queue filled
   logic stop_q;  // serializing or fault micro-op written
   logic boundary_hold_q;  // commit boundary raised, waiting for the swap
+  logic [LaneW-1:0] part_q;  // lanes of the offered group already written
 
   // ENTRIES IN USE
   ptr_t used;
@@ -170,12 +171,20 @@ module cfe_uop_queue
   assign seq_count = count_of(seq_write_mask);
 
   // WRITE SELECT
+  // A group that does not fit is written in part. The source holds it, and the
+  // next write starts at lane part_q. The group is taken with its last lanes.
   logic                    can_write;
   logic                    boundary_now;
+  logic                    room;
+  ptr_t                    lane_end;  // first lane past the free entries
+  logic                    offer_uc;
+  logic                    offer_dec;
+  logic                    offer_seq;
   logic                    take_uc;
   logic                    take_dec;
   logic                    take_seq;
   logic                    do_write;
+  logic     [DeliverW-1:0] src_mask;
   logic     [DeliverW-1:0] wr_mask;
   cfe_uop_t [DeliverW-1:0] wr_uop;
   logic     [   LaneW-1:0] wr_count;
@@ -186,12 +195,16 @@ module cfe_uop_queue
   assign can_write = !flush_i.valid && !redirect_i.valid && !stop_q && !boundary_hold_q
       && !boundary_now;
 
-  assign take_seq = can_write && seq_mode_q && seq_valid_i && (trap_mode_q || seq_p2)
-      && (free_entries >= ptr_t'(seq_count));
-  assign take_uc = can_write && !seq_mode_q && (mode_q == ModeStream) && uc_valid_i && uc_p2
-      && (free_entries >= ptr_t'(uc_count));
-  assign take_dec = can_write && !seq_mode_q && (mode_q == ModeBuild) && dec_valid_i && dec_p2
-      && (free_entries >= ptr_t'(dec_count));
+  assign room = (free_entries != '0);
+  assign lane_end = free_entries + ptr_t'(part_q);
+
+  assign offer_seq = can_write && seq_mode_q && seq_valid_i && (trap_mode_q || seq_p2);
+  assign offer_uc = can_write && !seq_mode_q && (mode_q == ModeStream) && uc_valid_i && uc_p2;
+  assign offer_dec = can_write && !seq_mode_q && (mode_q == ModeBuild) && dec_valid_i && dec_p2;
+
+  assign take_seq = offer_seq && (lane_end >= ptr_t'(seq_count));
+  assign take_uc = offer_uc && (lane_end >= ptr_t'(uc_count));
+  assign take_dec = offer_dec && (lane_end >= ptr_t'(dec_count));
 
   assign seq_ready_o = take_seq;
   assign commit_boundary_o = boundary_now;
@@ -206,21 +219,32 @@ module cfe_uop_queue
 
   always_comb begin
     if (sel_seq) begin
-      wr_mask  = seq_write_mask;
-      wr_count = seq_count;
+      src_mask = seq_write_mask;
       wr_uop   = seq_uop;
     end else if (sel_dec) begin
-      wr_mask  = dec_write_mask;
-      wr_count = dec_count;
+      src_mask = dec_write_mask;
       wr_uop   = dec_group_i.uop;
     end else begin
-      wr_mask  = uc_write_mask;
-      wr_count = uc_count;
+      src_mask = uc_write_mask;
       wr_uop   = uc_group_i.uop;
+    end
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      wr_mask[k] = src_mask[k] && (LaneW'(k) >= part_q) && (ptr_t'(k) < lane_end);
     end
   end
 
-  assign do_write = take_seq || take_dec || take_uc;
+  assign wr_count = count_of(wr_mask);
+  assign do_write = take_seq || take_dec || take_uc || (room && (offer_seq || offer_dec || offer_uc));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_q <= '0;
+    end else if (redirect_i.valid || flush_i.valid || take_seq || take_dec || take_uc) begin
+      part_q <= '0;
+    end else if (do_write) begin
+      part_q <= part_q + wr_count;
+    end
+  end
 
   // STOP CONDITIONS
   logic wr_stops;
@@ -273,10 +297,12 @@ module cfe_uop_queue
   logic released_d;
   logic shown_d;
 
-  // A fetch-side flush drops a routine that is partly written and still hidden, so
-  // the refetched instruction starts its routine again without duplicates.
-  assign rollback = flush_i.valid && (flush_i.src != FlushBackend) && routine_open_q && !released_q;
-  assign open_next = (routine_open_q || take_seq) && !(take_seq && seq_has_last);
+  // A fetch-side flush drops hidden entries, the micro-ops of a routine that is partly
+  // written or the first half of a cracked pair that a write split. The refetched
+  // instruction then starts again without duplicates.
+  assign rollback = flush_i.valid && (flush_i.src != FlushBackend)
+      && (state_q.wr_ptr != state_q.vis_ptr);
+  assign open_next = (routine_open_q || (do_write && sel_seq)) && !(take_seq && seq_has_last);
 
   // A routine too long to hide in the queue is shown early to avoid a deadlock.
   // Such a routine is no longer rolled back by a fetch-side flush. Both hidden
@@ -290,15 +316,36 @@ module cfe_uop_queue
       > ptr_t'(Entries - SeqLanes);
   assign release_now = open_next && !rollback && (do_write ? written_over : hidden_over);
   assign released_d = open_next && (released_q || release_now);
-  assign shown_d = !rollback && (!open_next || released_d);
+
+  // Entries are visible up to the end of the last whole instruction written
+  logic wr_has_last;
+  ptr_t wr_base;
+  ptr_t last_end;
+
+  assign wr_base = state_q.wr_ptr - ptr_t'(part_q);
+
+  always_comb begin
+    wr_has_last = 1'b0;
+    last_end    = wr_base;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (wr_mask[k] && wr_uop[k].last) begin
+        wr_has_last = 1'b1;
+        last_end    = wr_base + ptr_t'(k + 1);
+      end
+    end
+  end
+
+  assign shown_d = !rollback && (released_d || (do_write && wr_has_last));
 
   always_comb begin
     wr_ptr_d  = state_q.wr_ptr + (do_write ? ptr_t'(wr_count) : '0);
     vis_ptr_d = state_q.vis_ptr;
     if (rollback) begin
       wr_ptr_d = state_q.vis_ptr;
-    end else if (shown_d) begin
+    end else if (released_d) begin
       vis_ptr_d = wr_ptr_d;
+    end else if (shown_d) begin
+      vis_ptr_d = last_end;
     end
   end
 
@@ -321,6 +368,7 @@ module cfe_uop_queue
       .clk_i    (clk_i),
       .write_i  (do_write),
       .wr_idx_i (state_q.wr_ptr[IdxW-1:0]),
+      .wr_lane_i(part_q[$clog2(Banks)-1:0]),
       .wr_mask_i(wr_mask),
       .wr_uop_i (wr_uop),
       .read_i   (out_load),
@@ -471,9 +519,9 @@ module cfe_uop_queue
     end else begin
       uops_out_o           <= out_take ? 4'(out_count_q) : '0;
       insts_out_o          <= out_take ? insts_taken : '0;
-      events_o.from_uc     <= take_uc ? 4'(wr_count) : '0;
-      events_o.from_decode <= take_dec ? 4'(wr_count) : '0;
-      events_o.from_seq    <= take_seq ? 4'(wr_count) : '0;
+      events_o.from_uc     <= (do_write && !sel_seq && !sel_dec) ? 4'(wr_count) : '0;
+      events_o.from_decode <= (do_write && sel_dec) ? 4'(wr_count) : '0;
+      events_o.from_seq    <= (do_write && sel_seq) ? 4'(wr_count) : '0;
       events_o.stream_mode <= streaming;
     end
   end
@@ -497,9 +545,51 @@ module cfe_uop_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((out_valid_ext + 1'b1) & out_valid_ext) == '0);
 
-  a_write_prefix :
+  // A write takes the lanes from part_q on, as many as fit
+  a_write_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      do_write |-> ((wr_mask_ext + 1'b1) & wr_mask_ext) == '0);
+      do_write |-> (((wr_mask_ext >> part_q) + 1'b1) & (wr_mask_ext >> part_q)) == '0
+      && (wr_mask & ~({DeliverW{1'b1}} << part_q)) == '0);
+
+  a_part_fills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      do_write && !seq_ready_o && !uc_ready_o && !dec_ready_o |-> used + ptr_t'(wr_count)
+      == ptr_t'(Entries));
+
+  // The rest of a group written in part is held with its data until it is taken
+  // or flushed
+  logic                    src_valid;
+  logic     [   LaneW-1:0] src_count;
+  logic     [DeliverW-1:0] src_mask_q;
+  cfe_uop_t [DeliverW-1:0] src_uop_q;
+  logic     [         1:0] src_sel_q;
+  logic                    src_same;
+
+  assign src_valid = sel_seq ? seq_valid_i : (sel_dec ? dec_valid_i : uc_valid_i);
+  assign src_count = sel_seq ? seq_count : (sel_dec ? dec_count : uc_count);
+
+  always_ff @(posedge clk_i) begin
+    src_mask_q <= src_mask;
+    src_uop_q  <= wr_uop;
+    src_sel_q  <= {sel_seq, sel_dec};
+  end
+
+  always_comb begin
+    src_same = (src_mask == src_mask_q) && ({sel_seq, sel_dec} == src_sel_q);
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (src_mask[k] && (wr_uop[k] != src_uop_q[k])) begin
+        src_same = 1'b0;
+      end
+    end
+  end
+
+  a_rest_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (part_q != '0) && !flush_i.valid && !redirect_i.valid |-> src_valid && src_same);
+
+  a_part_in_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (part_q != '0) && !flush_i.valid && !redirect_i.valid |-> part_q < src_count);
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -541,7 +631,7 @@ module cfe_uop_queue
     end else if (redirect_i.valid || (flush_i.valid && (flush_i.src != FlushBackend))) begin
       ph_pending_q <= 1'b0;
     end else begin
-      if (take_seq && !routine_open_q) begin
+      if (do_write && sel_seq && !routine_open_q) begin
         ph_pending_q <= 1'b0;
       end
       if ((uc_ready_o && uc_has_ph) || (dec_ready_o && dec_has_ph)) begin
@@ -559,8 +649,14 @@ module cfe_uop_queue
 
   a_routine_of_placeholder :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take_seq && !routine_open_q && !trap_mode_q |-> seq_uop[0].first && ph_pending_q
+      do_write && sel_seq && !routine_open_q && !trap_mode_q |-> seq_uop[0].first && ph_pending_q
       && (seq_uop[0].pc[VaW-1:1] == ph_pc_q));
+
+  // The first group of a routine starts at lane 0, so the group with the
+  // placeholder before it was taken whole
+  a_routine_from_lane0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      do_write && sel_seq && !routine_open_q |-> part_q == '0);
 
   a_p2_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -7,6 +7,7 @@ module cfe_uop_queue_store
     input  logic                                   clk_i,
     input  logic                                   write_i,
     input  logic     [$clog2(DeliverW * Rows)-1:0] wr_idx_i,
+    input  logic     [       $clog2(DeliverW)-1:0] wr_lane_i,  // lane written to entry wr_idx_i
     input  logic     [               DeliverW-1:0] wr_mask_i,
     input  cfe_uop_t [               DeliverW-1:0] wr_uop_i,
     input  logic                                   read_i,
@@ -33,7 +34,8 @@ module cfe_uop_queue_store
 
   // ENTRY BANKS
   // Bank b holds the entries whose index is b modulo 8, so the lanes of a write
-  // or of a read meet eight different banks.
+  // or of a read meet eight different banks. A write that continues a group
+  // written in part starts at lane wr_lane_i.
   entry_t [Banks-1:0]           bank_rdata;
   logic   [Banks-1:0]           bank_we;
   logic   [Banks-1:0][RowW-1:0] bank_wr_row;
@@ -43,7 +45,7 @@ module cfe_uop_queue_store
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
       logic [BankW-1:0] lane;
-      lane                 = BankW'(b) - wr_idx_i[BankW-1:0];
+      lane                 = BankW'(b) - wr_idx_i[BankW-1:0] + wr_lane_i;
       bank_we[b]           = write_i && wr_mask_i[lane];
       bank_wr_row[b]       = RowW'(row_from(int'(wr_idx_i), b));
       bank_wdata[b].uop    = cfe_uop_pack(wr_uop_i[lane]);
