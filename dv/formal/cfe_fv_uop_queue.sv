@@ -124,12 +124,56 @@ module cfe_fv_uop_queue
     assume (placeholder_last(dec_group_i));
   end
 
+  // A valid holds with its group until it is taken or flushed
+  logic                          uc_hold_q;
+  logic                          dec_hold_q;
+  logic                          seq_hold_q;
+  logic      [DeliverW-1:0]      uc_lanes_q;
+  uop_bits_t [DeliverW-1:0]      uc_bits_q;
+  logic      [DeliverW-1:0]      dec_lanes_q;
+  uop_bits_t [DeliverW-1:0]      dec_bits_q;
+  logic      [SeqLanes-1:0]      seq_lanes_q;
+  uop_bits_t [SeqLanes-1:0]      seq_bits_q;
+  logic                          drop;
+
+  assign drop = flush_i.valid || redirect_i.valid;
+
+  always_ff @(posedge clk_i) begin
+    uc_hold_q   <= rst_ni && uc_valid_i && !uc_ready && !drop;
+    dec_hold_q  <= rst_ni && dec_valid_i && !dec_ready && !drop;
+    seq_hold_q  <= rst_ni && seq_valid_i && !seq_ready && !drop;
+    uc_lanes_q  <= uc_lanes_i;
+    uc_bits_q   <= uc_bits_i;
+    dec_lanes_q <= dec_lanes_i;
+    dec_bits_q  <= dec_bits_i;
+    seq_lanes_q <= seq_lanes_i;
+    seq_bits_q  <= seq_bits_i;
+  end
+
+  always_comb begin
+    if (rst_ni && !drop) begin
+      if (uc_hold_q) begin
+        assume (uc_valid_i && (uc_lanes_i == uc_lanes_q) && (uc_bits_i == uc_bits_q));
+      end
+      if (dec_hold_q) begin
+        assume (dec_valid_i && (dec_lanes_i == dec_lanes_q) && (dec_bits_i == dec_bits_q));
+      end
+      if (seq_hold_q) begin
+        assume (seq_valid_i && (seq_lanes_i == seq_lanes_q) && (seq_bits_i == seq_bits_q));
+      end
+    end
+  end
+
   // REACHABILITY
   c_rollback :
   cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.rollback && uop_ready_i);
 
   c_release :
   cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.release_now);
+
+  c_part :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.do_write && !uc_ready && !dec_ready && !seq_ready);
 
   c_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.used == 5'(CfeSmallCfg.uop_queue_entries));

@@ -22,7 +22,10 @@ module cfe_uop_queue_props
     input logic           seq_idle_i,
     input logic           commit_pending_i,
     input logic           commit_boundary_o,
-    input logic           released_q      // open routine already shown to rename
+    input logic           released_q,     // open routine already shown to rename
+    input logic           do_write,       // the selected source writes this cycle
+    input logic           sel_seq,        // the sequencer is the selected source
+    input logic           sel_dec         // the decoders are the selected source
 );
 
   localparam int unsigned SeqW = 8;
@@ -33,7 +36,10 @@ module cfe_uop_queue_props
   // WRITTEN MICRO-OPS
   // Micro-ops are numbered in write order from the last redirect, modulo 256, which is
   // far more than the queue holds. A rollback takes the count back to the first
-  // micro-op of the hidden routine.
+  // hidden micro-op. Which lanes a write takes follows from the lanes of the offered
+  // group already written and the free entries of this model, not from the queue.
+  localparam int unsigned Entries = Cfg.uop_queue_entries;
+
   logic                             take_uc;
   logic                             take_dec;
   logic                             take_seq;
@@ -43,49 +49,92 @@ module cfe_uop_queue_props
   logic                    [DeliverW-1:0] wr_lanes;
   cfe_uop_t                [DeliverW-1:0] wr_uop;
   logic                    [   LaneW-1:0] wr_count;
+  logic                    [DeliverW-1:0] src_lanes;
+  logic                    [   LaneW-1:0] src_count;
+  logic                    [   LaneW-1:0] part_q;  // lanes of the offered group written
+  logic                    [    SeqW-1:0] free_entries;
+  logic                    [    SeqW-1:0] lane_end;  // first lane past the room
+  logic                                   any_take;
 
   assign take_uc = uc_valid_i && uc_ready_o;
   assign take_dec = dec_valid_i && dec_ready_o;
   assign take_seq = seq_valid_i && seq_ready_o;
   assign fetch_flush = flush_i.valid && (flush_i.src != FlushBackend);
 
+  assign any_take = take_uc || take_dec || take_seq;
+  assign free_entries = seq_t'(Entries) - seq_t'(wr_seq_q - rd_seq_q);
+  assign lane_end = seq_t'(part_q) + free_entries;
+
   always_comb begin
-    wr_lanes     = '0;
+    src_lanes    = '0;
     wr_uop       = uc_group_i.uop;
     seq_has_last = 1'b0;
-    if (take_seq) begin
+    if (sel_seq) begin
       for (int unsigned k = 0; k < SeqLanes; k++) begin
-        wr_lanes[k] = seq_group_i.valid[k];
-        wr_uop[k]   = seq_group_i.uop[k];
+        src_lanes[k] = seq_group_i.valid[k];
+        wr_uop[k]    = seq_group_i.uop[k];
         if (seq_group_i.valid[k] && seq_group_i.uop[k].last) begin
           seq_has_last = 1'b1;
         end
       end
-    end else if (take_dec) begin
+    end else if (sel_dec) begin
       wr_uop = dec_group_i.uop;
       for (int unsigned k = 0; k < DeliverW; k++) begin
-        wr_lanes[k] = dec_group_i.valid[k] && (dec_group_i.uop[k].unit != UnitUcode);
+        src_lanes[k] = dec_group_i.valid[k] && (dec_group_i.uop[k].unit != UnitUcode);
       end
-    end else if (take_uc) begin
+    end else begin
       for (int unsigned k = 0; k < DeliverW; k++) begin
-        wr_lanes[k] = uc_group_i.valid[k] && (uc_group_i.uop[k].unit != UnitUcode);
+        src_lanes[k] = uc_group_i.valid[k] && (uc_group_i.uop[k].unit != UnitUcode);
       end
     end
-    wr_count = '0;
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      wr_count = wr_count + LaneW'(wr_lanes[k]);
+      wr_lanes[k] = do_write && src_lanes[k] && (LaneW'(k) >= part_q) && (seq_t'(k) < lane_end);
+    end
+    wr_count  = '0;
+    src_count = '0;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      wr_count  = wr_count + LaneW'(wr_lanes[k]);
+      src_count = src_count + LaneW'(src_lanes[k]);
+    end
+  end
+
+  // Lanes already written of the group on offer. The sources drop their groups on
+  // every flush that reaches the queue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_q <= '0;
+    end else if (redirect_i.valid || flush_i.valid || any_take) begin
+      part_q <= '0;
+    end else if (do_write) begin
+      part_q <= part_q + wr_count;
     end
   end
 
   // ROUTINE TRACKING
+  // Outside a routine, micro-ops are visible up to the end of the last whole
+  // instruction written, so the first half of a split cracked pair stays hidden.
   logic routine_open_q;
   seq_t routine_start_q;  // number of the routine's first micro-op
   seq_t wr_seq_q;
   seq_t rd_seq_q;
+  seq_t inst_end_q;  // number after the last micro-op with last
   seq_t visible_end;
+  logic wr_has_last;
+  seq_t wr_last_end;
 
-  assign rollback = fetch_flush && routine_open_q && !released_q;
-  assign visible_end = (routine_open_q && !released_q) ? routine_start_q : wr_seq_q;
+  always_comb begin
+    wr_has_last = 1'b0;
+    wr_last_end = inst_end_q;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (wr_lanes[k] && wr_uop[k].last) begin
+        wr_has_last = 1'b1;
+        wr_last_end = wr_seq_q + seq_t'(k + 1) - seq_t'(part_q);
+      end
+    end
+  end
+
+  assign visible_end = routine_open_q ? (released_q ? wr_seq_q : routine_start_q) : inst_end_q;
+  assign rollback = fetch_flush && (visible_end != wr_seq_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,21 +142,30 @@ module cfe_uop_queue_props
       routine_start_q <= '0;
       wr_seq_q        <= '0;
       rd_seq_q        <= '0;
+      inst_end_q      <= '0;
     end else if (redirect_i.valid) begin
       routine_open_q  <= 1'b0;
       routine_start_q <= '0;
       wr_seq_q        <= '0;
       rd_seq_q        <= '0;
+      inst_end_q      <= '0;
     end else begin
       if (rollback) begin
-        wr_seq_q <= routine_start_q;
+        wr_seq_q <= visible_end;
       end else begin
         wr_seq_q <= wr_seq_q + seq_t'(wr_count);
       end
+      if (rollback) begin
+        inst_end_q <= visible_end;
+      end else if (wr_has_last) begin
+        inst_end_q <= wr_last_end;
+      end else if (routine_open_q && released_q) begin
+        inst_end_q <= wr_seq_q + seq_t'(wr_count);
+      end
       if (fetch_flush) begin
         routine_open_q <= 1'b0;
-      end else if (take_seq) begin
-        routine_open_q <= !seq_has_last;
+      end else if (do_write && sel_seq) begin
+        routine_open_q <= !(take_seq && seq_has_last);
         if (!routine_open_q) begin
           routine_start_q <= wr_seq_q;
         end
@@ -151,11 +209,11 @@ module cfe_uop_queue_props
       watch_uop_q   <= '0;
     end else if (redirect_i.valid) begin
       watch_valid_q <= 1'b0;
-    end else if (rollback && (seq_t'(watch_seq_q - routine_start_q) < seq_t'(wr_seq_q - routine_start_q))) begin
+    end else if (rollback && (seq_t'(watch_seq_q - visible_end) < seq_t'(wr_seq_q - visible_end))) begin
       watch_valid_q <= 1'b0;
     end else begin
       for (int unsigned k = 0; k < DeliverW; k++) begin
-        if (wr_lanes[k] && (wr_seq_q + seq_t'(k) == watch_seq_q)) begin
+        if (wr_lanes[k] && (wr_seq_q + seq_t'(k) - seq_t'(part_q) == watch_seq_q)) begin
           watch_valid_q <= 1'b1;
           watch_uop_q   <= wr_uop[k];
         end
@@ -177,7 +235,8 @@ module cfe_uop_queue_props
   // DELIVERED MICRO-OPS
   logic [DeliverW-1:0] lane_hidden;  // delivered before it was written or while hidden
   logic [DeliverW-1:0] lane_wrong;  // watched number delivered with other contents
-  logic                write_gap;  // written lanes do not form a prefix
+  logic                early_take;  // a group taken before the rest of it fits
+  logic                short_write;  // a part write that leaves room or runs past it
 
   always_comb begin
     lane_hidden = '0;
@@ -189,7 +248,10 @@ module cfe_uop_queue_props
             && !same_uop(uop_o.uop[k], watch_uop_q);
       end
     end
-    write_gap = ((({1'b0, wr_lanes} + 1'b1) & {1'b0, wr_lanes}) != '0);
+    early_take = any_take && !(take_uc && sel_seq) && !(take_dec && sel_seq)
+        && (seq_t'(src_count - part_q) > free_entries);
+    short_write = do_write && !any_take && ((seq_t'(src_count - part_q) <= free_entries)
+        || (free_entries == '0));
   end
 
   // A micro-op that was visible and not taken in the last cycle must be on the output
@@ -213,8 +275,11 @@ module cfe_uop_queue_props
   a_uq_only_visible :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_hidden == '0);
 
-  a_uq_write_prefix :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_gap);
+  a_uq_take_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !early_take);
+
+  a_uq_part_fills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !short_write);
 
   a_uq_boundary_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -248,6 +313,9 @@ bind cfe_uop_queue cfe_uop_queue_props #(
     .seq_idle_i (seq_idle_i),
     .commit_pending_i(commit_pending_i),
     .commit_boundary_o(commit_boundary_o),
-    .released_q (released_q)
+    .released_q (released_q),
+    .do_write   (do_write),
+    .sel_seq    (sel_seq),
+    .sel_dec    (sel_dec)
 );
 `endif
