@@ -51,9 +51,11 @@ module tb_uq_check
   logic fill_redirect;  // empty the queue with a redirect in the next cycle
   logic fill_stall;
   logic fill_offer;
-  int fill_window_uops;
+  int fill_window_uops;  // 0: one micro-op in the first window and two in every other
   int fill_group_insts;
+  int fill_windows;
   int fill_written;
+  int fill_counted;  // micro-ops written by the count of the queue's events
   int fill_last_id;
   logic [31:0] fill_lfsr;
 
@@ -117,10 +119,14 @@ module tb_uq_check
     in.pc = {cur_window, in.slot, 1'b0};
     cur_slot = cur_slot + (in.rvc ? 1 : 2);
     in.ucode = !fill_mode && (r < 10);
-    in.uops = fill_mode ? fill_window_uops :
-        in.ucode ? $urandom_range(1, 10) : $urandom_range(1, 2);
+    if (fill_mode) begin
+      in.uops = (fill_window_uops != 0) ? fill_window_uops : ((fill_windows == 0) ? 1 : 2);
+      fill_windows++;
+    end else begin
+      in.uops = in.ucode ? $urandom_range(1, 10) : $urandom_range(1, 2);
+    end
     in.stops = !fill_mode && ($urandom_range(0, 999) < 8);
-    in.trap = 1'b0;
+    in.trap  = 1'b0;
     in.taken = fill_mode || (!in.ucode && ($urandom_range(0, 99) < 15));
     if (fill_mode) begin
       in.target = VaW'({fill_random(), fill_random()});
@@ -137,10 +143,13 @@ module tb_uq_check
   // the routine that the sequencer is delivering.
   int   present;  // index in prog of the next instruction to present
   int   group_n;  // instructions in the group on offer, 0 when none
+  int   group_done;  // leading instructions of that group already written in part writes
+  int   group_lanes;  // lanes of that group written by part writes, by the queue's counts
   logic group_on_uc;
   int   routine;  // index in prog of the routine on offer, -1 when none
   int   routine_uop;
   int   routine_take;
+  logic seq_held;  // the offered sequencer group holds until taken or flushed
   logic pending_mode_build;
   logic stopped;
   logic boundary_seen;
@@ -237,7 +246,10 @@ module tb_uq_check
     prog.delete();
     present = 0;
     group_n = 0;
+    group_done = 0;
+    group_lanes = 0;
     routine = -1;
+    seq_held = 1'b0;
     stopped = 1'b0;
     if (trap) begin
       inst_t in;
@@ -269,6 +281,15 @@ module tb_uq_check
   int stat_flushes;
   int stat_boundaries;
   int stat_rollbacks;
+  int stat_parts;  // cycles that wrote part of a fetch-side group
+  int stat_seq_parts;
+  int stat_part_flushes;  // flush or redirect in the cycle after a part write
+  int stat_part_redirects;
+  int stat_crack_parts;  // part writes that end inside an instruction
+  int stat_crack_flushes;  // fetch-side flushes while such a half is hidden
+  logic stall_bursts;  // rename stalls in runs of cycles
+  int stall_left;
+  logic part_last;  // the last cycle wrote part of a group
 
   initial begin
     done_o = 1'b0;
@@ -303,6 +324,17 @@ module tb_uq_check
     fill_written = 0;
     fill_last_id = 0;
     fill_lfsr = 32'h2545f491;
+    fill_windows = 0;
+    fill_counted = 0;
+    stall_bursts = 1'b0;
+    stall_left = 0;
+    part_last = 1'b0;
+    stat_parts = 0;
+    stat_seq_parts = 0;
+    stat_part_flushes = 0;
+    stat_part_redirects = 0;
+    stat_crack_parts = 0;
+    stat_crack_flushes = 0;
     resume_at = -1;
     delivered = 0;
     restart_program(1'b0);
@@ -321,6 +353,22 @@ module tb_uq_check
       fail("queue test did not reach its stimulus targets");
     end
 
+    // Rename stalls in runs, so the queue fills and writes groups in part
+    stall_bursts = 1'b1;
+    for (int c = 0; c < Cycles; c++) begin
+      step();
+      cycle++;
+    end
+    stall_bursts = 1'b0;
+    $display(
+        "queue test with stall runs: %0d part writes (%0d of the sequencer, %0d inside an instruction), %0d flushes and %0d redirects in the next cycle, %0d flushes with a hidden half",
+        stat_parts, stat_seq_parts, stat_crack_parts, stat_part_flushes, stat_part_redirects,
+        stat_crack_flushes);
+    if (stat_parts == 0 || stat_seq_parts == 0 || stat_crack_parts == 0 || stat_part_flushes == 0
+        || stat_part_redirects == 0) begin
+      fail("queue test with stall runs did not reach its stimulus targets");
+    end
+
     // Window shapes behind a rename stall
     fill_shape(1, 1);
     fill_shape(1, 8);
@@ -328,6 +376,8 @@ module tb_uq_check
     fill_shape(2, 4);
     fill_shape(1, 3);
     fill_shape(2, 3);
+    fill_shape(0, 4);
+    fill_shape(0, 3);
     errors_o = errors;
     done_o   = 1'b1;
   end
@@ -341,17 +391,20 @@ module tb_uq_check
     update();
   endtask
 
-  // The queue takes a group only when all of it fits, so groups of g micro-ops fill
-  // it to the largest multiple of g up to its depth.
+  // The queue writes a group in part when it does not fit, so it fills to its depth
+  // whatever the group. A write that ends inside an instruction of two micro-ops
+  // keeps the first one hidden, so written instructions may hold one fewer.
   task automatic fill_shape(int window_uops, int group_insts);
-    int group_uops;
-    int expected;
-    int held;
-    group_uops = window_uops * group_insts;
-    expected = (Cfg.uop_queue_entries / group_uops) * group_uops;
+    int   expected;
+    int   held;
+    int   counted;
+    logic pair_next;
+    expected = Cfg.uop_queue_entries;
     fill_mode = 1'b1;
     fill_window_uops = window_uops;
     fill_group_insts = group_insts;
+    fill_windows = 0;
+    fill_counted = 0;
     fill_redirect = 1'b1;
     fill_stall = 1'b1;
     fill_offer = 1'b1;
@@ -360,12 +413,23 @@ module tb_uq_check
       cycle++;
     end
     held = fill_written;
-    if (held != expected) begin
+    counted = fill_counted;
+    pair_next = (group_n != 0) && (prog[present+group_done].uops == 2);
+    if ((held != expected) && !(pair_next && (held == expected - 1))) begin
       fail($sformatf(
            "windows of %0d micro-ops, %0d to a group: queue took %0d, expected %0d",
            window_uops,
            group_insts,
            held,
+           expected
+           ));
+    end
+    if (counted != expected) begin
+      fail($sformatf(
+           "windows of %0d micro-ops, %0d to a group: queue counted %0d written, expected %0d",
+           window_uops,
+           group_insts,
+           counted,
            expected
            ));
     end
@@ -388,7 +452,7 @@ module tb_uq_check
            ));
     end
     $display("queue fill: windows of %0d micro-ops, %0d to a group, %0d micro-ops held",
-             window_uops, group_insts, held);
+             window_uops, group_insts, counted);
   endtask
 
   // Values offered in this cycle
@@ -478,7 +542,7 @@ module tb_uq_check
     if (routine >= 0) begin
       build_seq(sg, seq_n);
       seq_group = sg;
-      seq_valid = (seq_n != 0) && !fill_mode && ($urandom_range(0, 99) < 85);
+      seq_valid = (seq_n != 0) && !fill_mode && (($urandom_range(0, 99) < 85) || seq_held);
     end
     seq_idle = (routine < 0);
 
@@ -497,6 +561,19 @@ module tb_uq_check
       p2_done[e] = ($urandom_range(0, 99) < 90);
     end
     uop_ready = ($urandom_range(0, 99) < 75);
+    if (stall_bursts) begin
+      if (stall_left == 0) begin
+        stall_left = -int'(fill_random() % 40) - 1;
+      end else if (stall_left == -1) begin
+        stall_left = int'(fill_random() % 120) + 1;
+      end
+      if (stall_left > 0) begin
+        uop_ready  = 1'b0;
+        stall_left = stall_left - 1;
+      end else begin
+        stall_left = stall_left + 1;
+      end
+    end
   endtask
 
   logic sampled_boundary;
@@ -504,7 +581,47 @@ module tb_uq_check
   logic sampled_take;
   cfe_deliver_t sampled_deliver;
 
+  logic part_fetch;  // part of the offered cache or decoder group written now
+
+  function automatic int lanes_done();
+    int n;
+    n = 0;
+    for (int i = 0; i < group_done; i++) begin
+      n += prog[present+i].uops;
+    end
+    return n;
+  endfunction
+
   task automatic sample ();
+    // Writes of the last cycle, by the queue's counts
+    if (rst_n) begin
+      logic fetch_wrote;
+      logic seq_wrote;
+      fetch_wrote = (int'(events.from_uc) + int'(events.from_decode)) != 0;
+      seq_wrote   = events.from_seq != 0;
+      if (fill_mode) begin
+        fill_counted += int'(events.from_uc) + int'(events.from_decode);
+      end
+      if (fetch_wrote && !fire_uc && !fire_dec) begin
+        stat_parts++;
+        group_lanes += int'(events.from_uc) + int'(events.from_decode);
+        if (group_lanes > lanes_done()) begin
+          stat_crack_parts++;
+        end
+      end
+      if (seq_wrote && !fire_seq) begin
+        stat_parts++;
+        stat_seq_parts++;
+      end
+      if ((fetch_wrote && !fire_uc && !fire_dec) || (seq_wrote && !fire_seq)) begin
+        if (redirect.valid) begin
+          stat_part_redirects++;
+        end else if (flush.valid) begin
+          stat_part_flushes++;
+        end
+      end
+    end
+
     fire_uc = uc_valid && uc_ready;
     fire_dec = dec_valid && dec_ready;
     fire_seq = seq_valid && seq_ready;
@@ -512,6 +629,12 @@ module tb_uq_check
     sampled_out = uop;
     sampled_take = uop_ready;
     sampled_deliver = deliver;
+    part_fetch = ((uc_valid && !uc_ready) || (dec_valid && !dec_ready)) && !fire_seq
+        && deliver.valid;
+    if (deliver.valid && (stopped || boundary_seen || commit_boundary)) begin
+      fail("instruction written after a serializing or fault micro-op or the commit boundary");
+    end
+    seq_held = seq_valid && !fire_seq;
     if ((fire_uc || fire_dec || fire_seq) && stopped) begin
       fail("write taken after a serializing or fault micro-op");
     end
@@ -544,11 +667,35 @@ module tb_uq_check
 
     if (redirect.valid) begin
       fill_written = 0;
+      fill_counted = 0;
       stat_redirects++;
       commit_pending = 1'b0;
       boundary_seen  = 1'b0;
       restart_program(redirect.kind == RedirException);
       return;
+    end
+
+    // Part writes name the youngest instruction they finish
+    if (part_fetch) begin
+      int found;
+      found = -1;
+      for (int i = group_done; i < group_n; i++) begin
+        inst_t in;
+        in = prog[present+i];
+        if (!in.ucode && (in.ftq_idx == sampled_deliver.ftq_idx) &&
+            (sampled_deliver.end_byte == 6'({in.slot, 1'b0} + (in.rvc ? 2 : 4)))) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        fail("part write names no instruction of the group on offer");
+      end else begin
+        for (int i = group_done; i <= found; i++) begin
+          fill_written += prog[present+i].uops;
+          fill_last_id = prog[present+i].id;
+        end
+        group_done = found + 1;
+      end
     end
 
     // Writes
@@ -557,7 +704,11 @@ module tb_uq_check
       inst_t last_in;
       stat_writes[fire_uc?0 : 1]++;
       last_in = prog[present+group_n-1];
-      fill_written += $countones(fire_uc ? uc_group.valid : dec_group.valid);
+      for (int i = group_done; i < group_n; i++) begin
+        if (!prog[present+i].ucode) begin
+          fill_written += prog[present+i].uops;
+        end
+      end
       fill_last_id = last_in.id;
       ends_in_ph   = last_in.ucode;
       for (int i = 0; i < group_n; i++) begin
@@ -569,6 +720,8 @@ module tb_uq_check
       // Drop fully written instructions from the front
       present = present + group_n;
       group_n = 0;
+      group_done = 0;
+      group_lanes = 0;
       if (!ends_in_ph || (sampled_deliver.valid && !ends_in_ph)) begin
         if (!sampled_deliver.valid || (sampled_deliver.ftq_idx != last_in.ftq_idx)
             || (sampled_deliver.end_byte != 6'({last_in.slot, 1'b0} + (last_in.rvc ? 2 : 4)))) begin
@@ -625,10 +778,20 @@ module tb_uq_check
       if ((routine >= 0) && (routine_uop != 0) && !prog[routine].trap) begin
         stat_rollbacks++;
       end
+      if ((group_n != 0) && (group_lanes > lanes_done())) begin
+        stat_crack_flushes++;
+      end
       if ((routine < 0) || !prog[routine].trap) begin
+        // Instructions that part writes finished stay written
+        for (int i = 0; i < group_done; i++) begin
+          prog.delete(present);
+        end
         routine = -1;
         present = 0;
         group_n = 0;
+        group_done = 0;
+        group_lanes = 0;
+        seq_held = 1'b0;
       end
     end
   endtask
