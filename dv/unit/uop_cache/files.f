@@ -1,3 +1,4 @@
 +incdir+dv/unit/uop_cache
 dv/unit/uop_cache/tb_uq_check.sv
 dv/unit/uop_cache/tb_uq_routine_flush.sv
+dv/unit/uop_cache/tb_uq_split.sv

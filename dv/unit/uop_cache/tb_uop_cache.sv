@@ -130,6 +130,17 @@ module tb_uop_cache;
       .errors_o(routine_flush_errors)
   );
 
+  // SPLIT GROUP TEST
+  logic split_done;
+  int   split_errors;
+
+  tb_uq_split u_split (
+      .clk_i   (clk),
+      .start_i (1'b1),
+      .done_o  (split_done),
+      .errors_o(split_errors)
+  );
+
   // Run alone for its own entry in the test list
   initial begin
     if ($test$plusargs("routine_flush_only")) begin
@@ -934,6 +945,8 @@ module tb_uop_cache;
     errors += uq_errors;
     wait (routine_flush_done);
     errors += routine_flush_errors;
+    wait (split_done);
+    errors += split_errors;
     if (stat_hit_uops < 10000) begin
       fail($sformatf("too few hits (%0d micro-ops streamed)", stat_hit_uops));
     end
