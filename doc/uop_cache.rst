@@ -994,13 +994,42 @@ against the values the testbench gave it. Blocks of the queue's stimulus share a
 window now and then, and trap-entry routines carry a PC whose bits 4 to 1 differ
 from their slot.
 
-After the random run the queue test fills the queue behind a rename stall of 200
-cycles, from empty, with windows of one or two micro-ops that each have an FTQ
-entry and a predicted-taken target of their own. A group holds 1, 3, 4 or 8 such
-windows. The queue must take exactly the largest multiple of the group size up
-to 64 (64, 63 or 60 micro-ops), and then deliver all of them in order with their
-PC and target. These phases draw from a generator of their own, so the random
-sequence of the cache test is unchanged.
+After the random run the queue test runs 20,000 cycles more with rename stalled
+in runs of 1 to 120 cycles, between runs of 1 to 40 cycles of the random ready,
+so the queue fills and writes groups in part. The sequencer holds an offered
+group until it is taken or flushed, as the handshake rules require. A part
+write names the youngest instruction it finishes on ``deliver_o``, and after a
+fetch-side flush the testbench presents again from the first instruction that
+the delivery point does not cover, as the FTQ does. The phase counts part
+writes, those of the sequencer, those that end inside an instruction (from the
+queue's write counts against the finished instructions), and the flushes and
+back-end redirects in the cycle after a part write. It fails when any of these
+counts but the last is zero.
+
+Then the test fills the queue behind a rename stall of 200 cycles, from empty,
+with windows of one or two micro-ops that each have an FTQ entry and a
+predicted-taken target of their own. A group holds 1, 3, 4 or 8 such windows.
+Two more shapes give the first window one micro-op and every other window two,
+in groups of 4 and 3 windows, so a write splits a pair when one entry is free.
+The queue's write counts must add up to 64 for every shape, and the delivery
+point must cover all of them but the first half of a split pair. Then all of
+them must be delivered in order with their PC and target. The stall runs and
+the fill shapes draw their stall lengths from a generator of their own. The
+stall phase runs beside the cache test and changes its random sequence.
+
+A directed test of the queue works five scenes behind a rename stall and
+compares the micro-ops at rename with the program order of each scene:
+
+* one free entry, where one lane of a decoder group of 8 is written and the
+  rest waits until rename frees entries,
+* a cracked pair that meets the one free entry, followed by a pre-decode flush,
+  and again followed by the commit boundary and its ``FlushPatch`` flush. The
+  pair is presented again and reaches rename once,
+* a part write of 4 lanes followed by a back-end redirect in the next cycle,
+  after which only the new path reaches rename,
+* a routine of 6 micro-ops whose last group finds one free entry, with the next
+  placeholder alone in a decoder group. That group must be taken in the cycle
+  that takes the rest of the routine.
 
 .. list-table::
    :header-rows: 1
@@ -1008,19 +1037,27 @@ sequence of the cache test is unchanged.
    * - Run (40,000 cycles, seed 1)
      - Result
    * - Cache blocks, streamed micro-ops, build blocks
-     - 14,865, 27,060, 9,484
+     - 14,995, 23,709, 10,213
    * - Pair phase: blocks after warm-up, blocks sent to the instruction cache
-     - 749, 0
+     - 783, 0
    * - Fill groups, back-invalidations, flashes
-     - 11,676, 1,130, 83
+     - 12,847, 1,150, 101
    * - Stream redirects, microcode starts, fill and lookup clashes on one set
-     - 62, 747, 167
+     - 59, 718, 165
    * - Queue (20,000 cycles): micro-ops delivered, boundaries, redirects,
        fetch-side flushes
-     - 55,339, 70, 314, 368
-   * - Queue fill: micro-ops held with windows of one micro-op in groups of 1,
-       8 and 3 windows, and with windows of two in groups of 1, 4 and 3
-     - 64, 64, 63 and 64, 64, 60
+     - 56,202, 79, 343, 414
+   * - Queue stall runs (20,000 cycles): part writes, of the sequencer, inside
+       an instruction. Flushes and redirects in the next cycle, flushes with a
+       hidden first half
+     - 294, 80, 118. 3, 2, 44
+   * - Queue fill: micro-ops written with windows of one micro-op in groups of
+       1, 8 and 3 windows, with windows of two in groups of 1, 4 and 3, and with
+       a first window of one in groups of 4 and 3
+     - 64, 64, 64 and 64, 64, 64 and 64, 64 (before part writes 64, 64, 63
+       and 64, 64, 60)
+   * - Queue split scenes
+     - 5 scenes, no error
    * - Directed tests
      - 43 runs, no error
    * - Errors
