@@ -720,7 +720,8 @@ group on the cache or decode output, so the count stays valid across it.
        only once the delivery point has reached the end of the last built block
        and decode is idle, so the rest of a split decoder group is written first.
        A hit that stops waiting for the drain goes to the instruction cache and
-       does not switch (see Delivery mode)
+       does not switch (see Delivery mode). The queue also stays in build while
+       a decoder group is written in part, whatever ``fe_build_i`` shows
    * - Sequencer
      - groups of up to 4 micro-ops split in the same way. Their entries are
        hidden until the routine's last micro-op is written anyway. The routine

@@ -236,13 +236,22 @@ module cfe_uop_queue
   assign wr_count = count_of(wr_mask);
   assign do_write = take_seq || take_dec || take_uc || (room && (offer_seq || offer_dec || offer_uc));
 
+  logic [LaneW-1:0] part_d;
+
+  always_comb begin
+    part_d = part_q;
+    if (redirect_i.valid || flush_i.valid || take_seq || take_dec || take_uc) begin
+      part_d = '0;
+    end else if (do_write) begin
+      part_d = part_q + wr_count;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_q <= '0;
-    end else if (redirect_i.valid || flush_i.valid || take_seq || take_dec || take_uc) begin
-      part_q <= '0;
-    end else if (do_write) begin
-      part_q <= part_q + wr_count;
+    end else begin
+      part_q <= part_d;
     end
   end
 
@@ -479,6 +488,8 @@ module cfe_uop_queue
   // MODE AND POWER ENABLES
   // The queue moves to build only once the micro-op cache path has drained, because
   // its micro-ops are older than anything decode produces for the missing block.
+  // It stays in build while a decoder group is written in part. The front end
+  // drains decode before it returns to stream, so this only guards the hand-over.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q <= ModeStream;
@@ -486,7 +497,7 @@ module cfe_uop_queue
       if (fe_build_i && uc_idle_i && !uc_valid_i) begin
         mode_q <= ModeBuild;
       end
-    end else if (!fe_build_i) begin
+    end else if (!fe_build_i && (part_d == '0)) begin
       mode_q <= ModeStream;
     end
   end
