@@ -55,6 +55,8 @@ module cfe_uop_queue_props
   logic                    [    SeqW-1:0] free_entries;
   logic                    [    SeqW-1:0] lane_end;  // first lane past the room
   logic                                   any_take;
+  seq_t                                   wr_seq_q;
+  seq_t                                   rd_seq_q;
 
   assign take_uc = uc_valid_i && uc_ready_o;
   assign take_dec = dec_valid_i && dec_ready_o;
@@ -111,12 +113,10 @@ module cfe_uop_queue_props
   end
 
   // ROUTINE TRACKING
-  // Outside a routine, micro-ops are visible up to the end of the last whole
-  // instruction written, so the first half of a split cracked pair stays hidden.
+  // Micro-ops are visible up to the end of the last whole instruction written, so
+  // a routine stays hidden until its last micro-op, and so does the first half of
+  // a cracked pair that a write split. A routine shown early is visible as written.
   logic routine_open_q;
-  seq_t routine_start_q;  // number of the routine's first micro-op
-  seq_t wr_seq_q;
-  seq_t rd_seq_q;
   seq_t inst_end_q;  // number after the last micro-op with last
   seq_t visible_end;
   logic wr_has_last;
@@ -133,22 +133,20 @@ module cfe_uop_queue_props
     end
   end
 
-  assign visible_end = routine_open_q ? (released_q ? wr_seq_q : routine_start_q) : inst_end_q;
+  assign visible_end = (routine_open_q && released_q) ? wr_seq_q : inst_end_q;
   assign rollback = fetch_flush && (visible_end != wr_seq_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      routine_open_q  <= 1'b0;
-      routine_start_q <= '0;
-      wr_seq_q        <= '0;
-      rd_seq_q        <= '0;
-      inst_end_q      <= '0;
+      routine_open_q <= 1'b0;
+      wr_seq_q       <= '0;
+      rd_seq_q       <= '0;
+      inst_end_q     <= '0;
     end else if (redirect_i.valid) begin
-      routine_open_q  <= 1'b0;
-      routine_start_q <= '0;
-      wr_seq_q        <= '0;
-      rd_seq_q        <= '0;
-      inst_end_q      <= '0;
+      routine_open_q <= 1'b0;
+      wr_seq_q       <= '0;
+      rd_seq_q       <= '0;
+      inst_end_q     <= '0;
     end else begin
       if (rollback) begin
         wr_seq_q <= visible_end;
@@ -166,9 +164,6 @@ module cfe_uop_queue_props
         routine_open_q <= 1'b0;
       end else if (do_write && sel_seq) begin
         routine_open_q <= !(take_seq && seq_has_last);
-        if (!routine_open_q) begin
-          routine_start_q <= wr_seq_q;
-        end
       end
       if (uop_ready_i) begin
         rd_seq_q <= rd_seq_q + seq_t'($countones(uop_o.valid));
