@@ -492,7 +492,9 @@ mode, which says which source it drains (``stream_o``).
   window end and decode has been idle for two cycles, because then the missing
   half of a straddler may only come with this very block. A loop of microcoded
   instructions can hold several iterations in the build path, which take longer
-  than 24 cycles to drain while they still deliver.
+  than 24 cycles to drain while they still deliver. A hit that stops waiting
+  is sent to the instruction cache like a miss and never switches the mode, so
+  only a drained build path returns the front end to stream.
 * Any flush or back-end redirect returns both to stream, except a flush that
   keeps (``flush_keep_i``), which reaches neither the queue nor decode and leaves
   the mode to the drain check.
@@ -569,10 +571,9 @@ Entries
 
 An entry holds the whole micro-op except ``pc[0]``. The PC and the predicted
 target are kept with every entry, not once per fetch block, so a write needs
-room for its entries and nothing else. Behind a rename stall the queue takes
-groups of g micro-ops until fewer than g entries are free, whatever the shape of
-the windows. Groups of 1, 2, 4 or 8 micro-ops fill it to 64, 64 windows of one
-micro-op each included.
+room for its entries and nothing else. Because a group that does not fit is
+written in part (see Partial writes), the queue fills to 64 behind a rename
+stall whatever the shape of the windows and groups.
 
 In the fetch unit the FTQ holds at most 48 blocks, and no block commits while
 rename stalls, so blocks of one micro-op each stop the queue at 48 micro-ops.
@@ -627,9 +628,10 @@ Write rules
 
 One source writes entries per cycle, and only while its turn has come:
 
-* The cache source in stream mode and the decoders in build mode, a whole group
-  at a time. A group with a placeholder writes the lanes before it, and the
-  queue then takes sequencer groups until one with ``last``.
+* The cache source in stream mode and the decoders in build mode, one group at
+  a time, in part when it does not fit. A group with a placeholder writes the
+  lanes before it, and the queue then takes sequencer groups until one with
+  ``last``.
 * A group that holds nothing but a placeholder writes no entry. It is taken in
   the same cycle as the sequencer group that ends the routine before it, as
   long as that group has no ``serialize`` or fault micro-op. Back-to-back
@@ -653,7 +655,9 @@ One source writes entries per cycle, and only while its turn has come:
      - after a micro-op with ``serialize`` or a fault, no write until the next
        back-end redirect
    * - Space
-     - a group is written only if the queue has room for all of it
+     - a group is taken once the queue has room for all of its lanes not yet
+       written. With less room the queue writes as many of them as fit and
+       keeps ready low
    * - Commit
      - with ``commit_pending_i``, once ``seq_idle_i`` and no routine partly
        written, ``commit_boundary_o`` is raised for one cycle, and nothing is
@@ -662,6 +666,89 @@ One source writes entries per cycle, and only while its turn has come:
    * - Delivery point
      - ``deliver_o`` names the youngest instruction whose last micro-op was
        written this cycle, end byte = 2 x slot + 2 or 4
+
+Partial writes
+~~~~~~~~~~~~~~
+
+A source offers a group and holds it with its data until the queue raises
+ready, as every handshake of the block does. When the lanes of the group not
+yet written do not fit, the queue writes the leading ones that fit into the free
+entries and leaves ready low. It counts the lanes already written in a register
+(``part_q``), and the next write of the same group starts at that lane. Bank b
+then takes lane (b - write pointer + ``part_q``) mod 8, and its row is computed
+from the write pointer as before. The queue raises ready in the cycle it writes
+the last lanes, and clears ``part_q`` then.
+
+The source therefore never moves the rest of a group. A source that shifted its
+rest down to lane 0 would put a shifter into the compaction output of the
+micro-op cache, on the S2 path, and into decode and the sequencer. In the queue
+the lane offset comes from a register, and the take check compares the count of
+the group with the free entries plus ``part_q``, a sum of registers, so the
+paths from the source groups get no deeper.
+
+The count of a group is its lanes that write entries. A placeholder writes
+none, so a group with a placeholder is taken, and ``part_q`` cleared, in the
+cycle that writes its last lane before the placeholder, and a group that holds
+only a placeholder is taken with no free entry. The sequencer's first group of
+a routine therefore always starts at lane 0.
+
+Only one source writes until its group is taken, so one ``part_q`` serves all
+three. The sources drop their groups on a back-end redirect and on every flush
+that reaches the queue, and the queue clears ``part_q`` in those cycles. A
+pre-decode flush that keeps its block's head reaches neither the queue nor the
+group on the cache or decode output, so the count stays valid across it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - One free entry
+     - the lane at ``part_q`` is written and ``part_q`` steps by one. The rest
+       is written once rename frees entries, in as many parts as the room allows
+   * - Back-end redirect after a split
+     - the queue empties in the next cycle and ``part_q`` is cleared. The cache
+       and the sequencer drop their groups in the redirect cycle, decode in the
+       cycle of the FTQ flush that follows, and the queue writes in neither
+   * - Fetch-side flush after a split
+     - the written lanes stay, because they hold whole instructions that moved
+       the delivery point, and the FTQ presents again from that point. A hidden
+       first micro-op of a cracked instruction is removed (see below)
+   * - Split across a hand-over
+     - the queue moves to build only when the cache output is empty, so the rest
+       of a split cache group is written first. The front end returns to stream
+       only once the delivery point has reached the end of the last built block
+       and decode is idle, so the rest of a split decoder group is written first.
+       A hit that stops waiting for the drain goes to the instruction cache and
+       does not switch (see Delivery mode). The queue also stays in build while
+       a decoder group is written in part, whatever ``fe_build_i`` shows
+   * - Sequencer
+     - groups of up to 4 micro-ops split in the same way. Their entries are
+       hidden until the routine's last micro-op is written anyway. The routine
+       ends, and a group that holds only a placeholder is taken beside it, only
+       in the cycle that takes the group with ``last``
+   * - Commit boundary
+     - nothing is written from the boundary cycle on, and the ``FlushPatch``
+       flush drops the rest of the group like any fetch-side flush
+   * - Serialize or fault
+     - the stop starts with the write that holds the micro-op, and the rest of
+       its group is never written. The group stays offered and untaken until
+       the back-end redirect or a fetch-side flush. A serialize micro-op ends its
+       routine and so its sequencer group, and pre-decode sends nothing after a
+       fetch fault. Lanes behind an illegal instruction in a decoder group are
+       written with it when they share its write, as they were before partial
+       writes
+
+A write may split the two micro-ops of a cracked instruction. Rename sees
+entries only up to the end of the last whole instruction written (the last lane
+with ``last``), so the first micro-op stays hidden until the second one is
+written, as the micro-ops of a routine do. The delivery point moves only on a
+micro-op with ``last`` in any case. A fetch-side flush that meets such a hidden
+micro-op moves the write pointer back to the visible pointer, and the FTQ
+presents the instruction again from the delivery point, so neither micro-op is
+lost or repeated. A back-end redirect empties the queue anyway. At most one
+micro-op is hidden this way, and it never holds up the output, because the
+entries ahead of it stay visible.
 
 The sequencer drops its routine on a fetch-side flush. To keep the stream free
 of duplicates, the micro-ops of a routine are hidden from rename until its last
@@ -908,13 +995,42 @@ against the values the testbench gave it. Blocks of the queue's stimulus share a
 window now and then, and trap-entry routines carry a PC whose bits 4 to 1 differ
 from their slot.
 
-After the random run the queue test fills the queue behind a rename stall of 200
-cycles, from empty, with windows of one or two micro-ops that each have an FTQ
-entry and a predicted-taken target of their own. A group holds 1, 3, 4 or 8 such
-windows. The queue must take exactly the largest multiple of the group size up
-to 64 (64, 63 or 60 micro-ops), and then deliver all of them in order with their
-PC and target. These phases draw from a generator of their own, so the random
-sequence of the cache test is unchanged.
+After the random run the queue test runs 20,000 cycles more with rename stalled
+in runs of 1 to 120 cycles, between runs of 1 to 40 cycles of the random ready,
+so the queue fills and writes groups in part. The sequencer holds an offered
+group until it is taken or flushed, as the handshake rules require. A part
+write names the youngest instruction it finishes on ``deliver_o``, and after a
+fetch-side flush the testbench presents again from the first instruction that
+the delivery point does not cover, as the FTQ does. The phase counts part
+writes, those of the sequencer, those that end inside an instruction (from the
+queue's write counts against the finished instructions), and the flushes and
+back-end redirects in the cycle after a part write. It fails when any of these
+counts but the last is zero.
+
+Then the test fills the queue behind a rename stall of 200 cycles, from empty,
+with windows of one or two micro-ops that each have an FTQ entry and a
+predicted-taken target of their own. A group holds 1, 3, 4 or 8 such windows.
+Two more shapes give the first window one micro-op and every other window two,
+in groups of 4 and 3 windows, so a write splits a pair when one entry is free.
+The queue's write counts must add up to 64 for every shape, and the delivery
+point must cover all of them but the first half of a split pair. Then all of
+them must be delivered in order with their PC and target. The stall runs and
+the fill shapes draw their stall lengths from a generator of their own. The
+stall phase runs beside the cache test and changes its random sequence.
+
+A directed test of the queue works five scenes behind a rename stall and
+compares the micro-ops at rename with the program order of each scene:
+
+* one free entry, where one lane of a decoder group of 8 is written and the
+  rest waits until rename frees entries,
+* a cracked pair that meets the one free entry, followed by a pre-decode flush,
+  and again followed by the commit boundary and its ``FlushPatch`` flush. The
+  pair is presented again and reaches rename once,
+* a part write of 4 lanes followed by a back-end redirect in the next cycle,
+  after which only the new path reaches rename,
+* a routine of 6 micro-ops whose last group finds one free entry, with the next
+  placeholder alone in a decoder group. That group must be taken in the cycle
+  that takes the rest of the routine.
 
 .. list-table::
    :header-rows: 1
@@ -922,19 +1038,27 @@ sequence of the cache test is unchanged.
    * - Run (40,000 cycles, seed 1)
      - Result
    * - Cache blocks, streamed micro-ops, build blocks
-     - 14,865, 27,060, 9,484
+     - 14,995, 23,709, 10,213
    * - Pair phase: blocks after warm-up, blocks sent to the instruction cache
-     - 749, 0
+     - 783, 0
    * - Fill groups, back-invalidations, flashes
-     - 11,676, 1,130, 83
+     - 12,847, 1,150, 101
    * - Stream redirects, microcode starts, fill and lookup clashes on one set
-     - 62, 747, 167
+     - 59, 718, 165
    * - Queue (20,000 cycles): micro-ops delivered, boundaries, redirects,
        fetch-side flushes
-     - 55,339, 70, 314, 368
-   * - Queue fill: micro-ops held with windows of one micro-op in groups of 1,
-       8 and 3 windows, and with windows of two in groups of 1, 4 and 3
-     - 64, 64, 63 and 64, 64, 60
+     - 56,202, 79, 343, 414
+   * - Queue stall runs (20,000 cycles): part writes, of the sequencer, inside
+       an instruction. Flushes and redirects in the next cycle, flushes with a
+       hidden first half
+     - 294, 80, 118. 3, 2, 44
+   * - Queue fill: micro-ops written with windows of one micro-op in groups of
+       1, 8 and 3 windows, with windows of two in groups of 1, 4 and 3, and with
+       a first window of one in groups of 4 and 3
+     - 64, 64, 64 and 64, 64, 64 and 64, 64 (before part writes 64, 64, 63
+       and 64, 64, 60)
+   * - Queue split scenes
+     - 5 scenes, no error
    * - Directed tests
      - 43 runs, no error
    * - Errors
