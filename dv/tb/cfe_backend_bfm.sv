@@ -527,6 +527,11 @@ module cfe_backend_bfm
     ptr = next_ptr;
   endfunction
 
+  // Rename holds part of a microcoded instruction, its last micro-op not yet taken
+  function automatic bit routine_open();
+    return cur == CurInst && exp_q.size() != 0 && (cur_first.from_rom || cur_first.from_patch);
+  endfunction
+
   // GENERATION RULES
   function automatic void check_gen(cfe_uop_t u);
     if (u.gen != cur_first.gen)

@@ -7,7 +7,7 @@ package cfe_ref_model_pkg;
   localparam int unsigned PatchWords = 512;
   localparam int unsigned CamEntries = 32;
   localparam logic [7:0] NoTrap = 8'hff;
-  localparam int unsigned MaxRoutineWords = 256;
+  localparam int unsigned MaxRoutineWords = 4096;
 
   // TRACE
   typedef struct {

@@ -2262,6 +2262,128 @@ module cfe_tb_top;
     run_to_end();
   endtask
 
+  // LONG PATCHED ROUTINES
+  // The whole-register move routine (one word, nr + 1 copies) is patched to jump to the
+  // patch RAM, where +long_words single words follow before the end. With +long_copies
+  // every added word has nr + 1 copies as well. Rename then stalls in bursts, and the
+  // monitor counts fetch-side events that arrive while rename holds part of a routine
+  // that the sequencer is still writing. Such a routine was shown before its end.
+  localparam logic [11:0] LongEntry = 12'h140;
+
+  longint unsigned long_open_cycles = 0;
+  longint unsigned long_open_pd = 0;
+  longint unsigned long_open_override = 0;
+  longint unsigned long_open_redirect = 0;
+  longint unsigned long_routines = 0;
+  longint unsigned long_shown = 0;
+  int unsigned long_uops_max = 0;
+  int unsigned long_uops_seen = 0;
+  bit long_early = 0;
+  bit long_events = 0;  // +long_events prints every event, not the first eight
+
+  initial long_events = $test$plusargs("long_events");
+
+  always @(posedge clk) begin
+    if (!rst_n || !u_backend.routine_open()) begin
+      long_early = 0;
+    end else begin
+      if (!long_early && events.uq.from_seq != 0) long_shown++;
+      if (events.uq.from_seq != 0) long_early = 1;
+    end
+    if (long_early) begin
+      long_open_cycles++;
+      if (events.pred.pd_redirect) long_open_pd++;
+      if (events.pred.overrides) long_open_override++;
+      if (redirect.valid) long_open_redirect++;
+      if ((events.pred.pd_redirect || events.pred.overrides) &&
+          (long_open_pd + long_open_override <= 8 || long_events))
+        $display("[tb] cycle %0d: %s in the cycle before (stream %0d), with rename holding part of the routine at %0h",
+                 u_backend.cycle, events.pred.pd_redirect ? "pre-decode redirect" : "P2 override",
+                 events.uq.stream_mode, u_backend.cur_first.pc);
+    end
+    if (rst_n && uop_ready && !redirect.valid)
+      for (int unsigned lane = 0; lane < DeliverW; lane++)
+      if (uop.valid[lane] && uop.uop[lane].from_patch) begin
+        long_uops_seen = uop.uop[lane].first ? 1 : long_uops_seen + 1;
+        if (uop.uop[lane].last) begin
+          long_routines++;
+          if (long_uops_seen > long_uops_max) long_uops_max = long_uops_seen;
+        end
+      end
+  end
+
+  task automatic stage_long_routine(int unsigned added, bit copies);
+    logic [8:0] p = {7'd0, LongEntry[1:0]};
+    logic [63:0] w0 = u_backend.model.rom[LongEntry[10:0]];
+    logic [63:0] words[$];
+    logic [63:0] w;
+    patch_clear_tables();
+    words.push_back(word_with_seq(w0, 2'd1, 12'h800 + 12'(p) + 12'd1));
+    for (int unsigned k = 1; k <= added; k++) begin
+      w = filler_word(k == added ? w0[19:18] : 2'd0, 12'h0);
+      if (copies) w[17:16] = 2'd2;
+      words.push_back(w);
+    end
+    patch_ram(int'(p), words);
+    patch_write(RegCamBase, {1'b1, 19'b0, LongEntry});
+    patch_write(RegCamBase + 12'd4, {7'b0, p, 16'h0000});
+  endtask
+
+  task automatic test_long_routine();
+    int unsigned added = 60;
+    int unsigned polls;
+    int unsigned bound;
+    int unsigned watchdog = u_backend.watchdog_cycles;
+    int unsigned stage_at = 20;
+    bit copies = $test$plusargs("long_copies");
+    void'($value$plusargs("long_words=%d", added));
+    if (added == 0 || added > TbCfg.patch_words - 1) begin
+      fail($sformatf("+long_words=%0d does not fit the patch RAM", added));
+      return;
+    end
+    if (u_backend.model.rom[LongEntry[10:0]][19:18] != 2'd2) begin
+      fail("the routine at 0x140 is not a single word that ends");
+      return;
+    end
+    configure_random();
+    limit_insts();
+    start_backend();
+
+    // Rename holds the program's first loads while the patch is staged and committed.
+    // The start-up code runs first, because it ends with serializing CSR writes.
+    void'($value$plusargs("long_stage_at=%d", stage_at));
+    while (u_backend.n_insts < stage_at && !u_backend.failed && u_backend.cycle < max_cycles)
+      @(posedge clk);
+    u_backend.stall_pct = 100;
+    u_backend.watchdog_cycles = 40000;
+    stage_long_routine(added, copies);
+    patch_commit_and_wait(polls);
+    u_backend.watchdog_cycles = watchdog;
+    u_backend.stall_pct = 30;
+    apply_stress_args();
+
+    while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
+    begin
+      u_backend.stall_pct = 100;
+      wait_cycles(20 + $urandom % 181);
+      u_backend.stall_pct = 30;
+      apply_stress_args();
+      wait_cycles(50 + $urandom % 251);
+    end
+    run_to_end();
+    $display(
+        "[tb] long routines: %0d patched routines, the longest %0d micro-ops, %0d shown before their end, %0d cycles with one taken in part and still written, meeting %0d pre-decode redirects, %0d P2 overrides and %0d back-end redirects",
+        long_routines, long_uops_max, long_shown, long_open_cycles, long_open_pd,
+        long_open_override, long_open_redirect);
+    if (!test_failed && long_routines == 0) fail("no patched routine was delivered");
+    if ($value$plusargs("min_long_open=%d", bound) && long_open_cycles < bound)
+      fail($sformatf("%0d cycles with a routine shown before its end, expected at least %0d",
+                     long_open_cycles, bound));
+    if ($value$plusargs("min_long_pd=%d", bound) && long_open_pd < bound)
+      fail($sformatf("%0d pre-decode redirects met a routine taken in part, expected at least %0d",
+                     long_open_pd, bound));
+  endtask
+
   // MAIN
   initial begin
     int loaded;
@@ -2368,6 +2490,7 @@ module cfe_tb_top;
         "stall_bursts": test_stall_bursts();
         "queue_fill": test_queue_fill();
         "ras_stage": test_ras_stage();
+        "long_routine": test_long_routine();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
