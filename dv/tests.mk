@@ -355,6 +355,30 @@ TEST_ARGS_long_routine_inject += +long_words=200 +inject_interrupt=40 +inject_fe
 $(foreach t,long_routine_61 long_routine_120 long_routine_250_slow long_routine_max \
   long_routine_max_slow long_routine_inject,$(eval TEST_ARGS_$(t) += +max_insts=6000 +max_cycles=400000))
 
+# RELEASE TRACE
+# Return stack overflow against a plain 32-entry stack, also on wrong paths and under
+# rename stall bursts, block ends of the wrong length under stall bursts, and the port
+# shape: a mid-cycle flip of uop_ready_i that no output may follow, the prediction
+# fields only on the first micro-op of a predicted transfer, and cracked instructions
+# split across output groups.
+RAS_OVF_PROG   = $(call REVIEW_PROG,ras_overflow)
+PORT_ARGS      := +probe_ready +check_pred_fields
+
+$(eval $(call top_test,ras_overflow_exact,smoke,$(RAS_OVF_PROG),503))
+$(eval $(call top_test,ras_overflow_wrong_path,random,$(RAS_OVF_PROG),509))
+$(eval $(call top_test,ras_overflow_stalls,stall_bursts,$(RAS_OVF_PROG),521))
+$(eval $(call top_test,end_length_swap_stalls,stall_bursts,$(END_SWAP_PROG),523))
+TEST_ARGS_ras_overflow_wrong_path += +wrong_path=50
+$(foreach t,ras_overflow_exact ras_overflow_wrong_path ras_overflow_stalls end_length_swap_stalls,\
+  $(eval TEST_ARGS_$(t) += +max_insts=100000 +max_ret_excess=0 +exact_returns +check_pred_fields))
+
+$(eval $(call top_test,port_shape_calls,random,$(call REVIEW_PROG,call_heavy),541))
+$(eval $(call top_test,port_shape_vector,stall_bursts,$(VECTOR_PROG),547))
+$(eval $(call top_test,port_shape_redirects,redirects,$(RVC_PROG),557))
+TEST_ARGS_port_shape_calls += $(PORT_ARGS) +min_crack_splits=100
+TEST_ARGS_port_shape_vector += $(PORT_ARGS) +min_crack_splits=5 +stall_detour
+TEST_ARGS_port_shape_redirects += $(PORT_ARGS) +min_crack_splits=5 +max_insts=100000
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 

@@ -66,6 +66,7 @@ module cfe_backend_bfm
   logic [VaW-1:0] force_pc;
   int unsigned repeat_after = 0;  // the next redirect is sent again this many cycles later
   bit exact_returns = 0;  // +exact_returns, set by start_test
+  bit check_pred_fields = 0;  // +check_pred_fields, set by start_test
 
   // STATE
   int unsigned ptr;
@@ -205,6 +206,7 @@ module cfe_backend_bfm
   function automatic void start_test();
     verbose = $test$plusargs("verbose");
     exact_returns = $test$plusargs("exact_returns");
+    check_pred_fields = $test$plusargs("check_pred_fields");
     if (exact_returns) model.ret_stack_targets(ret_expect);
     reset_state();
     done = 0;
@@ -568,6 +570,10 @@ module cfe_backend_bfm
     if (u.unit == UnitUcode) fail($sformatf("placeholder delivered at %0h", u.pc));
     if (u.pred_taken && u.unit != UnitBranch)
       fail($sformatf("pred_taken on a non-branch micro-op at %0h", u.pc));
+    if (check_pred_fields && !u.pred_taken && u.pred_target != '0)
+      fail($sformatf("pred_target %0h without pred_taken at %0h", u.pred_target, u.pc));
+    if (check_pred_fields && u.pred_taken && !u.first)
+      fail($sformatf("pred_taken on a micro-op after the first at %0h", u.pc));
 
     if (pend.valid || ptr >= model.trace.size() && cur == CurNone) begin
       n_dropped++;

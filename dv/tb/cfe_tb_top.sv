@@ -55,6 +55,7 @@ module cfe_tb_top;
   longint unsigned max_cycles;
   bit              test_failed;
   string           test_reason;
+  logic            ready_flip = 1'b0;  // mid-cycle probe of uop_ready_i
 
   // CLOCK
   initial clk = 1'b0;
@@ -80,7 +81,7 @@ module cfe_tb_top;
       .redirect_i (redirect),
       .commit_i   (commit),
       .uop_o      (uop),
-      .uop_ready_i(uop_ready),
+      .uop_ready_i(uop_ready ^ ready_flip),
       .axi_req_o  (axi_req),
       .axi_resp_i (axi_resp),
       .ptw_req_o  (ptw_req),
@@ -2384,6 +2385,68 @@ module cfe_tb_top;
                      long_open_pd, bound));
   endtask
 
+  // PORT SHAPE CHECKS
+  // With +probe_ready, uop_ready_i is flipped for 2 time units in the second half of
+  // every cycle and then restored. No output may follow it before the next edge, and
+  // the flops never see the flipped value.
+  bit probe_ready = 0;
+  longint unsigned probe_checks = 0;
+  longint unsigned probe_errors = 0;
+  longint unsigned crack_splits = 0;  // two-micro-op instructions split across groups
+
+  initial probe_ready = $test$plusargs("probe_ready");
+
+  function automatic bit same_group(cfe_uop_group_t a, cfe_uop_group_t b);
+    if (a.valid != b.valid) return 0;
+    for (int unsigned lane = 0; lane < DeliverW; lane++)
+    if (a.valid[lane] && a.uop[lane] != b.uop[lane]) return 0;
+    return 1;
+  endfunction
+
+  always @(negedge clk) begin
+    if (probe_ready && rst_n) begin
+      automatic cfe_uop_group_t uop_before = uop;
+      automatic cfe_axi_req_t axi_before = axi_req;
+      automatic cfe_ptw_req_t ptw_before = ptw_req;
+      automatic cfe_apb_resp_t apb_before = apb_resp;
+      automatic cfe_events_t events_before = events;
+      #1 ready_flip = 1'b1;
+      #1;
+      probe_checks++;
+      if (!same_group(uop, uop_before) || axi_req != axi_before || ptw_req != ptw_before ||
+          apb_resp != apb_before || events != events_before) begin
+        probe_errors++;
+        if (probe_errors <= 3)
+          $display("[tb] an output follows uop_ready_i within cycle %0d (uop %0d, axi %0d, ptw %0d, apb %0d, events %0d)",
+                   u_backend.cycle, !same_group(uop, uop_before), axi_req != axi_before,
+                   ptw_req != ptw_before, apb_resp != apb_before, events != events_before);
+      end
+      ready_flip = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && uop_ready && !redirect.valid && uop.valid[0]) begin
+      int unsigned last_lane = 0;
+      for (int unsigned lane = 0; lane < DeliverW; lane++) if (uop.valid[lane]) last_lane = lane;
+      if (!uop.uop[last_lane].last && !uop.uop[last_lane].from_rom &&
+          !uop.uop[last_lane].from_patch)
+        crack_splits++;
+    end
+  end
+
+  function automatic void report_port_shape();
+    int unsigned bound;
+    $display("[tb] port shape: %0d cracked instructions split across groups, %0d ready probes, %0d outputs that followed",
+             crack_splits, probe_checks, probe_errors);
+    if (probe_ready && probe_errors != 0)
+      fail($sformatf("%0d cycles in which an output followed uop_ready_i", probe_errors));
+    if (probe_ready && probe_checks == 0) fail("no ready probe ran");
+    if ($value$plusargs("min_crack_splits=%d", bound) && crack_splits < bound)
+      fail($sformatf("%0d cracked instructions split across groups, expected at least %0d",
+                     crack_splits, bound));
+  endfunction
+
   // MAIN
   initial begin
     int loaded;
@@ -2554,6 +2617,7 @@ module cfe_tb_top;
     if (event_errors != 0)
       fail($sformatf("%0d cycles with events_o.uops_out unlike the micro-ops taken before",
                      event_errors));
+    report_port_shape();
 
     // The back-end model's reason names the first wrong micro-op, so it wins
     if (u_backend.failed) begin
