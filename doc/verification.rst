@@ -1043,6 +1043,36 @@ A failed testbench build fails every top-level test.
      - as ``redirects``, with 100 interrupts, 100 resumes, 20 ``fence.i`` and 20
        ``sfence.vma`` per thousand instructions and ``+wrong_path=100``, for 8,000
        instructions
+   * - ``long_routine_61``, ``long_routine_120``, ``long_routine_max``
+     - ``long_routine``
+     - the long routine test below with 60, 120 and 511 added words, for 6,000
+       instructions
+   * - ``long_routine_250_slow``, ``long_routine_max_slow``
+     - ``long_routine``
+     - as above with 250 and 511 added words and an L2 latency of 40 to 160 cycles
+   * - ``long_routine_copies``
+     - ``long_routine``
+     - as above with 511 added words of ``nr + 1`` copies each, for 1,200 instructions
+   * - ``long_routine_inject``
+     - ``long_routine``
+     - as above with 200 added words, 40 interrupts and 30 each of ``fence.i`` and
+       ``sfence.vma`` per thousand instructions, and ``+wrong_path=50``
+   * - ``long_routine_commit_held``
+     - ``long_routine``
+     - as ``long_routine_61``, with the commit written while rename has held
+       everything since reset
+   * - ``ras_overflow_exact``, ``ras_overflow_wrong_path``, ``ras_overflow_stalls``
+     - ``ras_overflow``
+     - as ``smoke``, ``random`` with ``+wrong_path=50`` and ``stall_bursts``, with
+       ``+exact_returns``, ``+max_ret_excess=0`` and ``+check_pred_fields``
+   * - ``end_length_swap_stalls``
+     - ``end_length_swap``
+     - as ``stall_bursts``, with the same checks
+   * - ``port_shape_calls``, ``port_shape_vector``, ``port_shape_redirects``
+     - ``call_heavy``, vector program, ``rvc_windows``
+     - as ``random``, ``stall_bursts`` under a detour patch and ``redirects``, with
+       ``+probe_ready`` and ``+check_pred_fields``, and at least 100, 5 and 5 cracked
+       instructions split across two output groups
 
 Tests of the new programs also run as ``random_NAME`` and ``redirects_NAME``, and those
 of ``fetch_error_jump`` with its error range. Every ``redirects_NAME`` and ``ras_``
@@ -1093,6 +1123,33 @@ while rename is stopped, so the FTQ holds at most 48 blocks. Chains of single
 micro-op windows can therefore never fill the queue, and their bound is 40. Every test
 prints the highest count and the cycles at 57 or more, which show how often the
 sequencer met a full queue.
+
+The ``long_routine`` test patches the whole-register move routine (``UcVmvr``, one word
+of ``nr + 1`` copies at 0x140). The CAM entry sends the word to patch RAM word 0, a copy
+of it that jumps to word 1, and ``+long_words`` single ``umov`` words follow up to the
+last, which ends the routine. A move of ``nr + 1`` registers then has ``nr + 1`` plus
+that many micro-ops, 61 to 519 with 60 to 511 added words. With ``+long_copies`` every
+added word has ``nr + 1`` copies too, up to 4,096 micro-ops. The patch is staged and
+committed from the start of ``main`` with rename held, because the start-up code ends
+with serializing CSR writes. ``+long_stage_at=0`` commits with rename held from reset
+instead, so a serializing routine waits in the queue while the commit is pending. The test then runs as ``random`` with rename stopped for
+20 to 200 cycles after every 50 to 300. The ``long_routine`` program calls a function
+whose move the micro-op cache streams from 32 call sites, each with a move of its own
+that the decoders build. Every move follows a branch on a random bit. Each return lands
+in a cold line whose window ends with a jump behind seven adds, which pre-decode finds
+with a head too long to keep, so the fetch side is flushed in full. A hot loop then
+streams two moves beside a branch with a period of four, which only P2 learns. The
+back-end model checks every micro-op once and in order. The testbench counts the
+routines that rename began to take while the sequencer was still writing them, and
+the pre-decode redirects, P2 overrides and back-end redirects in those cycles, and
+prints the first eight such events.
+
+With ``+probe_ready`` the testbench flips ``uop_ready_i`` for two time units in the
+second half of every cycle and fails if any output of the block changes meanwhile.
+With ``+check_pred_fields`` the back-end model fails on a ``pred_target`` without
+``pred_taken`` and on ``pred_taken`` past the first micro-op of an instruction. Every
+test prints the number of instructions whose two micro-ops rename took from two
+groups, and ``+min_crack_splits`` sets a floor for it.
 
 The ``ras_stage`` test runs as ``smoke`` and finds the return at a window start of its
 program. A sample holds commits, forces a resume at the end of the instruction that
@@ -1175,12 +1232,22 @@ general checks. Measured means the test prints the figure as met or missed (see
      - exercised
    * - Return stack of 32 entries, checkpointed per block
      - every ``redirects_NAME`` and ``ras_*`` test, ``ras_deep_wrong_path_*``,
-       ``ras_stage_sweep``, ``end_length_swap_*``, ``unit_dirp``
+       ``ras_stage_sweep``, ``ras_overflow_exact``, ``ras_overflow_wrong_path``,
+       ``ras_overflow_stalls``, ``end_length_swap_*``, ``unit_dirp``
      - no more returns to a wrong target than a 32-entry stack on the correct path,
        the whole stack restored after a wrong path that returns three times and
-       calls, a redirect meeting a return in P0, P1 and P2, and the unit test's
-       own stack model on repairs, nested repairs and deep recursion
+       calls, a redirect meeting a return in P0, P1 and P2, every predicted return
+       of a program that overflows the stack equal to the plain stack's entry, also
+       behind wrong-path resumes and rename stall bursts, and the unit test's own
+       stack model on repairs, nested repairs and deep recursion
      - tested
+   * - Taken block end of the other length
+     - ``end_length_swap_fast``, ``end_length_swap_random``,
+       ``end_length_swap_stalls``
+     - every predicted return equal to the plain stack's entry, so a call predicted
+       at its old length would fail; the stream. The rewrite's ``fence.i`` empties
+       the micro-op cache, so its own end check in S2 is not reached
+     - tested in part
    * - Indirect target table
      - ``indirect_pattern_fast``, ``switch_table`` and ``call_heavy`` tests
      - at most 150 wrong targets over 1,500 calls whose target follows the history
@@ -1244,9 +1311,11 @@ general checks. Measured means the test prints the figure as met or missed (see
        read-back of a staging RAM word and of the staging registers
      - tested
    * - Commit drains the sequencer and invalidates the micro-op cache
-     - ``patch_redirect_sweep``, ``commit_redirect_mid``, ``commit_redirect_mix``
+     - ``patch_redirect_sweep``, ``commit_redirect_mid``, ``commit_redirect_mix``,
+       ``long_routine_commit_held``
      - swap with or after the boundary, one generation per instruction, new generation
-       first after a redirect that met a pending commit
+       first after a redirect that met a pending commit, the swap while rename holds a
+       serializing routine (failing, known issues)
      - tested
    * - Redirect while an earlier one takes effect, the younger wins
      - ``wrong_path_rand``, ``wrong_path_calls``, ``wrong_path_mix``
@@ -1254,9 +1323,30 @@ general checks. Measured means the test prints the figure as met or missed (see
        overrides one or more cycles later
      - tested
    * - Micro-op queue with backpressure and flush
-     - every ``random_NAME``, ``stall_bursts_NAME``
-     - valid prefix, held group stable while rename is not ready
+     - every ``random_NAME``, ``stall_bursts_NAME``, ``long_routine_*``
+     - valid prefix, held group stable while rename is not ready; the long routines
+       wrap the 512 slots of the ring many times
      - tested
+   * - PC and predicted target kept per queue entry
+     - every test, ``port_shape_*``, ``ras_overflow_*``, ``end_length_swap_stalls``
+     - ``pc`` and ``slot`` of every micro-op against the model, also for trap entry
+       (the trap PC with the named slot) in the ``redirects`` tests; ``pred_target``
+       zero without ``pred_taken`` and ``pred_taken`` on the first micro-op only
+     - tested
+   * - The two micro-ops of a cracked instruction split across output groups
+     - ``port_shape_calls``, ``port_shape_vector``, ``port_shape_redirects``
+     - at least 100, 5 and 5 such instructions, each against the model
+     - tested
+   * - Valid held until taken or flushed, valid not dependent on ready
+     - every test, ``port_shape_*``
+     - the group on ``uop_o`` held stable while rename is not ready; no output
+       follows ``uop_ready_i`` within a cycle; each internal pair by its top-level
+       assertion
+     - tested
+   * - Routine of more than 60 micro-ops against fetch-side flushes
+     - ``long_routine_*``
+     - every micro-op once and in order
+     - failing (known issues)
    * - Decoder and data-array enables while the cache streams
      - ``rate_NAME``
      - data-way reads per instruction; the decoder enable is not visible at the ports
@@ -1312,8 +1402,9 @@ general checks. Measured means the test prints the figure as met or missed (see
      - stream and subset checker, ``c_redirect_fill``
      - exercised
    * - Return-stack overflow and nested mispredicts
-     - ``ras_overflow_fast``
-     - wrong-target returns against the model's stack, ``c_ras_overflow_nested``
+     - ``ras_overflow_fast``, ``ras_overflow_exact``, ``ras_overflow_wrong_path``
+     - wrong-target returns against the model's stack, every predicted return equal
+       to its entry, ``c_ras_overflow_nested``
      - tested
    * - Encoding match on an instruction cached as micro-ops
      - ``enc_match_xori``, ``enc_match_cslli``
