@@ -1221,9 +1221,9 @@ general checks. Measured means the test prints the figure as met or missed (see
      - tested
    * - Block that ends at a compressed conditional branch and falls through
      - ``cond_fall_redirects``, ``cond_fall_fence``, ``fence_mix_fill``,
-       ``unit-dirp``, ``unit-decode``
-     - stream; in ``unit-dirp`` every P2 block that ends at a conditional branch
-       carries that branch's length, and ``unit-decode`` cuts blocks at a branch
+       ``unit_dirp``, ``unit_decode``
+     - stream; in ``unit_dirp`` every P2 block that ends at a conditional branch
+       carries that branch's length, and ``unit_decode`` cuts blocks at a branch
        with the wrong length and expects the redirect to its fall-through
      - tested
    * - History repaired exactly on every redirect
