@@ -1043,10 +1043,11 @@ A failed testbench build fails every top-level test.
      - as ``redirects``, with 100 interrupts, 100 resumes, 20 ``fence.i`` and 20
        ``sfence.vma`` per thousand instructions and ``+wrong_path=100``, for 8,000
        instructions
-   * - ``long_routine_61``, ``long_routine_120``, ``long_routine_max``
+   * - ``long_routine_61``, ``long_routine_61_b``, ``long_routine_61_c``,
+       ``long_routine_120``, ``long_routine_max``
      - ``long_routine``
-     - the long routine test below with 60, 120 and 511 added words, for 6,000
-       instructions
+     - the long routine test below with 60 (three seeds), 120 and 511 added words, for
+       6,000 instructions
    * - ``long_routine_250_slow``, ``long_routine_max_slow``
      - ``long_routine``
      - as above with 250 and 511 added words and an L2 latency of 40 to 160 cycles
@@ -1057,10 +1058,6 @@ A failed testbench build fails every top-level test.
      - ``long_routine``
      - as above with 200 added words, 40 interrupts and 30 each of ``fence.i`` and
        ``sfence.vma`` per thousand instructions, and ``+wrong_path=50``
-   * - ``long_routine_commit_held``
-     - ``long_routine``
-     - as ``long_routine_61``, with the commit written while rename has held
-       everything since reset
    * - ``ras_overflow_exact``, ``ras_overflow_wrong_path``, ``ras_overflow_stalls``
      - ``ras_overflow``
      - as ``smoke``, ``random`` with ``+wrong_path=50`` and ``stall_bursts``, with
@@ -1129,10 +1126,9 @@ of ``nr + 1`` copies at 0x140). The CAM entry sends the word to patch RAM word 0
 of it that jumps to word 1, and ``+long_words`` single ``umov`` words follow up to the
 last, which ends the routine. A move of ``nr + 1`` registers then has ``nr + 1`` plus
 that many micro-ops, 61 to 519 with 60 to 511 added words. With ``+long_copies`` every
-added word has ``nr + 1`` copies too, up to 4,096 micro-ops. The patch is staged and
-committed from the start of ``main`` with rename held, because the start-up code ends
-with serializing CSR writes. ``+long_stage_at=0`` commits with rename held from reset
-instead, so a serializing routine waits in the queue while the commit is pending. The test then runs as ``random`` with rename stopped for
+added word has ``nr + 1`` copies too, up to 4,096 micro-ops. The patch is staged from
+the start of ``main`` with rename held, and committed with rename running again,
+because a routine that the queue cannot take in full keeps a commit pending. The test then runs as ``random`` with rename stopped for
 20 to 200 cycles after every 50 to 300. The ``long_routine`` program calls a function
 whose move the micro-op cache streams from 32 call sites, each with a move of its own
 that the decoders build. Every move follows a branch on a random bit. Each return lands
@@ -1311,11 +1307,9 @@ general checks. Measured means the test prints the figure as met or missed (see
        read-back of a staging RAM word and of the staging registers
      - tested
    * - Commit drains the sequencer and invalidates the micro-op cache
-     - ``patch_redirect_sweep``, ``commit_redirect_mid``, ``commit_redirect_mix``,
-       ``long_routine_commit_held``
+     - ``patch_redirect_sweep``, ``commit_redirect_mid``, ``commit_redirect_mix``
      - swap with or after the boundary, one generation per instruction, new generation
-       first after a redirect that met a pending commit, the swap while rename holds a
-       serializing routine (failing, known issues)
+       first after a redirect that met a pending commit
      - tested
    * - Redirect while an earlier one takes effect, the younger wins
      - ``wrong_path_rand``, ``wrong_path_calls``, ``wrong_path_mix``

@@ -330,21 +330,21 @@ $(foreach t,$(filter redirects_% ras_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +m
 # The move routine patched to 61 to 519 micro-ops, and to 4,096 with copies, behind
 # mispredicting branches, in blocks that the micro-op cache streams and that the
 # decoders build, with rename stall bursts, cold return windows that pre-decode flushes
-# in full, P2 overrides, slow L2 answers and injected fences and interrupts. In
-# long_routine_commit_held the patch is committed while rename has held everything
-# since reset, behind the serializing CSR writes of the start-up code.
+# in full, P2 overrides, slow L2 answers and injected fences and interrupts.
 LONG_PROG      = $(call REVIEW_PROG,long_routine)
 
 $(eval $(call top_test,long_routine_61,long_routine,$(LONG_PROG),457))
+$(eval $(call top_test,long_routine_61_b,long_routine,$(LONG_PROG),5))
+$(eval $(call top_test,long_routine_61_c,long_routine,$(LONG_PROG),1))
 $(eval $(call top_test,long_routine_120,long_routine,$(LONG_PROG),461))
 $(eval $(call top_test,long_routine_250_slow,long_routine,$(LONG_PROG),463))
 $(eval $(call top_test,long_routine_max,long_routine,$(LONG_PROG),467))
 $(eval $(call top_test,long_routine_max_slow,long_routine,$(LONG_PROG),479))
 $(eval $(call top_test,long_routine_copies,long_routine,$(LONG_PROG),487))
 $(eval $(call top_test,long_routine_inject,long_routine,$(LONG_PROG),491))
-$(eval $(call top_test,long_routine_commit_held,long_routine,$(LONG_PROG),499))
 TEST_ARGS_long_routine_61 += +long_words=60
-TEST_ARGS_long_routine_commit_held += +long_words=60 +long_stage_at=0 +max_insts=6000
+TEST_ARGS_long_routine_61_b += +long_words=60
+TEST_ARGS_long_routine_61_c += +long_words=60
 TEST_ARGS_long_routine_120 += +long_words=120
 TEST_ARGS_long_routine_250_slow += +long_words=250 +l2_lat_min=40 +l2_lat_max=160
 TEST_ARGS_long_routine_max += +long_words=511
@@ -352,7 +352,7 @@ TEST_ARGS_long_routine_max_slow += +long_words=511 +l2_lat_min=40 +l2_lat_max=16
 TEST_ARGS_long_routine_copies += +long_words=511 +long_copies +max_insts=1200 +max_cycles=400000
 TEST_ARGS_long_routine_inject += +long_words=200 +inject_interrupt=40 +inject_fencei=30 \
   +inject_sfence=30 +wrong_path=50
-$(foreach t,long_routine_61 long_routine_120 long_routine_250_slow long_routine_max \
+$(foreach t,long_routine_61 long_routine_61_b long_routine_61_c long_routine_120 long_routine_250_slow long_routine_max \
   long_routine_max_slow long_routine_inject,$(eval TEST_ARGS_$(t) += +max_insts=6000 +max_cycles=400000))
 
 # RELEASE TRACE

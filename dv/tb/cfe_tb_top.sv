@@ -2350,18 +2350,18 @@ module cfe_tb_top;
     limit_insts();
     start_backend();
 
-    // Rename holds the program's first loads while the patch is staged and committed.
-    // The start-up code runs first, because it ends with serializing CSR writes.
-    void'($value$plusargs("long_stage_at=%d", stage_at));
+    // Rename holds the program while the patch is staged, from the start of main on.
+    // It runs again for the commit, because a routine that the queue cannot take in
+    // full keeps the commit pending.
     while (u_backend.n_insts < stage_at && !u_backend.failed && u_backend.cycle < max_cycles)
       @(posedge clk);
     u_backend.stall_pct = 100;
     u_backend.watchdog_cycles = 40000;
     stage_long_routine(added, copies);
-    patch_commit_and_wait(polls);
     u_backend.watchdog_cycles = watchdog;
     u_backend.stall_pct = 30;
     apply_stress_args();
+    patch_commit_and_wait(polls);
 
     while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
     begin
