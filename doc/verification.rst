@@ -1127,18 +1127,20 @@ of it that jumps to word 1, and ``+long_words`` single ``umov`` words follow up 
 last, which ends the routine. A move of ``nr + 1`` registers then has ``nr + 1`` plus
 that many micro-ops, 61 to 519 with 60 to 511 added words. With ``+long_copies`` every
 added word has ``nr + 1`` copies too, up to 4,096 micro-ops. The patch is staged from
-the start of ``main`` with rename held, and committed with rename running again,
-because a routine that the queue cannot take in full keeps a commit pending. The test then runs as ``random`` with rename stopped for
-20 to 200 cycles after every 50 to 300. The ``long_routine`` program calls a function
-whose move the micro-op cache streams from 32 call sites, each with a move of its own
-that the decoders build. Every move follows a branch on a random bit. Each return lands
-in a cold line whose window ends with a jump behind seven adds, which pre-decode finds
-with a head too long to keep, so the fetch side is flushed in full. A hot loop then
-streams two moves beside a branch with a period of four, which only P2 learns. The
-back-end model checks every micro-op once and in order. The testbench counts the
-routines that rename began to take while the sequencer was still writing them, and
-the pre-decode redirects, P2 overrides and back-end redirects in those cycles, and
-prints the first eight such events.
+the start of ``main`` with rename held and committed with rename running again, because
+the commit waits for the routine in progress, which waits for rename. The test then
+runs as ``random`` with rename stopped for 20 to 200 cycles after every 50 to 300.
+
+The ``long_routine`` program calls a function whose move the micro-op cache streams
+from 32 call sites, each with a move of its own that the decoders build. Every move
+follows a branch on a random bit. On the first pass each return lands in a cold line
+whose window ends with a jump behind seven adds, which pre-decode finds with a head too
+long to keep, so the fetch side is flushed in full. A hot loop then streams two moves
+beside a branch with a period of four, which only P2 learns. The back-end model checks
+every micro-op once and in order. The testbench counts the routines that rename began
+to take while the sequencer was still writing them, and the pre-decode redirects, P2
+overrides and back-end redirects in those cycles, and prints the first eight such
+events (every one with ``+long_events``).
 
 With ``+probe_ready`` the testbench flips ``uop_ready_i`` for two time units in the
 second half of every cycle and fails if any output of the block changes meanwhile.
