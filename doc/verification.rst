@@ -283,6 +283,15 @@ Directed programs
      - Sv39, VA ``0x4000_0000`` holds an ``add`` at ``0x4000_0008`` under ASID 2 and a
        taken jump there under ASID 1; M mode switches ``satp`` between the two without
        ``sfence.vma``, 12 rounds each, self-checking
+   * - ``asid_call_length``
+     - Sv39, VA ``0x4000_0000`` holds a call at ``0x4000_000c``, a 16-bit
+       ``c.jalr`` under ASID 1 and a 32-bit ``jal`` under ASID 2, to a function at
+       ``0x4000_0040`` in each; M mode switches ``satp`` between the two without
+       ``sfence.vma``, 12 rounds of 30 calls each, self-checking
+   * - ``long_routine``
+     - whole-register moves behind branches on a random bit, at 32 call sites whose
+       returns land in cold windows that end with a jump behind seven adds, then a
+       hot loop of two moves beside a branch of period four, self-checking
    * - ``sfence_select``
      - Sv39, S-mode code on three 4 KiB pages (A, B and a global page G) and a 2 MiB
        page, run ten times a round under ASIDs 1 and 2; between the runs M mode issues
@@ -1065,6 +1074,9 @@ A failed testbench build fails every top-level test.
    * - ``end_length_swap_stalls``
      - ``end_length_swap``
      - as ``stall_bursts``, with the same checks
+   * - ``asid_call_length_fast``, ``asid_call_length_random``
+     - ``asid_call_length``
+     - as ``smoke`` and ``random``, with the same checks
    * - ``port_shape_calls``, ``port_shape_vector``, ``port_shape_redirects``
      - ``call_heavy``, vector program, ``rvc_windows``
      - as ``random``, ``stall_bursts`` under a detour patch and ``redirects``, with
@@ -1241,10 +1253,13 @@ general checks. Measured means the test prints the figure as met or missed (see
      - tested
    * - Taken block end of the other length
      - ``end_length_swap_fast``, ``end_length_swap_random``,
-       ``end_length_swap_stalls``
+       ``end_length_swap_stalls``, ``asid_call_length_fast``,
+       ``asid_call_length_random``
      - every predicted return equal to the plain stack's entry, so a call predicted
        at its old length would fail; the stream. The rewrite's ``fence.i`` empties
-       the micro-op cache, so its own end check in S2 is not reached
+       the micro-op cache, so in ``end_length_swap`` only pre-decode checks the end.
+       In ``asid_call_length`` the window of each ASID can stream from the micro-op
+       cache, but the ports do not show whether S2 or pre-decode found the length
      - tested in part
    * - Indirect target table
      - ``indirect_pattern_fast``, ``switch_table`` and ``call_heavy`` tests

@@ -357,7 +357,8 @@ $(foreach t,long_routine_61 long_routine_61_b long_routine_61_c long_routine_120
 
 # RELEASE TRACE
 # Return stack overflow against a plain 32-entry stack, also on wrong paths and under
-# rename stall bursts, block ends of the wrong length under stall bursts, and the port
+# rename stall bursts, block ends of the wrong length under stall bursts and in windows
+# that the micro-op cache streams under another ASID than the BTB entry's, and the port
 # shape: a mid-cycle flip of uop_ready_i that no output may follow, the prediction
 # fields only on the first micro-op of a predicted transfer, and cracked instructions
 # split across output groups.
@@ -370,6 +371,11 @@ $(eval $(call top_test,ras_overflow_stalls,stall_bursts,$(RAS_OVF_PROG),521))
 $(eval $(call top_test,end_length_swap_stalls,stall_bursts,$(END_SWAP_PROG),523))
 TEST_ARGS_ras_overflow_wrong_path += +wrong_path=50
 $(foreach t,ras_overflow_exact ras_overflow_wrong_path ras_overflow_stalls end_length_swap_stalls,\
+  $(eval TEST_ARGS_$(t) += +max_insts=100000 +max_ret_excess=0 +exact_returns +check_pred_fields))
+
+$(eval $(call top_test,asid_call_length_fast,smoke,$(call REVIEW_PROG,asid_call_length),527))
+$(eval $(call top_test,asid_call_length_random,random,$(call REVIEW_PROG,asid_call_length),533))
+$(foreach t,asid_call_length_fast asid_call_length_random,\
   $(eval TEST_ARGS_$(t) += +max_insts=100000 +max_ret_excess=0 +exact_returns +check_pred_fields))
 
 $(eval $(call top_test,port_shape_calls,random,$(call REVIEW_PROG,call_heavy),541))
