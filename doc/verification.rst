@@ -1060,9 +1060,11 @@ A failed testbench build fails every top-level test.
    * - ``long_routine_250_slow``, ``long_routine_max_slow``
      - ``long_routine``
      - as above with 250 and 511 added words and an L2 latency of 40 to 160 cycles
-   * - ``long_routine_copies``
+   * - ``long_routine_copies``, ``long_routine_copies_loop``
      - ``long_routine``
-     - as above with 511 added words of ``nr + 1`` copies each, for 1,200 instructions
+     - as above with 511 added words of ``nr + 1`` copies each (up to 4,096
+       micro-ops), for 1,200 instructions (the call sites) and for 6,000 (with the
+       hot loop)
    * - ``long_routine_inject``
      - ``long_routine``
      - as above with 200 added words, 40 interrupts and 30 each of ``fence.i`` and

@@ -341,6 +341,7 @@ $(eval $(call top_test,long_routine_250_slow,long_routine,$(LONG_PROG),463))
 $(eval $(call top_test,long_routine_max,long_routine,$(LONG_PROG),467))
 $(eval $(call top_test,long_routine_max_slow,long_routine,$(LONG_PROG),479))
 $(eval $(call top_test,long_routine_copies,long_routine,$(LONG_PROG),487))
+$(eval $(call top_test,long_routine_copies_loop,long_routine,$(LONG_PROG),487))
 $(eval $(call top_test,long_routine_inject,long_routine,$(LONG_PROG),491))
 TEST_ARGS_long_routine_61 += +long_words=60
 TEST_ARGS_long_routine_61_b += +long_words=60
@@ -350,6 +351,8 @@ TEST_ARGS_long_routine_250_slow += +long_words=250 +l2_lat_min=40 +l2_lat_max=16
 TEST_ARGS_long_routine_max += +long_words=511
 TEST_ARGS_long_routine_max_slow += +long_words=511 +l2_lat_min=40 +l2_lat_max=160
 TEST_ARGS_long_routine_copies += +long_words=511 +long_copies +max_insts=1200 +max_cycles=400000
+TEST_ARGS_long_routine_copies_loop += +long_words=511 +long_copies +max_insts=6000 \
+  +max_cycles=3000000
 TEST_ARGS_long_routine_inject += +long_words=200 +inject_interrupt=40 +inject_fencei=30 \
   +inject_sfence=30 +wrong_path=50
 $(foreach t,long_routine_61 long_routine_61_b long_routine_61_c long_routine_120 long_routine_250_slow long_routine_max \
