@@ -283,6 +283,15 @@ Directed programs
      - Sv39, VA ``0x4000_0000`` holds an ``add`` at ``0x4000_0008`` under ASID 2 and a
        taken jump there under ASID 1; M mode switches ``satp`` between the two without
        ``sfence.vma``, 12 rounds each, self-checking
+   * - ``asid_call_length``
+     - Sv39, VA ``0x4000_0000`` holds a call at ``0x4000_000c``, a 16-bit
+       ``c.jalr`` under ASID 1 and a 32-bit ``jal`` under ASID 2, to a function at
+       ``0x4000_0040`` in each; M mode switches ``satp`` between the two without
+       ``sfence.vma``, 12 rounds of 30 calls each, self-checking
+   * - ``long_routine``
+     - whole-register moves behind branches on a random bit, at 32 call sites whose
+       returns land in cold windows that end with a jump behind seven adds, then a
+       hot loop of two moves beside a branch of period four, self-checking
    * - ``sfence_select``
      - Sv39, S-mode code on three 4 KiB pages (A, B and a global page G) and a 2 MiB
        page, run ten times a round under ASIDs 1 and 2; between the runs M mode issues
@@ -1043,6 +1052,38 @@ A failed testbench build fails every top-level test.
      - as ``redirects``, with 100 interrupts, 100 resumes, 20 ``fence.i`` and 20
        ``sfence.vma`` per thousand instructions and ``+wrong_path=100``, for 8,000
        instructions
+   * - ``long_routine_61``, ``long_routine_61_b``, ``long_routine_61_c``,
+       ``long_routine_120``, ``long_routine_max``
+     - ``long_routine``
+     - the long routine test below with 60 (three seeds), 120 and 511 added words, for
+       6,000 instructions
+   * - ``long_routine_250_slow``, ``long_routine_max_slow``
+     - ``long_routine``
+     - as above with 250 and 511 added words and an L2 latency of 40 to 160 cycles
+   * - ``long_routine_copies``, ``long_routine_copies_loop``
+     - ``long_routine``
+     - as above with 511 added words of ``nr + 1`` copies each (up to 4,096
+       micro-ops), for 1,200 instructions (the call sites) and for 6,000 (with the
+       hot loop)
+   * - ``long_routine_inject``
+     - ``long_routine``
+     - as above with 200 added words, 40 interrupts and 30 each of ``fence.i`` and
+       ``sfence.vma`` per thousand instructions, and ``+wrong_path=50``
+   * - ``ras_overflow_exact``, ``ras_overflow_wrong_path``, ``ras_overflow_stalls``
+     - ``ras_overflow``
+     - as ``smoke``, ``random`` with ``+wrong_path=50`` and ``stall_bursts``, with
+       ``+exact_returns``, ``+max_ret_excess=0`` and ``+check_pred_fields``
+   * - ``end_length_swap_stalls``
+     - ``end_length_swap``
+     - as ``stall_bursts``, with the same checks
+   * - ``asid_call_length_fast``, ``asid_call_length_random``
+     - ``asid_call_length``
+     - as ``smoke`` and ``random``, with the same checks
+   * - ``port_shape_calls``, ``port_shape_vector``, ``port_shape_redirects``
+     - ``call_heavy``, vector program, ``rvc_windows``
+     - as ``random``, ``stall_bursts`` under a detour patch and ``redirects``, with
+       ``+probe_ready`` and ``+check_pred_fields``, and at least 100, 5 and 5 cracked
+       instructions split across two output groups
 
 Tests of the new programs also run as ``random_NAME`` and ``redirects_NAME``, and those
 of ``fetch_error_jump`` with its error range. Every ``redirects_NAME`` and ``ras_``
@@ -1093,6 +1134,34 @@ while rename is stopped, so the FTQ holds at most 48 blocks. Chains of single
 micro-op windows can therefore never fill the queue, and their bound is 40. Every test
 prints the highest count and the cycles at 57 or more, which show how often the
 sequencer met a full queue.
+
+The ``long_routine`` test patches the whole-register move routine (``UcVmvr``, one word
+of ``nr + 1`` copies at 0x140). The CAM entry sends the word to patch RAM word 0, a copy
+of it that jumps to word 1, and ``+long_words`` single ``umov`` words follow up to the
+last, which ends the routine. A move of ``nr + 1`` registers then has ``nr + 1`` plus
+that many micro-ops, 61 to 519 with 60 to 511 added words. With ``+long_copies`` every
+added word has ``nr + 1`` copies too, up to 4,096 micro-ops. The patch is staged from
+the start of ``main`` with rename held and committed with rename running again, because
+the commit waits for the routine in progress, which waits for rename. The test then
+runs as ``random`` with rename stopped for 20 to 200 cycles after every 50 to 300.
+
+The ``long_routine`` program calls a function whose move the micro-op cache streams
+from 32 call sites, each with a move of its own that the decoders build. Every move
+follows a branch on a random bit. On the first pass each return lands in a cold line
+whose window ends with a jump behind seven adds, which pre-decode finds with a head too
+long to keep, so the fetch side is flushed in full. A hot loop then streams two moves
+beside a branch with a period of four, which only P2 learns. The back-end model checks
+every micro-op once and in order. The testbench counts the routines that rename began
+to take while the sequencer was still writing them, and the pre-decode redirects, P2
+overrides and back-end redirects in those cycles, and prints the first eight such
+events (every one with ``+long_events``).
+
+With ``+probe_ready`` the testbench flips ``uop_ready_i`` for two time units in the
+second half of every cycle and fails if any output of the block changes meanwhile.
+With ``+check_pred_fields`` the back-end model fails on a ``pred_target`` without
+``pred_taken`` and on ``pred_taken`` past the first micro-op of an instruction. Every
+test prints the number of instructions whose two micro-ops rename took from two
+groups, and ``+min_crack_splits`` sets a floor for it.
 
 The ``ras_stage`` test runs as ``smoke`` and finds the return at a window start of its
 program. A sample holds commits, forces a resume at the end of the instruction that
@@ -1164,9 +1233,9 @@ general checks. Measured means the test prints the figure as met or missed (see
      - tested
    * - Block that ends at a compressed conditional branch and falls through
      - ``cond_fall_redirects``, ``cond_fall_fence``, ``fence_mix_fill``,
-       ``unit-dirp``, ``unit-decode``
-     - stream; in ``unit-dirp`` every P2 block that ends at a conditional branch
-       carries that branch's length, and ``unit-decode`` cuts blocks at a branch
+       ``unit_dirp``, ``unit_decode``
+     - stream; in ``unit_dirp`` every P2 block that ends at a conditional branch
+       carries that branch's length, and ``unit_decode`` cuts blocks at a branch
        with the wrong length and expects the redirect to its fall-through
      - tested
    * - History repaired exactly on every redirect
@@ -1175,12 +1244,25 @@ general checks. Measured means the test prints the figure as met or missed (see
      - exercised
    * - Return stack of 32 entries, checkpointed per block
      - every ``redirects_NAME`` and ``ras_*`` test, ``ras_deep_wrong_path_*``,
-       ``ras_stage_sweep``, ``end_length_swap_*``, ``unit_dirp``
+       ``ras_stage_sweep``, ``ras_overflow_exact``, ``ras_overflow_wrong_path``,
+       ``ras_overflow_stalls``, ``end_length_swap_*``, ``unit_dirp``
      - no more returns to a wrong target than a 32-entry stack on the correct path,
        the whole stack restored after a wrong path that returns three times and
-       calls, a redirect meeting a return in P0, P1 and P2, and the unit test's
-       own stack model on repairs, nested repairs and deep recursion
+       calls, a redirect meeting a return in P0, P1 and P2, every predicted return
+       of a program that overflows the stack equal to the plain stack's entry, also
+       behind wrong-path resumes and rename stall bursts, and the unit test's own
+       stack model on repairs, nested repairs and deep recursion
      - tested
+   * - Taken block end of the other length
+     - ``end_length_swap_fast``, ``end_length_swap_random``,
+       ``end_length_swap_stalls``, ``asid_call_length_fast``,
+       ``asid_call_length_random``
+     - every predicted return equal to the plain stack's entry, so a call predicted
+       at its old length would fail; the stream. The rewrite's ``fence.i`` empties
+       the micro-op cache, so in ``end_length_swap`` only pre-decode checks the end.
+       In ``asid_call_length`` the window of each ASID can stream from the micro-op
+       cache, but the ports do not show whether S2 or pre-decode found the length
+     - tested in part
    * - Indirect target table
      - ``indirect_pattern_fast``, ``switch_table`` and ``call_heavy`` tests
      - at most 150 wrong targets over 1,500 calls whose target follows the history
@@ -1254,9 +1336,30 @@ general checks. Measured means the test prints the figure as met or missed (see
        overrides one or more cycles later
      - tested
    * - Micro-op queue with backpressure and flush
-     - every ``random_NAME``, ``stall_bursts_NAME``
-     - valid prefix, held group stable while rename is not ready
+     - every ``random_NAME``, ``stall_bursts_NAME``, ``long_routine_*``
+     - valid prefix, held group stable while rename is not ready; the long routines
+       wrap the 512 slots of the ring many times
      - tested
+   * - PC and predicted target kept per queue entry
+     - every test, ``port_shape_*``, ``ras_overflow_*``, ``end_length_swap_stalls``
+     - ``pc`` and ``slot`` of every micro-op against the model, also for trap entry
+       (the trap PC with the named slot) in the ``redirects`` tests; ``pred_target``
+       zero without ``pred_taken`` and ``pred_taken`` on the first micro-op only
+     - tested
+   * - The two micro-ops of a cracked instruction split across output groups
+     - ``port_shape_calls``, ``port_shape_vector``, ``port_shape_redirects``
+     - at least 100, 5 and 5 such instructions, each against the model
+     - tested
+   * - Valid held until taken or flushed, valid not dependent on ready
+     - every test, ``port_shape_*``
+     - the group on ``uop_o`` held stable while rename is not ready; no output
+       follows ``uop_ready_i`` within a cycle; each internal pair by its top-level
+       assertion
+     - tested
+   * - Routine of more than 60 micro-ops against fetch-side flushes
+     - ``long_routine_*``
+     - every micro-op once and in order
+     - failing (known issues)
    * - Decoder and data-array enables while the cache streams
      - ``rate_NAME``
      - data-way reads per instruction; the decoder enable is not visible at the ports
@@ -1312,8 +1415,9 @@ general checks. Measured means the test prints the figure as met or missed (see
      - stream and subset checker, ``c_redirect_fill``
      - exercised
    * - Return-stack overflow and nested mispredicts
-     - ``ras_overflow_fast``
-     - wrong-target returns against the model's stack, ``c_ras_overflow_nested``
+     - ``ras_overflow_fast``, ``ras_overflow_exact``, ``ras_overflow_wrong_path``
+     - wrong-target returns against the model's stack, every predicted return equal
+       to its entry, ``c_ras_overflow_nested``
      - tested
    * - Encoding match on an instruction cached as micro-ops
      - ``enc_match_xori``, ``enc_match_cslli``

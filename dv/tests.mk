@@ -326,6 +326,68 @@ $(foreach t,queue_fill_one queue_fill_two queue_fill_mixed queue_fill_loop,\
 # go to a wrong target than a plain 32-entry stack gets wrong on the same trace.
 $(foreach t,$(filter redirects_% ras_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +max_ret_excess=0))
 
+# LONG PATCHED ROUTINES
+# The move routine patched to 61 to 519 micro-ops, and to 4,096 with copies, behind
+# mispredicting branches, in blocks that the micro-op cache streams and that the
+# decoders build, with rename stall bursts, cold return windows that pre-decode flushes
+# in full, P2 overrides, slow L2 answers and injected fences and interrupts.
+LONG_PROG      = $(call REVIEW_PROG,long_routine)
+
+$(eval $(call top_test,long_routine_61,long_routine,$(LONG_PROG),457))
+$(eval $(call top_test,long_routine_61_b,long_routine,$(LONG_PROG),5))
+$(eval $(call top_test,long_routine_61_c,long_routine,$(LONG_PROG),1))
+$(eval $(call top_test,long_routine_120,long_routine,$(LONG_PROG),461))
+$(eval $(call top_test,long_routine_250_slow,long_routine,$(LONG_PROG),463))
+$(eval $(call top_test,long_routine_max,long_routine,$(LONG_PROG),467))
+$(eval $(call top_test,long_routine_max_slow,long_routine,$(LONG_PROG),479))
+$(eval $(call top_test,long_routine_copies,long_routine,$(LONG_PROG),487))
+$(eval $(call top_test,long_routine_copies_loop,long_routine,$(LONG_PROG),487))
+$(eval $(call top_test,long_routine_inject,long_routine,$(LONG_PROG),491))
+TEST_ARGS_long_routine_61 += +long_words=60
+TEST_ARGS_long_routine_61_b += +long_words=60
+TEST_ARGS_long_routine_61_c += +long_words=60
+TEST_ARGS_long_routine_120 += +long_words=120
+TEST_ARGS_long_routine_250_slow += +long_words=250 +l2_lat_min=40 +l2_lat_max=160
+TEST_ARGS_long_routine_max += +long_words=511
+TEST_ARGS_long_routine_max_slow += +long_words=511 +l2_lat_min=40 +l2_lat_max=160
+TEST_ARGS_long_routine_copies += +long_words=511 +long_copies +max_insts=1200 +max_cycles=400000
+TEST_ARGS_long_routine_copies_loop += +long_words=511 +long_copies +max_insts=6000 \
+  +max_cycles=3000000
+TEST_ARGS_long_routine_inject += +long_words=200 +inject_interrupt=40 +inject_fencei=30 \
+  +inject_sfence=30 +wrong_path=50
+$(foreach t,long_routine_61 long_routine_61_b long_routine_61_c long_routine_120 long_routine_250_slow long_routine_max \
+  long_routine_max_slow long_routine_inject,$(eval TEST_ARGS_$(t) += +max_insts=6000 +max_cycles=400000))
+
+# RELEASE TRACE
+# Return stack overflow against a plain 32-entry stack, also on wrong paths and under
+# rename stall bursts, block ends of the wrong length under stall bursts and in windows
+# that the micro-op cache streams under another ASID than the BTB entry's, and the port
+# shape: a mid-cycle flip of uop_ready_i that no output may follow, the prediction
+# fields only on the first micro-op of a predicted transfer, and cracked instructions
+# split across output groups.
+RAS_OVF_PROG   = $(call REVIEW_PROG,ras_overflow)
+PORT_ARGS      := +probe_ready +check_pred_fields
+
+$(eval $(call top_test,ras_overflow_exact,smoke,$(RAS_OVF_PROG),503))
+$(eval $(call top_test,ras_overflow_wrong_path,random,$(RAS_OVF_PROG),509))
+$(eval $(call top_test,ras_overflow_stalls,stall_bursts,$(RAS_OVF_PROG),521))
+$(eval $(call top_test,end_length_swap_stalls,stall_bursts,$(END_SWAP_PROG),523))
+TEST_ARGS_ras_overflow_wrong_path += +wrong_path=50
+$(foreach t,ras_overflow_exact ras_overflow_wrong_path ras_overflow_stalls end_length_swap_stalls,\
+  $(eval TEST_ARGS_$(t) += +max_insts=100000 +max_ret_excess=0 +exact_returns +check_pred_fields))
+
+$(eval $(call top_test,asid_call_length_fast,smoke,$(call REVIEW_PROG,asid_call_length),527))
+$(eval $(call top_test,asid_call_length_random,random,$(call REVIEW_PROG,asid_call_length),533))
+$(foreach t,asid_call_length_fast asid_call_length_random,\
+  $(eval TEST_ARGS_$(t) += +max_insts=100000 +max_ret_excess=0 +exact_returns +check_pred_fields))
+
+$(eval $(call top_test,port_shape_calls,random,$(call REVIEW_PROG,call_heavy),541))
+$(eval $(call top_test,port_shape_vector,stall_bursts,$(VECTOR_PROG),547))
+$(eval $(call top_test,port_shape_redirects,redirects,$(RVC_PROG),557))
+TEST_ARGS_port_shape_calls += $(PORT_ARGS) +min_crack_splits=100
+TEST_ARGS_port_shape_vector += $(PORT_ARGS) +min_crack_splits=5 +stall_detour
+TEST_ARGS_port_shape_redirects += $(PORT_ARGS) +min_crack_splits=5 +max_insts=100000
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 

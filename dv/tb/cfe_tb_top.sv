@@ -55,6 +55,7 @@ module cfe_tb_top;
   longint unsigned max_cycles;
   bit              test_failed;
   string           test_reason;
+  logic            ready_flip = 1'b0;  // mid-cycle probe of uop_ready_i
 
   // CLOCK
   initial clk = 1'b0;
@@ -80,7 +81,7 @@ module cfe_tb_top;
       .redirect_i (redirect),
       .commit_i   (commit),
       .uop_o      (uop),
-      .uop_ready_i(uop_ready),
+      .uop_ready_i(uop_ready ^ ready_flip),
       .axi_req_o  (axi_req),
       .axi_resp_i (axi_resp),
       .ptw_req_o  (ptw_req),
@@ -2262,6 +2263,190 @@ module cfe_tb_top;
     run_to_end();
   endtask
 
+  // LONG PATCHED ROUTINES
+  // The whole-register move routine (one word, nr + 1 copies) is patched to jump to the
+  // patch RAM, where +long_words single words follow before the end. With +long_copies
+  // every added word has nr + 1 copies as well. Rename then stalls in bursts, and the
+  // monitor counts fetch-side events that arrive while rename holds part of a routine
+  // that the sequencer is still writing. Such a routine was shown before its end.
+  localparam logic [11:0] LongEntry = 12'h140;
+
+  longint unsigned long_open_cycles = 0;
+  longint unsigned long_open_pd = 0;
+  longint unsigned long_open_override = 0;
+  longint unsigned long_open_redirect = 0;
+  longint unsigned long_routines = 0;
+  longint unsigned long_shown = 0;
+  int unsigned long_uops_max = 0;
+  int unsigned long_uops_seen = 0;
+  bit long_early = 0;
+  bit long_events = 0;  // +long_events prints every event, not the first eight
+
+  initial long_events = $test$plusargs("long_events");
+
+  always @(posedge clk) begin
+    if (!rst_n || !u_backend.routine_open()) begin
+      long_early = 0;
+    end else begin
+      if (!long_early && events.uq.from_seq != 0) long_shown++;
+      if (events.uq.from_seq != 0) long_early = 1;
+    end
+    if (long_early) begin
+      long_open_cycles++;
+      if (events.pred.pd_redirect) long_open_pd++;
+      if (events.pred.overrides) long_open_override++;
+      if (redirect.valid) long_open_redirect++;
+      if ((events.pred.pd_redirect || events.pred.overrides) &&
+          (long_open_pd + long_open_override <= 8 || long_events))
+        $display("[tb] cycle %0d: %s in the cycle before (stream %0d), with rename holding part of the routine at %0h",
+                 u_backend.cycle, events.pred.pd_redirect ? "pre-decode redirect" : "P2 override",
+                 events.uq.stream_mode, u_backend.cur_first.pc);
+    end
+    if (rst_n && uop_ready && !redirect.valid)
+      for (int unsigned lane = 0; lane < DeliverW; lane++)
+      if (uop.valid[lane] && uop.uop[lane].from_patch) begin
+        long_uops_seen = uop.uop[lane].first ? 1 : long_uops_seen + 1;
+        if (uop.uop[lane].last) begin
+          long_routines++;
+          if (long_uops_seen > long_uops_max) long_uops_max = long_uops_seen;
+        end
+      end
+  end
+
+  task automatic stage_long_routine(int unsigned added, bit copies);
+    logic [8:0] p = {7'd0, LongEntry[1:0]};
+    logic [63:0] w0 = u_backend.model.rom[LongEntry[10:0]];
+    logic [63:0] words[$];
+    logic [63:0] w;
+    patch_clear_tables();
+    words.push_back(word_with_seq(w0, 2'd1, 12'h800 + 12'(p) + 12'd1));
+    for (int unsigned k = 1; k <= added; k++) begin
+      w = filler_word(k == added ? w0[19:18] : 2'd0, 12'h0);
+      if (copies) w[17:16] = 2'd2;
+      words.push_back(w);
+    end
+    patch_ram(int'(p), words);
+    patch_write(RegCamBase, {1'b1, 19'b0, LongEntry});
+    patch_write(RegCamBase + 12'd4, {7'b0, p, 16'h0000});
+  endtask
+
+  task automatic test_long_routine();
+    int unsigned added = 60;
+    int unsigned polls;
+    int unsigned bound;
+    int unsigned watchdog = u_backend.watchdog_cycles;
+    int unsigned stage_at = 20;
+    bit copies = $test$plusargs("long_copies");
+    void'($value$plusargs("long_words=%d", added));
+    if (added == 0 || added > TbCfg.patch_words - 1) begin
+      fail($sformatf("+long_words=%0d does not fit the patch RAM", added));
+      return;
+    end
+    if (u_backend.model.rom[LongEntry[10:0]][19:18] != 2'd2) begin
+      fail("the routine at 0x140 is not a single word that ends");
+      return;
+    end
+    configure_random();
+    limit_insts();
+    start_backend();
+
+    // Rename holds the program while the patch is staged, from the start of main on.
+    // It runs again for the commit, because a routine that the queue cannot take in
+    // full keeps the commit pending.
+    while (u_backend.n_insts < stage_at && !u_backend.failed && u_backend.cycle < max_cycles)
+      @(posedge clk);
+    u_backend.stall_pct = 100;
+    u_backend.watchdog_cycles = 40000;
+    stage_long_routine(added, copies);
+    u_backend.watchdog_cycles = watchdog;
+    u_backend.stall_pct = 30;
+    apply_stress_args();
+    patch_commit_and_wait(polls);
+
+    while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
+    begin
+      u_backend.stall_pct = 100;
+      wait_cycles(20 + $urandom % 181);
+      u_backend.stall_pct = 30;
+      apply_stress_args();
+      wait_cycles(50 + $urandom % 251);
+    end
+    run_to_end();
+    $display(
+        "[tb] long routines: %0d patched routines, the longest %0d micro-ops, %0d shown before their end, %0d cycles with one taken in part and still written, meeting %0d pre-decode redirects, %0d P2 overrides and %0d back-end redirects",
+        long_routines, long_uops_max, long_shown, long_open_cycles, long_open_pd,
+        long_open_override, long_open_redirect);
+    if (!test_failed && long_routines == 0) fail("no patched routine was delivered");
+    if ($value$plusargs("min_long_open=%d", bound) && long_open_cycles < bound)
+      fail($sformatf("%0d cycles with a routine shown before its end, expected at least %0d",
+                     long_open_cycles, bound));
+    if ($value$plusargs("min_long_pd=%d", bound) && long_open_pd < bound)
+      fail($sformatf("%0d pre-decode redirects met a routine taken in part, expected at least %0d",
+                     long_open_pd, bound));
+  endtask
+
+  // PORT SHAPE CHECKS
+  // With +probe_ready, uop_ready_i is flipped for 2 time units in the second half of
+  // every cycle and then restored. No output may follow it before the next edge, and
+  // the flops never see the flipped value.
+  bit probe_ready = 0;
+  longint unsigned probe_checks = 0;
+  longint unsigned probe_errors = 0;
+  longint unsigned crack_splits = 0;  // two-micro-op instructions split across groups
+
+  initial probe_ready = $test$plusargs("probe_ready");
+
+  function automatic bit same_group(cfe_uop_group_t a, cfe_uop_group_t b);
+    if (a.valid != b.valid) return 0;
+    for (int unsigned lane = 0; lane < DeliverW; lane++)
+    if (a.valid[lane] && a.uop[lane] != b.uop[lane]) return 0;
+    return 1;
+  endfunction
+
+  always @(negedge clk) begin
+    if (probe_ready && rst_n) begin
+      automatic cfe_uop_group_t uop_before = uop;
+      automatic cfe_axi_req_t axi_before = axi_req;
+      automatic cfe_ptw_req_t ptw_before = ptw_req;
+      automatic cfe_apb_resp_t apb_before = apb_resp;
+      automatic cfe_events_t events_before = events;
+      #1 ready_flip = 1'b1;
+      #1;
+      probe_checks++;
+      if (!same_group(uop, uop_before) || axi_req != axi_before || ptw_req != ptw_before ||
+          apb_resp != apb_before || events != events_before) begin
+        probe_errors++;
+        if (probe_errors <= 3)
+          $display("[tb] an output follows uop_ready_i within cycle %0d (uop %0d, axi %0d, ptw %0d, apb %0d, events %0d)",
+                   u_backend.cycle, !same_group(uop, uop_before), axi_req != axi_before,
+                   ptw_req != ptw_before, apb_resp != apb_before, events != events_before);
+      end
+      ready_flip = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && uop_ready && !redirect.valid && uop.valid[0]) begin
+      int unsigned last_lane = 0;
+      for (int unsigned lane = 0; lane < DeliverW; lane++) if (uop.valid[lane]) last_lane = lane;
+      if (!uop.uop[last_lane].last && !uop.uop[last_lane].from_rom &&
+          !uop.uop[last_lane].from_patch)
+        crack_splits++;
+    end
+  end
+
+  function automatic void report_port_shape();
+    int unsigned bound;
+    $display("[tb] port shape: %0d cracked instructions split across groups, %0d ready probes, %0d outputs that followed",
+             crack_splits, probe_checks, probe_errors);
+    if (probe_ready && probe_errors != 0)
+      fail($sformatf("%0d cycles in which an output followed uop_ready_i", probe_errors));
+    if (probe_ready && probe_checks == 0) fail("no ready probe ran");
+    if ($value$plusargs("min_crack_splits=%d", bound) && crack_splits < bound)
+      fail($sformatf("%0d cracked instructions split across groups, expected at least %0d",
+                     crack_splits, bound));
+  endfunction
+
   // MAIN
   initial begin
     int loaded;
@@ -2368,6 +2553,7 @@ module cfe_tb_top;
         "stall_bursts": test_stall_bursts();
         "queue_fill": test_queue_fill();
         "ras_stage": test_ras_stage();
+        "long_routine": test_long_routine();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
@@ -2431,6 +2617,7 @@ module cfe_tb_top;
     if (event_errors != 0)
       fail($sformatf("%0d cycles with events_o.uops_out unlike the micro-ops taken before",
                      event_errors));
+    report_port_shape();
 
     // The back-end model's reason names the first wrong micro-op, so it wins
     if (u_backend.failed) begin
