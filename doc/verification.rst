@@ -2197,8 +2197,26 @@ per unit, each time with the netlist of that unit in place of its RTL and the re
 eleven runs cover the twelve unit netlists. A unit with a laid-out netlist
 (``<unit>/base/6_final.v`` under one of the folders in ``GATE_PNR_DIRS``) runs that
 netlist, and every other unit runs its synthesis netlist from ``build/gate/units``.
-Every unit runs before the verdict, and the summary gives each unit's result, netlist
-and cycle count.
+Every unit runs before the verdict, and the summary gives each unit's result, netlist,
+cycle count and build and run times.
+
+The same target also builds the testbench with no unit swapped (the build named
+``rtl``). That run must pass, and its cycle count is printed beside the count of each
+unit, which should be the same because the netlist of a unit keeps the cycle timing of
+its RTL.
+
+``GATE_UNITS`` narrows the run to some units by module name, for example
+``make gate-test GATE_UNITS="cfe_ftq cfe_dirp"``. A unit netlist is copied into
+``build/gate/units`` only when synthesis changed its text, and a unit build depends on
+its own netlist and the testbench but not on the RTL of the other units. A second run
+after an RTL change therefore builds and runs again only the units whose netlist
+changed, and keeps the passed result of the others, marked ``kept`` in the summary.
+This relies on synthesis giving the same text for the same unit. We mapped the
+pre-decode again from the same sources and again with a change in the patch CAM, and
+both netlists matched the first byte for byte.
+Synthesis itself always maps the whole wrapper again, because ``make gate-xstart``
+needs a netlist of one design. A failed result always runs again. To run every unit
+afresh, remove ``build/gate/top``.
 
 The test takes the arguments and seed of the RTL test of the same name. Under
 ``CFE_GATE`` the testbench instantiates ``cfe_ifu_small`` and takes its sizes from

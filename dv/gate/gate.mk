@@ -23,21 +23,28 @@ gate-netlist: $(GATE_NETLIST)
 # NETLIST
 # A negative slack fails make synth, but the netlist is still complete then, so
 # only a run that ended before the timing result is an error here. Every unit
-# listed by the top run must have its own netlist.
+# listed by the top run must have its own netlist. A unit netlist is copied to
+# GATE_UNITS_DIR only when its text changed, so that the testbench builds of the
+# units that synthesis left unchanged are kept.
 $(GATE_NETLIST): $(shell cat $(RTL_F)) syn/$(GATE_TOP).sv syn/synth.tcl
 	@mkdir -p $(@D)
-	$(MAKE) --no-print-directory synth TOP=$(GATE_TOP) SYNTH_DIR=$(GATE_SYNTH_DIR) \
-	  > $(GATE_DIR)/synth.log 2>&1 || grep -q '^result ' $(GATE_SYNTH_DIR)/summary.txt
+	start=$$(date +%s); \
+	  $(MAKE) --no-print-directory synth TOP=$(GATE_TOP) SYNTH_DIR=$(GATE_SYNTH_DIR) \
+	  > $(GATE_DIR)/synth.log 2>&1 || grep -q '^result ' $(GATE_SYNTH_DIR)/summary.txt; \
+	  rc=$$?; echo $$(( $$(date +%s) - start )) > $(GATE_DIR)/synth.seconds; exit $$rc
 	test -s $(GATE_SYNTH_DIR)/units.txt
-	rm -rf $(GATE_UNITS_DIR)
 	mkdir -p $(GATE_UNITS_DIR)
 	cat $(GATE_SYNTH_DIR)/netlist/$(GATE_TOP).v > $@.tmp
 	while read unit module; do \
 	  test -s $(GATE_SYNTH_DIR)/netlist/$$unit.v || { echo "no netlist for $$unit"; exit 1; }; \
 	  cat $(GATE_SYNTH_DIR)/netlist/$$unit.v >> $@.tmp; \
-	  cp $(GATE_SYNTH_DIR)/netlist/$$unit.v $(GATE_UNITS_DIR)/$$module.v; \
+	  cmp -s $(GATE_SYNTH_DIR)/netlist/$$unit.v $(GATE_UNITS_DIR)/$$module.v || \
+	    cp $(GATE_SYNTH_DIR)/netlist/$$unit.v $(GATE_UNITS_DIR)/$$module.v; \
 	done < $(GATE_SYNTH_DIR)/units.txt
 	mv $@.tmp $@
+
+$(GATE_UNITS_DIR)/%.v: $(GATE_NETLIST)
+	test -s $@
 
 # TOP-LEVEL TEST
 # Verilator runs out of memory on the whole netlist on this machine, so the test
@@ -46,13 +53,22 @@ $(GATE_NETLIST): $(shell cat $(RTL_F)) syn/$(GATE_TOP).sv syn/synth.tcl
 # A unit with a laid-out netlist (6_final.v under one of GATE_PNR_DIRS) runs that
 # netlist, and any other unit its synthesis netlist. The checkers and bound
 # property modules are left out under CFE_GATE, because they reach into RTL
-# signals that a netlist no longer has. Every unit runs before the verdict.
+# signals that a netlist no longer has. Every selected unit runs before the verdict.
+#
+# The build named rtl swaps no unit. It must pass, and it gives the cycle count
+# of the RTL at the reduced size, which the summary sets beside each unit's count.
+#
+# GATE_UNITS narrows the run to some units, by module name (cfe_ftq). A unit build
+# depends on its own netlist and on the testbench, not on the RTL of the other
+# units, so a unit whose netlist text did not change keeps its build and a passed
+# result, and the summary marks that result as kept.
 #
 # The PDK flop and latch models are replaced by dv/gate/cfe_gate_seq_cells.sv. Verilator
 # updates the table primitives of the PDK models ahead of every always_ff block, so a
 # netlist flop would change before the RTL flops and the macro models that sample it.
 # The C++ is compiled without optimization, which takes a fifth of the time.
 GATE_PNR_DIRS  ?= $(BUILD)/pnr/results/asap7
+GATE_UNITS     ?=
 GATE_TOP_DIR   := $(GATE_DIR)/top
 GATE_SEQ_CELLS := dv/gate/cfe_gate_seq_cells.sv
 GATE_VL_CELLS  := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(GATE_SEQ_CELLS)
@@ -63,39 +79,66 @@ GATE_VL_FLAGS  := -DCFE_GATE --timescale 1ps/1ps -Wno-lint -Wno-style -Wno-SPECI
 
 gate_pnr_netlist = $(firstword $(wildcard $(addsuffix /$(1)/base/6_final.v,$(GATE_PNR_DIRS))))
 gate_netlist     = $(or $(call gate_pnr_netlist,$(1)),$(GATE_UNITS_DIR)/$(1).v)
-gate_swapped     = $(1) $(if $(filter cfe_decode,$(1)),cfe_clock_gate)
+gate_swapped     = $(if $(filter-out rtl,$(1)),$(1) $(if $(filter cfe_decode,$(1)),cfe_clock_gate))
 
 .PRECIOUS: $(GATE_TOP_DIR)/%/Vcfe_tb_top
 .SECONDEXPANSION:
-$(GATE_TOP_DIR)/%/Vcfe_tb_top: $(GATE_NETLIST) $$(foreach m,$$(call gate_swapped,$$*),$$(call gate_netlist,$$(m))) \
-                                $(GATE_RTL) syn/cfe_ifu_small.sv \
-                                $(shell cat $(TB_FILES)) $(TB_FILES) $(GATE_SEQ_CELLS) $(GATE_MACROS)
+$(GATE_TOP_DIR)/%/Vcfe_tb_top: $$(foreach m,$$(call gate_swapped,$$*),$$(call gate_netlist,$$(m))) \
+                                $(RTL_F) syn/cfe_ifu_small.sv $(shell cat $(TB_FILES)) $(TB_FILES) \
+                                $(GATE_SEQ_CELLS) $(GATE_MACROS) $$(if $$(filter rtl,$$*),$(GATE_RTL))
 	rm -rf $(@D)
 	mkdir -p $(@D)
-	echo "$(foreach m,$(call gate_swapped,$*),$(call gate_netlist,$(m)))" > $(@D)/netlists.txt
-	$(VL_SIM) $(GATE_VL_FLAGS) --Mdir $(@D) -o Vcfe_tb_top --top-module cfe_tb_top \
+	echo "$(or $(foreach m,$(call gate_swapped,$*),$(call gate_netlist,$(m))),none)" > $(@D)/netlists.txt
+	start=$$(date +%s); \
+	  $(VL_SIM) $(GATE_VL_FLAGS) --Mdir $(@D) -o Vcfe_tb_top --top-module cfe_tb_top \
 	  $(filter-out $(addprefix %/,$(addsuffix .sv,$(call gate_swapped,$*))),$(GATE_RTL)) \
-	  syn/cfe_ifu_small.sv $(GATE_VL_CELLS) $(GATE_MACROS) $$(cat $(@D)/netlists.txt) \
-	  -f $(TB_FILES) > $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; false)
+	  syn/cfe_ifu_small.sv $(GATE_VL_CELLS) $(GATE_MACROS) \
+	  $(foreach m,$(call gate_swapped,$*),$(call gate_netlist,$(m))) \
+	  -f $(TB_FILES) > $(@D)/build.log 2>&1; \
+	  rc=$$?; echo $$(( $$(date +%s) - start )) > $(@D)/build.seconds; \
+	  [ $$rc -eq 0 ] || { tail -n 30 $(@D)/build.log; false; }
 
-$(GATE_TOP_DIR)/%/$(GATE_TEST).result: $(GATE_TOP_DIR)/%/Vcfe_tb_top $(TB_ROM) \
+$(GATE_TOP_DIR)/%/$(GATE_TEST).result: $(GATE_TOP_DIR)/%/Vcfe_tb_top $(TB_ROM) dv/tests.mk \
                                         $(PROG_DIR)/$(firstword $(LOOP_PROGS)).hex \
                                         $(PROG_DIR)/$(firstword $(LOOP_PROGS)).trace
-	timeout $(TB_TIMEOUT) $< $(TEST_ARGS_$(GATE_TEST)) +rom=$(TB_ROM) +max_insts=$(TB_INSTS) \
+	start=$$(date +%s); \
+	  timeout $(TB_TIMEOUT) $< $(TEST_ARGS_$(GATE_TEST)) +rom=$(TB_ROM) +max_insts=$(TB_INSTS) \
 	  +verilator+rand+reset+2 > $(@D)/$(GATE_TEST).log 2>&1; rc=$$?; \
+	  echo $$(( $$(date +%s) - start )) > $(@D)/$(GATE_TEST).seconds; \
 	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(@D)/$(GATE_TEST).log; \
 	  then echo pass > $@; else echo fail > $@; fi
 
+# A failed result always runs again, a passed one only when its build or test changed
 gate-test: $(GATE_NETLIST)
-	rm -f $(GATE_TOP_DIR)/*/$(GATE_TEST).result
+	@all=" $(GATE_MODULES) "; \
+	  for m in $(GATE_UNITS); do \
+	    [[ "$$all" == *" $$m "* ]] || { echo "$$m is not a unit of $(GATE_TOP)"; exit 1; }; \
+	  done
+	mkdir -p $(GATE_TOP_DIR)
+	touch $(GATE_TOP_DIR)/started
+	for m in rtl $(or $(GATE_UNITS),$(GATE_MODULES)); do \
+	  grep -qx pass $(GATE_TOP_DIR)/$$m/$(GATE_TEST).result 2>/dev/null || \
+	    rm -f $(GATE_TOP_DIR)/$$m/$(GATE_TEST).result; \
+	done
 	$(MAKE) --no-print-directory -k -j 1 \
-	  $$(for m in $(GATE_MODULES); do printf ' $(GATE_TOP_DIR)/%s/$(GATE_TEST).result' $$m; done) || true
+	  $$(for m in rtl $(or $(GATE_UNITS),$(GATE_MODULES)); do \
+	    printf ' $(GATE_TOP_DIR)/%s/$(GATE_TEST).result' $$m; done) || true
 	@fail=0; \
-	for m in $(GATE_MODULES); do \
-	  r=$$(cat $(GATE_TOP_DIR)/$$m/$(GATE_TEST).result 2>/dev/null || echo fail); \
+	cycles() { sed -n 's/^\[tb\] \([0-9]*\) cycles,.*/\1/p' $(GATE_TOP_DIR)/$$1/$(GATE_TEST).log 2>/dev/null; }; \
+	reference=$$(cycles rtl); \
+	r=$$(cat $(GATE_TOP_DIR)/rtl/$(GATE_TEST).result 2>/dev/null || echo fail); \
+	[ "$$r" = pass ] || fail=1; \
+	echo "RTL of $(GATE_TOP): $$r, $${reference:-no} cycles"; \
+	for m in $(or $(GATE_UNITS),$(GATE_MODULES)); do \
+	  dir=$(GATE_TOP_DIR)/$$m; \
+	  r=$$(cat $$dir/$(GATE_TEST).result 2>/dev/null || echo fail); \
 	  [ "$$r" = pass ] || fail=1; \
-	  printf '%-14s %-4s %s\n' $$m $$r "$$(cat $(GATE_TOP_DIR)/$$m/netlists.txt 2>/dev/null)"; \
-	  grep -h 'cycles,\|^FAIL' $(GATE_TOP_DIR)/$$m/$(GATE_TEST).log 2>/dev/null | head -n 2; \
+	  when=run; [ $$dir/$(GATE_TEST).result -nt $(GATE_TOP_DIR)/started ] || when=kept; \
+	  count=$$(cycles $$m); same=same; [ "$$count" = "$$reference" ] || same=differs; \
+	  printf '%-14s %-4s %-4s %6s cycles (%s), build %s s, run %s s, %s\n' $$m $$r $$when \
+	    "$${count:-no}" $$same "$$(cat $$dir/build.seconds 2>/dev/null)" \
+	    "$$(cat $$dir/$(GATE_TEST).seconds 2>/dev/null)" "$$(cat $$dir/netlists.txt 2>/dev/null)"; \
+	  grep -h '^FAIL' $$dir/$(GATE_TEST).log 2>/dev/null | head -n 1; \
 	done; \
 	[ $$fail -eq 0 ]
 
