@@ -110,7 +110,7 @@ $(GATE_TOP_DIR)/%/$(GATE_TEST).result: $(GATE_TOP_DIR)/%/Vcfe_tb_top $(TB_ROM) d
 
 # A failed result always runs again, a passed one only when its build or test changed
 gate-test: $(GATE_NETLIST)
-	@all=" $(GATE_MODULES) "; \
+	@all=" $$(echo $(GATE_MODULES)) "; \
 	  for m in $(GATE_UNITS); do \
 	    [[ "$$all" == *" $$m "* ]] || { echo "$$m is not a unit of $(GATE_TOP)"; exit 1; }; \
 	  done
