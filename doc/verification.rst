@@ -2177,9 +2177,9 @@ path at 3,125 ps and the slow corner.
      - Flops without reset (``DFFHQx4``)
      - Latches
      - Macros
-   * - 662,199
-     - 5,586
-     - 73,802
+   * - 531,176
+     - 5,660
+     - 68,922
      - 1 (clock gate)
      - 36
 
@@ -2266,10 +2266,13 @@ the next 200 cycles, and any X or Z bit fails it:
 
 Icarus cannot read the package, so the make fragment passes the port widths from the
 netlist and the AXI field widths from the package as parameters. The Icarus compile of
-the whole netlist peaks at 6.6 GB.
+the whole netlist took 5.2 GB at its peak.
 
 Results
 ~~~~~~~
+
+The results below were taken on the netlists of the RTL with the return stack,
+micro-op cache and micro-op queue changes.
 
 .. list-table::
    :header-rows: 1
@@ -2282,95 +2285,97 @@ Results
      - 8 reset cycles, 200 checked after reset
      - pass, no unknown control output, micro-ops out in 4 of the 200 cycles
      - 208
-   * - ``make gate-xstart`` without reset (a copy of the testbench, run once by hand
-       on the previous netlist)
+   * - ``make gate-xstart`` without reset (a copy of the testbench with ``rst_n``
+       held high, run once by hand)
      - reset never asserted
      - fail as expected, 1,005 unknown outputs
      - 208
    * - ``make gate-test``
      - ``smoke``, ``loop_alu``, seed 1, 20,000 instructions, once per unit
-     - pass in all eleven runs, with 20,001 instructions (table below)
+     - pass in ten of the eleven runs, with 20,001 instructions, the micro-op cache not
+       run (table below)
      - 3,413 in every run
 
-The laid-out FTQ netlist (``6_final.v`` of the layout run at reduced size, with 9,073
-buffers against 1,428 in synthesis) ran in a build of its own, with ``GATE_PNR_DIRS``
-pointing at the layout results and ``GATE_TOP_DIR`` at a separate folder.
+The RTL of ``cfe_ifu_small`` (the build named ``rtl``) passes the same test in
+3,413 cycles with 20,001 instructions, 8 mispredicts and 11 redirects. The RTL of
+``cfe_ifu_top`` at full size passes ``smoke`` in 3,226 cycles
+(``build/tb/results/smoke.result``), so only the reduced-size count is the reference
+for the netlists. A unit run that passes with the same count of cycles, micro-ops,
+mispredicts and redirects as the reference has the cycle timing of its RTL.
 
-The RTL of ``cfe_ifu_small`` passes the same test (``smoke`` with ``CFE_GATE`` defined
-and no netlist) in 3,413 cycles with 20,001 instructions. Every gate-level run that
-gives the same counts of cycles, micro-ops, mispredicts and redirects. The
-netlists were synthesized from the design before the conditional branch length
-fix and the return stack, loop predictor and shared tag read changes, and the
-gate-level runs have not been repeated on the RTL as it stands.
+A laid-out netlist of an earlier FTQ passed the same test, in a build with
+``GATE_PNR_DIRS`` pointing at the layout results. No unit of the current RTL has a
+complete layout, so every run below takes the synthesis netlist.
 
-.. list-table:: ``make gate-test``, one run per unit netlist
+The times below are the wall-clock times of one run on a shared machine with a load
+of about 20 on eight cores, and they are only a guide for planning a run. Synthesis of
+the wrapper with ``SYNTH_JOBS=2`` took 27 minutes, of which the timing step took 5,
+and ``make gate-xstart`` took 9 minutes (about 3 to compile and 5 to run). Each test run took
+under a minute after its build.
+
+.. list-table:: ``make gate-test``, one run per unit synthesis netlist
    :header-rows: 1
 
    * - Unit
-     - Netlist
      - Cells
      - Result
      - Cycles
+     - Build (minutes)
    * - Patch unit (``cfe_patch``)
-     - synthesis
      - 13,214
      - pass
      - 3,413
+     - 6
    * - Sequencer (``cfe_useq``)
-     - synthesis
-     - 15,862
+     - 16,020
      - pass
      - 3,413
+     - 6
    * - Decoder and its clock gate (``cfe_decode``)
-     - synthesis
-     - 42,231 and 3
+     - 41,791 and 3
      - pass
      - 3,413
+     - 5
    * - Pre-decode (``cfe_predecode``)
-     - synthesis
-     - 12,519
-     - pass
-     - 3,413
+     - 13,532
+     - not run
+     - -
+     - -
    * - Instruction cache (``cfe_icache``)
-     - synthesis
-     - 113,567
+     - 114,120
      - pass
      - 3,413
+     - 26
    * - Micro-op queue (``cfe_uop_queue``)
-     - synthesis
-     - 88,408
-     - pass
-     - 3,413
+     - 64,993
+     - not run
+     - -
+     - -
    * - Micro-op cache (``cfe_uop_cache``)
-     - synthesis
-     - 230,510
-     - pass
-     - 3,413
+     - 108,194
+     - not run
+     - -
+     - -
    * - Return stack and indirect predictor (``cfe_rasind``)
-     - synthesis
-     - 20,262
-     - pass
-     - 3,413
+     - 28,247
+     - not run
+     - -
+     - -
    * - Direction predictor (``cfe_dirp``)
-     - synthesis
-     - 79,321
-     - pass
-     - 3,413
+     - 80,624
+     - not run
+     - -
+     - -
    * - Next fetch predictor (``cfe_nfp``)
-     - synthesis
-     - 32,109
-     - pass
-     - 3,413
+     - 33,789
+     - not run
+     - -
+     - -
    * - FTQ (``cfe_ftq``)
-     - synthesis
-     - 14,112
-     - pass
-     - 3,413
-   * - FTQ (``cfe_ftq``)
-     - laid out
-     - 22,147
-     - pass
-     - 3,413
+     - 16,568
+     - not run
+     - -
+     - -
 
 Library build failure
 ~~~~~~~~~~~~~~~~~~~~~
