@@ -2338,9 +2338,9 @@ under a minute after its build.
      - 5
    * - Pre-decode (``cfe_predecode``)
      - 13,532
-     - not run
-     - -
-     - -
+     - pass
+     - 3,413
+     - 3
    * - Instruction cache (``cfe_icache``)
      - 114,120
      - pass
@@ -2348,9 +2348,9 @@ under a minute after its build.
      - 26
    * - Micro-op queue (``cfe_uop_queue``)
      - 64,993
-     - not run
-     - -
-     - -
+     - pass
+     - 3,413
+     - 5
    * - Micro-op cache (``cfe_uop_cache``)
      - 108,194
      - not run
@@ -2358,24 +2358,24 @@ under a minute after its build.
      - -
    * - Return stack and indirect predictor (``cfe_rasind``)
      - 28,247
-     - not run
-     - -
-     - -
+     - pass
+     - 3,413
+     - 5
    * - Direction predictor (``cfe_dirp``)
      - 80,624
-     - not run
-     - -
-     - -
+     - pass
+     - 3,413
+     - 7
    * - Next fetch predictor (``cfe_nfp``)
      - 33,789
-     - not run
-     - -
-     - -
+     - pass
+     - 3,413
+     - 3
    * - FTQ (``cfe_ftq``)
      - 16,568
-     - not run
-     - -
-     - -
+     - pass
+     - 3,413
+     - 3
 
 Library build failure
 ~~~~~~~~~~~~~~~~~~~~~
