@@ -2292,8 +2292,7 @@ micro-op cache and micro-op queue changes.
      - 208
    * - ``make gate-test``
      - ``smoke``, ``loop_alu``, seed 1, 20,000 instructions, once per unit
-     - pass in ten of the eleven runs, with 20,001 instructions, the micro-op cache not
-       run (table below)
+     - pass in all eleven runs, with 20,001 instructions (table below)
      - 3,413 in every run
 
 The RTL of ``cfe_ifu_small`` (the build named ``rtl``) passes the same test in
@@ -2353,9 +2352,9 @@ under a minute after its build.
      - 5
    * - Micro-op cache (``cfe_uop_cache``)
      - 108,194
-     - not run
-     - -
-     - -
+     - pass
+     - 3,413
+     - 11
    * - Return stack and indirect predictor (``cfe_rasind``)
      - 28,247
      - pass
