@@ -2213,8 +2213,7 @@ after an RTL change therefore builds and runs again only the units whose netlist
 changed, and keeps the passed result of the others, marked ``kept`` in the summary.
 This relies on synthesis giving the same text for the same unit. We mapped the
 pre-decode again from the same sources and again with a change in the patch CAM, and
-both netlists matched the first byte for byte.
-Synthesis itself always maps the whole wrapper again, because ``make gate-xstart``
+both netlists matched the first byte for byte. Synthesis itself always maps the whole wrapper again, because ``make gate-xstart``
 needs a netlist of one design. A failed result always runs again. To run every unit
 afresh, remove ``build/gate/top``.
 
@@ -2223,9 +2222,11 @@ The test takes the arguments and seed of the RTL test of the same name. Under
 ``CfeSmallCfg``. The bus models, the back-end model and the reference model are the
 same as at RTL. The bound checkers that read RTL signals inside a unit (cover points,
 subset checker, patch commit checks and the property modules of the FTQ, micro-op
-queue, sequencer and miss handler) are left out. The assertions of the RTL units stay
-in, so each run also checks the netlist unit against the handshakes of its RTL
-neighbours.
+queue, sequencer and miss handler) are left out. The patch unit's property module
+reads only ports, so it stays bound to the patch netlist, and the property module of
+the micro-op cache store has no instance to bind to once the micro-op cache is a
+netlist. The assertions of the RTL units stay in, so each run also checks the netlist
+unit against the handshakes of its RTL neighbours.
 
 A single Verilator build of the whole netlist ran out of memory on this machine, while
 a build with one unit netlist needs little more than the RTL build. The C++ is
