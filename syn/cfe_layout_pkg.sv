@@ -2,15 +2,25 @@
 package cfe_layout_pkg;
   import cfe_pkg::*;
 
-  // The ITLB, the miss buffers and the ways take the small sizes, which keeps
-  // the I-cache under the cell limit of a single layout while its tag and data
-  // RAMs keep their full depth in macros.
+  // Fields that set the depth of a RAM macro keep the full size, so the arrays
+  // stay in macros, and fields that only size flop structures take the small one.
   function automatic cfe_cfg_t layout_cfg();
     cfe_cfg_t cfg;
     cfg              = CfeDefaultCfg;
+
+    // I-cache
     cfg.itlb_entries = CfeSmallCfg.itlb_entries;
     cfg.mshr_entries = CfeSmallCfg.mshr_entries;
     cfg.ic_ways      = CfeSmallCfg.ic_ways;
+
+    // Predictors and micro-op queue
+    cfg.ftq_entries  = CfeSmallCfg.ftq_entries;
+    cfg.ras_entries  = CfeSmallCfg.ras_entries;
+    cfg.ubtb_entries = CfeSmallCfg.ubtb_entries;
+    cfg.btb_ways     = CfeSmallCfg.btb_ways;
+
+    // Micro-op cache
+    cfg.uc_ways      = CfeSmallCfg.uc_ways;
     return cfg;
   endfunction
 

@@ -11,12 +11,13 @@ export CFE_ROOT
 # Units run at the reduced size unless listed here. The direction predictor is
 # laid out at full size, because at the reduced size its tables and checkpoint
 # RAMs fall under the macro threshold and the flop arrays take it to 76,154
-# cells, while at full size they are macros. The I-cache takes the layout size
-# of cfe_layout_pkg (full-depth RAMs with the small ITLB, miss buffers and
-# ways), because the reduced size puts its arrays in flops and the full size
-# has 82,214 cells. The wrapper sets its own size.
+# cells, while at full size they are macros. The I-cache, the return stack, the
+# next-fetch predictor and the two micro-op units take the layout size of
+# cfe_layout_pkg, which keeps every RAM macro at its full depth and sizes the
+# flop structures down. The I-cache has 82,214 cells at full size and 31,494 at
+# the layout size. The wrapper sets its own size.
 CFE_FULL_SIZE_UNITS        = cfe_dirp
-CFE_LAYOUT_SIZE_UNITS      = cfe_icache
+CFE_LAYOUT_SIZE_UNITS      = cfe_icache cfe_rasind cfe_nfp cfe_uop_queue cfe_uop_cache
 CFE_PLAIN_UNITS            = cfe_ifu_small
 ifneq ($(filter $(DESIGN_NAME),$(CFE_LAYOUT_SIZE_UNITS)),)
 export VERILOG_TOP_PARAMS  = Cfg cfe_layout_pkg::CfeLayoutCfg
