@@ -80,8 +80,8 @@ $(BUILD)/ucode/rom.hex: ucode/cfe_microcode.uasm ucode/ucasm.py
 # SYNTHESIS
 # synth: full size, one Yosys run per unit instance of the top and one for the
 # logic between them, then OpenSTA on the linked netlists at the slow corner.
-# pnr: the OpenROAD flow on syn/config.mk at reduced size, the direction
-# predictor at full size (outside CI).
+# pnr: the OpenROAD flow on syn/config.mk, unit by unit at the size that
+# syn/config.mk gives each (outside CI).
 SYNTH_DIR      := $(BUILD)/synth
 SYNTH_JOBS     ?= 5
 SYNTH_FIRST    := u_uop_cache u_uop_queue u_icache u_ftq u_rasind u_nfp u_decode
@@ -139,8 +139,8 @@ budgets:
 	cp $(SYNTH_DIR)/budgets/*.tcl syn/budgets/
 
 # LAYOUT (outside CI)
-PNR_DESIGNS   ?= cfe_predecode cfe_useq cfe_rasind cfe_ftq cfe_nfp cfe_patch cfe_decode \
-                 cfe_uop_queue cfe_icache cfe_uop_cache cfe_dirp
+PNR_DESIGNS   ?= cfe_predecode cfe_patch cfe_ftq cfe_useq cfe_rasind cfe_dirp cfe_icache \
+                 cfe_nfp cfe_decode cfe_uop_queue cfe_uop_cache
 PNR_TARGET    ?= finish
 PNR_CORES     ?= 4
 PNR_MAX_CELLS ?= 40000

@@ -655,19 +655,45 @@ module as ``DESIGN_NAME`` and sets its ``Cfg`` parameter through the flow's
    * - Unit
      - Size
      - Reason
-   * - ``cfe_predecode``, ``cfe_useq``, ``cfe_ftq``, ``cfe_rasind``, ``cfe_nfp``,
-       ``cfe_patch``, ``cfe_uop_queue``, ``cfe_uop_cache``
+   * - ``cfe_predecode``, ``cfe_useq``, ``cfe_ftq``, ``cfe_patch``
      - reduced (``CfeSmallCfg``)
      - under 40,000 cells at that size
    * - ``cfe_dirp``
      - full (``CfeDefaultCfg``)
      - its arrays are macros only at full size (27,481 cells, 26 macros)
-   * - ``cfe_icache``
+   * - ``cfe_icache``, ``cfe_rasind``, ``cfe_nfp``, ``cfe_uop_queue``,
+       ``cfe_uop_cache``
      - layout size (``CfeLayoutCfg`` in ``syn/cfe_layout_pkg.sv``)
-     - full-depth RAMs as macros, ITLB, miss buffers and ways at the reduced size
+     - full-depth RAMs as macros, flop structures at the reduced size
    * - ``cfe_decode``
-     - not laid out
-     - 42,527 cells at every size, see below
+     - no size parameter
+     - 44,010 cells, see below
+
+The layout size starts from the full size and takes the reduced size for the
+fields that only size flop structures. The depths of the RAM macros stay as
+built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Layout size
+     - Full size
+   * - ``itlb_entries``, ``mshr_entries``, ``ic_ways``
+     - 4, 2, 2
+     - 48, 8, 4
+   * - ``ftq_entries``
+     - 8
+     - 48
+   * - ``ras_entries``, ``ubtb_entries``
+     - 8, 8
+     - 32, 64
+   * - ``btb_ways``
+     - 2
+     - 4
+   * - ``uc_ways``
+     - 4
+     - 8
 
 At the reduced size the direction predictor's twelve tagged table banks, two
 bimodal banks and the checkpoint and metadata RAMs are all under 4,096 bits, so
@@ -679,17 +705,70 @@ The I-cache has 117,616 cells at the reduced size, where its tag and data arrays
 are flops, and 82,214 at full size. A unit-alone ``make synth TOP=cfe_icache``
 puts 20,673 of them in the cache itself (with 16 macros), 25,282 in the 48-entry
 ITLB, 24,240 in the eight miss buffers and 11,736 in the response queue. The
-layout size keeps the full-size sets (256, so the tag and data RAMs stay macros)
-and takes the ITLB entries, miss buffers and ways of ``CfeSmallCfg`` (4, 2 and 2).
+layout size keeps the full-size sets (256, so the tag and data RAMs stay macros).
 The flow's synthesis then gives 31,494 cells and 8 macros. With four ways it gave
 41,621 cells.
 
-The decode unit has no size parameter. Each of its six lanes holds a
-``cfe_rvc_expand`` and a ``cfe_decode_one``, which has 1,066 cells with its
-``cfe_decode_vec``, and most of the 42,527 cells are in the decode stages around
-the lanes. A layout
-of that rest with the lanes as black boxes needs their abstracts from the flow's
-hierarchical mode, which we have not set up, so the unit is not laid out.
+The other units were synthesized in the flow with
+``make pnr PNR_DESIGNS=UNIT PNR_TARGET=synth``, and the variants named below with
+the flow's own ``synth`` target and the variable given. The return stack keeps its
+512-entry ITT in macros, and its per-block checkpoint, metadata and commit
+arrays shrink with ``ftq_entries``. The next-fetch predictor keeps the 1,024 BTB
+sets in macros. Its micro-BTB and per-block state alone took it to 41,413 cells,
+so the BTB also takes two ways.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Full size (``make synth``)
+   * - ``cfe_rasind``
+     - 18,500
+     - 3,034
+     - 4
+     - 96,510
+   * - ``cfe_nfp``
+     - 35,437
+     - 4,932
+     - 8
+     - 57,871
+   * - ``cfe_uop_queue``
+     - 44,303
+     - 1,831
+     - 32
+     - 45,794
+   * - ``cfe_uop_cache``
+     - 108,638
+     - 11,597
+     - 24
+     - 142,008
+   * - ``cfe_decode``
+     - 44,010
+     - 4,622
+     - 0
+     - 42,882
+
+The micro-op queue and the micro-op cache stay over 40,000 cells at the layout
+size, so ``make pnr`` does not lay them out. Most of the queue is the write and
+read rotations between the eight delivery lanes and its banks, which no
+configuration field changes. With the flow's area mapping (``ABC_AREA=1``) it
+still has 40,523 cells. The micro-op cache at the layout size has the reduced
+ways of ``CfeSmallCfg`` already, and most of its cells are in the eight-lane
+lookup, compaction and fill paths. Both need a layout of their submodules one by
+one once their RTL is settled.
+
+The decode unit has no size parameter, and its flow synthesis gives 44,010 cells.
+Each of its six lanes holds a ``cfe_rvc_expand`` and a ``cfe_decode_one``, and
+most of the cells are in the decode stages around the lanes. With the lanes as
+black boxes (the flow's ``SYNTH_BLACKBOXES``) the rest grows to 50,698 cells,
+because the constant fields of the lane outputs no longer prune the merge logic
+and its flops. The flow's area mapping gives 52,594 cells. A layout of the
+lanes as blocks of the flow's hierarchical mode would therefore not bring the
+rest under 40,000 cells. The decode stages must be split into modules that are
+laid out one by one, so the unit is not laid out.
 
 * ``make pnr`` lays out the units of ``PNR_DESIGNS`` in turn, smallest first. A unit
   with more than ``PNR_MAX_CELLS`` (40,000) cells after synthesis is not laid out
@@ -772,6 +851,10 @@ from ``cfe_clock.txt`` of a run to CTS and are written in the SDC with the unit.
      - 338.8 to 501.5
      - 250.8 to 388.3
      - a run to CTS on the RTL before the new stall, with the 2 um halo
+   * - ``cfe_icache``
+     - 391.5 to 617.3
+     - 282.9 to 541.9
+     - a run to CTS at the layout size without timing repair, on the current I-cache
 
 A unit without a figure keeps 40 ps, against trees of 100 ps and more, and needs
 hold buffers on most input bits.
@@ -977,13 +1060,14 @@ Units without a complete layout
 
 * ``cfe_patch`` and ``cfe_dirp``, see Results above.
 * ``cfe_icache`` at the layout size, after the flow's synthesis (31,494 cells).
-* ``cfe_decode``, see the unit sizes above.
-* ``cfe_rasind`` (20,514 cells after synthesis) met setup with +597.0 ps and hold
-  with +15.0 ps after global routing in an earlier run with the flat budgets. Its
-  detailed routing reached 7.9 GB with 5,322 violations after the first pass and
-  was stopped to free the machine.
-* ``cfe_nfp``, ``cfe_uop_queue`` and ``cfe_uop_cache`` were not laid out, because
-  their RTL is changing.
+* ``cfe_decode`` (44,010 cells), ``cfe_uop_queue`` (44,303) and
+  ``cfe_uop_cache`` (108,638) are over 40,000 cells, see the unit sizes above.
+* ``cfe_rasind`` (18,500 cells at the layout size) and ``cfe_nfp`` (35,437) were
+  synthesized in the flow only. An earlier run of the return stack at the
+  reduced size (20,514 cells) met setup with +597.0 ps and hold with +15.0 ps
+  after global routing with the flat budgets. Its detailed routing reached
+  7.9 GB with 5,322 violations after the first pass and was stopped to free the
+  machine.
 * The whole wrapper ``cfe_ifu_small`` (589,294 cells). Its synthesis in the flow
   took 113 min, most of it in ABC.
 
