@@ -904,6 +904,14 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
      - +94.6 / 0
      - +697.0 / 0
      - +4.4 / 0
+   * - ``cfe_patch``, second run, ``make pnr PNR_DESIGNS=cfe_patch PNR_CORES=3``
+     - 11,329 / 19,424
+     - 8
+     - global routing, detailed routing running
+     - -15.6 / -15.7
+     - +25.2 / 0
+     - +106.6 / 0
+     - +15.0 / 0
    * - ``cfe_dirp``, ``make pnr PNR_DESIGNS=cfe_dirp PNR_CORES=3``
      - 28,142 / 47,992
      - 26
@@ -921,8 +929,9 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
      - -
      - -
 
-Neither layout has detailed routes, so there is no routed net or DRC count. The
-slack figures are those of ``syn/pnr_report.tcl`` and of the same commands on the
+None of these layouts has complete detailed routes, so there is no routed net or
+DRC count. For the first patch run and the direction predictor the slack
+figures are those of ``syn/pnr_report.tcl`` and of the same commands on the
 global routing databases, with parasitics estimated from placement. The flow's
 own report after global routing, with parasitics from the global routes, gives
 the direction predictor -251.5 ps of setup slack (TNS -564.0 ps) and one hold
@@ -936,6 +945,24 @@ buffers at CTS and 6 after global routing, which is 57 % of the synthesized cell
 count. Global routing with its timing repair took 38 min. Its detailed routing
 was stopped in the first pass, 25 min in, when the machine's available memory
 had fallen to 2 GB.
+
+The second run of the patch unit has the port budgets and the clock tree
+figure in the SDC. Its figures are after global routing, with parasitics from
+the global routes. Hold repair inserted 560 buffers at CTS for 2,077 end points
+and 12 after global routing, against 6,502 in the first run. Global routing
+ended 38 min after the start of the run. The first pass of detailed routing took
+65 min and left 5,340 violations, and the second pass had 4,213 left at 30 %
+when this round ended, with 6.3 GB in the router.
+
+The two failing setup end points are RAM addresses of the patch image, reached
+from ``pram_row_i`` (-15.6 ps at WC). The port's boundary time is 2,677 ps, so
+its input delay in layout is 2,872 ps. The fakeram macros need 50 ps of hold,
+and with the 60 ps uncertainty, the 15 ps margin and the macro clock at 172 ps
+at the fast corner, the 150 ps minimum input delay leaves each bit a chain of
+hold buffers. On the worst bit the eight buffers take 269 ps at the slow corner,
+of the 361 ps between the input delay and the macro's setup time. A minimum input
+delay from the shortest path to the port in the full design, rather than from
+the launching clock alone, would remove most of the chain.
 
 The direction predictor ran on the RTL with the new stall and with the port
 budgets and clock tree figures of this change. The budgets were computed before
@@ -1190,6 +1217,10 @@ What was not run
 
 * Detailed routing with the new budgets, and the layouts under Units without a
   complete layout.
+* The second I-cache layout at the layout size, because the patch unit's
+  detailed routing held the first layout slot to the end of this round.
+* Layouts of ``cfe_rasind`` and ``cfe_nfp`` at the layout size, which have only
+  the flow's synthesis.
 * The unit-alone synthesis of the micro-op cache.
 * The fast corner, hold timing and reset recovery in ``make synth``.
 * The flow's complete ABC script at full size.
