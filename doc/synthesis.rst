@@ -951,8 +951,8 @@ figure in the SDC. Its figures are after global routing, with parasitics from
 the global routes. Hold repair inserted 560 buffers at CTS for 2,077 end points
 and 12 after global routing, against 6,502 in the first run. Global routing
 ended 38 min after the start of the run. The first pass of detailed routing took
-65 min and left 5,340 violations, and the second pass had 4,213 left at 30 %
-when this round ended, with 6.3 GB in the router.
+65 min and left 5,340 violations, and the second pass had 1,961 left at 80 %
+when this round ended, with 6.4 GB in the router.
 
 The two failing setup end points are RAM addresses of the patch image, reached
 from ``pram_row_i`` (-15.6 ps at WC). The port's boundary time is 2,677 ps, so
