@@ -343,8 +343,11 @@ design and has its test.
        next block is dropped by the full flush and fetched again (22 to 24
        cycles on an instruction cache hit).
      - medium (target 2)
-     - Open.
-     - ``latency_targets_ic`` (known failure)
+     - The straddler is the kept head of that redirect (``pd_straddler_o``),
+       and the redirected block is fetched again from its first instruction
+       after the straddler.
+     - ``latency_targets_ic`` (worst 14, known failure for another cause),
+       ``unit-decode``
    * - The direction predictor's ``stall_o`` was combinational from ``p0_pc_i``
        and missed setup by 11.9 ps in its unit layout.
      - medium (timing)
@@ -365,6 +368,36 @@ design and has its test.
      - low
      - The interface notes allow the split, as for routines.
      - none (the check was removed with the rule)
+   * - The BTB sent the slot of each conditional branch to the direction
+       predictor and took its direction back in the same P2 cycle, so one path
+       crossed both units (233.5 ps short at WC in the direction predictor's
+       layout).
+     - medium (timing)
+     - The direction predictor gives a direction for every slot from P2
+       registers, and the BTB selects by slot.
+     - ``unit-dirp`` and 20 top-level tests with logs equal to those before the
+       change, ``make synth-units``, ``make pnr``
+   * - The loop predictor's flush input loaded several flops whose setup slack at
+       the fast corner was below their hold shortfall at the slow one, so hold
+       repair could not buffer it.
+     - medium (timing)
+     - The flush is registered in the loop predictor and masks the hit flags.
+       The one flop left still cannot be repaired (see the known issues).
+     - ``unit-dirp``, ``make pnr``
+   * - A patched routine of more than 60 micro-ops is shown to rename before its
+       end, and a pre-decode redirect or a P2 override while the sequencer
+       still writes it makes rename receive its first micro-ops again
+       (``long_routine_120``, seed 461).
+     - high (duplicated micro-ops)
+     - See the known issues.
+     - ``long_routine_*``
+   * - The patch RAM row input ``pram_row_i`` meets the macro's 50 ps hold only
+       through chains of hold buffers, which cost 15.6 ps of setup at WC in the
+       patch unit's layout.
+     - medium (timing)
+     - Open. A minimum input delay per port from the full design, or a register
+       on the row in the sequencer.
+     - ``make pnr PNR_DESIGNS=cfe_patch``
 
 Review of the kept head and the early lookup
 --------------------------------------------
@@ -578,3 +611,116 @@ or the sizes.
      - high if the flush can occur
      - Open. Listed as a known issue.
      - none
+
+Review of partial queue writes
+------------------------------
+
+The queue takes the leading lanes of a group that does not fit, keeps its ready
+low, and counts the lanes written, so the source offers the same group until
+the rest is written. This was reviewed from the notes before its RTL. The review
+found no fault in the split arithmetic, a split with one free entry, the ring
+wrap, a redirect or flush in the cycle after a split, the commit boundary after a
+split, a split routine end, or reset. The queue proof found the last row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A flush that keeps a pre-decode head leaves the micro-op cache group in
+       place, but the interface table dropped it on every FTQ flush, so the rest
+       of a split cache group and the first lanes of the next decoder group
+       would be lost.
+     - low (notes)
+     - The table names the flush that keeps a head as the exception, and
+       ``a_keep_holds_group`` checks it.
+     - ``unit-uop_cache``, top-level tests
+   * - A sequencer group with a placeholder, split by a write, would skip
+       sequencer lanes if it were taken only at the routine's end.
+     - low (notes)
+     - The count leaves the placeholder out, the group is taken when its last
+       real lane is written, and a placeholder-only group needs no free entry.
+     - ``tb_uq_split``, sequencer stall runs, queue proof
+   * - Lanes behind a serialize or fault micro-op in one write.
+     - low (notes)
+     - No change. A serialize micro-op ends its sequencer group and pre-decode
+       sends nothing after a fetch fault. The notes say so.
+     - queue unit random test
+   * - A back-end redirect without a drop of the decoder group.
+     - low (notes)
+     - Every redirect is followed by a back-end FTQ flush that never keeps, and
+       the queue writes in neither cycle. The notes say so.
+     - ``tb_uq_split`` redirect scene
+   * - A hit that stops waiting at the 24-cycle drain limit could go to stream
+       mode while a decoder group is written only in part.
+     - low (notes)
+     - A timed-out hit goes to the instruction cache and the mode does not
+       change.
+     - queue proof
+   * - The test notes expected 63 and 60 micro-ops for some fill shapes.
+     - low (notes)
+     - Every shape now expects 64.
+     - ``unit-uop_cache`` fill phases
+   * - ``fe_build_i`` falls while a decoder group is written in part, the queue
+       goes to stream with lanes counted, and the cache group is written from
+       the wrong lane.
+     - high in the proof only, because the front end drains decode first
+     - The queue stays in build until the partial write is done.
+     - ``make formal`` (queue)
+
+Review of the straddler hand-over
+---------------------------------
+
+A window that completes a straddler and raises a redirect for its own block
+offers the straddler as the redirect's kept head. This was reviewed from the
+notes before its RTL. The review found no fault in a missed return or jump after
+the straddler, other wrong ends, a straddler that decode takes late or not at
+all, an upper half that misses or faults, a redirect or override in the
+hand-over cycle, or a micro-op cache hit on the refetch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A block predicted to end at halfword 0, right after a straddler, starts
+       after its own end, so its wrong-end redirect repeats and nothing after
+       the straddler is delivered.
+     - high
+     - Pre-decode cuts such a block after its first instruction.
+     - ``unit-decode`` (blocks that end before their first instruction)
+   * - Keep on a redirect whose slot holds a straddler that is not in the head
+       (a 32-bit instruction at halfword 15 predicted as 16-bit).
+     - low (notes)
+     - The notes say keep is low unless the instruction at the slot is in the
+       head, except for a missed return, as the RTL did.
+     - ``unit-decode`` length and straddling jump cases
+   * - The redirects table said a pre-decode redirect acts as a mispredict,
+       against the rewind from the delivery point.
+     - low (notes)
+     - The row is reworded.
+     - none
+   * - The kept entry of a straddler in entry 47 when the redirected entry is 0.
+     - low (verification)
+     - The wrap is explicit and asserted (``a_keep_idx_held``).
+     - assertion only
+
+Review of the in-place override
+-------------------------------
+
+A P2 override that changes only the target of a streamed first block was to
+rewrite its FTQ entry without a flush, to meet target 2 on a micro-op cache hit.
+The review found that the first block is in S1 or in its first S2 cycle at its
+override, so the scheme as written never fired, and four gaps in the notes. The
+scheme was then built with the review's fix (a hold flag set when a whole hit
+leaves S1) and measured, and it was not kept. It kept 42 blocks on ``latency_targets_uc``.
+Of the 1,093 first-block overrides that flushed before the change, 1,052 moved
+the end slot, because the micro-BTB had missed the block, and such an override
+must still flush. The worst case stayed at 10 cycles.
+

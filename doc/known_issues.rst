@@ -18,22 +18,25 @@ Missed targets
    * - Target 2, micro-op cache hit, microcoded and patched targets
      - worst 10 cycles against 9, mean 7.5, over 568 and 514 samples
        (``make test``, ``latency_targets_uc``)
-     - The first block after the redirect is predicted at P0 by the micro-BTB,
-       and when P2 overrides it after fetch has taken it, the override flushes
-       it and fetches it again (3 cycles). Plain and straddler targets stay
-       within 9 (worst 8 and 5). Rewriting the entry without a flush when the
-       override changes neither its start nor its end slot would save those 3
-       cycles, because the queue already waits for the block's P2. That change
-       of scheme is not built.
+     - The micro-BTB misses the first block after the redirect, so P1 ends it
+       at the window end, and P2 then moves the end to the return. The override
+       flushes the block after fetch has taken it and fetches it again (3
+       cycles). Plain and straddler targets stay within 9 (worst 8 and 5). We
+       built and measured a rewrite in place for an override that keeps the end
+       slot, and did not keep it: 1,052 of 1,093 first-block overrides on this
+       test move the end slot, and the worst case did not change. The remaining
+       ways are for S2 to trim a streamed first block to the shorter P2 end, or
+       for the first block to wait for its P2 when the micro-BTB missed it. Both
+       are scheme changes and neither is built.
    * - Target 2, instruction cache hit, straddler targets
-     - worst 24 cycles against 13, mean 13.1, over 347 samples
+     - worst 14 cycles against 13, mean 12.9, over 348 samples
        (``make test``, ``latency_targets_ic``)
-     - When the window that completes a straddler also raises a pre-decode
-       redirect for the next block (a return the BTB misses), the straddler is
-       not handed over with the redirect and the full flush drops it, so fetch
-       restarts at its block. 8 of 347 samples take 22 to 24 cycles. Plain,
-       microcoded and patched targets on this path stay within 13 (worst 11, 13
-       and 13).
+     - One sample takes 14 and the others 12 or 13. That straddler runs into
+       the next line, so it needs two windows, and the way predictor misses on
+       both lines, which adds a replay cycle to each lookup. The drop of a
+       straddler whose completing window redirects its own block (22 to 24
+       cycles) is fixed. Plain, microcoded and patched targets on this path
+       stay within 13 (worst 11, 13 and 13).
    * - Count loops at 4 micro-ops per cycle
      - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
        4.9 in 2.2 cycles after the previous instruction, against 2.5 and 1.5
@@ -66,31 +69,38 @@ input delay from the unit's own clock tree.
   hold +13.5 ps), ``cfe_ftq`` (22,147 cells, WC +20.9 and +62.6 ps, BC +534.4
   and +12.2 ps) and ``cfe_useq`` (26,225 cells, WC +35.1 and +20.0 ps, BC
   +563.2 and +10.4 ps) passed with the earlier flat budgets, on RTL older than
-  the current pre-decoder and FTQ.
-- ``cfe_dirp`` at full size: after global routing with the new budgets, WC
-  setup misses by 233.5 ps (total -527.5 ps) on ``p2_cond_slot_i`` to
-  ``p2_cond_taken_o``, a path from the next-fetch predictor through the
-  direction predictor and back, which needs a register in ``cfe_nfp``. WC hold
-  is -179.7 ps on ``flush_i`` to ``u_loop.p2_hit_q``. ``stall_o`` (+279.0 ps)
-  and ``p0_loop_exit_o`` (+238.6 ps) now meet setup. Routing was stopped for
-  memory.
-- ``cfe_patch`` (11,329 cells after synthesis): +327.7 ps WC setup, +94.6 ps
-  WC hold, +697.0 and +4.4 ps at BC on placement parasitics, with the old flat
-  budgets. Hold repair added 6,502 buffers. It was stopped in detailed routing
-  when the machine ran short of memory.
-- ``cfe_icache`` at the layout size (31,494 cells) reached placement only.
-- ``cfe_decode`` is 42,527 cells at every size and needs the flow's
-  hierarchical mode for its lanes. It is not laid out.
-- ``cfe_rasind`` (+597.0 and +15.0 ps after global routing on the old return
-  stack), ``cfe_nfp``, ``cfe_uop_cache`` and ``cfe_uop_queue`` have no layout of
-  their current RTL.
-- Unit-alone ``make synth TOP=...`` now maps and links every unit, but misses
-  its port budgets on combinational paths through the unit or a neighbour,
-  because the two ends of such a budget come from different worst paths
-  (``cfe_ftq`` -705.4, ``cfe_rasind`` -513.0, ``cfe_uop_queue`` -263.3,
-  ``cfe_nfp`` -202.0, ``cfe_icache`` -184.6, ``cfe_useq`` -127.4,
-  ``cfe_decode`` -29.9 ps, on the RTL before the queue and return stack
-  changes). The micro-op cache was not run alone.
+  the current pre-decoder and FTQ. They were not laid out again.
+- ``cfe_dirp`` at full size, second run, with the per-slot P2 directions
+  (28,112 cells after synthesis, 36,313 after CTS, 26 macros, 5,083 hold
+  buffers): after global routing WC setup misses by 73.4 ps on ``p0_req_i`` to
+  ``stall_o``, whose new boundary times (748 and 811 ps) leave 3 ps for the
+  gate, and WC hold by 143.4 ps on ``flush_i`` to ``u_loop.flush_q``. Hold
+  repair does not buffer that flop, because its setup slack at BC (168.6 ps) is
+  below its hold shortfall at WC, and the SDC can give only one minimum input
+  delay for both corners. Registering the flush where it is formed, in the FTQ
+  or ``cfe_nfp``, is the fix, and is not built. BC setup is -32.8 ps and BC
+  hold -112.4 ps on the same end points.
+- ``cfe_patch``, second run (11,329 cells after synthesis, 19,424 after global
+  routing, 8 macros, 572 hold buffers against 6,502 in the first run): after
+  global routing WC setup misses by 15.6 ps (total -15.7 ps) on the patch RAM
+  addresses from ``pram_row_i``, where hold buffer chains against the macro's
+  50 ps hold take 269 of the 361 ps left. WC hold +25.2, BC setup +106.6 and BC
+  hold +15.0 ps. A minimum input delay per port from the full design, or a
+  register on the row in the sequencer, is the fix.
+- ``cfe_icache`` has its clock tree figure in the SDC now. Its second layout did
+  not run, because both layout slots were taken.
+- ``cfe_rasind`` (18,500 cells) and ``cfe_nfp`` (35,437) fit at the layout size
+  but have only the flow's synthesis.
+- ``cfe_decode`` (44,010 cells), ``cfe_uop_queue`` (44,303, or 40,523 with area
+  mapping) and ``cfe_uop_cache`` (108,638) are over 40,000 cells at every size
+  and need a split into modules that are laid out one by one. Laying out the
+  decode lanes as blocks makes the rest larger (50,698 cells).
+- Unit-alone ``make synth TOP=...`` maps and links every unit, but misses its
+  port budgets on combinational paths through the unit or a neighbour, because
+  the two ends of such a budget come from different worst paths. Moving the two
+  ends apart until the unit has its delay was tried and not kept: decode's
+  ``inst_valid_i`` to ``idle_o`` has 0.3 ps of slack in the full design, less
+  than three separately timed segments need, so that path needs a register.
 
 Failing tests
 -------------

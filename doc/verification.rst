@@ -1738,9 +1738,9 @@ lands in one of the eight groups below.
      - met
    * - instruction cache hit
      - straddler
-     - 353
-     - 24
-     - 13.1
+     - 348
+     - 14
+     - 12.9
      - 13
      - missed
 
@@ -1752,10 +1752,11 @@ samples of each group.
   return stack is restored. On a micro-op cache hit, plain targets then take 8 cycles
   instead of 5, and microcoded and patched targets 10 instead of 7. Later blocks wait
   for their P2 until the first micro-op, so further overrides no longer flush.
-* A straddler on an instruction cache hit takes 22 to 24 cycles when the window that
-  completes it also raises a pre-decode redirect for the next block.
-  The full flush drops the straddler and fetch starts again at the straddler's block.
-  The others take 12 or 13.
+* A straddler on an instruction cache hit that runs into the next line takes 14 cycles
+  when the way predictor misses on both of its lines, because each lookup replays
+  once. One of 348 samples does, and the others take 12 or 13. A straddler whose
+  completing window redirects its own block is now the kept head of that redirect,
+  so it is no longer dropped (22 to 24 cycles before).
 
 Both tests are in the known failures until the design meets the limits.
 
@@ -2015,7 +2016,9 @@ cases open.
 
 Run times are wall-clock times of one ``make formal FORMAL_JOBS=2`` on this machine
 under load from other jobs, where the prove and cover tasks of a proof run side by
-side. The whole target took 2 min 31 s.
+side. The ``uop_queue`` prove task dominates the target since the queue takes partial
+writes, because its environment now holds source groups and its ordering model
+follows the lanes written.
 
 .. list-table::
    :header-rows: 1
@@ -2026,11 +2029,12 @@ side. The whole target took 2 min 31 s.
      - Cover task reaches
      - Prove, cover
    * - ``uop_queue``
-     - ``a_uq_in_order``, ``a_uq_only_visible``, ``a_uq_write_prefix``,
-       ``a_uq_no_stall``, ``a_uq_boundary_drained``
+     - ``a_uq_in_order``, ``a_uq_only_visible``, ``a_uq_take_fits``,
+       ``a_uq_part_fills``, ``a_uq_no_stall``, ``a_uq_boundary_drained``
      - 7 cycles
-     - rollback under backpressure, early release of a long routine, full queue
-     - 72 s, 34 s
+     - rollback under backpressure, early release of a long routine, full queue,
+       a partial write
+     - 1,195 s, 25 s
    * - ``ftq``
      - ``a_ftq_pointer_order``, ``a_ftq_fetch_in_order``,
        ``a_ftq_resume_from_entry``, ``a_ftq_write_after_entry``
