@@ -286,7 +286,8 @@ pair, with the flush below.
    * - ``seq_*``
      - sequencer
      - micro-op queue
-     - as ``dec_*``, or back-end redirect
+     - as ``dec_*`` while the queue shows no routine early (``seq_keep``), or
+       back-end redirect
 
 Every back-end redirect is followed in the next cycle by an FTQ flush
 (``FlushBackend``), which never keeps a pre-decode head. It drops ``dec_*`` and

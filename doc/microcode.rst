@@ -270,7 +270,17 @@ A back-end redirect abandons the routine in progress and any start not yet
 begun. A fetch-side flush (``flush_i.valid``) abandons a routine started from
 decode or from the micro-op cache, but not a trap-entry routine or a pending
 trap start, because the flush that follows an exception redirect must not lose
-the trap.
+the trap. It also spares a routine that the micro-op queue has shown to rename
+early (``keep_i``, from ``seq_keep_o`` of the queue), because its instruction
+then counts as delivered and is not fetched again.
+
+While ``keep_i`` is high the shown routine is the oldest in the sequencer. A
+flush in that cycle keeps every stage that holds it (Q0 context, Q1, Q2 and
+the carry) and the group on ``seq_*``, and drops the start buffer and every
+stage of a younger routine. Each begin gives its routine a 2-bit tag that
+travels with its stages, and a stage is kept when its tag equals the tag of
+the oldest stage that holds work. Four routines at most are in flight (one per
+stage), so 2 bits tell them apart.
 
 Patch CAM
 ---------

@@ -665,7 +665,8 @@ One source writes entries per cycle, and only while its turn has come:
        redirect
    * - Delivery point
      - ``deliver_o`` names the youngest instruction whose last micro-op was
-       written this cycle, end byte = 2 x slot + 2 or 4
+       written this cycle, end byte = 2 x slot + 2 or 4. The write that shows a
+       long routine early also names its instruction (see Partial writes)
 
 Partial writes
 ~~~~~~~~~~~~~~
@@ -754,12 +755,70 @@ The sequencer drops its routine on a fetch-side flush. To keep the stream free
 of duplicates, the micro-ops of a routine are hidden from rename until its last
 micro-op is written, and a fetch-side flush that meets a partly written routine
 removes those micro-ops again. The refetched instruction then starts its routine
-anew. A routine with more than ``uop_queue_entries`` - 4 micro-ops hidden (60 at
-full size, 12 in ``CfeSmallCfg``) is shown early to avoid a deadlock, and is not
-removed by a flush. A fetch-side flush after such a show would fetch the
-instruction again and repeat the micro-ops already shown. No ROM routine is that
-long at full size (the longest, trap entry, has 13 micro-ops), so only a patched
-routine of more than 60 micro-ops can meet this case.
+anew. No ROM routine is long enough to reach the limit below at full size (the
+longest, trap entry, has 13 micro-ops), so only a patched routine meets the
+rest of this section.
+
+A routine with more than ``uop_queue_entries`` - 4 micro-ops hidden (60 at full
+size, 12 in ``CfeSmallCfg``) is shown early to avoid a deadlock. The write that
+passes the limit makes the whole routine written so far visible, and the queue
+raises ``deliver_o`` in that cycle with the routine's instruction (its
+``ftq_idx`` and the end of its slot), although no micro-op with ``last`` is
+written. The instruction then counts as delivered, and a later fetch-side flush
+makes the FTQ present again from the instruction after it. The queue keeps
+``seq_keep_o`` high from the cycle after the show until the cycle after the
+write of the routine's last micro-op. While it is high:
+
+* a fetch-side flush (pre-decode, P2 override or patch commit) leaves the
+  routine open in the queue, keeps ``part_q`` and removes no entry,
+* the sequencer keeps every stage that holds the shown routine and the group it
+  offers, and drops the start buffer and any younger routine,
+* the queue goes on taking sequencer groups until the one with ``last``.
+
+Only a back-end redirect or reset drops a shown routine. Nothing younger than
+the routine can be in the queue while it is written, because the queue takes
+only sequencer groups until the routine ends, so the refetched instructions
+line up behind it. A flush never meets the show write itself, because the
+queue writes nothing in a flush cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - Pre-decode redirect or P2 override in the cycle after the show
+     - ``seq_keep_o`` is high, the routine continues, and the FTQ presents
+       again after the routine's instruction, because the show moved the
+       delivery point in the cycle before
+   * - Fetch-side flush in the cycle of the routine's last write
+     - the write waits for the cycle after the flush, with the routine kept.
+       A flush in the cycle after that write meets no open routine, and the
+       delivery point is already past the instruction
+   * - Micro-op cache kill
+     - it stays inside the micro-op cache and reaches neither the queue nor the
+       sequencer
+   * - Back-end redirect during the rest of the routine
+     - the queue empties, the sequencer drops every stage, and ``seq_keep_o``
+       falls. An exception redirect starts its trap-entry routine as usual
+   * - Patch commit pending
+     - the boundary needs an idle sequencer and no open routine, so it waits for
+       the routine's end. The ``FlushPatch`` flush therefore never meets a
+       shown routine
+   * - Fault or serialize in the rest of the routine
+     - the queue stops at that write as for any routine, and the back-end
+       redirect drops the rest. A fetch-side flush before that redirect keeps
+       the stop and the routine
+   * - Stream or build mode at the show
+     - the cache and decode groups are dropped by the flush in either mode, and
+       the mode register is not involved
+   * - Group written in part at the show
+     - the sequencer holds its group unchanged across the flush, so ``part_q``
+       stays valid. No cracked pair can be hidden at the show, because the
+       routine follows whole instructions
+
+A trap-entry routine moves no delivery point and is never met by a pre-decode
+or override flush, because the FTQ is idle from an exception redirect until the
+next redirect.
 
 Because a routine is hidden until its last write, a routine of more than 8
 micro-ops needs two output groups after that write. It reaches rename one cycle
