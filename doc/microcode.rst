@@ -221,8 +221,10 @@ to ``SEQ``:
 * 2 end: the routine ends, and its last micro-op is the last copy of this word
 * 3 end and serialize: as end, and that micro-op also has ``serialize``
 
-A routine that never reaches an end word runs until a back-end redirect or a
-fetch-side flush abandons it.
+A routine that never reaches an end word runs until a back-end redirect
+abandons it, or a fetch-side flush before the micro-op queue shows it early.
+Once shown it is kept across fetch-side flushes, and a pending patch commit
+then waits for the next back-end redirect.
 
 Starts
 ------
@@ -260,7 +262,8 @@ place is empty, and the micro-op cache wins when both ports are valid in one
 cycle, because a micro-op cache start is always the older one. A start that
 arrives while the sequencer is free begins in the same cycle.
 
-While a patch commit is pending no routine begins. A held start does not count
+While a patch commit is pending no routine begins. The boundary also waits for
+a routine that the queue has shown early to end. A held start does not count
 as a routine in progress, so ``idle_o`` stays high and the commit can reach its
 boundary. The fetch-side flush that follows the swap then drops the held start,
 and its instruction is fetched again under the new image. A trap-entry routine
@@ -274,13 +277,16 @@ the trap. It also spares a routine that the micro-op queue has shown to rename
 early (``keep_i``, from ``seq_keep_o`` of the queue), because its instruction
 then counts as delivered and is not fetched again.
 
-While ``keep_i`` is high the shown routine is the oldest in the sequencer. A
-flush in that cycle keeps every stage that holds it (Q0 context, Q1, Q2 and
-the carry) and the group on ``seq_*``, and drops the start buffer and every
-stage of a younger routine. Each begin gives its routine a 2-bit tag that
-travels with its stages, and a stage is kept when its tag equals the tag of
-the oldest stage that holds work. Four routines at most are in flight (one per
-stage), so 2 bits tell them apart.
+``keep_i`` is high from the cycle after the show up to and including the cycle
+in which the queue takes the routine's group with ``last``, so the shown
+routine is then the oldest in the sequencer. A flush in such a cycle keeps
+every stage that holds it (Q0 context, Q1, Q2 and the carry) and the group on
+``seq_*``, and drops the start buffer and every stage of a younger routine.
+Each begin gives its routine a 2-bit tag that travels with its stages, and a
+stage is kept when its tag equals the tag of the oldest stage that holds work.
+Four routines at most are in flight (one per stage), so 2 bits tell them apart.
+A routine begun behind the shown one is dropped by any flush, including one in
+the cycle after the shown routine's last group is taken.
 
 Patch CAM
 ---------

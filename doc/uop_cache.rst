@@ -761,13 +761,18 @@ rest of this section.
 
 A routine with more than ``uop_queue_entries`` - 4 micro-ops hidden (60 at full
 size, 12 in ``CfeSmallCfg``) is shown early to avoid a deadlock. The write that
-passes the limit makes the whole routine written so far visible, and the queue
-raises ``deliver_o`` in that cycle with the routine's instruction (its
-``ftq_idx`` and the end of its slot), although no micro-op with ``last`` is
-written. The instruction then counts as delivered, and a later fetch-side flush
-makes the FTQ present again from the instruction after it. The queue keeps
-``seq_keep_o`` high from the cycle after the show until the cycle after the
-write of the routine's last micro-op. While it is high:
+passes the limit makes the whole routine written so far visible, and every
+later write of the routine is visible at once. The queue raises ``deliver_o``
+in the show write with the routine's instruction (its ``ftq_idx`` and the end
+of its slot), although no micro-op with ``last`` is written. The instruction
+then counts as delivered, and a later fetch-side flush makes the FTQ present
+again from the instruction after it. The write with ``last`` raises the same
+point once more, which the FTQ and the drain check take as no change.
+
+``seq_keep_o`` is high from the cycle after the show write up to and including
+the cycle that takes the group with ``last``. A back-end redirect clears it at
+the end of its own cycle, so it is low in the ``FlushBackend`` cycle that
+follows. While it is high:
 
 * a fetch-side flush (pre-decode, P2 override or patch commit) leaves the
   routine open in the queue, keeps ``part_q`` and removes no entry,
@@ -791,9 +796,12 @@ queue writes nothing in a flush cycle.
        again after the routine's instruction, because the show moved the
        delivery point in the cycle before
    * - Fetch-side flush in the cycle of the routine's last write
-     - the write waits for the cycle after the flush, with the routine kept.
-       A flush in the cycle after that write meets no open routine, and the
-       delivery point is already past the instruction
+     - the write waits for the cycle after the flush, with the routine kept
+   * - Fetch-side flush in the cycle after the last write
+     - ``seq_keep_o`` is low and the delivery point is already past the
+       instruction. A routine opened by a placeholder-only group taken beside
+       the last write is an ordinary hidden routine, so the queue closes it,
+       the sequencer drops it and its instruction is fetched again
    * - Micro-op cache kill
      - it stays inside the micro-op cache and reaches neither the queue nor the
        sequencer
@@ -816,8 +824,9 @@ queue writes nothing in a flush cycle.
        stays valid. No cracked pair can be hidden at the show, because the
        routine follows whole instructions
 
-A trap-entry routine moves no delivery point and is never met by a pre-decode
-or override flush, because the FTQ is idle from an exception redirect until the
+A trap-entry routine over the limit is shown and raises ``seq_keep_o`` in the
+same way, but it moves no delivery point. It is never met by a pre-decode or
+override flush, because the FTQ is idle from an exception redirect until the
 next redirect.
 
 Because a routine is hidden until its last write, a routine of more than 8
