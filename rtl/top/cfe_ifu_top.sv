@@ -85,6 +85,7 @@ module cfe_ifu_top
   logic                                    seq_ready;
   cfe_seq_group_t                          seq_group;
   logic                                    seq_idle;
+  logic                                    seq_keep;  // routine shown early, kept on flushes
 
   cfe_enc_match_t    [      EncMatchN-1:0] enc_match;
   logic              [           GenW-1:0] gen;
@@ -393,6 +394,7 @@ module cfe_ifu_top
       .seq_valid_i      (seq_valid),
       .seq_group_i      (seq_group),
       .seq_ready_o      (seq_ready),
+      .seq_keep_o       (seq_keep),
       .seq_idle_i       (seq_idle),
       .dec_idle_i       (dec_idle),
       .commit_pending_i (commit_pending),
@@ -508,6 +510,7 @@ module cfe_ifu_top
       .seq_valid_o      (seq_valid),
       .seq_group_o      (seq_group),
       .seq_ready_i      (seq_ready),
+      .keep_i           (seq_keep),
       .idle_o           (seq_idle),
       .gen_i            (gen),
       .commit_pending_i (commit_pending),
@@ -579,7 +582,7 @@ module cfe_ifu_top
 
   assign fetch_side_flush = fetch_flush.valid || redirect_i.valid;
   assign build_flush = back_flush.valid;
-  assign seq_flush = back_flush.valid || redirect_i.valid;
+  assign seq_flush = (back_flush.valid && !seq_keep) || redirect_i.valid;
 
   // A P2 override rewrites a block that fetch has not taken in place, with no
   // flush, so it counts as the flush of the block offered in its cycle.

@@ -18,6 +18,7 @@ module cfe_useq
     output logic                                         seq_valid_o,
     output cfe_seq_group_t                               seq_group_o,
     input  logic                                         seq_ready_i,
+    input  logic                                         keep_i,
     output logic                                         idle_o,
     input  logic            [   GenW-1:0]                gen_i,
     input  logic                                         commit_pending_i,
@@ -36,6 +37,7 @@ module cfe_useq
   localparam int unsigned TrapShift = 4;  // trap routines are 16 words apart
   localparam int unsigned TrapIndexW = 6;  // target privilege, interrupt, code
   localparam int unsigned CtxWords = 4;
+  localparam int unsigned TagW = 2;  // one routine per stage at most
   localparam logic [LaneNumW-1:0] FullGroup = LaneNumW'(UcBanks);
 
   // REGISTER AND FIELD HELPERS
@@ -125,9 +127,12 @@ module cfe_useq
   end
 
   // ROUTINE STATE
+  typedef logic [TagW-1:0] tag_t;
+
   logic run_q;
   cfe_seq_start_t ctx_q;
   logic ctx_trap_q;
+  tag_t ctx_tag_q;  // counts routine begins
   logic [UaddrW-1:0] fetch_pc_q;
   logic fetch_first_q;
   logic detour_q;  // next group is a detour of detour_len_q + 1 words
@@ -143,6 +148,7 @@ module cfe_useq
   logic [UcBanks-1:0][UwordW-1:0] q1_rom_q;  // by bank
   logic q1_first_q;
   logic q1_trap_q;
+  tag_t q1_tag_q;
   cfe_seq_start_t q1_ctx_q;
 
   cfe_uword_t [UcBanks-1:0] q2_word_q;
@@ -155,6 +161,7 @@ module cfe_useq
   logic q2_end_q;
   logic q2_serial_q;
   logic q2_trap_q;
+  tag_t q2_tag_q;
   cfe_seq_start_t q2_ctx_q;
 
   // Q1 CHECK
@@ -208,6 +215,7 @@ module cfe_useq
   cfe_uop_t [SeqLanes-1:0] beat_uop;
   logic     [  CarryW-1:0] carry_count_q;
   logic                    carry_trap_q;
+  tag_t                    carry_tag_q;
   logic     [LaneNumW-1:0] q2_beat;  // group micro-ops offered this cycle
   logic     [LaneNumW-1:0] lane_count;  // carry plus beat, up to 7
   logic                    q2_end_view;  // this beat holds the routine's last micro-op
@@ -370,6 +378,32 @@ module cfe_useq
     end
   end
 
+  // FLUSH SPARES
+  // A flush spares trap-entry work, and with keep_i the routine that the queue has
+  // shown early. That routine is the oldest one here, so a stage is kept when its
+  // tag equals the tag of the oldest stage that holds work.
+  tag_t oldest_tag;
+  logic ctx_spare;
+  logic q1_spare;
+  logic q2_spare;
+  logic carry_spare;
+
+  always_comb begin
+    oldest_tag = ctx_tag_q;
+    if (carry_count_q != '0) begin
+      oldest_tag = carry_tag_q;
+    end else if (q2_valid_q) begin
+      oldest_tag = q2_tag_q;
+    end else if (q1_valid_q) begin
+      oldest_tag = q1_tag_q;
+    end
+  end
+
+  assign ctx_spare   = ctx_trap_q || (keep_i && (ctx_tag_q == oldest_tag));
+  assign q1_spare    = q1_trap_q || (keep_i && (q1_tag_q == oldest_tag));
+  assign q2_spare    = q2_trap_q || (keep_i && (q2_tag_q == oldest_tag));
+  assign carry_spare = carry_trap_q || (keep_i && (carry_tag_q == oldest_tag));
+
   // CONTROL FLOPS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,6 +411,7 @@ module cfe_useq
       trap_pend_q       <= 1'b0;
       run_q             <= 1'b0;
       ctx_trap_q        <= 1'b0;
+      ctx_tag_q         <= '0;
       fetch_pc_q        <= '0;
       fetch_first_q     <= 1'b0;
       detour_q          <= 1'b0;
@@ -385,12 +420,14 @@ module cfe_useq
       q1_valid_q        <= 1'b0;
       q1_tail_q         <= 1'b0;
       q1_trap_q         <= 1'b0;
+      q1_tag_q          <= '0;
       q1_first_q        <= 1'b0;
       q1_base_q         <= '0;
       q1_num_q          <= '0;
       q1_patch_q        <= '0;
       q2_valid_q        <= 1'b0;
       q2_trap_q         <= 1'b0;
+      q2_tag_q          <= '0;
       q2_first_q        <= 1'b0;
       q2_end_q          <= 1'b0;
       q2_serial_q       <= 1'b0;
@@ -398,6 +435,7 @@ module cfe_useq
       q2_total_q        <= '0;
       carry_count_q     <= '0;
       carry_trap_q      <= 1'b0;
+      carry_tag_q       <= '0;
       carry_end_q       <= 1'b0;
     end else if (redirect_i.valid) begin
       start_buf_valid_q <= 1'b0;
@@ -422,10 +460,11 @@ module cfe_useq
       if (begin_trap || begin_start) begin
         run_q         <= 1'b1;
         ctx_trap_q    <= begin_trap;
+        ctx_tag_q     <= ctx_tag_q + 1'b1;
         fetch_pc_q    <= begin_trap ? trap_start_q.entry : next_start.entry;
         fetch_first_q <= 1'b1;
         detour_q      <= 1'b0;
-      end else if ((flush_i.valid && !ctx_trap_q) || check_stop) begin
+      end else if ((flush_i.valid && !ctx_spare) || check_stop) begin
         run_q <= 1'b0;
       end else if (check_redirect) begin
         fetch_pc_q <= q1_group_succ;
@@ -440,16 +479,17 @@ module cfe_useq
       end
 
       // Q1
-      if (flush_i.valid && !q1_trap_q) begin
-        q1_valid_q <= 1'b0;
-      end else if (q0_issue && !(flush_i.valid && !ctx_trap_q)) begin
+      if (q0_issue && !(flush_i.valid && !ctx_spare)) begin
         q1_valid_q <= 1'b1;
         q1_tail_q  <= !q0_end;
         q1_trap_q  <= ctx_trap_q;
+        q1_tag_q   <= ctx_tag_q;
         q1_first_q <= fetch_first_q;
         q1_base_q  <= fetch_pc_q;
         q1_num_q   <= q0_num;
         q1_patch_q <= lane_patch;
+      end else if (flush_i.valid && !q1_spare) begin
+        q1_valid_q <= 1'b0;
       end else begin
         if (q1_advance) begin
           q1_valid_q <= 1'b0;
@@ -460,13 +500,14 @@ module cfe_useq
       end
 
       // Q2
-      // Only trap-entry work survives a flush. The flag of the group that Q2
-      // will hold decides, because an empty stage keeps its last group's flag.
-      if (flush_i.valid && !(q1_advance ? q1_trap_q : (q2_valid_q && q2_trap_q))) begin
+      // Only spared work survives a flush. The flags of the group that Q2 will
+      // hold decide, because an empty stage keeps its last group's flags.
+      if (flush_i.valid && !(q1_advance ? q1_spare : (q2_valid_q && q2_spare))) begin
         q2_valid_q <= 1'b0;
       end else if (q1_advance) begin
         q2_valid_q  <= 1'b1;
         q2_trap_q   <= q1_trap_q;
+        q2_tag_q    <= q1_tag_q;
         q2_first_q  <= q1_first_q;
         q2_end_q    <= q1_ends;
         q2_serial_q <= q1_serial;
@@ -479,17 +520,19 @@ module cfe_useq
       end
 
       // Q2 carry
-      if (flush_i.valid && !(q2_join ? q2_trap_q : carry_trap_q)) begin
+      if (flush_i.valid && !(q2_join ? q2_spare : carry_spare)) begin
         carry_count_q <= '0;
         carry_end_q   <= 1'b0;
       end else if (q2_park) begin
         carry_count_q <= CarryW'(lane_count);
         carry_trap_q  <= q2_trap_q;
+        carry_tag_q   <= q2_tag_q;
       end else if (q2_fire) begin
         carry_count_q <= CarryW'(carry_next);
         carry_end_q   <= q2_join && q2_end_view && carry_next != '0;
         if (q2_join) begin
           carry_trap_q <= q2_trap_q;
+          carry_tag_q  <= q2_tag_q;
         end
       end
     end
@@ -664,7 +707,7 @@ module cfe_useq
 
   a_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_valid_o && !seq_ready_i && !flush_i.valid && !redirect_i.valid
+    seq_valid_o && !seq_ready_i && (!flush_i.valid || keep_i) && !redirect_i.valid
     |=> seq_valid_o && $stable(
       seq_group_o
   ));
@@ -694,6 +737,25 @@ module cfe_useq
   a_carry_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     carry_end_q |-> seq_valid_o && lane_count == LaneNumW'(carry_count_q));
+
+  // The routine shown early still has its last group here, and it stays the
+  // oldest routine for as long as keep_i is high
+  a_keep_has_work :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keep_i |-> !idle_o);
+
+  logic keep_q;
+  tag_t kept_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    keep_q <= rst_ni && keep_i && !redirect_i.valid;
+    if (!keep_q) begin
+      kept_tag_q <= oldest_tag;
+    end
+  end
+
+  a_keep_one_routine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    keep_i && keep_q |-> oldest_tag == kept_tag_q);
 
   a_group_nonempty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) q2_valid_q |-> q2_total_q != '0);

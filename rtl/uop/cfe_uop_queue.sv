@@ -23,6 +23,7 @@ module cfe_uop_queue
     input  logic                                    seq_valid_i,
     input  cfe_seq_group_t                          seq_group_i,
     output logic                                    seq_ready_o,
+    output logic                                    seq_keep_o,
     input  logic                                    seq_idle_i,
     input  logic                                    dec_idle_i,
     input  logic                                    commit_pending_i,
@@ -85,6 +86,8 @@ module cfe_uop_queue
   logic trap_mode_q;  // the routine comes from an exception redirect, no FTQ block
   logic routine_open_q;  // first micro-op of the routine written, last not yet
   logic released_q;  // open routine made visible early because the queue filled
+  logic [FtqIdxW-1:0] routine_idx_q;  // FTQ entry of the open routine's instruction
+  logic [5:0] routine_end_q;  // end byte of that instruction
   logic stop_q;  // serializing or fault micro-op written
   logic boundary_hold_q;  // commit boundary raised, waiting for the swap
   logic [LaneW-1:0] part_q;  // lanes of the offered group already written
@@ -240,7 +243,7 @@ module cfe_uop_queue
 
   always_comb begin
     part_d = part_q;
-    if (redirect_i.valid || flush_i.valid || take_seq || take_dec || take_uc) begin
+    if (redirect_i.valid || (flush_i.valid && !released_q) || take_seq || take_dec || take_uc) begin
       part_d = '0;
     end else if (do_write) begin
       part_d = part_q + wr_count;
@@ -286,14 +289,33 @@ module cfe_uop_queue
   assign dec_ready_o = take_dec || take_dec_ph;
 
   // DELIVERY POINT
+  // The write that shows a routine early also delivers its instruction, so a later
+  // fetch-side flush refetches after it and the shown micro-ops are not repeated.
+  logic show_now;
+
   always_comb begin
     deliver_o = '0;
+    if (show_now && !trap_mode_q) begin
+      deliver_o.valid    = 1'b1;
+      deliver_o.ftq_idx  = routine_idx_q;
+      deliver_o.end_byte = routine_end_q;
+    end
     for (int unsigned k = 0; k < DeliverW; k++) begin
       if (do_write && wr_mask[k] && wr_uop[k].last && !(sel_seq && trap_mode_q)) begin
         deliver_o.valid    = 1'b1;
         deliver_o.ftq_idx  = wr_uop[k].ftq_idx;
         deliver_o.end_byte = {1'b0, wr_uop[k].slot, 1'b0} + (wr_uop[k].rvc ? 6'd2 : 6'd4);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      routine_idx_q <= '0;
+      routine_end_q <= '0;
+    end else if (do_write && sel_seq && !routine_open_q) begin
+      routine_idx_q <= seq_uop[0].ftq_idx;
+      routine_end_q <= {1'b0, seq_uop[0].slot, 1'b0} + (seq_uop[0].rvc ? 6'd2 : 6'd4);
     end
   end
 
@@ -314,9 +336,9 @@ module cfe_uop_queue
   assign open_next = (routine_open_q || (do_write && sel_seq)) && !(take_seq && seq_has_last);
 
   // A routine too long to hide in the queue is shown early to avoid a deadlock.
-  // Such a routine is no longer rolled back by a fetch-side flush. Both hidden
-  // counts are compared ahead of do_write, which comes late and also sets the
-  // count of the next output group through shown_d.
+  // From then on only a back-end redirect drops it. Both hidden counts are
+  // compared ahead of do_write, which comes late and also sets the count of the
+  // next output group through shown_d.
   logic hidden_over;
   logic written_over;
 
@@ -325,6 +347,8 @@ module cfe_uop_queue
       > ptr_t'(Entries - SeqLanes);
   assign release_now = open_next && !rollback && (do_write ? written_over : hidden_over);
   assign released_d = open_next && (released_q || release_now);
+  assign show_now = release_now && !released_q;
+  assign seq_keep_o = released_q;
 
   // Entries are visible up to the end of the last whole instruction written
   logic wr_has_last;
@@ -456,7 +480,7 @@ module cfe_uop_queue
       released_q      <= 1'b0;
       stop_q          <= 1'b0;
       boundary_hold_q <= 1'b0;
-    end else if (flush_i.valid && (flush_i.src != FlushBackend)) begin
+    end else if (flush_i.valid && (flush_i.src != FlushBackend) && !released_q) begin
       seq_mode_q     <= 1'b0;
       trap_mode_q    <= 1'b0;
       routine_open_q <= 1'b0;
@@ -680,6 +704,20 @@ module cfe_uop_queue
   a_no_write_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (flush_i.valid || redirect_i.valid) |-> !do_write);
+
+  // A shown routine is visible as written, delivers its instruction once and
+  // stays open across a fetch-side flush
+  a_shown_visible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      released_q |-> routine_open_q && seq_mode_q && (state_q.wr_ptr == state_q.vis_ptr));
+
+  a_show_delivers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      show_now |-> do_write && sel_seq && (trap_mode_q || deliver_o.valid));
+
+  a_shown_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      released_q && flush_i.valid && !redirect_i.valid |=> released_q && (part_q == $past(part_q)));
 
   a_boundary_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_boundary_o |=> !commit_boundary_o);
