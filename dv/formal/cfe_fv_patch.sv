@@ -62,6 +62,7 @@ module cfe_fv_patch
       .seq_valid_o      (seq_valid),
       .seq_group_o      (seq_group),
       .seq_ready_i      (seq_ready_i),
+      .keep_i           (1'b0),
       .idle_o           (seq_idle),
       .gen_i            (gen),
       .commit_pending_i (commit_pending),

@@ -32,6 +32,7 @@ module cfe_fv_uop_queue
   logic           uc_ready;
   logic           dec_ready;
   logic           seq_ready;
+  logic           seq_keep;
   logic           commit_boundary;
   cfe_uop_group_t uop;
   cfe_deliver_t   deliver;
@@ -61,6 +62,7 @@ module cfe_fv_uop_queue
       .seq_valid_i     (seq_valid_i),
       .seq_group_i     (seq_group_i),
       .seq_ready_o     (seq_ready),
+      .seq_keep_o      (seq_keep),
       .seq_idle_i      (seq_idle_i),
       .dec_idle_i      (dec_idle_i),
       .commit_pending_i(commit_pending_i),
@@ -124,7 +126,8 @@ module cfe_fv_uop_queue
     assume (placeholder_last(dec_group_i));
   end
 
-  // A valid holds with its group until it is taken or flushed
+  // A valid holds with its group until it is taken or flushed. The sequencer
+  // keeps its group across a fetch-side flush while the queue shows its routine.
   logic                          uc_hold_q;
   logic                          dec_hold_q;
   logic                          seq_hold_q;
@@ -135,13 +138,15 @@ module cfe_fv_uop_queue
   logic      [SeqLanes-1:0]      seq_lanes_q;
   uop_bits_t [SeqLanes-1:0]      seq_bits_q;
   logic                          drop;
+  logic                          seq_drop;
 
   assign drop = flush_i.valid || redirect_i.valid;
+  assign seq_drop = (flush_i.valid && !seq_keep) || redirect_i.valid;
 
   always_ff @(posedge clk_i) begin
     uc_hold_q   <= rst_ni && uc_valid_i && !uc_ready && !drop;
     dec_hold_q  <= rst_ni && dec_valid_i && !dec_ready && !drop;
-    seq_hold_q  <= rst_ni && seq_valid_i && !seq_ready && !drop;
+    seq_hold_q  <= rst_ni && seq_valid_i && !seq_ready && !seq_drop;
     uc_lanes_q  <= uc_lanes_i;
     uc_bits_q   <= uc_bits_i;
     dec_lanes_q <= dec_lanes_i;
@@ -158,6 +163,8 @@ module cfe_fv_uop_queue
       if (dec_hold_q) begin
         assume (dec_valid_i && (dec_lanes_i == dec_lanes_q) && (dec_bits_i == dec_bits_q));
       end
+    end
+    if (rst_ni && !seq_drop) begin
       if (seq_hold_q) begin
         assume (seq_valid_i && (seq_lanes_i == seq_lanes_q) && (seq_bits_i == seq_bits_q));
       end
@@ -170,6 +177,10 @@ module cfe_fv_uop_queue
 
   c_release :
   cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.release_now);
+
+  c_kept_flush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.released_q && flush_i.valid && (flush_i.src != FlushBackend));
 
   c_part :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

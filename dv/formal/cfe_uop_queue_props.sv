@@ -101,11 +101,14 @@ module cfe_uop_queue_props
   end
 
   // Lanes already written of the group on offer. The sources drop their groups on
-  // every flush that reaches the queue.
+  // every flush that reaches the queue, except the sequencer while its routine is
+  // shown.
+  logic routine_open_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_q <= '0;
-    end else if (redirect_i.valid || flush_i.valid || any_take) begin
+    end else if (redirect_i.valid || (flush_i.valid && !(routine_open_q && released_q)) || any_take) begin
       part_q <= '0;
     end else if (do_write) begin
       part_q <= part_q + wr_count;
@@ -115,8 +118,8 @@ module cfe_uop_queue_props
   // ROUTINE TRACKING
   // Micro-ops are visible up to the end of the last whole instruction written, so
   // a routine stays hidden until its last micro-op, and so does the first half of
-  // a cracked pair that a write split. A routine shown early is visible as written.
-  logic routine_open_q;
+  // a cracked pair that a write split. A routine shown early is visible as written,
+  // and only a back-end redirect ends it before its last micro-op.
   seq_t inst_end_q;  // number after the last micro-op with last
   seq_t visible_end;
   logic wr_has_last;
@@ -160,7 +163,7 @@ module cfe_uop_queue_props
       end else if (routine_open_q && released_q) begin
         inst_end_q <= wr_seq_q + seq_t'(wr_count);
       end
-      if (fetch_flush) begin
+      if (fetch_flush && !released_q) begin
         routine_open_q <= 1'b0;
       end else if (do_write && sel_seq) begin
         routine_open_q <= !(take_seq && seq_has_last);
