@@ -717,7 +717,9 @@ module cfe_uop_queue
 
   a_shown_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      released_q && flush_i.valid && !redirect_i.valid |=> released_q && (part_q == $past(part_q)));
+      released_q && flush_i.valid && !redirect_i.valid |=> released_q && (part_q == $past(
+      part_q
+  )));
 
   a_boundary_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_boundary_o |=> !commit_boundary_o);
