@@ -210,6 +210,17 @@ $(TB_DIR)/results/unit_uop_cache_routine_flush.result: | $(TB_DIR)/results/unit_
 	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(abspath $(TB_DIR))/logs/unit_uop_cache_routine_flush.log; \
 	  then echo pass > $(abspath $@); else echo fail > $(abspath $@); fi
 
+# LONG ROUTINE SHOWN EARLY
+# Fetch-side flushes and redirects around a routine that the queue shows before
+# its end, run alone from the binary of the micro-op cache unit test.
+TOP_TESTS += unit_uop_cache_long_show
+$(TB_DIR)/results/unit_uop_cache_long_show.result: | $(TB_DIR)/results/unit_uop_cache.result
+	@mkdir -p $(@D) $(TB_DIR)/logs
+	@cd $(BUILD)/unit/uop_cache && timeout $(TB_TIMEOUT) ./Vtb_uop_cache +verilator+rand+reset+2 \
+	  +long_show_only > $(abspath $(TB_DIR))/logs/unit_uop_cache_long_show.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^PASS' $(abspath $(TB_DIR))/logs/unit_uop_cache_long_show.log; \
+	  then echo pass > $(abspath $@); else echo fail > $(abspath $@); fi
+
 # KEPT HEAD OF A PRE-DECODE REDIRECT
 KEPT_PROG      = $(call REVIEW_PROG,kept_head)
 $(eval $(call top_test,kept_head_fast,smoke,$(KEPT_PROG),283))

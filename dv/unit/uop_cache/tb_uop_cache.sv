@@ -141,7 +141,30 @@ module tb_uop_cache;
       .errors_o(split_errors)
   );
 
-  // Run alone for its own entry in the test list
+  // LONG ROUTINE SHOWN EARLY
+  logic long_show_done;
+  int   long_show_errors;
+
+  tb_uq_long_show u_long_show (
+      .clk_i   (clk),
+      .start_i (1'b1),
+      .done_o  (long_show_done),
+      .errors_o(long_show_errors)
+  );
+
+  // Run alone for their own entries in the test list
+  initial begin
+    if ($test$plusargs("long_show_only")) begin
+      wait (long_show_done);
+      if (long_show_errors == 0) begin
+        $display("PASS tb_uop_cache long show");
+        $finish;
+      end else begin
+        $fatal(1, "FAIL tb_uop_cache long show: %0d errors", long_show_errors);
+      end
+    end
+  end
+
   initial begin
     if ($test$plusargs("routine_flush_only")) begin
       wait (routine_flush_done);
@@ -947,6 +970,8 @@ module tb_uop_cache;
     errors += routine_flush_errors;
     wait (split_done);
     errors += split_errors;
+    wait (long_show_done);
+    errors += long_show_errors;
     if (stat_hit_uops < 10000) begin
       fail($sformatf("too few hits (%0d micro-ops streamed)", stat_hit_uops));
     end

@@ -15,6 +15,7 @@
   logic                                    seq_valid;
   cfe_seq_group_t                          seq_group;
   logic                                    seq_ready;
+  logic                                    seq_keep;
   logic                                    seq_idle;
   logic                                    dec_idle;
   logic                                    commit_pending;
@@ -48,6 +49,7 @@
       .seq_valid_i      (seq_valid),
       .seq_group_i      (seq_group),
       .seq_ready_o      (seq_ready),
+      .seq_keep_o       (seq_keep),
       .seq_idle_i       (seq_idle),
       .dec_idle_i       (dec_idle),
       .commit_pending_i (commit_pending),

@@ -41,6 +41,7 @@ module tb_useq;
   logic                                           seq_valid;
   cfe_seq_group_t                                 seq_group;
   logic                                           seq_ready;
+  logic                                           seq_keep;
   logic                                           idle;
   logic            [     GenW-1:0]                gen;
   logic                                           commit_pending;
@@ -72,6 +73,7 @@ module tb_useq;
       .seq_valid_o      (seq_valid),
       .seq_group_o      (seq_group),
       .seq_ready_i      (seq_ready),
+      .keep_i           (seq_keep),
       .idle_o           (idle),
       .gen_i            (gen),
       .commit_pending_i (commit_pending),
@@ -604,7 +606,7 @@ module tb_useq;
 
   task automatic drop_on_flush(input bit all);
     start_rec_t keep[$];
-    if (in_routine && (all || !cur_trap)) begin
+    if (in_routine && (all || !(cur_trap || seq_keep))) begin
       in_routine = 0;
       exp_q.delete();
     end
@@ -719,8 +721,22 @@ module tb_useq;
     end
   end
 
+  // The queue shows a routine once more than ShowLimit of its micro-ops are
+  // written, and keeps keep_i high from the next cycle until its last is written.
+  localparam int unsigned ShowLimit = Cfg.uop_queue_entries - SeqLanes;
+
+  bit keep_next = 0;
+  int keep_cycles = 0;
+
+  always @(posedge clk_i) begin
+    #1;
+    keep_next = rst_ni && in_routine && (routine_uops > ShowLimit);
+  end
+
   // DRIVER
   always @(negedge clk_i) begin
+    seq_keep <= keep_next;
+    if (seq_keep) keep_cycles++;
     seq_ready       <= !hold_ready && ($urandom_range(99) < ready_pct);
     commit_boundary <= 1'b0;
     flush           <= '0;
@@ -1519,6 +1535,54 @@ module tb_useq;
                    ));
       end
       wait_done(done + 1, "random routine");
+    end
+
+    // LONG ROUTINE SHOWN EARLY
+    // A patched vmv routine of LongWords micro-ops, with a younger routine started
+    // behind it. A flush while keep_i is high must spare every stage of the long
+    // routine and drop the younger one, wherever the flush finds it.
+    begin
+      localparam int LongWords = 100;
+      localparam logic [8:0] LongJump = 9'h100 | 9'(UcVmvr[1:0]);
+      localparam logic [8:0] LongBase = 9'h040;
+      int guard;
+      clear_staging();
+      stage_word(LongJump, uword(0, 8'hC1, SelTemp3, 9'h0, 1, 0, 12'h800 | 12'(LongBase)));
+      for (int i = 0; i < LongWords; i++)
+      stage_word(LongBase + 9'(i), uword(
+                 0, 8'hC1, SelTemp4, 9'h0, (i == LongWords - 1) ? 2 : 0, 1, 12'(i)));
+      stage_cam(0, UcVmvr, LongJump, 12'h000, 0, 1, 12'h000);
+      commit_and_wait();
+      keep_cycles = 0;
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int delay = 0; delay < 14; delay++) begin
+          ready_pct = (pass == 0) ? 100 : 50;
+          done = routines_done;
+          send_start(0, make_start(UcVmvr, 32'h9e00_3057));
+          send_start(1, make_start(Entries[delay%15], $urandom()));
+          guard = 0;
+          while (!seq_keep && guard < TimeoutCycles) begin
+            @(negedge clk_i);
+            guard++;
+          end
+          if (!seq_keep) fail("long routine never kept");
+          repeat (delay) @(negedge clk_i);
+          request_flush();
+          wait_done(done + 1, "long routine across a flush");
+        end
+      end
+      // back-end redirect while the long routine is kept
+      ready_pct = 60;
+      done = routines_done;
+      send_start(0, make_start(UcVmvr, 32'h9e00_3057));
+      while (!seq_keep) @(negedge clk_i);
+      send_redirect(RedirException, TrapIllegal);
+      wait_done(done + 1, "trap routine after a kept routine");
+      checks++;
+      if (keep_cycles == 0) fail("keep_i never high");
+      clear_staging();
+      commit_and_wait();
+      $display("long routine: %0d cycles with keep_i high", keep_cycles);
     end
 
     // STRESS

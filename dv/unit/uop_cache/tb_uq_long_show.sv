@@ -1,0 +1,502 @@
+// Directed test of the micro-op queue: fetch-side flushes after a long routine is shown early.
+module tb_uq_long_show
+  import cfe_pkg::*;
+(
+    input  logic clk_i,
+    input  logic start_i,
+    output logic done_o,
+    output int   errors_o
+);
+
+  localparam cfe_cfg_t Cfg = CfeDefaultCfg;
+  localparam logic [FtqIdxW-1:0] Entry = FtqIdxW'(9);
+  localparam logic [VaW-1:0] Window = 48'h0000_8000_1160;
+  localparam int unsigned PlainSlot = 0;  // 4-byte instruction at byte 0
+  localparam int unsigned UcodeSlot = 2;  // microcoded instruction at byte 4
+  localparam int unsigned NextSlot = 4;  // 4-byte instruction at byte 8
+  localparam int unsigned Limit = Cfg.uop_queue_entries - SeqLanes;  // hidden micro-ops
+  localparam int unsigned Length = 70;
+  localparam int unsigned WaitBound = 200;
+
+  `include "tb_uq_dut.svh"
+
+  assign dec_idle = !dec_valid;
+
+  int errors;
+  string scene;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR long show test (%s) cycle %0d: %s", scene, cycle, msg);
+  endtask
+
+  int cycle;
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // MICRO-OPS
+  // imm holds the instruction number and the micro-op number
+  function automatic cfe_uop_t plain_uop(int id, int slot);
+    cfe_uop_t m;
+    m         = '0;
+    m.unit    = UnitAlu;
+    m.imm     = {id[23:0], 8'd0};
+    m.pc      = Window + VaW'(2 * slot);
+    m.ftq_idx = Entry;
+    m.slot    = SlotW'(slot);
+    m.first   = 1'b1;
+    m.last    = 1'b1;
+    return m;
+  endfunction
+
+  function automatic cfe_uop_t placeholder(int id);
+    cfe_uop_t m;
+    m      = plain_uop(id, UcodeSlot);
+    m.unit = UnitUcode;
+    m.imm  = {id[23:0], 8'hff};
+    return m;
+  endfunction
+
+  function automatic cfe_uop_t routine_uop(int id, int u, int fault_at);
+    cfe_uop_t m;
+    m            = plain_uop(id, UcodeSlot);
+    m.imm        = {id[23:0], 8'(u)};
+    m.first      = (u == 0);
+    m.last       = (u == Length - 1);
+    m.from_patch = 1'b1;
+    if (u == fault_at) begin
+      m.unit  = UnitNone;
+      m.fault = FaultIllegal;
+    end
+    return m;
+  endfunction
+
+  // RENAME AND DELIVERY SIDE
+  logic [31:0] seen_imm[$];
+  int deliveries[$];  // end byte of each delivery
+  int boundaries;
+  int keep_cycles;
+
+  always @(negedge clk_i) begin
+    if (rst_n && uop_ready) begin
+      for (int k = 0; k < DeliverW; k++) begin
+        if (uop.valid[k]) begin
+          seen_imm.push_back(uop.uop[k].imm);
+        end
+      end
+    end
+    if (rst_n && deliver.valid) begin
+      if (deliver.ftq_idx !== Entry) begin
+        fail($sformatf("delivery in entry %0d", deliver.ftq_idx));
+      end
+      deliveries.push_back(int'(deliver.end_byte));
+    end
+    if (rst_n && commit_boundary) begin
+      boundaries++;
+    end
+    if (rst_n && seq_keep) begin
+      keep_cycles++;
+    end
+  end
+
+  // STEPS
+  task automatic idle_inputs();
+    redirect  = '0;
+    flush     = '0;
+    uc_valid  = 1'b0;
+    uc_group  = '0;
+    dec_valid = 1'b0;
+    dec_group = '0;
+    seq_valid = 1'b0;
+    seq_group = '0;
+  endtask
+
+  task automatic reset_queue(logic build);
+    idle_inputs();
+    rst_n          = 1'b0;
+    fe_build       = build;
+    uc_idle        = 1'b1;
+    seq_idle       = 1'b1;
+    commit_pending = 1'b0;
+    uop_ready      = 1'b1;
+    p2_done        = '1;
+    repeat (2) @(posedge clk_i);
+    #1 rst_n = 1'b1;
+    repeat (3) begin
+      @(posedge clk_i);
+      #1;
+    end
+    seen_imm.delete();
+    deliveries.delete();
+    boundaries  = 0;
+    keep_cycles = 0;
+  endtask
+
+  // The fetch source offers a group of the plain instruction and the placeholder
+  task automatic offer_head(logic build);
+    cfe_uop_group_t g;
+    g          = '0;
+    g.valid[0] = 1'b1;
+    g.uop[0]   = plain_uop(1, PlainSlot);
+    g.valid[1] = 1'b1;
+    g.uop[1]   = placeholder(2);
+    if (build) begin
+      dec_valid = 1'b1;
+      dec_group = g;
+    end else begin
+      uc_valid = 1'b1;
+      uc_group = g;
+    end
+    @(negedge clk_i);
+    if (!(build ? dec_ready : uc_ready)) begin
+      fail("group with the placeholder not taken");
+    end
+    @(posedge clk_i);
+    #1;
+    idle_inputs();
+  endtask
+
+  // SCENE
+  // The sequencer model offers the routine group by group and keeps its group
+  // across a flush only while seq_keep is high. The refetched instruction after
+  // the routine is offered from the cycle after the flush. Events are given as
+  // cycles after the show write (show_at), or after the offer of the last group
+  // (end_at), -1 for none.
+  typedef enum int {
+    EvNone,
+    EvFlush,
+    EvRedirect
+  } event_e;
+
+  task automatic run_scene(string name, logic build, event_e what, cfe_flush_src_e src, int show_at,
+                           logic at_end, logic stall_start, int fault_at, logic pending);
+    int   u;
+    int   waited;
+    int   since_show;
+    logic shown;
+    logic flushed;
+    logic dropped;
+    logic next_taken;
+    int   shown_len;
+
+    scene = name;
+    reset_queue(build);
+    if (stall_start) begin
+      uop_ready = 1'b0;
+    end
+    offer_head(build);
+
+    u          = 0;
+    waited     = 0;
+    since_show = -1;
+    shown      = 1'b0;
+    flushed    = 1'b0;
+    dropped    = 1'b0;
+    next_taken = 1'b0;
+    shown_len  = 0;
+    seq_idle   = 1'b0;
+    while (!dropped && (u < Length || (flushed && !next_taken)) && waited < WaitBound) begin
+      logic is_last;
+      logic hit;
+      is_last = (u + SeqLanes >= Length);
+
+      // Event of this cycle
+      hit = 1'b0;
+      if (!flushed && (what != EvNone)) begin
+        hit = at_end ? (shown && is_last) : (since_show == show_at);
+      end
+      if (hit && (what == EvFlush)) begin
+        flush.valid = 1'b1;
+        flush.src   = src;
+        flushed     = 1'b1;
+        if (!seq_keep) begin
+          fail("flush after the show with seq_keep low");
+        end
+      end
+      if (hit && (what == EvRedirect)) begin
+        redirect.valid = 1'b1;
+        redirect.kind  = RedirMispredict;
+        dropped        = 1'b1;
+      end
+      if (pending && shown) begin
+        commit_pending = 1'b1;
+      end
+
+      // Sequencer group
+      if (u < Length) begin
+        seq_valid = 1'b1;
+        seq_group = '0;
+        for (int k = 0; k < SeqLanes && u + k < Length; k++) begin
+          seq_group.valid[k] = 1'b1;
+          seq_group.uop[k]   = routine_uop(2, u + k, fault_at);
+        end
+      end
+
+      // Refetched instruction after the routine
+      if (flushed && !flush.valid && !next_taken) begin
+        dec_valid          = build;
+        uc_valid           = !build;
+        dec_group          = '0;
+        dec_group.valid[0] = 1'b1;
+        dec_group.uop[0]   = plain_uop(3, NextSlot);
+        uc_group           = dec_group;
+      end
+
+      @(negedge clk_i);
+      if (seq_valid && seq_ready) begin
+        u = u + SeqLanes;
+        waited = 0;
+      end else begin
+        waited++;
+      end
+      if ((dec_valid && dec_ready) || (uc_valid && uc_ready)) begin
+        next_taken = 1'b1;
+        if (u < Length) begin
+          fail("instruction after the routine taken while the routine is open");
+        end
+      end
+      if (!shown && deliver.valid && (deliver.end_byte == 6'(2 * UcodeSlot + 4))) begin
+        shown      = 1'b1;
+        since_show = 0;
+        shown_len  = u;
+      end else if (shown) begin
+        since_show++;
+      end
+      if (stall_start && shown) begin
+        uop_ready = 1'b1;
+      end
+
+      @(posedge clk_i);
+      #1;
+      idle_inputs();
+    end
+    seq_valid = 1'b0;
+    seq_idle  = 1'b1;
+    repeat (24) begin
+      @(posedge clk_i);
+      #1;
+    end
+
+    // Checks
+    if (!shown) begin
+      fail("routine never shown early");
+    end
+    if (waited >= WaitBound && fault_at < 0) begin
+      fail($sformatf("no progress at micro-op %0d", u));
+    end
+    if (deliveries.size() < 2 || deliveries[0] != 2 * PlainSlot + 4 ||
+        deliveries[1] != 2 * UcodeSlot + 4) begin
+      fail($sformatf(
+           "deliveries %p, expected %0d then %0d at the show",
+           deliveries,
+           2 * PlainSlot + 4,
+           2 * UcodeSlot + 4
+           ));
+    end
+    if (dropped) begin
+      if (keep_cycles == 0 || seq_keep || uop.valid != '0) begin
+        fail("redirect did not empty the queue and drop seq_keep");
+      end
+    end else if (fault_at >= 0) begin
+      // The write that holds the fault takes its whole group, and nothing follows
+      int want_n;
+      want_n = 1 + (fault_at / SeqLanes + 1) * SeqLanes;
+      if (seen_imm.size() != want_n) begin
+        fail(
+            $sformatf(
+            "%0d micro-ops at rename, expected %0d up to the fault's group", seen_imm.size(), want_n
+            ));
+      end
+    end else begin
+      int want_n;
+      want_n = 1 + Length + (flushed ? 1 : 0);
+      if (seen_imm.size() != want_n) begin
+        fail($sformatf("%0d micro-ops at rename, expected %0d", seen_imm.size(), want_n));
+      end
+      for (int i = 0; i < seen_imm.size() && i < want_n; i++) begin
+        logic [31:0] want;
+        want = (i == 0) ? {24'd1, 8'd0} : (i <= Length) ? {24'd2, 8'(i - 1)} : {24'd3, 8'd0};
+        if (seen_imm[i] !== want) begin
+          fail($sformatf("micro-op %0d at rename is %h, expected %h", i, seen_imm[i], want));
+          break;
+        end
+      end
+      if (deliveries[deliveries.size()-1] != (flushed ? 2 * NextSlot + 4 : 2 * UcodeSlot + 4)) begin
+        fail($sformatf("last delivery at byte %0d", deliveries[deliveries.size()-1]));
+      end
+      if (shown_len <= Limit - SeqLanes) begin
+        fail($sformatf("shown after %0d micro-ops", shown_len));
+      end
+    end
+    if (pending && !dropped && fault_at < 0 && boundaries != 1) begin
+      fail($sformatf("%0d commit boundaries, expected one after the routine", boundaries));
+    end
+    commit_pending = 1'b0;
+  endtask
+
+  // SCENE BESIDE THE END
+  // A placeholder-only group is taken beside the long routine's last group and its
+  // short routine opens in the next cycle. A flush then meets an ordinary hidden
+  // routine: the queue closes it, and it is delivered once after the refetch.
+  localparam int unsigned ShortLength = 6;
+
+  function automatic cfe_uop_t short_uop(int u);
+    cfe_uop_t m;
+    m       = plain_uop(4, NextSlot);
+    m.imm   = {24'd4, 8'(u)};
+    m.first = (u == 0);
+    m.last  = (u == ShortLength - 1);
+    return m;
+  endfunction
+
+  task automatic offer_short(int from);
+    seq_valid = 1'b1;
+    seq_group = '0;
+    for (int k = 0; k < SeqLanes && from + k < ShortLength; k++) begin
+      seq_group.valid[k] = 1'b1;
+      seq_group.uop[k]   = short_uop(from + k);
+    end
+  endtask
+
+  task automatic scene_beside_end(cfe_flush_src_e src, int flush_after);
+    int u;
+    int waited;
+    scene = $sformatf("flush %0d cycles after the end, routine opened beside it", flush_after);
+    reset_queue(1'b1);
+    offer_head(1'b1);
+    seq_idle = 1'b0;
+
+    // Long routine, with the next placeholder offered beside its last group
+    u = 0;
+    waited = 0;
+    while (u < Length && waited < WaitBound) begin
+      seq_valid = 1'b1;
+      seq_group = '0;
+      for (int k = 0; k < SeqLanes && u + k < Length; k++) begin
+        seq_group.valid[k] = 1'b1;
+        seq_group.uop[k]   = routine_uop(2, u + k, -1);
+      end
+      if (u + SeqLanes >= Length) begin
+        dec_valid             = 1'b1;
+        dec_group             = '0;
+        dec_group.valid[0]    = 1'b1;
+        dec_group.uop[0]      = placeholder(4);
+        dec_group.uop[0].pc   = Window + VaW'(2 * NextSlot);
+        dec_group.uop[0].slot = SlotW'(NextSlot);
+      end
+      @(negedge clk_i);
+      if (seq_ready) begin
+        u = u + SeqLanes;
+        waited = 0;
+        if (u >= Length && !dec_ready) begin
+          fail("placeholder-only group not taken beside the routine end");
+        end
+      end else begin
+        waited++;
+      end
+      @(posedge clk_i);
+      #1;
+      idle_inputs();
+    end
+
+    // Short routine opens, then the flush
+    for (int c = 0; c <= flush_after; c++) begin
+      if (c == 0 && seq_keep) begin
+        fail("seq_keep high after the routine's last write");
+      end
+      if (c == flush_after) begin
+        flush.valid = 1'b1;
+        flush.src   = src;
+      end
+      offer_short(0);
+      @(negedge clk_i);
+      @(posedge clk_i);
+      #1;
+      idle_inputs();
+    end
+
+    // Refetch of the placeholder after the long routine, then the short routine
+    u = 0;
+    waited = 0;
+    while (waited < WaitBound) begin
+      dec_valid             = 1'b1;
+      dec_group             = '0;
+      dec_group.valid[0]    = 1'b1;
+      dec_group.uop[0]      = placeholder(4);
+      dec_group.uop[0].pc   = Window + VaW'(2 * NextSlot);
+      dec_group.uop[0].slot = SlotW'(NextSlot);
+      @(negedge clk_i);
+      if (dec_ready) begin
+        @(posedge clk_i);
+        #1;
+        idle_inputs();
+        break;
+      end
+      waited++;
+      @(posedge clk_i);
+      #1;
+      idle_inputs();
+    end
+    while (u < ShortLength && waited < WaitBound) begin
+      offer_short(u);
+      @(negedge clk_i);
+      if (seq_ready) begin
+        u = u + SeqLanes;
+      end else begin
+        waited++;
+      end
+      @(posedge clk_i);
+      #1;
+      idle_inputs();
+    end
+    seq_idle = 1'b1;
+    repeat (24) begin
+      @(posedge clk_i);
+      #1;
+    end
+
+    if (seen_imm.size() != 1 + Length + ShortLength) begin
+      fail($sformatf(
+           "%0d micro-ops at rename, expected %0d", seen_imm.size(), 1 + Length + ShortLength));
+    end
+    for (int i = 0; i < seen_imm.size(); i++) begin
+      logic [31:0] want;
+      want = (i == 0) ? {24'd1, 8'd0} : (i <= Length) ? {24'd2, 8'(i - 1)} :
+          {24'd4, 8'(i - 1 - Length)};
+      if (seen_imm[i] !== want) begin
+        fail($sformatf("micro-op %0d at rename is %h, expected %h", i, seen_imm[i], want));
+        break;
+      end
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    done_o   = 1'b0;
+    errors   = 0;
+    errors_o = 0;
+    scene    = "reset";
+    rst_n    = 1'b0;
+    idle_inputs();
+    wait (start_i);
+    run_scene("pre-decode flush after the show, build", 1, EvFlush, FlushPredecode, 1, 0, 0, -1, 0);
+    run_scene("override flush after the show, build", 1, EvFlush, FlushOverride, 1, 0, 0, -1, 0);
+    run_scene("pre-decode flush after the show, stream", 0, EvFlush, FlushPredecode, 1, 0, 0, -1,
+              0);
+    run_scene("override flush after the show, stream", 0, EvFlush, FlushOverride, 1, 0, 0, -1, 0);
+    run_scene("pre-decode flush in the last write cycle", 1, EvFlush, FlushPredecode, 0, 1, 0, -1,
+              0);
+    run_scene("override flush in the last write cycle", 0, EvFlush, FlushOverride, 0, 1, 0, -1, 0);
+    run_scene("flush three cycles after the show", 1, EvFlush, FlushPredecode, 3, 0, 0, -1, 0);
+    run_scene("part write at the show", 1, EvFlush, FlushPredecode, 1, 0, 1, -1, 0);
+    run_scene("back-end redirect after the show", 1, EvRedirect, FlushBackend, 2, 0, 0, -1, 0);
+    run_scene("commit pending after the show", 1, EvFlush, FlushOverride, 1, 0, 0, -1, 1);
+    run_scene("fault after the show", 1, EvFlush, FlushPredecode, 4, 0, 0, 66, 0);
+    run_scene("no flush", 1, EvNone, FlushPredecode, 0, 0, 0, -1, 1);
+    scene_beside_end(FlushOverride, 0);
+    scene_beside_end(FlushPredecode, 1);
+    $display("long show test: 14 scenes, errors %0d", errors);
+    errors_o = errors;
+    done_o   = 1'b1;
+  end
+
+endmodule
