@@ -1198,6 +1198,32 @@ With the flush no longer clearing the queue's sequencer mode (a copy of the desi
 outside the repository), the first scene fails because the queue refuses the
 refetched placeholder.
 
+``unit_uop_cache_long_show`` runs the same binary with ``+long_show_only``, the
+directed queue test of a routine shown early (also part of ``unit_uop_cache``). A
+70-micro-op routine follows an instruction in one FTQ entry, and a model of the
+sequencer keeps its group across a flush only while ``seq_keep_o`` is high. The
+scenes flush with ``FlushPredecode`` or ``FlushOverride`` one and three cycles
+after the show, in build and in stream mode, and in the cycle that offers the last
+group. Others show the routine with a part write, follow the show with a
+back-end redirect, a pending commit or a fault micro-op, or take a
+placeholder-only group beside the last write and flush its short routine in the
+next cycle or the one after. The test expects:
+
+- ``deliver_o`` at the routine's instruction in the show write,
+- ``seq_keep_o`` high at every flush after the show and low after the last write,
+- at rename, the instruction, every routine micro-op once and in order, then the
+  instruction fetched again after the flush, and no instruction taken while the
+  routine is open,
+- an empty queue after the redirect, nothing past the fault's group, and one
+  commit boundary after the routine's end.
+
+The sequencer unit test runs a patched routine of 101 micro-ops with a younger routine
+started behind it, flushes at each of 14 cycles from the rise of ``keep_i`` with
+rename always ready and half the time, and expects the long routine once and
+nothing of the younger one. With every stage kept while ``keep_i`` is high,
+ignoring the routine tags (a copy of the design, outside the repository), it
+reports micro-ops of the younger routine with no start.
+
 Requirements trace
 ------------------
 
