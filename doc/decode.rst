@@ -86,7 +86,8 @@ until the next window arrives:
 
 The straddler goes to the decoder alone, as the last instruction of its own
 block (``block_last = 1``), with both source lines (``line_valid = 11``),
-``installed`` of both windows and the epoch of the first.
+``installed`` of both windows (low when it is handed over with a redirect, see
+below) and the epoch of the first.
 
 A window with a fault gives one instruction at the block's start slot with
 the fault, ``inst = 0`` and ``rvc = 0``, and nothing else. A fault on the
@@ -179,8 +180,12 @@ the fields of its own block. When decode takes it in that cycle, the redirect
 goes out with ``pd_keep_o`` and ``pd_straddler_o`` set, and nothing of the
 redirected block is handed over. The FTQ then fetches the redirected block
 again from its first instruction after the straddler. The straddler thus
-reaches decode once and ahead of everything that follows it. A straddler that
-decode does not take in the redirect cycle is held and then discarded like any
+reaches decode once and ahead of everything that follows it. It is handed
+over with ``installed`` low, so the micro-op cache never takes its block.
+Otherwise that block would be cached whole, and on its next pass the cached
+part of the redirected block would stream after it from the micro-op cache,
+which does not check for missed jumps. A missed jump there would then reach
+the back end as a mispredict on every pass. A straddler that decode does not take in the redirect cycle is held and then discarded like any
 other head, and the FTQ fetches both blocks again from the delivery point. A
 straddler that needs a redirect itself (a missed jump or return, or a window
 that does not follow) is not handed over, and the redirect names its own block.

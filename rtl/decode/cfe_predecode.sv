@@ -413,6 +413,12 @@ module cfe_predecode
     if (sg_valid_q) begin
       group.valid[0] = 1'b1;
       group.inst[0]  = sg_inst_q;
+      // A straddler handed over with its completing window's redirect is not cached.
+      // Its block would otherwise stream from the micro-op cache together with the
+      // cached start of the redirected block, whose missed jumps it does not check.
+      if (redirect_now || hold_q) begin
+        group.inst[0].installed = 1'b0;
+      end
     end else begin
       for (int lane = 0; lane < DecodeW; lane++) begin
         for (int k = 0; k < WinSlots; k++) begin

@@ -1985,9 +1985,15 @@ module tb_decode;
              in.pc
              ));
       if (!p.rvc && p.pc[4:1] == 4'hF) begin
+        bit exp_installed;
         hit("straddler");
+        exp_installed = blk[exp_ftq[pd_ptr]].installed && blk[exp_ftq[pd_ptr]].next_installed;
+        // Not installed is right only for a straddler handed over with a redirect,
+        // kept or held
+        if (!in.installed && exp_installed && !redirect_out) straddler_uncached = 1;
+        if (in.installed) straddler_cached = 1;
         if (in.line_valid != 2'b11 || in.line[1] != blk[exp_ftq[pd_ptr]].next_line
-            || in.installed != (blk[exp_ftq[pd_ptr]].installed && blk[exp_ftq[pd_ptr]].next_installed))
+            || (in.installed && !exp_installed))
           fail($sformatf(
                "straddler source lines at %x: %b %p %0d, expected %p %0d",
                in.pc,
@@ -2121,6 +2127,9 @@ module tb_decode;
 
   bit win_taken;
   bit lone_straddler;  // the group taken in the cycle before was a straddler alone
+  bit straddler_uncached;  // and it came as not installed though its lines are
+  bit straddler_cached;  // and it came as installed
+  bit redirect_out;  // a pre-decode redirect waits for its flush
   int lone_straddler_ftq;
   int last_deliver;
   int stall;
@@ -2131,6 +2140,9 @@ module tb_decode;
     win_valid = 0;
     win_taken = 0;
     lone_straddler = 0;
+    straddler_uncached = 0;
+    straddler_cached = 0;
+    redirect_out = 0;
     exp_uops.delete();
     starts.delete();
     holders_passed = 0;
@@ -2279,6 +2291,21 @@ module tb_decode;
           end
           if (pd_straddler && !(pd_redirect.valid && pd_keep))
             fail("pd_straddler_o without a kept redirect");
+          // A kept straddler is never cached, any other one as its lines are
+          if (pd_straddler && straddler_cached)
+            fail($sformatf(
+                 "straddler kept with the redirect of block %0d offered as installed",
+                 pd_redirect.ftq_idx
+                 ));
+          if (straddler_uncached && !pd_straddler)
+            fail($sformatf(
+                 "straddler of block %0d offered as not installed without a kept redirect",
+                 lone_straddler_ftq
+                 ));
+          straddler_uncached = 0;
+          straddler_cached = 0;
+          if (pd_redirect.valid) redirect_out = 1;
+          if (flush.valid) redirect_out = 0;
           lone_straddler = pd_valid && pd_ready && pd_group.valid == DecodeW'(1)
               && !pd_group.inst[0].rvc && pd_group.inst[0].slot == 4'hF
               && pd_group.inst[0].fault == FaultNone;
