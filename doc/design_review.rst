@@ -389,8 +389,20 @@ design and has its test.
        still writes it makes rename receive its first micro-ops again
        (``long_routine_120``, seed 461).
      - high (duplicated micro-ops)
-     - See the known issues.
-     - ``long_routine_*``
+     - The show counts the routine's instruction as delivered, and the queue
+       and the sequencer keep the routine across a fetch-side flush until its
+       last group is taken (see the review below).
+     - ``long_routine_*``, ``unit_uop_cache_long_show``, sequencer unit scene
+   * - Once a straddler kept with its completing window's redirect was handed
+       over, its block was cached whole and streamed beside the cached start of
+       the next block, whose missed jump only pre-decode checks. The back end
+       then took a mispredict on every pass of such a loop (plain target 13
+       cycles on ``latency_patched``, 87 mispredicts against 14).
+     - medium
+     - Such a straddler goes to decode as not installed, so its block is not
+       cached.
+     - ``latency_patched``, ``latency_vector``, decode testbench installed
+       checks
    * - The patch RAM row input ``pram_row_i`` meets the macro's 50 ps hold only
        through chains of hold buffers, which cost 15.6 ps of setup at WC in the
        patch unit's layout.
@@ -608,9 +620,10 @@ or the sizes.
    * - A routine with more than 60 hidden micro-ops (12 at the reduced size) is
        shown early, and a fetch-side flush of its instruction after that would
        deliver the shown micro-ops twice. A patch routine can be that long.
-     - high if the flush can occur
-     - Open. Listed as a known issue.
-     - none
+     - high
+     - The flush can occur (see Faults found later), and the routine is now
+       kept across it.
+     - ``long_routine_*``
 
 Review of partial queue writes
 ------------------------------
@@ -723,4 +736,49 @@ leaves S1) and measured, and it was not kept. It kept 42 blocks on ``latency_tar
 Of the 1,093 first-block overrides that flushed before the change, 1,052 moved
 the end slot, because the micro-BTB had missed the block, and such an override
 must still flush. The worst case stayed at 10 cycles.
+
+Review of the kept long routine
+-------------------------------
+
+A routine shown early now moves the delivery point past its instruction, and
+while the queue's ``seq_keep_o`` is high a fetch-side flush leaves the routine
+open in the queue and spares its stages in the sequencer. This was reviewed from
+the notes before its RTL. The review found no fault in a pre-decode redirect, a
+P2 override or a micro-op cache kill in the cycle after the show or in the last
+write cycle, a back-end redirect or exception during the rest of the routine, a
+pending patch commit, a show in stream or build mode, a part write at the show,
+or the FTQ rewind to the next instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The notes kept ``seq_keep_o`` high for a cycle after the routine's last
+       write, so a flush then would keep the next, younger routine.
+     - high as written
+     - The RTL already lowers ``seq_keep_o`` in the cycle that takes the last
+       group, and the notes now say so. Only stages with the tag of the oldest
+       routine are kept, and ``a_keep_one_routine`` checks that it stays the
+       shown one.
+     - ``unit_uop_cache_long_show``, sequencer unit scene with a younger
+       routine (a copy that ignores the tags fails it)
+   * - When ``seq_keep_o`` falls after a back-end redirect was not stated.
+     - low (notes)
+     - It is low in the back-end flush cycle that follows the redirect.
+     - ``long_routine_inject``, queue unit scene
+   * - What rename sees after the show was not stated.
+     - low (notes)
+     - Later writes are visible at once, the last write repeats the same
+       delivery point, and a shown trap-entry routine keeps but delivers
+       nothing.
+     - queue unit delivery checks
+   * - A routine with no end word is stopped only by a back-end redirect once
+       shown, and holds a pending patch commit until then.
+     - low (notes)
+     - The notes say so. Listed as a known issue.
+     - none
 

@@ -16,8 +16,9 @@ Missed targets
      - Best figure
      - Reason
    * - Target 2, micro-op cache hit, microcoded and patched targets
-     - worst 10 cycles against 9, mean 7.5, over 568 and 514 samples
-       (``make test``, ``latency_targets_uc``)
+     - worst 10 cycles against 9, mean 7.5, over 559 and 519 samples
+       (``make test``, ``latency_targets_uc``), and 11 on the microcoded
+       target of ``latency_patched`` (see Weaknesses found)
      - The micro-BTB misses the first block after the redirect, so P1 ends it
        at the window end, and P2 then moves the end to the return. The override
        flushes the block after fetch has taken it and fetches it again (3
@@ -39,7 +40,7 @@ Missed targets
        stay within 13 (worst 11, 13 and 13).
    * - Count loops at 4 micro-ops per cycle
      - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
-       4.9 in 2.2 cycles after the previous instruction, against 2.5 and 1.5
+       4.9 in 1.9 cycles after the previous instruction, against 2.5 and 1.5
        (``make test``, ``routine_rate_*``)
      - The sequencer hands each routine out in ceil(n/4) consecutive cycles
        (0 of 50 instances late in both tests), and once a loop streams from the
@@ -79,14 +80,22 @@ input delay from the unit's own clock tree.
   below its hold shortfall at WC, and the SDC can give only one minimum input
   delay for both corners. Registering the flush where it is formed, in the FTQ
   or ``cfe_nfp``, is the fix, and is not built. BC setup is -32.8 ps and BC
-  hold -112.4 ps on the same end points.
+  hold -112.4 ps on the same end points. The router was stopped by the
+  machine's memory limit as detailed routing began, so there are no routed-net
+  or DRC figures.
 - ``cfe_patch``, second run (11,329 cells after synthesis, 19,424 after global
   routing, 8 macros, 572 hold buffers against 6,502 in the first run): after
   global routing WC setup misses by 15.6 ps (total -15.7 ps) on the patch RAM
   addresses from ``pram_row_i``, where hold buffer chains against the macro's
   50 ps hold take 269 of the 361 ps left. WC hold +25.2, BC setup +106.6 and BC
   hold +15.0 ps. A minimum input delay per port from the full design, or a
-  register on the row in the sequencer, is the fix.
+  register on the row in the sequencer, is the fix. Detailed routing ran for
+  two hours and was stopped by the machine's memory limit in its third pass,
+  with 650 violations left (5,340 after the first pass), so there are no final
+  routed-net or DRC figures.
+- The last two layouts ran beside test, mutant, synthesis and
+  gate-level runs, and both routers were stopped for memory. A
+  layout needs the machine to itself from detailed routing on.
 - ``cfe_icache`` has its clock tree figure in the SDC now. Its second layout did
   not run, because both layout slots were taken.
 - ``cfe_rasind`` (18,500 cells) and ``cfe_nfp`` (35,437) fit at the layout size
@@ -107,27 +116,17 @@ Failing tests
 
 - ``latency_targets_uc`` and ``latency_targets_ic`` (``make test``): the target 2
   misses above.
-- ``queue_fill_loop`` (``make test``): behind 300-cycle rename stalls on a loop
-  streamed from the micro-op cache, the queue holds 58 micro-ops in 6 of 12
-  stalls, against 64. The queue takes a write group only whole, so a group of
-  up to 8 micro-ops can leave up to 7 entries free. Chains of one-micro-op
-  windows stop at 48 blocks, because nothing commits behind the stall and the
-  FTQ holds 48, and the tests expect the smaller of 64 and what the next 40
-  blocks hold. Chains of two-micro-op windows fill the queue to 64.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.
 
-No other test in ``make test`` fails (232 of 235 pass).
+No other test in ``make test`` fails (257 of 259 pass).
 
 Features not complete
 ---------------------
 
 - Layout, above.
-- The gate-level checks were not run on the current RTL. On the design before
-  the return stack, micro-op cache and queue changes, ``make gate-test``
-  passed with each of the eleven unit netlists in the RTL of the other units,
-  and ``make gate-xstart`` passed on the whole netlist.
+GATEBULLET
 - ``make formal`` proves the micro-op queue, the FTQ, the instruction cache
   miss registers, the micro-op cache arrays and fill buffer, and the patch
   commit. The lookup side of the micro-op cache has no proof, and the front
@@ -138,12 +137,33 @@ Features not complete
 Weaknesses found
 ----------------
 
+- The older ``latency_*`` tests print their target 2 lines but do not fail on
+  them. On ``latency_patched`` a microcoded target on a micro-op cache hit now
+  takes 11 cycles against 9 (9 before the straddler hand-over). A straddler
+  kept with its completing window's redirect goes to decode as not installed,
+  so its block is not cached. Without that, a cached block holding the
+  straddler streamed beside a block whose missed jump only pre-decode finds,
+  and the back end took a mispredict on every pass (plain target 13 cycles).
+  The BTB never learns that jump (a ``c.j`` after a straddler in the start-up
+  loop of ``patch_midflight``), and the micro-op cache's stream check has no
+  missed-jump check. The cause of the 11 cycles was not traced.
 - A routine with more than 60 hidden micro-ops (12 at the reduced size, where
-  the 13-micro-op trap entry qualifies) is shown to rename before its end. A
-  fetch-side flush of its instruction after that would deliver the shown
-  micro-ops twice. No ROM routine is that long at full size, but a patch
-  routine can be. No test covers it, and whether such a flush can reach the
-  instruction has not been worked out.
+  the 13-micro-op trap entry qualifies) is shown to rename before its end. Only
+  a patched routine can be that long at full size. The show now counts its
+  instruction as delivered, and until its last group is taken a fetch-side
+  flush leaves the routine in the queue and the sequencer. Before that change a
+  pre-decode redirect or P2 override after the show delivered the routine's
+  first micro-ops again (``long_routine_*``). A shown routine with no end word
+  now holds a pending patch commit until the next back-end redirect, and no
+  test runs such a routine.
+- ``long_routine_61_c`` (seed 1) no longer meets a shown routine with a P2
+  override while streaming, so that case is reached only by the other seeds of
+  the ``long_routine`` tests.
+- Lanes behind an illegal instruction in a decoder group are written with it
+  when they share its write, so rename can see them behind the fault
+  micro-op, as before partial writes.
+- The ``uop_queue`` proof takes about 20 minutes at depth 7 on a loaded
+  machine, against about a minute before partial writes.
 - The FTQ rewrites an offered fetch block in place when P2 overrides it before
   fetch takes it, and a window waiting at the instruction cache output takes
   new ``installed`` and ``epoch`` values. Both are exceptions to the handshake
@@ -182,7 +202,7 @@ Weaknesses found
   miss's window leaves only after the whole line has arrived.
 - The reference model cannot see decode group boundaries, so it accepts an
   eligible pair fused or unfused.
-- Hold repair still adds thousands of buffers in layout (6,502 in the patch
-  unit with the old 40 ps minimum, 8,260 in the direction predictor at CTS with
-  the clock-tree minimum). Only the direction predictor and the patch unit have
-  a clock tree figure in the SDC.
+- Hold repair still adds thousands of buffers in the direction predictor
+  (5,083 at CTS, 8,260 in its first run), and 572 in the patch unit (6,502 in
+  its first run with the old 40 ps minimum). The direction predictor, the
+  patch unit and the instruction cache have a clock tree figure in the SDC.

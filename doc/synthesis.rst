@@ -228,17 +228,17 @@ the RAS checkpoints (``u_rasind.u_ras_ckpt``, 48 x 52, and ``u_rasind.u_ras_belo
 Results
 -------
 
-Figures are from a complete ``make synth`` at full size of the RTL before the
-return stack buffer, the BTB split, the first-block hold after a redirect and
-the direction predictor's stall change, with ``make synth-units
-SYNTH_UNITS="u_rasind u_nfp u_dirp u_ftq"`` then mapping those four units again
-from the current RTL into the same run, so every row is of the current RTL. The
-design meets the clock with no failing end point, 638,784 cells, 73,212 flops
-and 155 macros. The worst flop end point is in the direction predictor
-(+374.7 ps). The decode clock gate's latch shows +0.3 ps against its opening
-edge with no time borrowed (see Closest paths). The complete run alone gave
-606,307 cells, and the new return stack adds 26,939 cells and 4,960 flops to
-``u_rasind``.
+Figures are from a complete ``make synth`` at full size of an earlier RTL,
+with ``make synth-units`` then mapping every unit changed since, and the logic
+of the top, again from the current RTL into the same run, so every row is of
+the current RTL. The design meets the clock with no failing end point,
+641,711 cells, 73,244 flops and 155 macros. The worst end point is the decode
+clock gate's latch (+58.2 ps, see Closest paths), and the worst flop end
+point is the micro-op cache's data RAM address (+91.1 ps), on a path from
+``redirect_i`` through the instruction cache where one AOI21 drives 32 macro
+pins. The unit's worst slack was +536.6 ps, at its tag RAM, in an earlier
+mapping of the same RTL less one assertion, so this figure moves by several
+hundred picoseconds between mappings.
 
 .. list-table::
    :header-rows: 1
@@ -251,94 +251,94 @@ edge with no time borrowed (see Closest paths). The complete run alone gave
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 142,008
+     - 141,953
      - 14,425
      - 48
-     - +536.6
+     - +91.1
      - 0
      - 0
    * - ``u_ftq``
-     - 83,584
-     - 8,837
+     - 84,975
+     - 8,839
      - 0
-     - +477.1
+     - +386.3
      - 0
      - 0
    * - ``u_rasind``
      - 96,510
      - 15,588
      - 4
-     - +455.0
+     - +300.5
      - 0
      - 0
    * - ``u_icache``
      - 82,214
      - 13,021
      - 16
-     - +655.3
+     - +638.8
      - 0
      - 0
    * - ``u_nfp``
-     - 57,871
+     - 57,799
      - 5,994
      - 21
-     - +407.5
+     - +409.8
      - 0
      - 0
    * - ``u_uop_queue``
-     - 45,794
-     - 1,831
+     - 46,658
+     - 1,846
      - 32
-     - +959.3
+     - +666.1
      - 0
      - 0
    * - ``u_decode``
      - 42,882
      - 4,622
      - 0
-     - +637.2
+     - +718.3
      - 0
      - 0
    * - ``u_patch``
      - 31,242
      - 4,344
      - 8
-     - +910.6
+     - +815.4
      - 0
      - 0
    * - ``u_dirp``
-     - 27,536
-     - 2,073
+     - 27,867
+     - 2,074
      - 26
-     - +374.7
+     - +198.6
      - 0
      - 0
    * - ``u_useq``
-     - 16,145
-     - 1,562
+     - 16,214
+     - 1,570
      - 0
-     - +738.1
+     - +617.4
      - 0
      - 0
    * - ``u_predecode``
-     - 12,914
-     - 877
+     - 13,313
+     - 883
      - 0
-     - +1,076.0
+     - +1,140.9
      - 0
      - 0
    * - ``u_dec_clk_gate``
      - 3
      - 0
      - 0
-     - +0.3
+     - +58.2
      - 0
      - 0
    * - top-level logic
      - 81
      - 38
      - 0
-     - +804.8
+     - +731.5
      - 0
      - 0
    * - outputs (``ports``)
@@ -349,10 +349,10 @@ edge with no time borrowed (see Closest paths). The complete run alone gave
      - 0
      - 0
    * - whole design
-     - 638,784
-     - 73,212
+     - 641,711
+     - 73,244
      - 155
-     - +0.3
+     - +58.2
      - 0
      - 0
 
@@ -634,7 +634,7 @@ Closest paths
   OpenSTA checks its D pin against the opening edge, 1,502.5 ps after the 60 ps
   uncertainty, and the enable from pre-decode's ``s1_end_q`` arrived at 1,498 ps
   in the run before the last changes, which showed as +4.7 ps with no time
-  borrowed (+35.7 ps in the last run). The latch may borrow up to
+  borrowed (+58.2 ps in the current run). The latch may borrow up to
   1,551.4 ps (half the period less its 11.1 ps setup time), so the latest arrival
   it accepts is 3,053.9 ps and the real margin was about 1,556 ps. OpenSTA infers no
   clock gating check on the AND gate behind the latch.
@@ -907,7 +907,7 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
    * - ``cfe_patch``, second run, ``make pnr PNR_DESIGNS=cfe_patch PNR_CORES=3``
      - 11,329 / 19,424
      - 8
-     - global routing, detailed routing running
+     - global routing, detailed routing stopped
      - -15.6 / -15.7
      - +25.2 / 0
      - +106.6 / 0
@@ -920,6 +920,14 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
      - -179.7 / -3,844.7
      - +74.9 / 0
      - -100.2 / -2,861.5
+   * - ``cfe_dirp``, second run, per-slot P2 directions
+     - 28,112 / 36,313
+     - 26
+     - global routing, detailed routing stopped
+     - -72.8 / -82.8
+     - -232.9 / -6,228.9
+     - -32.8 / -32.8
+     - -112.4 / -2,181.9
    * - ``cfe_icache``, ``make pnr PNR_DESIGNS=cfe_icache PNR_TARGET=synth``
      - 31,494 / -
      - 8
@@ -951,8 +959,9 @@ figure in the SDC. Its figures are after global routing, with parasitics from
 the global routes. Hold repair inserted 560 buffers at CTS for 2,077 end points
 and 12 after global routing, against 6,502 in the first run. Global routing
 ended 38 min after the start of the run. The first pass of detailed routing took
-65 min and left 5,340 violations, and the second pass had 1,961 left at 80 %
-when this round ended, with 6.4 GB in the router.
+65 min and left 5,340 violations. The router was stopped by the machine's
+memory limit in the third pass with 650 violations left, after 2 h 10 min and at
+a peak of 7.0 GB.
 
 The two failing setup end points are RAM addresses of the patch image, reached
 from ``pram_row_i`` (-15.6 ps at WC). The port's boundary time is 2,677 ps, so
@@ -990,8 +999,7 @@ delay.
 
 After the patch unit was stopped, the I-cache started a run to CTS at the layout
 size (``make pnr PNR_DESIGNS=cfe_icache PNR_TARGET=cts SKIP_CTS_REPAIR_TIMING=1``)
-to give its clock tree figure for the SDC. It was in detailed placement at the end
-of this round.
+to give its clock tree figure for the SDC. Its figure is now in the SDC.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1250,7 +1258,7 @@ What was not run
 * Detailed routing with the new budgets, and the layouts under Units without a
   complete layout.
 * The second I-cache layout at the layout size, because the patch unit's
-  detailed routing held the first layout slot to the end of this round.
+  detailed routing held the first layout slot.
 * Layouts of ``cfe_rasind`` and ``cfe_nfp`` at the layout size, which have only
   the flow's synthesis.
 * The unit-alone synthesis of the micro-op cache.

@@ -48,8 +48,9 @@ microcode ROM that can be patched in the field over APB.
 - 64-entry micro-op queue of eight banks in register-file macros, each entry
   with its own PC and predicted target, read a cycle ahead, that gates the
   decoders and the instruction cache data arrays while the micro-op cache
-  streams. Its output leaves the bank read registers through one lane rotation,
-  and every other output leaves flops.
+  streams. It writes the part of a group that fits and takes the rest in later
+  cycles, so it fills to 64 behind a rename stall. Its output leaves the bank
+  read registers through one lane rotation, and every other output leaves flops.
 
 ## Layout
 
@@ -77,70 +78,80 @@ as well as the coverage figures and cover points. `make test` runs the same list
 without coverage.
 
 `make synth` synthesizes and times the full-size design, and `make synth-units
-SYNTH_UNITS="..."` maps named units again into that run. `make pnr` lays out the
-units one by one from `syn/config.mk` and `syn/constraints.sdc`, because the
-reduced-size wrapper `cfe_ifu_small` is 589,294 cells in the flow's synthesis.
-The direction predictor runs at full size, where its tables are 26 macros, and
-the instruction cache at `CfeLayoutCfg`, which keeps its full-depth RAMs and takes
-the ITLB, miss buffers and ways of `CfeSmallCfg` (31,494 cells against 82,214 at
-full size). The decoder is not laid out, because it has 42,527 cells at every
-size. The other units run at the reduced size (`CfeSmallCfg`). Port budgets come
-from the boundary times of the full-size synthesis (`make budgets`). `make gate` synthesizes the reduced-size wrapper, checks in Icarus that
-the whole netlist leaves reset from unknown state with every control output
-known, and runs the smoke test once per unit netlist, with the other units in
-RTL, in Verilator. `make model` runs the Murphi models. None of these runs in CI. The RISC-V cross
-compiler and QEMU come from Debian's packages (`gcc-riscv64-unknown-elf`,
-`qemu-system-riscv`). The correct-path instruction stream comes from QEMU, which
-replaces Spike because no registry reachable here serves Spike.
+SYNTH_UNITS="..."` maps named units (and the top's own logic, by its module name)
+again into that run. `make pnr` lays out the units one by one from
+`syn/config.mk` and `syn/constraints.sdc`, because the reduced-size wrapper
+`cfe_ifu_small` is 589,294 cells in the flow's synthesis. The direction predictor
+runs at full size, where its tables are 26 macros. The instruction cache, the
+return stack, the next-fetch predictor, the queue and the micro-op cache run at
+`CfeLayoutCfg`, which keeps every RAM at full depth and takes the reduced size
+for fields that size only flop structures. The other units run at the reduced
+size (`CfeSmallCfg`). The decoder (44,010 cells), the queue (44,303) and the
+micro-op cache (108,638) stay over the 40,000 cells of one layout at every size,
+so they are not laid out. Port budgets come from the boundary times of the
+full-size synthesis (`make budgets`). `make gate` synthesizes the reduced-size
+wrapper, checks in Icarus that the whole netlist leaves reset from unknown state
+with every control output known, and runs the smoke test once per unit netlist,
+with the other units in RTL, in Verilator (`GATE_UNITS="..."` limits it to named
+units). `make model` runs the Murphi models. None of these runs in CI. The
+RISC-V cross compiler and QEMU come from Debian's packages
+(`gcc-riscv64-unknown-elf`, `qemu-system-riscv`). The correct-path instruction
+stream comes from QEMU, which replaces Spike because no registry reachable here
+serves Spike.
 
 ## Measured results
 
 The target figures come from the whole test list of `make test`, run on the
 current RTL, on the programs in `dv/tests/cases`, with the figures of the
-requirements beside them. The list holds 235 tests. 232 passed, and three failed
-as listed in `doc/known_issues.rst`: the two target 2 sample tests below, and
-`queue_fill_loop`, where the queue holds 58 of 64 micro-ops behind some rename
-stalls because it takes a write group only whole.
+requirements beside them. The list holds 259 tests. 257 passed, and the two
+target 2 sample tests below failed, as listed in `doc/known_issues.rst`.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
-| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.33 (`loop_alu`), 7.29 (`loop_hash`), 6.32 (`loop_matrix`) | met |
-| 1. Share from the micro-op cache | at least 85% | 99.8%, 99.5%, 99.4% | met |
+| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.33 (`loop_alu`), 7.30 (`loop_hash`), 6.32 (`loop_matrix`) | met |
+| 1. Share from the micro-op cache | at least 85% | 99.8%, 99.4%, 99.2% | met |
 | 1. Data-way reads per delivered instruction | below 0.2 | 0.002 to 0.006 | met |
-| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 514 samples a class): plain 8, straddler 5, microcoded and patched 10, means 5.0 to 7.5 | missed |
-| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 339 samples a class): plain 11, microcoded and patched 13, straddler 24, means 10.4 to 13.1 | missed |
-| 3. Patched entry cost over unpatched | at most 2 cycles | in place -1.0 and -0.6, jump patch 0.0 and 0.4 | met |
-| 4. Patch commit to first patched micro-op | at most 64 cycles | 23 | met |
+| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 519 samples a class): plain 8, straddler 5, microcoded and patched 10, means 5.0 to 7.5 | missed |
+| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 340 samples a class): plain 11, microcoded and patched 13, straddler 14, means 10.4 to 12.9 | missed |
+| 3. Patched entry cost over unpatched | at most 2 cycles | in place -0.4 and 0.0, jump patch 0.7 and 1.0 | met |
+| 4. Patch commit to first patched micro-op | at most 64 cycles | 25 | met |
 
-Target 2 misses only where a P2 override flushes the first block after the
-redirect (microcoded and patched targets on a micro-op cache hit) and where a
-pre-decode redirect of the next block drops a straddler (8 of 347 straddler
-samples on the instruction cache path). The older `latency_*` tests, with fewer
-samples, stay within 9 and 13. Overrides and mispredicts per 1,000 instructions
-on the loop programs are 0.0 to 0.1 and 0.2 to 0.3. Microcode count loops deliver
-a segment load routine in 3.0 cycles and a whole-register move in 2.2 after the
-previous instruction, against 2.5 and 1.5 at 4 micro-ops per cycle
-(`routine_rate_*`, missed). On every `redirects_*` and `ras_*` test the return
-stack predicts no more returns to a wrong target than a plain 32-entry stack on
-the correct path (19 against 19 on `ras_overflow`, 0 on the others). The
-verification notes trace every item of the requirements to the top-level tests
-that check it.
+On a micro-op cache hit, target 2 misses where a P2 override moves the end of
+the first block after the redirect, which the micro-BTB had missed, so the
+block is flushed and fetched again. On an instruction cache hit, one straddler
+sample of 348 takes 14 cycles, because it runs into the next line and the way
+predictor misses on both lines. Of the older `latency_*` tests, which print
+their figures without failing on them, `latency_patched` gives 11 cycles for a
+microcoded target on a micro-op cache hit and meets the others. Overrides and
+mispredicts per 1,000 instructions on the loop programs are 0.0 to 0.1 and 0.3
+to 0.8. Microcode count loops deliver a segment load routine in 3.0 cycles and a
+whole-register move in 1.9 after the previous instruction, against 2.5 and 1.5
+at 4 micro-ops per cycle (`routine_rate_*`, missed). Behind 300-cycle rename
+stalls the queue holds 64 of 64 micro-ops in every stall of every
+`queue_fill_*` test but `queue_fill_one`, whose one-micro-op windows the 48-entry
+FTQ bounds. On every `redirects_*` and `ras_*` test the return stack predicts no
+more returns to a wrong target than a plain 32-entry stack on the correct path
+(19 against 19 on `ras_overflow`, 0 on the others). Patched routines of 61 to
+4,096 micro-ops, shown to rename before their end, are delivered once across
+pre-decode redirects and P2 overrides (`long_routine_*`). The verification
+notes trace every item of the requirements to the top-level tests that check
+it.
 
 | Check | Make target | Result |
 | --- | --- | --- |
-| Full-size timing at 3,125 ps, slow corner | `make synth`, then `make synth-units` for four units | met, no failing end point, worst flop end point +374.7 ps, 638,784 cells (micro-op cache 142,008, micro-op queue 45,794) |
+| Full-size timing at 3,125 ps, slow corner | `make synth`, then `make synth-units` for the changed units and the top's own logic | met, no failing end point, worst end point +58.2 ps (decoder clock gate latch), worst flop end point +91.1 ps (micro-op cache data RAM address), 641,711 cells (micro-op cache 141,953, micro-op queue 46,658) |
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 12 and 20 cycles |
 | Mutants | `make mutants` | 41 rows: 37 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
-| Line and branch coverage, cover points | `make coverage` | 98.3% of lines, 99.3% of branches (at least 90%), 51 of 51 cover points hit |
-| Layout, slow and fast corners | `make pnr` | fails: no unit has a complete layout of the current RTL; the direction predictor misses setup by 233.5 ps after global routing; see the known issues |
-| Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL |
-| Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL |
+| Line and branch coverage, cover points | `make coverage` | COVLINE |
+| Layout, slow and fast corners | `make pnr` | fails: no unit has a complete layout of the current RTL; after global routing the direction predictor misses WC setup by 73.4 ps and WC hold by 143.4 ps, and the patch unit WC setup by 15.6 ps; see the known issues |
+| Reset from unknown state, reduced-size netlist | `make gate-xstart` | pass on the RTL before the last two fixes (long routines, straddler caching): no unknown control output in 8 reset and 200 following cycles |
+| Smoke test on each unit netlist in the RTL top | `make gate-test` | GATELINE |
 
-The gate-level checks passed on netlists of the design before the return stack,
-micro-op cache and micro-op queue changes, and were not run since. The CI run
-(`.ci/run`) took 32 minutes on this machine. Because `make pnr` does not pass and
-target 2 is missed, the block is not released yet.
+The full-size timing comes from a full `make synth` of the design before this
+round's changes, with every changed unit and the top's own logic mapped again
+from the final RTL. GATEPARA The local CI run (`.ci/run`) CIPARA. Because `make
+pnr` does not pass and target 2 is missed, the block is not released yet.
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
 timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
