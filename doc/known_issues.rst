@@ -126,7 +126,14 @@ Features not complete
 ---------------------
 
 - Layout, above.
-GATEBULLET
+- The gate-level checks were not repeated after the last two fixes (the
+  long-routine keep in the queue and sequencer, and the not-installed
+  straddler in pre-decode). Before them ``make gate-xstart`` passed on the whole
+  reduced-size netlist and ``make gate-test`` passed with each of the eleven
+  unit netlists in the RTL of the other units, four of them (decoder,
+  instruction cache, return stack, micro-op cache) on netlists of the RTL
+  before the predictor, pre-decode and queue changes. No unit ran a laid-out
+  netlist, because none exists.
 - ``make formal`` proves the micro-op queue, the FTQ, the instruction cache
   miss registers, the micro-op cache arrays and fill buffer, and the patch
   commit. The lookup side of the micro-op cache has no proof, and the front

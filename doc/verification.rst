@@ -2407,7 +2407,12 @@ Results
 ~~~~~~~
 
 The results below were taken on the netlists of the RTL with the return stack,
-micro-op cache and micro-op queue changes.
+micro-op cache and micro-op queue changes. The runs were repeated, with the same
+results, on netlists of the later RTL with per-slot P2 directions, the
+straddler hand-over and partial queue writes, for ``make gate-xstart`` and for
+the direction predictor, next-fetch predictor, FTQ, pre-decoder, queue, patch
+unit and sequencer. They were not repeated after the long-routine keep and the
+not-installed straddler.
 
 .. list-table::
    :header-rows: 1

@@ -143,15 +143,21 @@ it.
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 12 and 20 cycles |
 | Mutants | `make mutants` | 41 rows: 37 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
-| Line and branch coverage, cover points | `make coverage` | COVLINE |
+| Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.2% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | fails: no unit has a complete layout of the current RTL; after global routing the direction predictor misses WC setup by 73.4 ps and WC hold by 143.4 ps, and the patch unit WC setup by 15.6 ps; see the known issues |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | pass on the RTL before the last two fixes (long routines, straddler caching): no unknown control output in 8 reset and 200 following cycles |
-| Smoke test on each unit netlist in the RTL top | `make gate-test` | GATELINE |
+| Smoke test on each unit netlist in the RTL top | `make gate-test` | pass in all eleven unit runs, 3,413 cycles each, as the RTL of the reduced-size wrapper: the predictors, FTQ, pre-decoder, queue, patch unit and sequencer on netlists of the RTL before the last two fixes, and the decoder, instruction cache, return stack and micro-op cache on netlists of the RTL before the predictor, pre-decode and queue changes |
 
-The full-size timing comes from a full `make synth` of the design before this
-round's changes, with every changed unit and the top's own logic mapped again
-from the final RTL. GATEPARA The local CI run (`.ci/run`) CIPARA. Because `make
-pnr` does not pass and target 2 is missed, the block is not released yet.
+The full-size timing comes from a full `make synth` of an earlier RTL, with
+every changed unit and the top's own logic mapped again from the final RTL. The
+gate-level runs used netlists of the RTL before the last two fixes (the
+long-routine keep in the queue and sequencer, and the not-installed straddler
+in pre-decode), and were not repeated after them. The local CI run (`.ci/run`)
+on the tree before those two fixes passed in 81 minutes on a loaded machine,
+with the ten failures then listed. On the final tree `make test` passes 257 of
+259 tests and `make mutants` kills every row of the units that the two fixes
+changed; `.ci/run` was not repeated there. Because `make pnr` does not pass and
+target 2 is missed, the block is not released yet.
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
 timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
