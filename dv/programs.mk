@@ -34,8 +34,11 @@ PROGRAMS      := $(CASE_PROGS) $(RANDOM_PROGS)
 # Branch-heavy random programs, built for their own tests only
 BRANCH_PROGS  := rand_b101 rand_d101
 
+# rvc_windows at three times its iterations, built for its own tests only
+LONG_CASES    := rvc_windows_x3
+
 .PHONY: programs
-programs: $(foreach p,$(PROGRAMS) $(BRANCH_PROGS),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
+programs: $(foreach p,$(PROGRAMS) $(BRANCH_PROGS) $(LONG_CASES),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
 
 $(PROG_DIR)/%.elf: $(PROG_SRC)/%.c $(PROG_DEPS)
 	@mkdir -p $(@D)
@@ -44,6 +47,10 @@ $(PROG_DIR)/%.elf: $(PROG_SRC)/%.c $(PROG_DEPS)
 $(PROG_DIR)/%.elf: $(PROG_SRC)/%.S $(PROG_DEPS)
 	@mkdir -p $(@D)
 	$(PROG_CC) $(PROG_CFLAGS) $(PROG_LIB)/crt0.S $< -o $@
+
+$(PROG_DIR)/rvc_windows_x3.elf: $(PROG_SRC)/rvc_windows.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DITERATIONS=192 $(PROG_LIB)/crt0.S $< -o $@
 
 $(PROG_DIR)/rand_s%.S: dv/scripts/gen_random.py
 	@mkdir -p $(@D)

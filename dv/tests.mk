@@ -394,10 +394,11 @@ $(foreach t,asid_call_length_fast asid_call_length_random,\
 
 $(eval $(call top_test,port_shape_calls,random,$(call REVIEW_PROG,call_heavy),541))
 $(eval $(call top_test,port_shape_vector,stall_bursts,$(VECTOR_PROG),547))
-$(eval $(call top_test,port_shape_redirects,redirects,$(RVC_PROG),557))
+$(eval $(call top_test,port_shape_redirects,redirects,rvc_windows_x3,557))
 TEST_ARGS_port_shape_calls += $(PORT_ARGS) +min_crack_splits=100
 TEST_ARGS_port_shape_vector += $(PORT_ARGS) +min_crack_splits=5 +stall_detour
-TEST_ARGS_port_shape_redirects += $(PORT_ARGS) +min_crack_splits=5 +max_insts=100000
+TEST_ARGS_port_shape_redirects += $(PORT_ARGS) +min_crack_splits=5 +max_insts=200000 \
+  +max_cycles=450000
 
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)

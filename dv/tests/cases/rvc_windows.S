@@ -3,7 +3,9 @@
 /* Compressed branches and jumps at every position of a 32-byte window, beside 32-bit
    branches and straddlers. Each outcome pattern runs long enough to be learned and
    then changes. */
+#ifndef ITERATIONS
 #define ITERATIONS 64
+#endif
 #define PHASES 10
 
   .option norelax
