@@ -369,6 +369,10 @@ Directed programs
      - chains of 64 windows of one micro-op, of two, and of one and two in turn, as in
        ``jump_chain`` (``lib/window_chain.inc``), 200 passes
 
+The two ASID programs take their page tables and the M-mode code that switches
+``satp`` between runs from ``lib/asid_switch.inc``, and each adds its own code for
+the two ASIDs and its own final count check.
+
 The paging programs share ``lib/page_split.inc``. The page tables map:
 
 .. list-table::

@@ -1,6 +1,3 @@
-#include "test.h"
-#include "paging.h"
-
 /* One VA, two ASIDs, a call at halfword 6 of the same window in both. In ASID 1 it is a
    16-bit c.jalr, in ASID 2 a 32-bit jal, both to a function at 0x4000_0040 that
    returns. Each window stays in the micro-op cache under its own ASID, while the BTB,
@@ -14,76 +11,14 @@
 #define ROUNDS 12
 #define INNER 30
 
-#define CODE_FLAGS (PTE_V | PTE_R | PTE_X | PTE_A)
-#define ROOT1_PA 0x80100000
-#define ROOT2_PA 0x80103000
-#define SATP1 ((8 << 60) | (1 << 44) | (ROOT1_PA >> 12))
-#define SATP2 ((8 << 60) | (2 << 44) | (ROOT2_PA >> 12))
-
-#define CAUSE_ECALL_S 9
-
-/* PAGE TABLES */
-  .section .pagetables, "a"
-  PTE 0, 1, 0x80101000, PTE_V
-  PTE 1, 0, 0x80102000, PTE_V
-  PTE 2, 0, 0x80200000, CODE_FLAGS
-  PTE 3, 1, 0x80104000, PTE_V
-  PTE 4, 0, 0x80105000, PTE_V
-  PTE 5, 0, 0x80205000, CODE_FLAGS
-  .org 6 * 0x1000
-
-/* MACHINE MODE */
-  .text
-  .globl main
-main:
-  la t0, m_handler
-  csrw mtvec, t0
-  li s1, ROUNDS
-  li s2, 0
-  li a1, 0
-  li a2, 0
-  li t0, SATP2
-  csrw satp, t0
-  sfence.vma
-  j m_enter
-
-  .p2align 2
-m_handler:
-  csrr t0, mcause
-  li t1, CAUSE_ECALL_S
-  bne t0, t1, m_bad
-  /* the run that just ended used ASID 2 when s2 is even */
-  andi t0, s2, 1
-  addi s2, s2, 1
-  bnez t0, m_to_asid2
-  li t0, SATP1
-  csrw satp, t0
-  j m_enter
-m_to_asid2:
-  addi s1, s1, -1
-  beqz s1, m_done
-  li t0, SATP2
-  csrw satp, t0
-m_enter:
-  li t0, MSTATUS_MPP
-  csrc mstatus, t0
-  li t0, MSTATUS_MPP_S
-  csrs mstatus, t0
-  li t0, 0x40000000
-  csrw mepc, t0
-  mret
-m_bad:
-  li a0, 2
-  j test_fail
-m_done:
-  csrw satp, zero
-  sfence.vma
   /* each ASID called its own function INNER times a round */
+  .macro CHECK_COUNTS
   li t0, ROUNDS * INNER
   bne a1, t0, m_bad
   bne a2, t0, m_bad
-  li a0, 0
-  j test_pass
+  .endm
+
+#include "asid_switch.inc"
 
 /* ASID 1 CODE */
   .section .vpage0, "ax"
