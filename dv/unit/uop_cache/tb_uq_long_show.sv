@@ -19,11 +19,7 @@ module tb_uq_long_show
   localparam int unsigned WaitBound = 200;
 
   `include "tb_uq_dut.svh"
-
-  assign dec_idle = !dec_valid;
-
-  int errors;
-  string scene;
+  `include "tb_uq_steps.svh"
 
   task automatic fail(string msg);
     errors++;
@@ -34,32 +30,20 @@ module tb_uq_long_show
   always @(posedge clk_i) cycle <= cycle + 1;
 
   // MICRO-OPS
-  // imm holds the instruction number and the micro-op number
   function automatic cfe_uop_t plain_uop(int id, int slot);
-    cfe_uop_t m;
-    m         = '0;
-    m.unit    = UnitAlu;
-    m.imm     = {id[23:0], 8'd0};
-    m.pc      = Window + VaW'(2 * slot);
-    m.ftq_idx = Entry;
-    m.slot    = SlotW'(slot);
-    m.first   = 1'b1;
-    m.last    = 1'b1;
-    return m;
+    return window_uop(id, 0, slot);
   endfunction
 
   function automatic cfe_uop_t placeholder(int id);
     cfe_uop_t m;
-    m      = plain_uop(id, UcodeSlot);
+    m      = window_uop(id, 255, UcodeSlot);
     m.unit = UnitUcode;
-    m.imm  = {id[23:0], 8'hff};
     return m;
   endfunction
 
   function automatic cfe_uop_t routine_uop(int id, int u, int fault_at);
     cfe_uop_t m;
-    m            = plain_uop(id, UcodeSlot);
-    m.imm        = {id[23:0], 8'(u)};
+    m            = window_uop(id, u, UcodeSlot);
     m.first      = (u == 0);
     m.last       = (u == Length - 1);
     m.from_patch = 1'b1;
@@ -70,64 +54,25 @@ module tb_uq_long_show
     return m;
   endfunction
 
-  // RENAME AND DELIVERY SIDE
-  logic [31:0] seen_imm[$];
-  int deliveries[$];  // end byte of each delivery
-  int boundaries;
+  // DELIVERY SIDE
+  int deliveries  [$];  // end byte of each delivery
   int keep_cycles;
 
   always @(negedge clk_i) begin
-    if (rst_n && uop_ready) begin
-      for (int k = 0; k < DeliverW; k++) begin
-        if (uop.valid[k]) begin
-          seen_imm.push_back(uop.uop[k].imm);
-        end
-      end
-    end
     if (rst_n && deliver.valid) begin
       if (deliver.ftq_idx !== Entry) begin
         fail($sformatf("delivery in entry %0d", deliver.ftq_idx));
       end
       deliveries.push_back(int'(deliver.end_byte));
     end
-    if (rst_n && commit_boundary) begin
-      boundaries++;
-    end
     if (rst_n && seq_keep) begin
       keep_cycles++;
     end
   end
 
-  // STEPS
-  task automatic idle_inputs();
-    redirect  = '0;
-    flush     = '0;
-    uc_valid  = 1'b0;
-    uc_group  = '0;
-    dec_valid = 1'b0;
-    dec_group = '0;
-    seq_valid = 1'b0;
-    seq_group = '0;
-  endtask
-
-  task automatic reset_queue(logic build);
-    idle_inputs();
-    rst_n          = 1'b0;
-    fe_build       = build;
-    uc_idle        = 1'b1;
-    seq_idle       = 1'b1;
-    commit_pending = 1'b0;
-    uop_ready      = 1'b1;
-    p2_done        = '1;
-    repeat (2) @(posedge clk_i);
-    #1 rst_n = 1'b1;
-    repeat (3) begin
-      @(posedge clk_i);
-      #1;
-    end
-    seen_imm.delete();
+  task automatic reset_scene(logic build);
+    reset_queue(build, 1'b1, 3);
     deliveries.delete();
-    boundaries  = 0;
     keep_cycles = 0;
   endtask
 
@@ -150,9 +95,7 @@ module tb_uq_long_show
     if (!(build ? dec_ready : uc_ready)) begin
       fail("group with the placeholder not taken");
     end
-    @(posedge clk_i);
-    #1;
-    idle_inputs();
+    finish_step();
   endtask
 
   // SCENE
@@ -179,7 +122,7 @@ module tb_uq_long_show
     int   shown_len;
 
     scene = name;
-    reset_queue(build);
+    reset_scene(build);
     if (stall_start) begin
       uop_ready = 1'b0;
     end
@@ -265,16 +208,11 @@ module tb_uq_long_show
         uop_ready = 1'b1;
       end
 
-      @(posedge clk_i);
-      #1;
-      idle_inputs();
+      finish_step();
     end
     seq_valid = 1'b0;
     seq_idle  = 1'b1;
-    repeat (24) begin
-      @(posedge clk_i);
-      #1;
-    end
+    repeat (24) finish_step();
 
     // Checks
     if (!shown) begin
@@ -341,8 +279,7 @@ module tb_uq_long_show
 
   function automatic cfe_uop_t short_uop(int u);
     cfe_uop_t m;
-    m       = plain_uop(4, NextSlot);
-    m.imm   = {24'd4, 8'(u)};
+    m       = window_uop(4, u, NextSlot);
     m.first = (u == 0);
     m.last  = (u == ShortLength - 1);
     return m;
@@ -361,7 +298,7 @@ module tb_uq_long_show
     int u;
     int waited;
     scene = $sformatf("flush %0d cycles after the end, routine opened beside it", flush_after);
-    reset_queue(1'b1);
+    reset_scene(1'b1);
     offer_head(1'b1);
     seq_idle = 1'b0;
 
@@ -393,9 +330,7 @@ module tb_uq_long_show
       end else begin
         waited++;
       end
-      @(posedge clk_i);
-      #1;
-      idle_inputs();
+      finish_step();
     end
 
     // Short routine opens, then the flush
@@ -409,9 +344,7 @@ module tb_uq_long_show
       end
       offer_short(0);
       @(negedge clk_i);
-      @(posedge clk_i);
-      #1;
-      idle_inputs();
+      finish_step();
     end
 
     // Refetch of the placeholder after the long routine, then the short routine
@@ -426,15 +359,11 @@ module tb_uq_long_show
       dec_group.uop[0].slot = SlotW'(NextSlot);
       @(negedge clk_i);
       if (dec_ready) begin
-        @(posedge clk_i);
-        #1;
-        idle_inputs();
+        finish_step();
         break;
       end
       waited++;
-      @(posedge clk_i);
-      #1;
-      idle_inputs();
+      finish_step();
     end
     while (u < ShortLength && waited < WaitBound) begin
       offer_short(u);
@@ -444,15 +373,10 @@ module tb_uq_long_show
       end else begin
         waited++;
       end
-      @(posedge clk_i);
-      #1;
-      idle_inputs();
+      finish_step();
     end
     seq_idle = 1'b1;
-    repeat (24) begin
-      @(posedge clk_i);
-      #1;
-    end
+    repeat (24) finish_step();
 
     if (seen_imm.size() != 1 + Length + ShortLength) begin
       fail($sformatf(
@@ -471,13 +395,7 @@ module tb_uq_long_show
 
   // MAIN
   initial begin
-    done_o   = 1'b0;
-    errors   = 0;
-    errors_o = 0;
-    scene    = "reset";
-    rst_n    = 1'b0;
-    idle_inputs();
-    wait (start_i);
+    start_test();
     run_scene("pre-decode flush after the show, build", 1, EvFlush, FlushPredecode, 1, 0, 0, -1, 0);
     run_scene("override flush after the show, build", 1, EvFlush, FlushOverride, 1, 0, 0, -1, 0);
     run_scene("pre-decode flush after the show, stream", 0, EvFlush, FlushPredecode, 1, 0, 0, -1,
@@ -494,9 +412,7 @@ module tb_uq_long_show
     run_scene("no flush", 1, EvNone, FlushPredecode, 0, 0, 0, -1, 1);
     scene_beside_end(FlushOverride, 0);
     scene_beside_end(FlushPredecode, 1);
-    $display("long show test: 14 scenes, errors %0d", errors);
-    errors_o = errors;
-    done_o   = 1'b1;
+    end_test("long show", 14);
   end
 
 endmodule

@@ -16,12 +16,7 @@ module tb_uq_routine_flush
   localparam int unsigned RefetchWait = 8;  // progress bound of the pipeline model
 
   `include "tb_uq_dut.svh"
-
-  assign dec_idle = !dec_valid;
-
-  int errors;
-  int step_count;
-  string scene;
+  `include "tb_uq_steps.svh"
 
   task automatic fail(string msg);
     errors++;
@@ -29,41 +24,20 @@ module tb_uq_routine_flush
   endtask
 
   // MICRO-OPS
-  // imm holds the instruction number and the micro-op number, as in the random test.
   function automatic cfe_uop_t plain_uop(int id);
-    cfe_uop_t m;
-    m         = '0;
-    m.unit    = UnitAlu;
-    m.imm     = {id[23:0], 8'd0};
-    m.pc      = Window + VaW'(2 * PlainSlot);
-    m.ftq_idx = Entry;
-    m.slot    = SlotW'(PlainSlot);
-    m.first   = 1'b1;
-    m.last    = 1'b1;
-    return m;
+    return window_uop(id, 0, PlainSlot);
   endfunction
 
   function automatic cfe_uop_t placeholder(int id);
     cfe_uop_t m;
-    m         = '0;
-    m.unit    = UnitUcode;
-    m.imm     = {id[23:0], 8'hff};
-    m.pc      = Window + VaW'(2 * UcodeSlot);
-    m.ftq_idx = Entry;
-    m.slot    = SlotW'(UcodeSlot);
-    m.first   = 1'b1;
-    m.last    = 1'b1;
+    m      = window_uop(id, 255, UcodeSlot);
+    m.unit = UnitUcode;
     return m;
   endfunction
 
   function automatic cfe_uop_t routine_uop(int id, int u, int length, logic [GenW-1:0] gen);
     cfe_uop_t m;
-    m          = '0;
-    m.unit     = UnitAlu;
-    m.imm      = {id[23:0], 8'(u)};
-    m.pc       = Window + VaW'(2 * UcodeSlot);
-    m.ftq_idx  = Entry;
-    m.slot     = SlotW'(UcodeSlot);
+    m          = window_uop(id, u, UcodeSlot);
     m.first    = (u == 0);
     m.last     = (u == length - 1);
     m.from_rom = 1'b1;
@@ -71,67 +45,16 @@ module tb_uq_routine_flush
     return m;
   endfunction
 
-  // RENAME SIDE
-  // Every micro-op that reaches rename is kept in order for the final compare.
-  logic [31:0] seen_imm[$];
-  logic [GenW-1:0] seen_gen[$];
-  int boundaries;
-
+  // PLACEHOLDERS
   always @(negedge clk_i) begin
     if (rst_n && uop_ready) begin
       for (int k = 0; k < DeliverW; k++) begin
-        if (uop.valid[k]) begin
-          seen_imm.push_back(uop.uop[k].imm);
-          seen_gen.push_back(uop.uop[k].gen);
-          if (uop.uop[k].unit == UnitUcode) begin
-            fail("placeholder reached rename");
-          end
+        if (uop.valid[k] && uop.uop[k].unit == UnitUcode) begin
+          fail("placeholder reached rename");
         end
       end
     end
-    if (rst_n && commit_boundary) begin
-      boundaries++;
-    end
   end
-
-  // STEPS
-  // Inputs change just after the edge and handshakes are read before the next one.
-  task automatic idle_inputs();
-    redirect  = '0;
-    flush     = '0;
-    uc_valid  = 1'b0;
-    uc_group  = '0;
-    dec_valid = 1'b0;
-    dec_group = '0;
-    seq_valid = 1'b0;
-    seq_group = '0;
-  endtask
-
-  task automatic finish_step();
-    @(posedge clk_i);
-    #1;
-    step_count++;
-    idle_inputs();
-  endtask
-
-  task automatic reset_queue();
-    idle_inputs();
-    rst_n          = 1'b0;
-    fe_build       = 1'b1;
-    uc_idle        = 1'b1;
-    seq_idle       = 1'b1;
-    commit_pending = 1'b0;
-    uop_ready      = 1'b1;
-    p2_done        = '1;
-    repeat (2) @(posedge clk_i);
-    #1 rst_n = 1'b1;
-    // Build mode once the stream side is found empty
-    repeat (2) finish_step();
-    seen_imm.delete();
-    seen_gen.delete();
-    boundaries = 0;
-    step_count = 0;
-  endtask
 
   task automatic expect_delivery(logic valid, int end_byte, string what);
     if (deliver.valid !== valid || (valid && (deliver.ftq_idx !== Entry ||
@@ -232,7 +155,7 @@ module tb_uq_routine_flush
   // write sets pending, so its routine never starts before the swap.
   task automatic scene_pending_start();
     scene = "start held by a pending commit";
-    reset_queue();
+    reset_queue(1'b1, 1'b1, 2);
 
     // Slot 0 of the window
     dec_valid          = 1'b1;
@@ -291,7 +214,7 @@ module tb_uq_routine_flush
   task automatic scene_hidden_routine(cfe_flush_src_e src);
     scene = (src == FlushPredecode) ? "hidden routine, pre-decode flush" :
         "hidden routine, override flush";
-    reset_queue();
+    reset_queue(1'b1, 1'b1, 2);
 
     // Group ending in the placeholder
     dec_valid          = 1'b1;
@@ -338,21 +261,11 @@ module tb_uq_routine_flush
 
   // MAIN
   initial begin
-    done_o     = 1'b0;
-    errors     = 0;
-    errors_o   = 0;
-    step_count = 0;
-    boundaries = 0;
-    scene      = "reset";
-    rst_n      = 1'b0;
-    idle_inputs();
-    wait (start_i);
+    start_test();
     scene_pending_start();
     scene_hidden_routine(FlushPredecode);
     scene_hidden_routine(FlushOverride);
-    $display("routine flush test: 3 scenes, errors %0d", errors);
-    errors_o = errors;
-    done_o   = 1'b1;
+    end_test("routine flush", 3);
   end
 
 endmodule

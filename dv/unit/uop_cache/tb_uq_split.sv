@@ -17,12 +17,7 @@ module tb_uq_split
   localparam int unsigned TakeWait = 4;  // cycles a group that fits may wait
 
   `include "tb_uq_dut.svh"
-
-  assign dec_idle = !dec_valid;
-
-  int errors;
-  int step_count;
-  string scene;
+  `include "tb_uq_steps.svh"
 
   task automatic fail(string msg);
     errors++;
@@ -30,17 +25,11 @@ module tb_uq_split
   endtask
 
   // MICRO-OPS
-  // imm holds the instruction number and the micro-op number, as in the random test.
   function automatic cfe_uop_t plain_uop(int id, int u, int length);
     cfe_uop_t m;
-    m         = '0;
-    m.unit    = UnitAlu;
-    m.imm     = {id[23:0], 8'(u)};
-    m.pc      = Window + VaW'(2 * PlainSlot);
-    m.ftq_idx = Entry;
-    m.slot    = SlotW'(PlainSlot);
-    m.first   = (u == 0);
-    m.last    = (u == length - 1);
+    m       = window_uop(id, u, PlainSlot);
+    m.first = (u == 0);
+    m.last  = (u == length - 1);
     return m;
   endfunction
 
@@ -62,61 +51,13 @@ module tb_uq_split
     return m;
   endfunction
 
-  // RENAME SIDE
-  logic [31:0] seen_imm[$];
+  // EXPECTED STREAM
   logic [31:0] want_imm[$];
-  int boundaries;
 
-  always @(negedge clk_i) begin
-    if (rst_n && uop_ready && !redirect.valid) begin
-      for (int k = 0; k < DeliverW; k++) begin
-        if (uop.valid[k]) begin
-          seen_imm.push_back(uop.uop[k].imm);
-        end
-      end
-    end
-    if (rst_n && commit_boundary) begin
-      boundaries++;
-    end
-  end
-
-  // STEPS
-  // Inputs change just after the edge and handshakes are read before the next one.
-  task automatic idle_inputs();
-    redirect  = '0;
-    flush     = '0;
-    uc_valid  = 1'b0;
-    uc_group  = '0;
-    dec_valid = 1'b0;
-    dec_group = '0;
-    seq_valid = 1'b0;
-    seq_group = '0;
-  endtask
-
-  task automatic finish_step();
-    @(posedge clk_i);
-    #1;
-    step_count++;
-    idle_inputs();
-  endtask
-
-  task automatic reset_queue();
-    idle_inputs();
-    rst_n          = 1'b0;
-    fe_build       = 1'b1;
-    uc_idle        = 1'b1;
-    seq_idle       = 1'b1;
-    commit_pending = 1'b0;
-    uop_ready      = 1'b0;
-    p2_done        = '1;
-    repeat (2) @(posedge clk_i);
-    #1 rst_n = 1'b1;
-    // Build mode once the stream side is found empty
-    repeat (2) finish_step();
-    seen_imm.delete();
+  // Rename stalled while the scene fills the queue
+  task automatic reset_scene();
+    reset_queue(1'b1, 1'b0, 2);
     want_imm.delete();
-    boundaries = 0;
-    step_count = 0;
   endtask
 
   // Group of single micro-op instructions first_id and on
@@ -215,7 +156,7 @@ module tb_uq_split
   // frees entries.
   task automatic scene_one_free();
     scene = "one free entry";
-    reset_queue();
+    reset_scene();
     fill_plain(Depth - 1);
     offer_part(plain_group(Depth - 1, DeliverW), 1'b1);
     expect_part_lanes(1);
@@ -243,7 +184,7 @@ module tb_uq_split
     cfe_uop_group_t g;
     scene = boundary ? "cracked pair at the split, commit boundary" :
         "cracked pair at the split, fetch-side flush";
-    reset_queue();
+    reset_scene();
     fill_plain(Depth - 1);
     g = '0;
     g.valid[0] = 1'b1;
@@ -296,7 +237,7 @@ module tb_uq_split
   // only the new path reaches rename.
   task automatic scene_redirect();
     scene = "part write, then back-end redirect";
-    reset_queue();
+    reset_scene();
     fill_plain(Depth - 4);
     offer_part(plain_group(Depth - 4, DeliverW), 1'b1);
     redirect.valid = 1'b1;
@@ -317,7 +258,7 @@ module tb_uq_split
     cfe_uop_group_t g;
     logic both;
     scene = "routine end written in part";
-    reset_queue();
+    reset_scene();
     fill_plain(Depth - 6);
     g = '0;
     g.valid[0] = 1'b1;
@@ -387,23 +328,13 @@ module tb_uq_split
 
   // MAIN
   initial begin
-    done_o     = 1'b0;
-    errors     = 0;
-    errors_o   = 0;
-    step_count = 0;
-    boundaries = 0;
-    scene      = "reset";
-    rst_n      = 1'b0;
-    idle_inputs();
-    wait (start_i);
+    start_test();
     scene_one_free();
     scene_cracked(1'b0);
     scene_cracked(1'b1);
     scene_redirect();
     scene_routine_end();
-    $display("queue split test: 5 scenes, errors %0d", errors);
-    errors_o = errors;
-    done_o   = 1'b1;
+    end_test("queue split", 5);
   end
 
 endmodule
