@@ -1863,7 +1863,7 @@ pre-decode, which now passes the branch's length from pre-decode. Its fault
 puts back the unknown length, which stores a compressed branch as 32-bit. The
 pred side run with slot write-back in ``unit-dirp`` then sees a P2 block end at
 such a branch with the wrong length, so the row is killed (``dv/mutants/run.sh``
-on a table holding row 22 alone). No row uses the ``nfp`` miter any more.
+on a table holding row 22 alone).
 
 The last CI run (``MUTANT_JOBS=8``, on a machine shared with a full-size synthesis
 and a layout) killed 37 rows, proved 2 equivalent and waived 2, with no survivor.
