@@ -352,10 +352,10 @@ Directed programs
        targets in windows of their own; the cold straddlers and two of the hot ones
        cross a 64-byte line; a first pass calls every target once
    * - ``ras_deep_wrong_path``
-     - as ``ras_wrong_path`` one level deeper: on a mispredict the wrong path returns
-       three times and then calls a leaf of 56 windows, more than the FTQ holds, so
-       it overwrites the third entry from the top before the redirect; 300 passes,
-       self-checking
+     - as ``ras_wrong_path`` (``lib/ras_wrong_path.inc``) one level deeper: on a
+       mispredict the wrong path returns three times and then calls a leaf of 56
+       windows, more than the FTQ holds, so it overwrites the third entry from the top
+       before the redirect; 300 passes, self-checking
    * - ``ras_stage_sweep``
      - a loop of 10 iterations, then three calls down to a 32-bit return that starts
        a window, behind three windows of 32-bit ``addi``, 500 passes, self-checking
