@@ -49,11 +49,7 @@ m_handler:
   sfence.vma
   li t0, ROUNDS * PAGES
   bne a4, t0, fail
-  li a0, 0
-  j test_pass
-fail:
-  li a0, 1
-  j test_fail
+  PASS_OR_FAIL
 
 /* SUPERVISOR MODE */
   .p2align 5

@@ -81,11 +81,7 @@ m_done:
   bne s2, t0, fail
   li t0, ROUNDS * 2
   bne a2, t0, fail
-  li a0, 0
-  j test_pass
-fail:
-  li a0, 1
-  j test_fail
+  PASS_OR_FAIL
 
 /* SUPERVISOR MODE */
   .p2align 5

@@ -51,11 +51,7 @@ m_done:
   sfence.vma
   li t0, ROUNDS
   bne s2, t0, fail
-  li a0, 0
-  j test_pass
-fail:
-  li a0, 1
-  j test_fail
+  PASS_OR_FAIL
 
   /* S MODE */
   .p2align 5

@@ -38,6 +38,15 @@ fail:
   j test_fail
 .endm
 
+/* Pass from M mode, and the exit that a failed check branches to */
+.macro PASS_OR_FAIL
+  li a0, 0
+  j test_pass
+fail:
+  li a0, 1
+  j test_fail
+.endm
+
 #endif
 
 #endif
