@@ -507,14 +507,17 @@ package cfe_ref_model_pkg;
       return trace[idx].pc + trace[idx].len;
     endfunction
 
-    // Returns among the first count trace lines that a plain circular stack of depth
-    // entries predicts to a wrong target. A call pushes its fall-through address and a
-    // return pops. An entry never written counts as a wrong target.
-    function int unsigned ret_stack_wrong(int unsigned count, int unsigned depth = 32);
+    // Plain circular stack of depth entries over the first count trace lines. A call
+    // pushes its fall-through address and a return pops. target gets the entry that
+    // each return pops, by trace line, where that entry was written. Gives the number
+    // of returns.
+    function int unsigned ret_stack_walk(int unsigned count, int unsigned depth,
+                                         ref logic [63:0] target[int unsigned]);
       logic [63:0] entry[$];
       bit written[$];
       int unsigned top = 0;
-      int unsigned wrong = 0;
+      int unsigned returns = 0;
+      target.delete();
       for (int unsigned k = 0; k < depth; k++) begin
         entry.push_back('0);
         written.push_back(0);
@@ -526,38 +529,7 @@ package cfe_ref_model_pkg;
             i
         ))
           BrRet: begin
-            if (!written[top] || entry[top] != trace[i].next) wrong++;
-            top = (top + depth - 1) % depth;
-          end
-          BrCall: begin
-            top = (top + 1) % depth;
-            entry[top] = fallthrough(i);
-            written[top] = 1;
-          end
-          default: ;
-        endcase
-      end
-      return wrong;
-    endfunction
-
-    // Target that the same plain stack gives each return of the trace, by trace line.
-    // Returns that pop an entry never written are left out.
-    function void ret_stack_targets(ref logic [63:0] target[int unsigned],
-                                    input int unsigned depth = 32);
-      logic [63:0] entry[$];
-      bit written[$];
-      int unsigned top = 0;
-      target.delete();
-      for (int unsigned k = 0; k < depth; k++) begin
-        entry.push_back('0);
-        written.push_back(0);
-      end
-      for (int unsigned i = 0; i < trace.size(); i++) begin
-        if (trace[i].cause != NoTrap || !is_ctrl(i)) continue;
-        case (br_kind(
-            i
-        ))
-          BrRet: begin
+            returns++;
             if (written[top]) target[i] = entry[top];
             top = (top + depth - 1) % depth;
           end
@@ -569,6 +541,25 @@ package cfe_ref_model_pkg;
           default: ;
         endcase
       end
+      return returns;
+    endfunction
+
+    // Returns among the first count trace lines that the plain stack predicts to a
+    // wrong target. An entry never written counts as a wrong target.
+    function int unsigned ret_stack_wrong(int unsigned count, int unsigned depth = 32);
+      logic [63:0] target[int unsigned];
+      int unsigned wrong = ret_stack_walk(count, depth, target);
+      foreach (target[i]) begin
+        if (target[i] == trace[i].next) wrong--;
+      end
+      return wrong;
+    endfunction
+
+    // Target that the same plain stack gives each return of the trace, by trace line.
+    // Returns that pop an entry never written are left out.
+    function void ret_stack_targets(ref logic [63:0] target[int unsigned],
+                                    input int unsigned depth = 32);
+      void'(ret_stack_walk(trace.size(), depth, target));
     endfunction
 
     function bit is_fence_i(int unsigned idx);
