@@ -153,27 +153,26 @@ module tb_uop_cache;
   );
 
   // Run alone for their own entries in the test list
+  task automatic finish_alone(string name, int scene_errors);
+    if (scene_errors == 0) begin
+      $display("PASS tb_uop_cache %s", name);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL tb_uop_cache %s: %0d errors", name, scene_errors);
+    end
+  endtask
+
   initial begin
     if ($test$plusargs("long_show_only")) begin
       wait (long_show_done);
-      if (long_show_errors == 0) begin
-        $display("PASS tb_uop_cache long show");
-        $finish;
-      end else begin
-        $fatal(1, "FAIL tb_uop_cache long show: %0d errors", long_show_errors);
-      end
+      finish_alone("long show", long_show_errors);
     end
   end
 
   initial begin
     if ($test$plusargs("routine_flush_only")) begin
       wait (routine_flush_done);
-      if (routine_flush_errors == 0) begin
-        $display("PASS tb_uop_cache routine flush");
-        $finish;
-      end else begin
-        $fatal(1, "FAIL tb_uop_cache routine flush: %0d errors", routine_flush_errors);
-      end
+      finish_alone("routine flush", routine_flush_errors);
     end
   end
 
