@@ -352,10 +352,10 @@ Directed programs
        targets in windows of their own; the cold straddlers and two of the hot ones
        cross a 64-byte line; a first pass calls every target once
    * - ``ras_deep_wrong_path``
-     - as ``ras_wrong_path`` one level deeper: on a mispredict the wrong path returns
-       three times and then calls a leaf of 56 windows, more than the FTQ holds, so
-       it overwrites the third entry from the top before the redirect; 300 passes,
-       self-checking
+     - as ``ras_wrong_path`` (``lib/ras_wrong_path.inc``) one level deeper: on a
+       mispredict the wrong path returns three times and then calls a leaf of 56
+       windows, more than the FTQ holds, so it overwrites the third entry from the top
+       before the redirect; 300 passes, self-checking
    * - ``ras_stage_sweep``
      - a loop of 10 iterations, then three calls down to a 32-bit return that starts
        a window, behind three windows of 32-bit ``addi``, 500 passes, self-checking
@@ -368,6 +368,10 @@ Directed programs
    * - ``queue_chain_one``, ``queue_chain_two``, ``queue_chain_mixed``
      - chains of 64 windows of one micro-op, of two, and of one and two in turn, as in
        ``jump_chain`` (``lib/window_chain.inc``), 200 passes
+
+The two ASID programs take their page tables and the M-mode code that switches
+``satp`` between runs from ``lib/asid_switch.inc``, and each adds its own code for
+the two ASIDs and its own final count check.
 
 The paging programs share ``lib/page_split.inc``. The page tables map:
 
@@ -1864,7 +1868,7 @@ pre-decode, which now passes the branch's length from pre-decode. Its fault
 puts back the unknown length, which stores a compressed branch as 32-bit. The
 pred side run with slot write-back in ``unit-dirp`` then sees a P2 block end at
 such a branch with the wrong length, so the row is killed (``dv/mutants/run.sh``
-on a table holding row 22 alone). No row uses the ``nfp`` miter any more.
+on a table holding row 22 alone).
 
 The last CI run (``MUTANT_JOBS=8``, on a machine shared with a full-size synthesis
 and a layout) killed 37 rows, proved 2 equivalent and waived 2, with no survivor.
