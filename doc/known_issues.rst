@@ -17,8 +17,8 @@ Missed targets
      - Reason
    * - Target 2, micro-op cache hit, microcoded and patched targets
      - worst 10 cycles against 9, mean 7.5, over 559 and 519 samples
-       (``make test``, ``latency_targets_uc``), and 11 on the microcoded
-       target of ``latency_patched`` (see Weaknesses found)
+       (``make test``, ``latency_targets_uc``), and 11 on two of 174
+       microcoded samples of ``latency_patched``
      - The micro-BTB misses the first block after the redirect, so P1 ends it
        at the window end, and P2 then moves the end to the return. The override
        flushes the block after fetch has taken it and fetches it again (3
@@ -28,7 +28,12 @@ Missed targets
        test move the end slot, and the worst case did not change. The remaining
        ways are for S2 to trim a streamed first block to the shorter P2 end, or
        for the first block to wait for its P2 when the micro-BTB missed it. Both
-       are scheme changes and neither is built.
+       are scheme changes and neither is built. The two 11-cycle samples of
+       ``latency_patched`` are resumes to a block that the micro-BTB predicts
+       taken at its loop branch. P2 predicts it not taken, moves the end later
+       and flushes the block after its routine has started. Both overrides
+       were wrong (the back end redirects 11 cycles later), and neither way
+       above covers an override that moves the end later.
    * - Target 2, instruction cache hit, straddler targets
      - worst 14 cycles against 13, mean 12.9, over 348 samples
        (``make test``, ``latency_targets_ic``)
@@ -144,16 +149,17 @@ Features not complete
 Weaknesses found
 ----------------
 
-- The older ``latency_*`` tests print their target 2 lines but do not fail on
-  them. On ``latency_patched`` a microcoded target on a micro-op cache hit now
-  takes 11 cycles against 9 (9 before the straddler hand-over). A straddler
-  kept with its completing window's redirect goes to decode as not installed,
-  so its block is not cached. Without that, a cached block holding the
-  straddler streamed beside a block whose missed jump only pre-decode finds,
-  and the back end took a mispredict on every pass (plain target 13 cycles).
-  The BTB never learns that jump (a ``c.j`` after a straddler in the start-up
-  loop of ``patch_midflight``), and the micro-op cache's stream check has no
-  missed-jump check. The cause of the 11 cycles was not traced.
+- A straddler kept with its completing window's redirect goes to decode as
+  not installed, so its block is not cached. Without that, a cached block
+  holding the straddler streamed beside a block whose missed jump only
+  pre-decode finds, and the back end took a mispredict on every pass of the
+  start-up loop of ``patch_midflight``. About 95 of that loop's 256 passes run
+  inside the 1,024-cycle reset sweep, in which every block is predicted to
+  fall through and training is dropped, so each takes a pre-decode redirect
+  on the ``c.j`` after the straddler. The first training after the sweep
+  learns it (last redirect at cycle 1,034 of ``latency_patched``). Removing the
+  mispredicts moved the timing of two resumes of ``latency_patched`` onto a
+  first-block P2 override (11 cycles, see Missed targets).
 - A routine with more than 60 hidden micro-ops (12 at the reduced size, where
   the 13-micro-op trap entry qualifies) is shown to rename before its end. Only
   a patched routine can be that long at full size. The show now counts its
