@@ -1399,7 +1399,7 @@ general checks. Measured means the test prints the figure as met or missed (see
        ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``
      - worst case per path against 9 and 13 cycles, at least 200 samples of every
        target kind on each path in the last two
-     - measured
+     - tested
    * - Target 3, patched entry cost
      - ``patch_cost``, ``patch_detour_w1``
      - in-place and detour cost against 2 cycles
@@ -1590,21 +1590,25 @@ Each figure is measured with rename always ready and printed by ``make test`` as
    1,000 instructions are printed beside them.
 #. Redirect latency: from the cycle in which ``redirect_i`` is valid (cycle 0) to the
    cycle in which the first correct-path micro-op is on ``uop_o``, for every mispredict
-   and resume redirect. Samples are grouped by the first micro-op cache lookup after the
-   redirect (``events_o.uc.hit`` or ``miss``, else the source of the first queue write)
-   and by the target: plain, microcoded (``from_rom``), patched (``from_patch``) or a
-   32-bit instruction at halfword 15. The worst case of each group is compared with 9
-   cycles (hit) or 13 cycles (miss, served by the instruction cache).
+   and resume redirect with rename ready throughout. Samples are grouped by the first
+   micro-op cache lookup after the redirect (``events_o.uc.hit`` or ``miss``, else the
+   source of the first queue write) and by the target. The reference model gives the
+   target's kind: microcoded when its expansion comes from the ROM, patched when it
+   comes from the patch RAM, a straddler when the trace shows a 32-bit instruction at
+   halfword 15, and plain otherwise. The worst case of each group is compared with 9
+   cycles (hit) or 13 cycles (miss, served by the instruction cache), and every latency
+   test fails when a group is over its limit.
 
-   The ``latency_targets`` tests count a micro-op cache miss as an instruction cache
-   hit only when the target's lines were resident. No L2 read of a line that holds a
-   byte of the target's first instruction may be issued or in flight from 2 cycles
-   before the redirect to 2 cycles after the first micro-op, and no walk may start in
-   that time. The 2 cycles cover the fill of a line whose last beat has just arrived.
-   Lines are compared by untranslated address, so the program runs in M mode. Its
-   lines are warmed by a first pass over every target, and the samples that break the
-   rule are counted apart without a limit. Each of the eight groups must reach 200
-   samples. The other latency tests compare every micro-op cache miss with 13 cycles.
+   A micro-op cache miss counts as an instruction cache hit only when the target's
+   lines were resident. No L2 read of a line that holds a byte of the target's first
+   instruction may be issued or in flight from 2 cycles before the redirect to 2 cycles
+   after the first micro-op, and no walk may start in that time. The 2 cycles cover the
+   fill of a line whose last beat has just arrived. Lines are compared by untranslated
+   address, so the programs run in M mode. The samples that break the rule, and those
+   with neither a lookup nor a queue write, are counted apart without a limit. A test
+   with no sample on a checked path fails. In the ``latency_targets`` tests the lines
+   are warmed by a first pass over every target, and each of the eight groups must
+   reach 200 samples.
 #. Patched entry cost: for each instance of the most frequent routine, the cycles from
    the previous instruction's last micro-op to the routine's last micro-op, averaged over
    20 instances without a redirect in between, unpatched, with an in-place patch of the

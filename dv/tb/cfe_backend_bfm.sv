@@ -151,6 +151,7 @@ module cfe_backend_bfm
   int lat_source;  // 0 none yet, 1 micro-op cache, 2 decode, 3 sequencer
   int lat_samples[$];
   int lat_class[$];  // source + 4 * target kind (0 plain, 1 microcoded, 2 patched, 3 straddler)
+  int lat_kind_of[$];  // target kind of each sample from the reference model, same numbering
 
   // Cycles and target of each sample, for the instruction cache hit check
   typedef struct {
@@ -567,6 +568,7 @@ module cfe_backend_bfm
   // ONE DELIVERED MICRO-OP
   function automatic void take(cfe_uop_t u);
     string why;
+    cfe_uop_t e;
     if (u.unit == UnitUcode) fail($sformatf("placeholder delivered at %0h", u.pc));
     if (u.pred_taken && u.unit != UnitBranch)
       fail($sformatf("pred_taken on a non-branch micro-op at %0h", u.pc));
@@ -636,7 +638,7 @@ module cfe_backend_bfm
 
     // Body and flags
     begin
-      cfe_uop_t e = exp_q.pop_front();
+      e = exp_q.pop_front();
       if (cur == CurInst && cur_count == 2 && u.pc != model.trace[ptr+1].pc[VaW-1:0])
         fail($sformatf(
              "fused micro-op carries pc %0h, second instruction is at %0h",
@@ -676,12 +678,18 @@ module cfe_backend_bfm
     // Measured redirect latency ends at the first correct-path micro-op
     if (lat_open) begin
       int target_kind = 0;
+      int model_kind = 0;
       if (u.from_patch) target_kind = 2;
       else if (u.from_rom) target_kind = 1;
       else if (!u.rvc && u.slot == 4'hf) target_kind = 3;
+      if (e.from_patch) model_kind = 2;
+      else if (e.from_rom) model_kind = 1;
+      else if (model.trace[cur_idx].len == 4 && model.trace[cur_idx].pc[4:1] == 4'hf)
+        model_kind = 3;
       if (lat_clean && lat_kind inside {RedirMispredict, RedirResume}) begin
         lat_samples.push_back(int'(cycle - lat_start) - 1);
         lat_class.push_back(lat_source + 4 * target_kind);
+        lat_kind_of.push_back(model_kind);
         lat_detail.push_back('{lat_start, cycle, model.trace[cur_idx].pc[VaW-1:0],
                                model.trace[cur_idx].len});
       end

@@ -487,39 +487,10 @@ module cfe_tb_top;
   endtask
 
   // TARGET 2
+  // The latency tests check every group that has samples, with the rule of the tests
+  // by target below and no floor on the sample count
   function automatic void report_latency();
-    string source_name[4] = '{
-        "unclassified",
-        "micro-op cache hit",
-        "micro-op cache miss",
-        "unused"
-    };
-    string kind_name[4] = '{"plain", "microcoded", "patched", "straddler"};
-    int worst[16];
-    int count[16];
-    longint total[16];
-    foreach (worst[c]) begin
-      worst[c] = 0;
-      count[c] = 0;
-      total[c] = 0;
-    end
-    foreach (u_backend.lat_samples[i]) begin
-      int c = u_backend.lat_class[i];
-      count[c]++;
-      total[c] += u_backend.lat_samples[i];
-      if (u_backend.lat_samples[i] > worst[c]) worst[c] = u_backend.lat_samples[i];
-    end
-    for (int c = 0; c < 16; c++) begin
-      int source = c % 4;
-      int limit = (source == 1) ? TargetLatencyUc : TargetLatencyIc;
-      if (count[c] == 0) continue;
-      $display(
-          "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d) %s",
-          label, source_name[source], kind_name[c/4], worst[c], real'(total[c]) / real'(count[c]),
-          count[c], limit, verdict(worst[c] <= limit));
-    end
-    if (u_backend.lat_samples.size() == 0)
-      $display("TARGET 2 %s: no redirect measured with rename ready", label);
+    report_target_latency(0);
   endfunction
 
   // TARGET 3
@@ -1986,7 +1957,7 @@ module cfe_tb_top;
     return n;
   endfunction
 
-  function automatic void report_target_latency();
+  function automatic void report_target_latency(int unsigned min_samples);
     string path_name[2] = '{"micro-op cache hit", "instruction cache hit"};
     string kind_name[4] = '{"plain", "microcoded", "patched", "straddler"};
     int limit[2] = '{TargetLatencyUc, TargetLatencyIc};
@@ -1996,6 +1967,7 @@ module cfe_tb_top;
     int slow_shown[2][4];
     int unsigned missed_line = 0;
     int unsigned unclassified = 0;
+    int unsigned kind_differs = 0;
     string only = "";
     bit checked[2];
     void'($value$plusargs("target_path=%s", only));
@@ -2013,9 +1985,10 @@ module cfe_tb_top;
     end
     foreach (u_backend.lat_samples[i]) begin
       int source = u_backend.lat_class[i] % 4;
-      int kind = u_backend.lat_class[i] / 4;
+      int kind = u_backend.lat_kind_of[i];
       int latency = u_backend.lat_samples[i];
       int path;
+      if (kind != u_backend.lat_class[i] / 4) kind_differs++;
       if (source == 1) path = 0;
       else if (source == 2 && target_resident(i)) path = 1;
       else begin
@@ -2039,16 +2012,23 @@ module cfe_tb_top;
     for (int p = 0; p < 2; p++) begin
       if (!checked[p]) continue;
       for (int k = 0; k < 4; k++) begin
-        bit enough = count[p][k] >= LatencyMinSamples;
+        bit enough = count[p][k] >= min_samples;
         bit fast = worst[p][k] <= limit[p];
         real mean = (count[p][k] == 0) ? 0.0 : real'(total[p][k]) / real'(count[p][k]);
-        $display(
-            "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d, at least %0d samples) %s",
-            label, path_name[p], kind_name[k], worst[p][k], mean, count[p][k], limit[p],
-            LatencyMinSamples, verdict(enough && fast));
+        if (min_samples == 0 && count[p][k] == 0) continue;
+        if (min_samples == 0)
+          $display(
+              "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d) %s",
+              label, path_name[p], kind_name[k], worst[p][k], mean, count[p][k], limit[p],
+              verdict(fast));
+        else
+          $display(
+              "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d, at least %0d samples) %s",
+              label, path_name[p], kind_name[k], worst[p][k], mean, count[p][k], limit[p],
+              min_samples, verdict(enough && fast));
         if (!enough)
           fail($sformatf("%0d samples of a %s target on the %s path, expected at least %0d",
-                         count[p][k], kind_name[k], path_name[p], LatencyMinSamples));
+                         count[p][k], kind_name[k], path_name[p], min_samples));
         else if (!fast)
           fail($sformatf("a %s target on the %s path took %0d cycles, at most %0d allowed",
                          kind_name[k], path_name[p], worst[p][k], limit[p]));
@@ -2056,6 +2036,11 @@ module cfe_tb_top;
     end
     $display("[tb] %0d samples left out because the target line was read from L2, %0d unclassified",
              missed_line, unclassified);
+    if (kind_differs != 0)
+      $display("[tb] %0d samples where the delivered micro-op gives another target kind than the model",
+               kind_differs);
+    if ((!checked[0] || count[0].sum() == 0) && (!checked[1] || count[1].sum() == 0))
+      fail("no redirect sample on a checked path");
   endfunction
 
   // Indirect calls to cold and hot targets of every kind, with +patch_entry patched in
@@ -2070,7 +2055,7 @@ module cfe_tb_top;
       patch_commit_and_wait(polls);
     end
     run_to_end();
-    if (!test_failed) report_target_latency();
+    if (!test_failed) report_target_latency(LatencyMinSamples);
   endtask
 
   // RETURN STACK CHECKS
