@@ -607,6 +607,9 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+max_mispredicts=N``, ``+max_ind_mispredicts=N``
      - the run fails with more than N back-end mispredicts, or more than N indirect
        jumps and calls (returns excluded) predicted to a wrong target
+   * - ``+max_missed_jumps=N``
+     - the run fails when more than N correct-path ``jal``, ``c.j`` and returns reach
+       the back-end model without ``pred_taken``
    * - ``+check_ports``
      - check the port fields and reset outputs (see below)
    * - ``+rounds=N``
@@ -722,6 +725,24 @@ The model also checks:
   back in program order and never pass the active one, and after a swap at most 72
   micro-ops of an older generation (a full queue and one output group) are delivered,
 - a watchdog fails a run that delivers no correct-path micro-op for 4,000 cycles.
+
+The model counts the correct-path ``jal``, ``c.j`` and returns that arrive without
+``pred_taken``. A missed jump, call or return costs a pre-decode redirect (Prediction
+and fetch target queue, Main BTB), so none should reach the back end. Pre-decode
+catches it on the decode path, and the micro-op cache must catch it on a hit. Every
+test prints the count, and the tests with ``+max_missed_jumps=0`` fail on any.
+
+The testbench also follows the order of every instruction that rename takes, on the
+wrong path too, because the model drops those micro-ops unseen. An instruction must
+start at the ``pred_target`` of the instruction before it when that one carried
+``pred_taken``, otherwise right after it. After a redirect other than an exception it
+must start at the redirect's target, and after reset at the boot address. A fused
+micro-op may start 2 or 4 bytes further on, because it carries the address of its
+second instruction. Nothing may follow a serializing micro-op before the next redirect.
+The order is not followed from a fault micro-op or an exception redirect to the next
+redirect. A stream that goes on past a predicted-taken jump, or stops at a jump
+predicted to fall through, therefore fails even where the model has already sent a
+mispredict.
 
 Reference model
 ---------------

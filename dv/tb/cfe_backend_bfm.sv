@@ -142,6 +142,8 @@ module cfe_backend_bfm
   longint unsigned n_ret_checked;  // returns compared with the plain stack
   longint unsigned n_ret_exact_wrong;  // of those, predicted to another target
   longint unsigned n_ret_exact_missed;  // of those, not found by the BTB
+  longint unsigned n_jumps_checked;  // correct-path direct jumps and returns
+  longint unsigned n_missed_jumps;  // of those, delivered without pred_taken
 
   // Redirect-to-first-micro-op samples
   bit lat_open;
@@ -336,6 +338,26 @@ module cfe_backend_bfm
       );
   endfunction
 
+  // Pre-decode, or the micro-op cache on a hit, catches a direct jump or a return that the
+  // prediction missed, so none should arrive here without pred_taken
+  function automatic void check_missed_jump(int unsigned idx, cfe_br_e kind);
+    bit direct = model.trace[idx].len == 4 ? model.trace[idx].insn[6:0] == 7'h6f :
+        model.trace[idx].insn[1:0] == 2'b01 && model.trace[idx].insn[15:13] == 3'b101;
+    if (!direct && kind != BrRet) return;
+    n_jumps_checked++;
+    if (cur_pred_taken) return;
+    n_missed_jumps++;
+    if (n_missed_jumps <= 5)
+      $display(
+          "[backend] %0d missed jump: %s at %0h (trace line %0d) delivered without pred_taken, next %0h",
+          cycle,
+          kind == BrRet ? "return" : "direct jump",
+          model.trace[idx].pc,
+          idx,
+          model.trace[idx].next
+      );
+  endfunction
+
   // Software, timer or external interrupt. Below M mode half of them are S-level causes,
   // delegated through mideleg, because M mode never takes a delegated interrupt.
   function automatic void set_interrupt();
@@ -443,6 +465,7 @@ module cfe_backend_bfm
       bit taken = (next_pc != model.fallthrough(idx));
       cfe_br_e kind = model.br_kind(idx);
       if (kind == BrRet) check_return(idx);
+      check_missed_jump(idx, kind);
       if (kind == BrCond && model.branch_target(idx) == model.fallthrough(idx))
         taken = cur_pred_taken;
       if (kind != BrCond) taken = 1;

@@ -2058,6 +2058,129 @@ module cfe_tb_top;
     if (!test_failed) report_target_latency(LatencyMinSamples);
   endtask
 
+  // STREAM ORDER
+  // Every instruction that rename takes starts at the pred_target of the one before it,
+  // or right after it, or at the target of a redirect in between. Wrong-path micro-ops
+  // are checked too, because the back-end model drops them unseen. A fused micro-op
+  // carries its second instruction's pc, so its start may lie 2 or 4 bytes further on.
+  // The order is not followed from a fault or an exception redirect to the next redirect.
+  typedef enum int {
+    OrderFree,
+    OrderNext,
+    OrderQuiet
+  } order_e;
+
+  localparam int unsigned OrderShown = 5;
+
+  order_e                    order_state = OrderFree;
+  logic            [VaW-1:0] order_pc;  // where the next instruction must start
+  logic            [VaW-1:0] order_from;  // the instruction or redirect that set order_pc
+  bit                        order_by_taken;  // order_pc is a predicted target
+  bit                        order_by_redirect;
+  bit                        order_taken;  // the open instruction carried pred_taken
+  logic            [VaW-1:0] order_target;
+  longint unsigned           order_starts;
+  longint unsigned           order_after_taken;
+  longint unsigned           order_errors;
+  string                     order_first_error;
+
+  function automatic void order_error(string why);
+    order_errors++;
+    if (order_errors == 1) order_first_error = why;
+    if (order_errors <= OrderShown)
+      $display("[tb] cycle %0d: stream order: %s", u_backend.cycle, why);
+  endfunction
+
+  function automatic void order_take(cfe_uop_t u);
+    if (order_state == OrderQuiet) begin
+      order_error($sformatf(
+                  "micro-op at %0h after the serializing routine at %0h, before a redirect",
+                  u.pc,
+                  order_from
+                  ));
+      order_state = OrderFree;
+    end
+    if (u.first) begin
+      if (order_state == OrderNext) begin
+        bit fused_ok = u.fused && (u.pc == order_pc + 2 || u.pc == order_pc + 4);
+        order_starts++;
+        if (order_by_taken) order_after_taken++;
+        if (u.pc != order_pc && !fused_ok)
+          order_error($sformatf(
+                      "instruction at %0h where %s %0h leads to %0h",
+                      u.pc,
+                      order_by_redirect ? "the redirect to" :
+                      order_by_taken ? "the predicted-taken transfer at" :
+                      "the instruction at",
+                      order_from,
+                      order_pc
+                      ));
+      end
+      order_taken  = 0;
+      order_target = '0;
+    end
+    if (u.pred_taken) begin
+      order_taken  = 1;
+      order_target = u.pred_target;
+    end
+    if (u.fault != FaultNone) order_state = OrderFree;
+    else if (u.last && u.serialize) begin
+      order_state = OrderQuiet;
+      order_from  = u.pc;
+    end else if (u.last && order_state == OrderNext) begin
+      order_pc = order_taken ? order_target : u.pc + (u.rvc ? VaW'(2) : VaW'(4));
+      order_from = u.pc;
+      order_by_taken = order_taken;
+      order_by_redirect = 0;
+    end
+  endfunction
+
+  // Inputs are read before the edge updates them, as the fetch unit and the back-end
+  // model see them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_state = OrderNext;
+      order_pc = BootAddr;
+      order_from = BootAddr;
+      order_by_taken = 0;
+      order_by_redirect = 1;
+    end else if (redirect.valid) begin
+      if (redirect.kind == RedirException) order_state = OrderFree;
+      else begin
+        order_state = OrderNext;
+        order_pc = redirect.target;
+        order_from = redirect.target;
+        order_by_taken = 0;
+        order_by_redirect = 1;
+      end
+    end else if (uop_ready) begin
+      for (int unsigned lane = 0; lane < DeliverW; lane++) begin
+        if (!uop.valid[lane]) break;
+        order_take(uop.uop[lane]);
+      end
+    end
+  end
+
+  // Missed jumps are counted in every test and fail only with +max_missed_jumps
+  function automatic void report_stream_order();
+    int unsigned bound;
+    $display(
+        "[tb] stream order: %0d instruction starts checked, %0d after a predicted-taken transfer, %0d out of order",
+        order_starts, order_after_taken, order_errors);
+    $display(
+        "[tb] missed jumps: %0d of %0d correct-path direct jumps and returns delivered without pred_taken",
+        u_backend.n_missed_jumps, u_backend.n_jumps_checked);
+    if (order_errors != 0) fail($sformatf("stream order: %s", order_first_error));
+    else if (order_starts == 0 && u_backend.n_uops != 0)
+      fail("stream order: no instruction start checked");
+    if ($value$plusargs("max_missed_jumps=%d", bound) && u_backend.n_missed_jumps > bound)
+      fail($sformatf(
+           "%0d correct-path direct jumps and returns went to the back end without pred_taken, expected at most %0d",
+           u_backend.n_missed_jumps,
+           bound
+           ));
+  endfunction
+
   // RETURN STACK CHECKS
   function automatic void check_return_targets();
     if (!u_backend.exact_returns) return;
@@ -2603,6 +2726,7 @@ module cfe_tb_top;
       fail($sformatf("%0d cycles with events_o.uops_out unlike the micro-ops taken before",
                      event_errors));
     report_port_shape();
+    report_stream_order();
 
     // The back-end model's reason names the first wrong micro-op, so it wins
     if (u_backend.failed) begin
