@@ -399,6 +399,23 @@ TEST_ARGS_port_shape_calls += $(PORT_ARGS) +min_crack_splits=100
 TEST_ARGS_port_shape_vector += $(PORT_ARGS) +min_crack_splits=5 +stall_detour
 TEST_ARGS_port_shape_redirects += $(PORT_ARGS) +min_crack_splits=5 +max_insts=100000
 
+# MISSED JUMPS
+# Loops closed by a c.j behind a straddler or by the fifth branch of a window, which the
+# BTB never holds, and a mid-window branch that falls through on every other lap, with
+# rename always ready and under random stalls and bus latency. Returns that the BTB
+# misses in streamed windows of the straddler and one-window programs. These tests and
+# those without a missed jump today fail on any correct-path jump or return that reaches
+# the back end without a prediction.
+MISSED_PROG    = $(call REVIEW_PROG,missed_jump)
+$(eval $(call top_test,missed_jump_fast,smoke,$(MISSED_PROG),563))
+$(eval $(call top_test,missed_jump_random,random,$(MISSED_PROG),569))
+$(eval $(call top_test,missed_jump_stalls,stall_bursts,$(MISSED_PROG),571))
+$(eval $(call top_test,missed_return_straddle,smoke,$(STRADDLE_PROG),577))
+$(eval $(call top_test,missed_return_one_window,smoke,$(call REVIEW_PROG,uc_one_window),587))
+$(foreach t,missed_jump_fast missed_jump_random missed_jump_stalls missed_return_straddle \
+  missed_return_one_window smoke latency_loop patch_mid patch_jump queue_fill_loop \
+  $(filter rate_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +max_missed_jumps=0))
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
