@@ -343,6 +343,7 @@ module cfe_backend_bfm
   function automatic void check_missed_jump(int unsigned idx, cfe_br_e kind);
     bit direct = model.trace[idx].len == 4 ? model.trace[idx].insn[6:0] == 7'h6f :
         model.trace[idx].insn[1:0] == 2'b01 && model.trace[idx].insn[15:13] == 3'b101;
+    string what = direct ? "direct jump" : "return";
     if (!direct && kind != BrRet) return;
     n_jumps_checked++;
     if (cur_pred_taken) return;
@@ -351,7 +352,7 @@ module cfe_backend_bfm
       $display(
           "[backend] %0d missed jump: %s at %0h (trace line %0d) delivered without pred_taken, next %0h",
           cycle,
-          kind == BrRet ? "return" : "direct jump",
+          what,
           model.trace[idx].pc,
           idx,
           model.trace[idx].next

@@ -2103,18 +2103,15 @@ module cfe_tb_top;
     if (u.first) begin
       if (order_state == OrderNext) begin
         bit fused_ok = u.fused && (u.pc == order_pc + 2 || u.pc == order_pc + 4);
+        string from = "the instruction at";
+        if (order_by_redirect) from = "the redirect to";
+        else if (order_by_taken) from = "the predicted-taken transfer at";
         order_starts++;
         if (order_by_taken) order_after_taken++;
         if (u.pc != order_pc && !fused_ok)
-          order_error($sformatf(
-                      "instruction at %0h where %s %0h leads to %0h",
-                      u.pc,
-                      order_by_redirect ? "the redirect to" :
-                      order_by_taken ? "the predicted-taken transfer at" :
-                      "the instruction at",
-                      order_from,
-                      order_pc
-                      ));
+          order_error(
+              $sformatf(
+              "instruction at %0h where %s %0h leads to %0h", u.pc, from, order_from, order_pc));
       end
       order_taken  = 0;
       order_target = '0;
