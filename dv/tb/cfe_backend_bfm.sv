@@ -142,6 +142,8 @@ module cfe_backend_bfm
   longint unsigned n_ret_checked;  // returns compared with the plain stack
   longint unsigned n_ret_exact_wrong;  // of those, predicted to another target
   longint unsigned n_ret_exact_missed;  // of those, not found by the BTB
+  longint unsigned n_jumps_checked;  // correct-path direct jumps and returns
+  longint unsigned n_missed_jumps;  // of those, delivered without pred_taken
 
   // Redirect-to-first-micro-op samples
   bit lat_open;
@@ -151,6 +153,7 @@ module cfe_backend_bfm
   int lat_source;  // 0 none yet, 1 micro-op cache, 2 decode, 3 sequencer
   int lat_samples[$];
   int lat_class[$];  // source + 4 * target kind (0 plain, 1 microcoded, 2 patched, 3 straddler)
+  int lat_kind_of[$];  // target kind of each sample from the reference model, same numbering
 
   // Cycles and target of each sample, for the instruction cache hit check
   typedef struct {
@@ -335,6 +338,27 @@ module cfe_backend_bfm
       );
   endfunction
 
+  // Pre-decode, or the micro-op cache on a hit, catches a direct jump or a return that the
+  // prediction missed, so none should arrive here without pred_taken
+  function automatic void check_missed_jump(int unsigned idx, cfe_br_e kind);
+    bit direct = model.trace[idx].len == 4 ? model.trace[idx].insn[6:0] == 7'h6f :
+        model.trace[idx].insn[1:0] == 2'b01 && model.trace[idx].insn[15:13] == 3'b101;
+    string what = direct ? "direct jump" : "return";
+    if (!direct && kind != BrRet) return;
+    n_jumps_checked++;
+    if (cur_pred_taken) return;
+    n_missed_jumps++;
+    if (n_missed_jumps <= 5)
+      $display(
+          "[backend] %0d missed jump: %s at %0h (trace line %0d) delivered without pred_taken, next %0h",
+          cycle,
+          what,
+          model.trace[idx].pc,
+          idx,
+          model.trace[idx].next
+      );
+  endfunction
+
   // Software, timer or external interrupt. Below M mode half of them are S-level causes,
   // delegated through mideleg, because M mode never takes a delegated interrupt.
   function automatic void set_interrupt();
@@ -442,6 +466,7 @@ module cfe_backend_bfm
       bit taken = (next_pc != model.fallthrough(idx));
       cfe_br_e kind = model.br_kind(idx);
       if (kind == BrRet) check_return(idx);
+      check_missed_jump(idx, kind);
       if (kind == BrCond && model.branch_target(idx) == model.fallthrough(idx))
         taken = cur_pred_taken;
       if (kind != BrCond) taken = 1;
@@ -567,6 +592,7 @@ module cfe_backend_bfm
   // ONE DELIVERED MICRO-OP
   function automatic void take(cfe_uop_t u);
     string why;
+    cfe_uop_t e;
     if (u.unit == UnitUcode) fail($sformatf("placeholder delivered at %0h", u.pc));
     if (u.pred_taken && u.unit != UnitBranch)
       fail($sformatf("pred_taken on a non-branch micro-op at %0h", u.pc));
@@ -636,7 +662,7 @@ module cfe_backend_bfm
 
     // Body and flags
     begin
-      cfe_uop_t e = exp_q.pop_front();
+      e = exp_q.pop_front();
       if (cur == CurInst && cur_count == 2 && u.pc != model.trace[ptr+1].pc[VaW-1:0])
         fail($sformatf(
              "fused micro-op carries pc %0h, second instruction is at %0h",
@@ -676,12 +702,18 @@ module cfe_backend_bfm
     // Measured redirect latency ends at the first correct-path micro-op
     if (lat_open) begin
       int target_kind = 0;
+      int model_kind = 0;
       if (u.from_patch) target_kind = 2;
       else if (u.from_rom) target_kind = 1;
       else if (!u.rvc && u.slot == 4'hf) target_kind = 3;
+      if (e.from_patch) model_kind = 2;
+      else if (e.from_rom) model_kind = 1;
+      else if (model.trace[cur_idx].len == 4 && model.trace[cur_idx].pc[4:1] == 4'hf)
+        model_kind = 3;
       if (lat_clean && lat_kind inside {RedirMispredict, RedirResume}) begin
         lat_samples.push_back(int'(cycle - lat_start) - 1);
         lat_class.push_back(lat_source + 4 * target_kind);
+        lat_kind_of.push_back(model_kind);
         lat_detail.push_back('{lat_start, cycle, model.trace[cur_idx].pc[VaW-1:0],
                                model.trace[cur_idx].len});
       end

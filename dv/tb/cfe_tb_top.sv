@@ -487,39 +487,10 @@ module cfe_tb_top;
   endtask
 
   // TARGET 2
+  // The latency tests check every group that has samples, with the rule of the tests
+  // by target below and no floor on the sample count
   function automatic void report_latency();
-    string source_name[4] = '{
-        "unclassified",
-        "micro-op cache hit",
-        "micro-op cache miss",
-        "unused"
-    };
-    string kind_name[4] = '{"plain", "microcoded", "patched", "straddler"};
-    int worst[16];
-    int count[16];
-    longint total[16];
-    foreach (worst[c]) begin
-      worst[c] = 0;
-      count[c] = 0;
-      total[c] = 0;
-    end
-    foreach (u_backend.lat_samples[i]) begin
-      int c = u_backend.lat_class[i];
-      count[c]++;
-      total[c] += u_backend.lat_samples[i];
-      if (u_backend.lat_samples[i] > worst[c]) worst[c] = u_backend.lat_samples[i];
-    end
-    for (int c = 0; c < 16; c++) begin
-      int source = c % 4;
-      int limit = (source == 1) ? TargetLatencyUc : TargetLatencyIc;
-      if (count[c] == 0) continue;
-      $display(
-          "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d) %s",
-          label, source_name[source], kind_name[c/4], worst[c], real'(total[c]) / real'(count[c]),
-          count[c], limit, verdict(worst[c] <= limit));
-    end
-    if (u_backend.lat_samples.size() == 0)
-      $display("TARGET 2 %s: no redirect measured with rename ready", label);
+    report_target_latency(0);
   endfunction
 
   // TARGET 3
@@ -1986,7 +1957,7 @@ module cfe_tb_top;
     return n;
   endfunction
 
-  function automatic void report_target_latency();
+  function automatic void report_target_latency(int unsigned min_samples);
     string path_name[2] = '{"micro-op cache hit", "instruction cache hit"};
     string kind_name[4] = '{"plain", "microcoded", "patched", "straddler"};
     int limit[2] = '{TargetLatencyUc, TargetLatencyIc};
@@ -1996,6 +1967,7 @@ module cfe_tb_top;
     int slow_shown[2][4];
     int unsigned missed_line = 0;
     int unsigned unclassified = 0;
+    int unsigned kind_differs = 0;
     string only = "";
     bit checked[2];
     void'($value$plusargs("target_path=%s", only));
@@ -2013,9 +1985,10 @@ module cfe_tb_top;
     end
     foreach (u_backend.lat_samples[i]) begin
       int source = u_backend.lat_class[i] % 4;
-      int kind = u_backend.lat_class[i] / 4;
+      int kind = u_backend.lat_kind_of[i];
       int latency = u_backend.lat_samples[i];
       int path;
+      if (kind != u_backend.lat_class[i] / 4) kind_differs++;
       if (source == 1) path = 0;
       else if (source == 2 && target_resident(i)) path = 1;
       else begin
@@ -2039,16 +2012,23 @@ module cfe_tb_top;
     for (int p = 0; p < 2; p++) begin
       if (!checked[p]) continue;
       for (int k = 0; k < 4; k++) begin
-        bit enough = count[p][k] >= LatencyMinSamples;
+        bit enough = count[p][k] >= min_samples;
         bit fast = worst[p][k] <= limit[p];
         real mean = (count[p][k] == 0) ? 0.0 : real'(total[p][k]) / real'(count[p][k]);
-        $display(
-            "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d, at least %0d samples) %s",
-            label, path_name[p], kind_name[k], worst[p][k], mean, count[p][k], limit[p],
-            LatencyMinSamples, verdict(enough && fast));
+        if (min_samples == 0 && count[p][k] == 0) continue;
+        if (min_samples == 0)
+          $display(
+              "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d) %s",
+              label, path_name[p], kind_name[k], worst[p][k], mean, count[p][k], limit[p],
+              verdict(fast));
+        else
+          $display(
+              "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d, at least %0d samples) %s",
+              label, path_name[p], kind_name[k], worst[p][k], mean, count[p][k], limit[p],
+              min_samples, verdict(enough && fast));
         if (!enough)
           fail($sformatf("%0d samples of a %s target on the %s path, expected at least %0d",
-                         count[p][k], kind_name[k], path_name[p], LatencyMinSamples));
+                         count[p][k], kind_name[k], path_name[p], min_samples));
         else if (!fast)
           fail($sformatf("a %s target on the %s path took %0d cycles, at most %0d allowed",
                          kind_name[k], path_name[p], worst[p][k], limit[p]));
@@ -2056,6 +2036,11 @@ module cfe_tb_top;
     end
     $display("[tb] %0d samples left out because the target line was read from L2, %0d unclassified",
              missed_line, unclassified);
+    if (kind_differs != 0)
+      $display("[tb] %0d samples where the delivered micro-op gives another target kind than the model",
+               kind_differs);
+    if ((!checked[0] || count[0].sum() == 0) && (!checked[1] || count[1].sum() == 0))
+      fail("no redirect sample on a checked path");
   endfunction
 
   // Indirect calls to cold and hot targets of every kind, with +patch_entry patched in
@@ -2070,8 +2055,128 @@ module cfe_tb_top;
       patch_commit_and_wait(polls);
     end
     run_to_end();
-    if (!test_failed) report_target_latency();
+    if (!test_failed) report_target_latency(LatencyMinSamples);
   endtask
+
+  // STREAM ORDER
+  // Every instruction that rename takes starts at the pred_target of the one before it,
+  // or right after it, or at the target of a redirect in between. Wrong-path micro-ops
+  // are checked too, because the back-end model drops them unseen. A fused micro-op
+  // carries its second instruction's pc, so its start may lie 2 or 4 bytes further on.
+  // The order is not followed from a fault or an exception redirect to the next redirect.
+  typedef enum int {
+    OrderFree,
+    OrderNext,
+    OrderQuiet
+  } order_e;
+
+  localparam int unsigned OrderShown = 5;
+
+  order_e                    order_state = OrderFree;
+  logic            [VaW-1:0] order_pc;  // where the next instruction must start
+  logic            [VaW-1:0] order_from;  // the instruction or redirect that set order_pc
+  bit                        order_by_taken;  // order_pc is a predicted target
+  bit                        order_by_redirect;
+  bit                        order_taken;  // the open instruction carried pred_taken
+  logic            [VaW-1:0] order_target;
+  longint unsigned           order_starts;
+  longint unsigned           order_after_taken;
+  longint unsigned           order_errors;
+  string                     order_first_error;
+
+  function automatic void order_error(string why);
+    order_errors++;
+    if (order_errors == 1) order_first_error = why;
+    if (order_errors <= OrderShown)
+      $display("[tb] cycle %0d: stream order: %s", u_backend.cycle, why);
+  endfunction
+
+  function automatic void order_take(cfe_uop_t u);
+    if (order_state == OrderQuiet) begin
+      order_error($sformatf(
+                  "micro-op at %0h after the serializing routine at %0h, before a redirect",
+                  u.pc,
+                  order_from
+                  ));
+      order_state = OrderFree;
+    end
+    if (u.first) begin
+      if (order_state == OrderNext) begin
+        bit fused_ok = u.fused && (u.pc == order_pc + 2 || u.pc == order_pc + 4);
+        string from = "the instruction at";
+        if (order_by_redirect) from = "the redirect to";
+        else if (order_by_taken) from = "the predicted-taken transfer at";
+        order_starts++;
+        if (order_by_taken) order_after_taken++;
+        if (u.pc != order_pc && !fused_ok)
+          order_error(
+              $sformatf(
+              "instruction at %0h where %s %0h leads to %0h", u.pc, from, order_from, order_pc));
+      end
+      order_taken  = 0;
+      order_target = '0;
+    end
+    if (u.pred_taken) begin
+      order_taken  = 1;
+      order_target = u.pred_target;
+    end
+    if (u.fault != FaultNone) order_state = OrderFree;
+    else if (u.last && u.serialize) begin
+      order_state = OrderQuiet;
+      order_from  = u.pc;
+    end else if (u.last && order_state == OrderNext) begin
+      order_pc = order_taken ? order_target : u.pc + (u.rvc ? VaW'(2) : VaW'(4));
+      order_from = u.pc;
+      order_by_taken = order_taken;
+      order_by_redirect = 0;
+    end
+  endfunction
+
+  // Inputs are read before the edge updates them, as the fetch unit and the back-end
+  // model see them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_state = OrderNext;
+      order_pc = BootAddr;
+      order_from = BootAddr;
+      order_by_taken = 0;
+      order_by_redirect = 1;
+    end else if (redirect.valid) begin
+      if (redirect.kind == RedirException) order_state = OrderFree;
+      else begin
+        order_state = OrderNext;
+        order_pc = redirect.target;
+        order_from = redirect.target;
+        order_by_taken = 0;
+        order_by_redirect = 1;
+      end
+    end else if (uop_ready) begin
+      for (int unsigned lane = 0; lane < DeliverW; lane++) begin
+        if (!uop.valid[lane]) break;
+        order_take(uop.uop[lane]);
+      end
+    end
+  end
+
+  // Missed jumps are counted in every test and fail only with +max_missed_jumps
+  function automatic void report_stream_order();
+    int unsigned bound;
+    $display(
+        "[tb] stream order: %0d instruction starts checked, %0d after a predicted-taken transfer, %0d out of order",
+        order_starts, order_after_taken, order_errors);
+    $display(
+        "[tb] missed jumps: %0d of %0d correct-path direct jumps and returns delivered without pred_taken",
+        u_backend.n_missed_jumps, u_backend.n_jumps_checked);
+    if (order_errors != 0) fail($sformatf("stream order: %s", order_first_error));
+    else if (order_starts == 0 && u_backend.n_uops != 0)
+      fail("stream order: no instruction start checked");
+    if ($value$plusargs("max_missed_jumps=%d", bound) && u_backend.n_missed_jumps > bound)
+      fail($sformatf(
+           "%0d correct-path direct jumps and returns went to the back end without pred_taken, expected at most %0d",
+           u_backend.n_missed_jumps,
+           bound
+           ));
+  endfunction
 
   // RETURN STACK CHECKS
   function automatic void check_return_targets();
@@ -2618,6 +2723,7 @@ module cfe_tb_top;
       fail($sformatf("%0d cycles with events_o.uops_out unlike the micro-ops taken before",
                      event_errors));
     report_port_shape();
+    report_stream_order();
 
     // The back-end model's reason names the first wrong micro-op, so it wins
     if (u_backend.failed) begin
