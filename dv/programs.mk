@@ -90,3 +90,19 @@ $(PROG_DIR)/%.trace: $(PROG_DIR)/%.elf dv/scripts/qemu_trace.py
 
 .PRECIOUS: $(PROG_DIR)/%.elf $(PROG_DIR)/rand_s%.S $(PROG_DIR)/rand_b%.S $(PROG_DIR)/rand_c%.S \
             $(PROG_DIR)/rand_d%.S
+
+# DENSER CASE PROGRAMS
+# Case programs built again with a define that adds calls or stores to their loops,
+# for the tests whose event counts would otherwise sit close to their floors.
+DENSE_CASE_PROGS := vector_seg_stores page_split_sv39_calls
+FULL_TRACE       += page_split_sv39_calls
+
+$(PROG_DIR)/vector_seg_stores.elf: $(PROG_SRC)/vector_seg.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DLOOP_STORE $(PROG_LIB)/crt0.S $< -o $@
+
+$(PROG_DIR)/page_split_sv39_calls.elf: $(PROG_SRC)/page_split_sv39.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DLEAF_CALLS=16 $(PROG_LIB)/crt0.S $< -o $@
+
+programs: $(foreach p,$(DENSE_CASE_PROGS),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)

@@ -1,6 +1,7 @@
 #include "test.h"
 
-/* Segment and whole-register vector operations, all of them microcoded */
+/* Segment and whole-register vector operations, all of them microcoded. LOOP_STORE
+   adds a scalar store, which decode cracks, to every iteration. */
 #define ITERATIONS 1500
 
   .bss
@@ -43,6 +44,9 @@ loop:
   vs1r.v v1, (a2)
   vlseg8e32.v v16, (a1)
   add a3, a3, t0
+#ifdef LOOP_STORE
+  sd a3, 512(a2)
+#endif
   addi a0, a0, -1
   bnez a0, loop
 
