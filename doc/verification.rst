@@ -430,6 +430,17 @@ any seed N, and ``make programs`` builds ``rand_b101`` and ``rand_d101`` (``BRAN
 for the tests that use them. The options draw from the seeded generator only when given,
 so the programs without them do not change.
 
+Denser builds of case programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two case programs are built a second time with a define, for tests whose counted events
+would otherwise sit close to their floors. ``vector_seg_stores`` is ``vector_seg`` with
+a scalar store, which decode cracks into two micro-ops, in every pass of the loop
+(``LOOP_STORE``). ``page_split_sv39_calls`` is ``page_split_sv39`` with sixteen calls to
+the 2 MiB page in every round (``LEAF_CALLS=16``), so the micro-op cache holds the leaf
+when the next round's fences arrive. ``make programs`` builds both
+(``DENSE_CASE_PROGS``), and the tests that use them say so below.
+
 Program statistics
 ~~~~~~~~~~~~~~~~~~
 
@@ -882,7 +893,7 @@ A failed testbench build fails every top-level test.
        ``sfence.vma`` forced on the page of a walk in flight; fails unless one fence
        arrives with a walk in flight
    * - ``sfence_page_split``
-     - ``page_split_sv39``
+     - ``page_split_sv39_calls``
      - as ``sfence_select_forms``, on the address-only fences of the page-split program
    * - ``reset_walk_page_split``
      - ``page_split_sv39``

@@ -402,6 +402,15 @@ TEST_ARGS_port_shape_redirects += $(PORT_ARGS) +min_crack_splits=5 +max_insts=10
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
+# DENSER PROGRAMS FOR COUNTED EVENTS
+# Tests whose counted events sat close to their floors run on a program built with
+# more of them: a scalar store, which decode cracks, in every pass of the vector loop,
+# and sixteen calls to the 2 MiB page in every round of the page-split program, so
+# that the micro-op cache is in use at each fence.
+TEST_PROG      = $(eval TEST_ARGS_$(1) := $(patsubst +prog=%,+prog=$(PROG_DIR)/$(2).hex,$(TEST_ARGS_$(1))))
+$(call TEST_PROG,port_shape_vector,vector_seg_stores)
+$(call TEST_PROG,sfence_page_split,page_split_sv39_calls)
+
 .PHONY: test tb test-list
 
 test-list:
