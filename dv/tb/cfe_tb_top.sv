@@ -1043,13 +1043,15 @@ module cfe_tb_top;
     end
     wait_cycles(500);
 
-    // Kinds in turn, each until it meets a pending commit rounds times
-    for (int unsigned k = 0; k < 6 * rounds; k++) begin
+    // Kinds in turn, each until it meets a pending commit rounds times. Up to half of
+    // the tries of a kind can miss the pending commit, so each kind gets four tries a
+    // round.
+    for (int unsigned k = 0; k < 12 * rounds; k++) begin
       int unsigned kind = k % 3;
       bit held;
       bit pending;
       if (u_backend.done || u_backend.failed || test_failed) break;
-      if (landed[kind] >= rounds || tried[kind] >= 2 * rounds) continue;
+      if (landed[kind] >= rounds || tried[kind] >= 4 * rounds) continue;
       tried[kind]++;
 
       // Images alternate between a detour and an in-place copy, so that the two
