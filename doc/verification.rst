@@ -622,7 +622,7 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - check the port fields and reset outputs (see below)
    * - ``+rounds=N``
      - redirects of each kind that must meet a pending commit in the
-       ``commit_redirect`` test, within 2N tries (8)
+       ``commit_redirect`` test, within 4N tries (8)
    * - ``+check_swap_cycle``
      - in the ``commit_redirect`` test, also check the cycle in which the swap is
        reported
@@ -910,7 +910,7 @@ A failed testbench build fails every top-level test.
        ``sfence.vma`` (in turn) that is let go once ``STATUS`` shows the commit pending
        with rename stopped for 100 cycles; the redirect must bring the swap and the
        first micro-op after it must carry the new generation; each kind must arrive 8
-       times with the commit pending, within 16 tries
+       times with the commit pending, within 32 tries
    * - ``commit_redirect_swap_cycle``
      - ``patch_mispredict``
      - as ``commit_redirect_mix``, and the swap must show on ``events_o.seq.commit`` in
