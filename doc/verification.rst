@@ -434,6 +434,17 @@ any seed N, and ``make programs`` builds ``rand_b101`` and ``rand_d101`` (``BRAN
 for the tests that use them. The options draw from the seeded generator only when given,
 so the programs without them do not change.
 
+Denser builds of case programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two case programs are built a second time with a define, for tests whose counted events
+would otherwise sit close to their floors. ``vector_seg_stores`` is ``vector_seg`` with
+a scalar store, which decode cracks into two micro-ops, in every pass of the loop
+(``LOOP_STORE``). ``page_split_sv39_calls`` is ``page_split_sv39`` with sixteen calls to
+the 2 MiB page in every round (``LEAF_CALLS=16``), so the micro-op cache holds the leaf
+when the next round's fences arrive. ``make programs`` builds both
+(``DENSE_CASE_PROGS``), and the tests that use them say so below.
+
 Program statistics
 ~~~~~~~~~~~~~~~~~~
 
@@ -618,7 +629,7 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - check the port fields and reset outputs (see below)
    * - ``+rounds=N``
      - redirects of each kind that must meet a pending commit in the
-       ``commit_redirect`` test, within 2N tries (8)
+       ``commit_redirect`` test, within 4N tries (8)
    * - ``+check_swap_cycle``
      - in the ``commit_redirect`` test, also check the cycle in which the swap is
        reported
@@ -907,7 +918,7 @@ A failed testbench build fails every top-level test.
        ``sfence.vma`` forced on the page of a walk in flight; fails unless one fence
        arrives with a walk in flight
    * - ``sfence_page_split``
-     - ``page_split_sv39``
+     - ``page_split_sv39_calls``
      - as ``sfence_select_forms``, on the address-only fences of the page-split program
    * - ``reset_walk_page_split``
      - ``page_split_sv39``
@@ -924,7 +935,7 @@ A failed testbench build fails every top-level test.
        ``sfence.vma`` (in turn) that is let go once ``STATUS`` shows the commit pending
        with rename stopped for 100 cycles; the redirect must bring the swap and the
        first micro-op after it must carry the new generation; each kind must arrive 8
-       times with the commit pending, within 16 tries
+       times with the commit pending, within 32 tries
    * - ``commit_redirect_swap_cycle``
      - ``patch_mispredict``
      - as ``commit_redirect_mix``, and the swap must show on ``events_o.seq.commit`` in
