@@ -1116,15 +1116,19 @@ A failed testbench build fails every top-level test.
      - ``asid_call_length``
      - as ``smoke`` and ``random``, with the same checks
    * - ``port_shape_calls``, ``port_shape_vector``, ``port_shape_redirects``
-     - ``call_heavy``, vector program, ``rvc_windows_x3``
+     - ``call_heavy``, ``vector_seg_stores``, ``rvc_windows_x3``
      - as ``random``, ``stall_bursts`` under a detour patch and ``redirects``, with
        ``+probe_ready`` and ``+check_pred_fields``, and at least 100, 5 and 5 cracked
        instructions split across two output groups
 
-``rvc_windows_x3`` is ``rvc_windows`` built with three times its iterations. On one
-pass the split count of ``port_shape_redirects`` was 6 in the plain build and 3 in the
-coverage build, whose RAMs start from other random values, so the predictions and
-the timing differ. Three passes give 11 and 9.
+``rvc_windows_x3`` is ``rvc_windows`` built with three times its iterations, and
+``vector_seg_stores`` is ``vector_seg`` with a store in its loop. On one pass of
+``rvc_windows`` the split count of ``port_shape_redirects`` was 6 in the plain build
+and 3 in the coverage build. The plain build gives the same cycles for every
+``+verilator+seed`` and random-reset mode we tried, but the tests that inject
+redirects (65 of 248) run differently in the coverage build, probably because the
+testbench draws its random numbers in another order there (not confirmed). Three
+passes give 11 and 9.
 
 Tests of the new programs also run as ``random_NAME`` and ``redirects_NAME``, and those
 of ``fetch_error_jump`` with its error range. Every ``redirects_NAME`` and ``ras_``
