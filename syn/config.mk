@@ -48,7 +48,9 @@ export MACRO_PLACE_HALO    = 2 2
 # buffers near their clock pins in the 4 um channels, which the halos block
 # completely. The detailed placement inside CTS then found no site for three of
 # them. Wider spacing with a thinner blockage leaves free sites in the channels.
-ifeq ($(DESIGN_NAME),cfe_dirp)
+# The instruction cache's detailed placement failed the same way, on 68 cells
+# between its tag macros.
+ifneq ($(filter $(DESIGN_NAME),cfe_dirp cfe_icache),)
 export MACRO_PLACE_HALO    = 4 4
 export MACRO_BLOCKAGE_HALO = 1
 endif
