@@ -14,11 +14,27 @@ GATE_CELLS     := $(wildcard $(ASAP7_CELLS)/asap7sc7p5t_*_RVT_*.v) $(ASAP7_CELLS
 GATE_MACROS    := $(patsubst %,rtl/common/%.sv,$(SYNTH_MACROS))
 GATE_PKGS      := $(filter %_pkg.sv,$(shell cat $(RTL_F)))
 
-.PHONY: gate gate-netlist gate-test gate-xstart
+.PHONY: gate gate-netlist gate-test gate-xstart gate-force
 
 gate: gate-test gate-xstart
 
 gate-netlist: $(GATE_NETLIST)
+
+# SOURCE STAMPS
+# The netlist, the testbench builds and the results depend on checksums of their
+# sources, not on the times of the source files, because the build folder is
+# copied into other trees, whose files have times of their own. A stamp is
+# written again only when its text changed.
+GATE_STAMP_DIR := $(GATE_DIR)/stamps
+
+define gate_stamp
+$(GATE_STAMP_DIR)/$(1).sum: $(2) gate-force
+	@mkdir -p $$(@D)
+	@{ echo '$(3)'; sha256sum $(2); } > $$@.tmp
+	@if cmp -s $$@.tmp $$@; then rm -f $$@.tmp; else mv $$@.tmp $$@; fi
+endef
+
+gate-force:
 
 # NETLIST
 # A negative slack fails make synth, but the netlist is still complete then, so
@@ -26,7 +42,9 @@ gate-netlist: $(GATE_NETLIST)
 # listed by the top run must have its own netlist. A unit netlist is copied to
 # GATE_UNITS_DIR only when its text changed, so that the testbench builds of the
 # units that synthesis left unchanged are kept.
-$(GATE_NETLIST): $(shell cat $(RTL_F)) syn/$(GATE_TOP).sv syn/synth.tcl
+$(eval $(call gate_stamp,synth,$(shell cat $(RTL_F)) syn/$(GATE_TOP).sv syn/synth.tcl,$(SYNTH_MACROS)))
+
+$(GATE_NETLIST): $(GATE_STAMP_DIR)/synth.sum
 	@mkdir -p $(@D)
 	start=$$(date +%s); \
 	  $(MAKE) --no-print-directory synth TOP=$(GATE_TOP) SYNTH_DIR=$(GATE_SYNTH_DIR) \
@@ -61,7 +79,8 @@ $(GATE_UNITS_DIR)/%.v: $(GATE_NETLIST)
 # GATE_UNITS narrows the run to some units, by module name (cfe_ftq). A unit build
 # depends on its own netlist and on the testbench, not on the RTL of the other
 # units, so a unit whose netlist text did not change keeps its build and a passed
-# result, and the summary marks that result as kept.
+# result, and the summary marks that result as kept. GATE_JOBS builds run at a
+# time, the largest netlists first.
 #
 # The PDK flop and latch models are replaced by dv/gate/cfe_gate_seq_cells.sv. Verilator
 # updates the table primitives of the PDK models ahead of every always_ff block, so a
@@ -69,6 +88,7 @@ $(GATE_UNITS_DIR)/%.v: $(GATE_NETLIST)
 # The C++ is compiled without optimization, which takes a fifth of the time.
 GATE_PNR_DIRS  ?= $(BUILD)/pnr/results/asap7
 GATE_UNITS     ?=
+GATE_JOBS      ?= 1
 GATE_TOP_DIR   := $(GATE_DIR)/top
 GATE_SEQ_CELLS := dv/gate/cfe_gate_seq_cells.sv
 GATE_VL_CELLS  := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(GATE_SEQ_CELLS)
@@ -81,11 +101,17 @@ gate_pnr_netlist = $(firstword $(wildcard $(addsuffix /$(1)/base/6_final.v,$(GAT
 gate_netlist     = $(or $(call gate_pnr_netlist,$(1)),$(GATE_UNITS_DIR)/$(1).v)
 gate_swapped     = $(if $(filter-out rtl,$(1)),$(1) $(if $(filter cfe_decode,$(1)),cfe_clock_gate))
 
+$(eval $(call gate_stamp,tb,$(RTL_F) syn/cfe_ifu_small.sv $(shell cat $(TB_FILES)) $(TB_FILES) \
+  $(GATE_SEQ_CELLS) $(GATE_MACROS),$(GATE_VL_FLAGS)))
+$(eval $(call gate_stamp,rtl,$(GATE_RTL),rtl))
+GATE_PROG      := $(patsubst +prog=%.hex,%,$(filter +prog=%,$(TEST_ARGS_$(GATE_TEST))))
+$(eval $(call gate_stamp,test_$(GATE_TEST),$(TB_ROM) $(GATE_PROG).hex $(GATE_PROG).trace, \
+  $(TEST_ARGS_$(GATE_TEST)) +max_insts=$(TB_INSTS)))
+
 .PRECIOUS: $(GATE_TOP_DIR)/%/Vcfe_tb_top
 .SECONDEXPANSION:
 $(GATE_TOP_DIR)/%/Vcfe_tb_top: $$(foreach m,$$(call gate_swapped,$$*),$$(call gate_netlist,$$(m))) \
-                                $(RTL_F) syn/cfe_ifu_small.sv $(shell cat $(TB_FILES)) $(TB_FILES) \
-                                $(GATE_SEQ_CELLS) $(GATE_MACROS) $$(if $$(filter rtl,$$*),$(GATE_RTL))
+                                $(GATE_STAMP_DIR)/tb.sum $$(if $$(filter rtl,$$*),$(GATE_STAMP_DIR)/rtl.sum)
 	rm -rf $(@D)
 	mkdir -p $(@D)
 	echo "$(or $(foreach m,$(call gate_swapped,$*),$(call gate_netlist,$(m))),none)" > $(@D)/netlists.txt
@@ -98,9 +124,7 @@ $(GATE_TOP_DIR)/%/Vcfe_tb_top: $$(foreach m,$$(call gate_swapped,$$*),$$(call ga
 	  rc=$$?; echo $$(( $$(date +%s) - start )) > $(@D)/build.seconds; \
 	  [ $$rc -eq 0 ] || { tail -n 30 $(@D)/build.log; false; }
 
-$(GATE_TOP_DIR)/%/$(GATE_TEST).result: $(GATE_TOP_DIR)/%/Vcfe_tb_top $(TB_ROM) dv/tests.mk \
-                                        $(PROG_DIR)/$(firstword $(LOOP_PROGS)).hex \
-                                        $(PROG_DIR)/$(firstword $(LOOP_PROGS)).trace
+$(GATE_TOP_DIR)/%/$(GATE_TEST).result: $(GATE_TOP_DIR)/%/Vcfe_tb_top $(GATE_STAMP_DIR)/test_$(GATE_TEST).sum
 	start=$$(date +%s); \
 	  timeout $(TB_TIMEOUT) $< $(TEST_ARGS_$(GATE_TEST)) +rom=$(TB_ROM) +max_insts=$(TB_INSTS) \
 	  +verilator+rand+reset+2 > $(@D)/$(GATE_TEST).log 2>&1; rc=$$?; \
@@ -120,9 +144,11 @@ gate-test: $(GATE_NETLIST)
 	  grep -qx pass $(GATE_TOP_DIR)/$$m/$(GATE_TEST).result 2>/dev/null || \
 	    rm -f $(GATE_TOP_DIR)/$$m/$(GATE_TEST).result; \
 	done
-	$(MAKE) --no-print-directory -k -j 1 \
-	  $$(for m in rtl $(or $(GATE_UNITS),$(GATE_MODULES)); do \
-	    printf ' $(GATE_TOP_DIR)/%s/$(GATE_TEST).result' $$m; done) || true
+	$(MAKE) --no-print-directory -k -j $(GATE_JOBS) \
+	  $$(for m in $(or $(GATE_UNITS),$(GATE_MODULES)); do \
+	    echo "$$(stat -c %s $(GATE_UNITS_DIR)/$$m.v) $$m"; done | sort -rn | \
+	    awk -v dir=$(GATE_TOP_DIR) -v test=$(GATE_TEST) \
+	    'BEGIN { print dir "/rtl/" test ".result" } { print dir "/" $$2 "/" test ".result" }') || true
 	@fail=0; \
 	cycles() { sed -n 's/^\[tb\] \([0-9]*\) cycles,.*/\1/p' $(GATE_TOP_DIR)/$$1/$(GATE_TEST).log 2>/dev/null; }; \
 	reference=$$(cycles rtl); \
