@@ -24,14 +24,15 @@ gate-netlist: $(GATE_NETLIST)
 # The netlist, the testbench builds and the results depend on checksums of their
 # sources, not on the times of the source files, because the build folder is
 # copied into other trees, whose files have times of their own. A stamp is
-# written again only when its text changed.
+# written again only when its text changed. Each writer takes a file of its own
+# (the shell's process number) because two make runs can check a stamp at once.
 GATE_STAMP_DIR := $(GATE_DIR)/stamps
 
 define gate_stamp
 $(GATE_STAMP_DIR)/$(1).sum: $(2) gate-force
 	@mkdir -p $$(@D)
-	@{ echo '$(3)'; sha256sum $(2); } > $$@.tmp
-	@if cmp -s $$@.tmp $$@; then rm -f $$@.tmp; else mv $$@.tmp $$@; fi
+	@part=$$@.$$$$$$$$; { echo '$(3)'; sha256sum $(2); } > $$$$part; \
+	  if cmp -s $$$$part $$@; then rm -f $$$$part; else mv $$$$part $$@; fi
 endef
 
 gate-force:
@@ -77,10 +78,10 @@ $(GATE_UNITS_DIR)/%.v: $(GATE_NETLIST)
 # of the RTL at the reduced size, which the summary sets beside each unit's count.
 #
 # GATE_UNITS narrows the run to some units, by module name (cfe_ftq). A unit build
-# depends on its own netlist and on the testbench, not on the RTL of the other
-# units, so a unit whose netlist text did not change keeps its build and a passed
-# result, and the summary marks that result as kept. GATE_JOBS builds run at a
-# time, the largest netlists first.
+# depends on the checksum of its own netlist and on the testbench, not on the RTL
+# of the other units, so a unit whose netlist text did not change keeps its build
+# and a passed result, and the summary marks that result as kept. GATE_JOBS
+# builds run at a time, the largest netlists first.
 #
 # The PDK flop and latch models are replaced by dv/gate/cfe_gate_seq_cells.sv. Verilator
 # updates the table primitives of the PDK models ahead of every always_ff block, so a
@@ -108,10 +109,15 @@ GATE_PROG      := $(patsubst +prog=%.hex,%,$(filter +prog=%,$(TEST_ARGS_$(GATE_T
 $(eval $(call gate_stamp,test_$(GATE_TEST),$(TB_ROM) $(GATE_PROG).hex $(GATE_PROG).trace, \
   $(TEST_ARGS_$(GATE_TEST)) +max_insts=$(TB_INSTS)))
 
-.PRECIOUS: $(GATE_TOP_DIR)/%/Vcfe_tb_top
+.PRECIOUS: $(GATE_TOP_DIR)/%/Vcfe_tb_top $(GATE_STAMP_DIR)/netlist_%.sum
 .SECONDEXPANSION:
-$(GATE_TOP_DIR)/%/Vcfe_tb_top: $$(foreach m,$$(call gate_swapped,$$*),$$(call gate_netlist,$$(m))) \
-                                $(GATE_STAMP_DIR)/tb.sum $$(if $$(filter rtl,$$*),$(GATE_STAMP_DIR)/rtl.sum)
+$(GATE_STAMP_DIR)/netlist_%.sum: $$(foreach m,$$(call gate_swapped,$$*),$$(call gate_netlist,$$(m))) gate-force
+	@mkdir -p $(@D)
+	@part=$@.$$$$; sha256sum $(foreach m,$(call gate_swapped,$*),$(call gate_netlist,$(m))) > $$part; \
+	  if cmp -s $$part $@; then rm -f $$part; else mv $$part $@; fi
+
+$(GATE_TOP_DIR)/%/Vcfe_tb_top: $(GATE_STAMP_DIR)/tb.sum \
+                                $$(if $$(filter rtl,$$*),$(GATE_STAMP_DIR)/rtl.sum,$(GATE_STAMP_DIR)/netlist_$$*.sum)
 	rm -rf $(@D)
 	mkdir -p $(@D)
 	echo "$(or $(foreach m,$(call gate_swapped,$*),$(call gate_netlist,$(m))),none)" > $(@D)/netlists.txt
