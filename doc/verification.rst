@@ -2311,9 +2311,9 @@ path at 3,125 ps and the slow corner.
      - Flops without reset (``DFFHQx4``)
      - Latches
      - Macros
-   * - 531,176
-     - 5,660
-     - 68,922
+   * - 531,410
+     - 5,687
+     - 68,927
      - 1 (clock gate)
      - 36
 
@@ -2340,16 +2340,24 @@ unit, which should be the same because the netlist of a unit keeps the cycle tim
 its RTL.
 
 ``GATE_UNITS`` narrows the run to some units by module name, for example
-``make gate-test GATE_UNITS="cfe_ftq cfe_dirp"``. A unit netlist is copied into
-``build/gate/units`` only when synthesis changed its text, and a unit build depends on
-its own netlist and the testbench but not on the RTL of the other units. A second run
-after an RTL change therefore builds and runs again only the units whose netlist
-changed, and keeps the passed result of the others, marked ``kept`` in the summary.
-This relies on synthesis giving the same text for the same unit. We mapped the
-pre-decode again from the same sources and again with a change in the patch CAM, and
-both netlists matched the first byte for byte. Synthesis itself always maps the whole wrapper again, because ``make gate-xstart``
-needs a netlist of one design. A failed result always runs again. To run every unit
-afresh, remove ``build/gate/top``.
+``make gate-test GATE_UNITS="cfe_ftq cfe_dirp"``, and ``GATE_JOBS`` sets how many
+unit builds run at once (one by default), the largest netlists first. A unit netlist
+is copied into ``build/gate/units`` only when synthesis changed its text, and a unit
+build depends on a checksum of its own netlist and of the testbench sources but not
+on the RTL of the other units. A second run after an RTL change therefore builds and
+runs again only the units whose netlist changed, and keeps the passed result of the
+others, marked ``kept`` in the summary. This relies on synthesis giving the same text
+for the same unit, which held in every run we compared, also from a copy of the build
+folder in another tree. Synthesis itself always maps the whole wrapper again, because
+``make gate-xstart`` needs a netlist of one design. A failed result always runs again.
+To run every unit afresh, remove ``build/gate/top``.
+
+The netlist, the builds and the results depend on checksum files in
+``build/gate/stamps`` rather than on the times of the sources, so a build folder
+copied into another tree (``cp -a``) is judged by the content of that tree's files.
+A checksum file is written again only when its text changes. One side effect is that
+``make -n`` lists every build as out of date, because it cannot tell whether a
+checksum file would change.
 
 The test takes the arguments and seed of the RTL test of the same name. Under
 ``CFE_GATE`` the testbench instantiates ``cfe_ifu_small`` and takes its sizes from
@@ -2406,13 +2414,10 @@ the whole netlist took 5.2 GB at its peak.
 Results
 ~~~~~~~
 
-The results below were taken on the netlists of the RTL with the return stack,
-micro-op cache and micro-op queue changes. The runs were repeated, with the same
-results, on netlists of the later RTL with per-slot P2 directions, the
-straddler hand-over and partial queue writes, for ``make gate-xstart`` and for
-the direction predictor, next-fetch predictor, FTQ, pre-decoder, queue, patch
-unit and sequencer. They were not repeated after the long-routine keep and the
-not-installed straddler.
+The results below were taken on netlists of the final RTL, with the long-routine
+keep in the queue and sequencer and the not-installed straddler in pre-decode,
+from one synthesis of the wrapper. Every unit ran its own netlist of that
+synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -2426,7 +2431,7 @@ not-installed straddler.
      - pass, no unknown control output, micro-ops out in 4 of the 200 cycles
      - 208
    * - ``make gate-xstart`` without reset (a copy of the testbench with ``rst_n``
-       held high, run once by hand)
+       held high, run once by hand on an earlier netlist)
      - reset never asserted
      - fail as expected, 1,005 unknown outputs
      - 208
@@ -2436,21 +2441,25 @@ not-installed straddler.
      - 3,413 in every run
 
 The RTL of ``cfe_ifu_small`` (the build named ``rtl``) passes the same test in
-3,413 cycles with 20,001 instructions, 8 mispredicts and 11 redirects. The RTL of
-``cfe_ifu_top`` at full size passes ``smoke`` in 3,226 cycles
+3,413 cycles with 20,003 micro-ops, 20,001 instructions, 8 mispredicts and 11
+redirects. The RTL of ``cfe_ifu_top`` at full size passes ``smoke`` in 3,226 cycles
 (``build/tb/results/smoke.result``), so only the reduced-size count is the reference
 for the netlists. A unit run that passes with the same count of cycles, micro-ops,
-mispredicts and redirects as the reference has the cycle timing of its RTL.
+mispredicts and redirects as the reference has the cycle timing of its RTL. In every
+unit run of the final RTL, all the summary lines of the testbench (overrides,
+pre-decode redirects, queue depth, port shape and the counts above) matched those of
+the ``rtl`` run.
 
 A laid-out netlist of an earlier FTQ passed the same test, in a build with
 ``GATE_PNR_DIRS`` pointing at the layout results. No unit of the current RTL has a
 complete layout, so every run below takes the synthesis netlist.
 
 The times below are the wall-clock times of one run on a shared machine with a load
-of about 20 on eight cores, and they are only a guide for planning a run. Synthesis of
-the wrapper with ``SYNTH_JOBS=2`` took 27 minutes, of which the timing step took 5,
-and ``make gate-xstart`` took 9 minutes (about 3 to compile and 5 to run). Each test run took
-under a minute after its build.
+of 10 to 30 on eight cores, and they are only a guide for planning a run. Synthesis
+of the wrapper with ``SYNTH_JOBS=2`` took 20 minutes, and 42 minutes for the same
+design under a heavier load. ``make gate-xstart`` took 9 minutes (3 to compile and 5
+to run). The unit builds ran two at a time (``GATE_JOBS=2``), and each test run took
+6 to 18 seconds after its build. The whole ``make gate-test`` took 84 minutes.
 
 .. list-table:: ``make gate-test``, one run per unit synthesis netlist
    :header-rows: 1
@@ -2464,57 +2473,57 @@ under a minute after its build.
      - 13,214
      - pass
      - 3,413
-     - 6
+     - 5
    * - Sequencer (``cfe_useq``)
-     - 16,020
+     - 16,124
+     - pass
+     - 3,413
+     - 5
+   * - Decoder and its clock gate (``cfe_decode``)
+     - 42,767 and 3
      - pass
      - 3,413
      - 6
-   * - Decoder and its clock gate (``cfe_decode``)
-     - 41,791 and 3
-     - pass
-     - 3,413
-     - 5
    * - Pre-decode (``cfe_predecode``)
-     - 13,532
-     - pass
-     - 3,413
-     - 3
-   * - Instruction cache (``cfe_icache``)
-     - 114,120
-     - pass
-     - 3,413
-     - 26
-   * - Micro-op queue (``cfe_uop_queue``)
-     - 64,993
+     - 13,145
      - pass
      - 3,413
      - 5
-   * - Micro-op cache (``cfe_uop_cache``)
-     - 108,194
+   * - Instruction cache (``cfe_icache``)
+     - 113,813
+     - pass
+     - 3,413
+     - 54
+   * - Micro-op queue (``cfe_uop_queue``)
+     - 65,425
      - pass
      - 3,413
      - 11
+   * - Micro-op cache (``cfe_uop_cache``)
+     - 107,972
+     - pass
+     - 3,413
+     - 40
    * - Return stack and indirect predictor (``cfe_rasind``)
      - 28,247
      - pass
      - 3,413
-     - 5
+     - 4
    * - Direction predictor (``cfe_dirp``)
-     - 80,624
+     - 79,712
      - pass
      - 3,413
-     - 7
+     - 17
    * - Next fetch predictor (``cfe_nfp``)
-     - 33,789
+     - 34,216
      - pass
      - 3,413
-     - 3
+     - 5
    * - FTQ (``cfe_ftq``)
-     - 16,568
+     - 16,691
      - pass
      - 3,413
-     - 3
+     - 10
 
 Library build failure
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2579,7 +2588,6 @@ Not run
   netlists of the other units.
 * The gate-level test on the laid-out netlists other than the FTQ's, which were not
   finished when these results were taken.
-* The gate-level runs on the RTL as it stands. The micro-op cache's run alone
-  takes about 46 minutes in Verilator's inlining step and 10 in the C++ compile
-  on this shared machine, because that step grows with the square of the instance
-  count of each cell type.
+* The gate-level runs on changes made after the results above. A run on a later
+  tree needs a new synthesis, and then builds again only the units whose netlist
+  changed (``GATE_UNITS``).
