@@ -705,6 +705,10 @@ The model redirects as the core's back end would:
   waits for the end of the instruction at ``force_pc``. With ``repeat_after`` set to
   d, the next redirect is sent again, unchanged, d cycles after the first, and rename
   is held not ready in between so that nothing is taken.
+- With ``endless_take_max`` set, a routine of the reference model that never reaches
+  an end word is expected for a random 1 to ``endless_take_max`` micro-ops, none with
+  ``last``, and the model then redirects after the instruction, with a resume or an
+  interrupt (``endless_trap_pct``). Without it such a routine fails the test.
 - With ``wrong_path_pct`` set, a branch micro-op that arrives behind a pending
   redirect (and so is dropped) gets, with that chance, a ``RedirResume`` of its own to
   its fall-through address, as a back end that resolves a younger wrong-path branch
@@ -744,6 +748,11 @@ takes its CSR addresses and privilege from ``trap_priv``, its cause word from
 ``trap_intr`` and ``trap``, and its trap value from ``trap_value``. When a CAM entry of the
 generation covers a word of one of these routines, the routine is expanded through the
 image instead, with the trap's context words.
+
+A routine whose words lead back to an address already read never ends, because each
+word depends on its address and the image alone. The model finds such a routine by
+following its words and expands only as many micro-ops as the back-end model asks
+for.
 
 It mirrors every APB write that the design accepts into a staging image and swaps
 staging and active images when ``events_o.seq.commit`` reports a swap, so it holds the
@@ -1073,6 +1082,23 @@ A failed testbench build fails every top-level test.
      - ``long_routine``
      - as above with 200 added words, 40 interrupts and 30 each of ``fence.i`` and
        ``sfence.vma`` per thousand instructions, and ``+wrong_path=50``
+   * - ``endless_commit_before``, ``endless_commit_show``, ``endless_commit_end``
+     - ``long_routine``
+     - the routine with no end word test below, 24 commits written before the show,
+       during it or after the last micro-op taken, at least 4 of them met (and at
+       least 4 during the show with rename holding the routine)
+   * - ``endless_commit_flush``
+     - ``long_routine``
+     - as above with the three moments in turn, and at least 4 pre-decode redirects
+       or P2 overrides while rename holds a routine with no end word
+   * - ``endless_commit_stall_runs``
+     - ``long_routine``
+     - as ``endless_commit_flush`` with rename stalls of 1 to 10 cycles
+       (``+stall_run=10``)
+   * - ``endless_commit_end_resume``, ``endless_commit_stall_resume``
+     - ``long_routine``
+     - as ``endless_commit_end`` and ``endless_commit_stall_runs``, with every such
+       routine ended by a resume (``+endless_trap=0``)
    * - ``ras_overflow_exact``, ``ras_overflow_wrong_path``, ``ras_overflow_stalls``
      - ``ras_overflow``
      - as ``smoke``, ``random`` with ``+wrong_path=50`` and ``stall_bursts``, with
@@ -1164,6 +1190,50 @@ every micro-op once and in order. The testbench counts the routines that rename 
 to take while the sequencer was still writing them, and the pre-decode redirects, P2
 overrides and back-end redirects in those cycles, and prints the first eight such
 events (every one with ``+long_events``).
+
+The ``endless_routine`` test patches the same move routine into a loop. The CAM entry
+sends the word to patch RAM word 0, a copy with its ``nr + 1`` copies that jumps to
+word 1. Words 1 to n - 1 are ``umov`` words that each carry their own immediate, and
+word n jumps back to word 1, where n is 2 to 90 at random for each image. The routine
+never reaches an end word, so the queue shows it once 60 micro-ops are hidden. The
+back-end model takes 1 to 240 of its micro-ops (``+endless_take_max``), counts the
+instruction as done and sends a resume to the next instruction, or in 25% of cases an
+interrupt there (``+endless_trap``). Rename runs as in ``random`` with
+``+stall_run`` and the other stress options applied.
+
+The first image is committed with rename held, as in the ``long_routine`` test. Each
+of 24 rounds (``+endless_rounds``) then stages another loop and writes ``COMMIT`` at
+one moment (``+endless_commit``):
+
+- ``before``: the sequencer writes the queue, and rename holds and is offered no
+  routine micro-op,
+- ``show``: rename has taken part of a routine with no end word and the back-end
+  model has not yet chosen its last micro-op,
+- ``end``: the back-end model has just taken its last micro-op of such a routine,
+- ``mix``: the three in turn.
+
+The test fails when:
+
+- a back-end redirect arrives with the commit pending (from the second cycle after
+  the write) and the swap does not show on ``events_o.seq.commit`` in the next cycle,
+  that is, in the redirect's own cycle,
+- a swap that no redirect brought comes while rename holds part of such a routine,
+  or ``STATUS.PENDING`` reads clear then,
+- a commit written while rename held the routine swaps without a redirect,
+- the first micro-op after a swap that a redirect brought has an older generation,
+- a commit is still pending after 4,000 ``STATUS`` polls, or the moment is not met
+  within 20,000 cycles,
+- no such routine was taken past 60 micro-ops, or a floor below is not met.
+
+The notes give no bound on how long such a commit stays pending, because only the
+back end ends the routine. The test prints, for each moment, the commits, those
+written with the routine held at rename, those that swapped in a redirect's cycle, and
+the longest and mean cycles from the write to the swap. It also prints the routines
+abandoned, the most micro-ops taken from one, and the pre-decode redirects and P2
+overrides that met a held routine. ``+min_endless_commits``, ``+min_endless_held``,
+``+min_endless_flush`` and ``+min_endless_stalls`` set floors for the commits at each
+moment, the commits during the show with the routine held, the fetch-side flushes and
+the rename stall cycles with a routine held.
 
 With ``+probe_ready`` the testbench flips ``uop_ready_i`` for two time units in the
 second half of every cycle and fails if any output of the block changes meanwhile.

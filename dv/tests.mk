@@ -369,6 +369,36 @@ TEST_ARGS_long_routine_inject += +long_words=200 +inject_interrupt=40 +inject_fe
 $(foreach t,long_routine_61 long_routine_61_b long_routine_61_c long_routine_120 long_routine_250_slow long_routine_max \
   long_routine_max_slow long_routine_inject,$(eval TEST_ARGS_$(t) += +max_insts=6000 +max_cycles=400000))
 
+# PATCHED ROUTINES WITH NO END WORD
+# The move routine patched into a loop of 2 to 90 words with no end word, which the
+# back-end model abandons after 1 to 240 micro-ops with a resume or an interrupt at the
+# next instruction. Each round commits another loop, written before the show, while the
+# routine is shown or after its last micro-op taken (in turn in the mix tests), beside
+# the pre-decode redirects and P2 overrides of the long routine program.
+ENDLESS_TESTS  := endless_commit_before endless_commit_show endless_commit_end \
+  endless_commit_flush endless_commit_stall_runs endless_commit_end_resume \
+  endless_commit_stall_resume
+
+$(eval $(call top_test,endless_commit_before,endless_routine,$(LONG_PROG),563))
+$(eval $(call top_test,endless_commit_show,endless_routine,$(LONG_PROG),569))
+$(eval $(call top_test,endless_commit_end,endless_routine,$(LONG_PROG),571))
+$(eval $(call top_test,endless_commit_flush,endless_routine,$(LONG_PROG),577))
+$(eval $(call top_test,endless_commit_stall_runs,endless_routine,$(LONG_PROG),587))
+TEST_ARGS_endless_commit_before += +endless_commit=before
+TEST_ARGS_endless_commit_show += +endless_commit=show +min_endless_held=4
+TEST_ARGS_endless_commit_end += +endless_commit=end
+TEST_ARGS_endless_commit_flush += +endless_commit=mix +min_endless_flush=4
+TEST_ARGS_endless_commit_stall_runs += +endless_commit=mix +stall_run=10 +min_endless_held=2
+
+# As the end and stall tests, with resumes only and no interrupt
+$(eval $(call top_test,endless_commit_end_resume,endless_routine,$(LONG_PROG),571))
+$(eval $(call top_test,endless_commit_stall_resume,endless_routine,$(LONG_PROG),587))
+TEST_ARGS_endless_commit_end_resume += +endless_commit=end +endless_trap=0
+TEST_ARGS_endless_commit_stall_resume += +endless_commit=mix +stall_run=10 +min_endless_held=2 \
+  +endless_trap=0
+$(foreach t,$(ENDLESS_TESTS),$(eval TEST_ARGS_$(t) += +max_insts=6000 +max_cycles=400000 \
+  +min_endless_commits=4))
+
 # RELEASE TRACE
 # Return stack overflow against a plain 32-entry stack, also on wrong paths and under
 # rename stall bursts, block ends of the wrong length under stall bursts and in windows

@@ -61,6 +61,20 @@ module cfe_backend_bfm
   bit enabled = 0;
   bit verbose = 0;
 
+  // ROUTINES WITH NO END WORD
+  // With endless_take_max set, such a routine is taken for endless_take_min to
+  // endless_take_max micro-ops and then abandoned by a resume to the next instruction,
+  // or by an interrupt there in endless_trap_pct percent of cases.
+  int unsigned endless_take_min = 1;
+  int unsigned endless_take_max = 0;
+  int unsigned endless_trap_pct = 0;
+  bit cur_endless;  // the routine in progress has no end word
+  bit endless_open;  // from its first micro-op taken to the redirect that ends it
+  int unsigned endless_taken;
+  longint unsigned n_endless;
+  longint unsigned n_endless_traps;
+  int unsigned endless_taken_max;
+
   // RETURN STACK STIMULUS
   bit force_at_pc = 0;  // a forced event waits for the end of the instruction at force_pc
   logic [VaW-1:0] force_pc;
@@ -178,6 +192,8 @@ module cfe_backend_bfm
     ptr = 0;
     cur = CurNone;
     exp_q.delete();
+    cur_endless = 0;
+    endless_open = 0;
     pend.valid = 0;
     redirect_now = 0;
     have_blk = 0;
@@ -272,6 +288,8 @@ module cfe_backend_bfm
     ptr = pend.next_ptr;
     exp_q.delete();
     cur = CurNone;
+    cur_endless = 0;
+    endless_open = 0;
     if (pend.expect_trap) begin
       cur = CurTrap;
       trap_resume_ptr = pend.next_ptr;
@@ -310,6 +328,8 @@ module cfe_backend_bfm
     ptr = repeat_ptr;
     exp_q.delete();
     cur = CurNone;
+    cur_endless = 0;
+    endless_open = 0;
     lat_open = 0;
   endfunction
 
@@ -529,6 +549,38 @@ module cfe_backend_bfm
     ptr = next_ptr;
   endfunction
 
+  // The instruction counts as done once its routine is abandoned, and the redirect
+  // goes to the instruction after it
+  function automatic void end_endless(cfe_uop_t u);
+    int unsigned idx = cur_idx;
+    bit rvc = model.is_rvc(idx);
+    logic [VaW-1:0] next_pc = model.trace[idx].next[VaW-1:0];
+    n_ucode++;
+    n_endless++;
+    if (endless_taken > endless_taken_max) endless_taken_max = endless_taken;
+    finish_instruction(u);
+    if (pend.valid || failed) return;
+    if (ptr >= model.trace.size()) begin
+      fail($sformatf("routine with no end word at %0h on the last trace line", u.pc));
+      return;
+    end
+    if (rand_range(0, 99) < endless_trap_pct) begin
+      schedule(RedirException, u, rvc, next_pc, ptr, rand_range(0, serial_delay_max),
+               "interrupt in a routine with no end word");
+      set_interrupt();
+      pend.expect_trap = 1;
+      trap_cls = pend.redir.trap;
+      trap_pc = next_pc;
+      trap_rvc = rvc;
+      trap_slot = u.slot;
+      n_traps++;
+      n_endless_traps++;
+    end else begin
+      schedule(RedirResume, u, rvc, next_pc, ptr, rand_range(0, serial_delay_max),
+               "routine with no end word");
+    end
+  endfunction
+
   // Rename holds part of a microcoded instruction, its last micro-op not yet taken
   function automatic bit routine_open();
     return cur == CurInst && exp_q.size() != 0 && (cur_first.from_rom || cur_first.from_patch);
@@ -608,6 +660,7 @@ module cfe_backend_bfm
         end
         cur = CurInst;
         cur_idx = ptr;
+        cur_endless = 0;
         if (record_starts) begin
           start_q.push_back(ptr);
           start_time_q.push_back($time);
@@ -626,6 +679,15 @@ module cfe_backend_bfm
           end
           exp_q.push_back(f);
           cur_count = 2;
+        end else if (endless_take_max != 0 && model.inst_endless(ptr, u.gen)) begin
+          cur_endless = 1;
+          endless_open = 1;
+          endless_taken = 0;
+          if (!model.expand_endless(ptr, u.gen, rand_range(endless_take_min, endless_take_max),
+                                    exp_q, why)) begin
+            fail(why);
+            return;
+          end
         end else if (!model.expand_inst(ptr, u.gen, exp_q, why)) begin
           fail(why);
           return;
@@ -690,6 +752,15 @@ module cfe_backend_bfm
     if (!first_gen_seen) begin
       first_gen = u.gen;
       first_gen_seen = 1;
+    end
+
+    if (cur_endless) begin
+      endless_taken++;
+      if (exp_q.size() == 0) begin
+        cur_endless = 0;
+        end_endless(u);
+      end
+      return;
     end
 
     if (!u.last) return;

@@ -389,6 +389,87 @@ package cfe_ref_model_pkg;
       return 1;
     endfunction
 
+    // ROUTINES WITH NO END WORD
+    // A routine whose words lead back to an address already read never ends, because
+    // the next word depends on the address and the image alone.
+    function bit routine_endless(logic [11:0] entry, logic [7:0] g);
+      bit seen[int unsigned];
+      logic [11:0] a = entry;
+      forever begin
+        bit patched;
+        logic [63:0] word = fetch_word(a, by_gen[g], patched);
+        if ($isunknown(word) || word[19:18] >= 2'd2) return 0;
+        if (seen.exists(int'(a))) return 1;
+        seen[int'(a)] = 1;
+        a = (word[19:18] == 2'd1) ? word[11:0] : a + 12'd1;
+      end
+    endfunction
+
+    function bit inst_endless(int unsigned idx, logic [7:0] g);
+      dec_result_t r;
+      if (trace[idx].len == 0) return 0;
+      r = decode_at(idx, g);
+      return r.kind == KindUcode && routine_endless(r.entry, g);
+    endfunction
+
+    // The first count micro-ops of such a routine, none with last
+    function bit expand_endless(int unsigned idx, logic [7:0] g, int unsigned count,
+                                ref cfe_uop_t q[$], output string why);
+      dec_result_t r = decode_at(idx, g);
+      logic [11:0] a = r.entry;
+      int unsigned made = 0;
+      why = "";
+      for (int unsigned w = 0; made < count; w++) begin
+        bit patched;
+        logic [63:0] word = fetch_word(a, by_gen[g], patched);
+        int unsigned n;
+        if ($isunknown(word) || word[19:18] >= 2'd2) begin
+          why = $sformatf("routine at 0x%03h of generation %0d is not endless", r.entry, g);
+          return 0;
+        end
+        case (word[17:16])
+          2'd1: n = int'(r.inst32[31:29]) + 1;
+          2'd2: n = int'(r.inst32[17:15]) + 1;
+          default: n = 1;
+        endcase
+        for (int unsigned k = 0; k < n && made < count; k++) begin
+          cfe_uop_t u = '0;
+          int unsigned off = (k * int'(word[15:14])) % 32;
+          u.unit = cfe_unit_e'(word[63:60]);
+          u.op   = word[59:52];
+          u.rd   = sel9(word[51:43], r.inst32, off);
+          u.rs1  = sel9(word[42:34], r.inst32, off);
+          u.rs2  = sel9(word[33:25], r.inst32, off);
+          u.rs3  = sel5(word[24:20], r.inst32, off);
+          case (word[13:12])
+            2'd1: begin
+              u.use_imm = 1;
+              u.imm = {{20{word[11]}}, word[11:0]};
+            end
+            2'd2: begin
+              u.use_imm = 1;
+              u.imm = (word[1:0] == 2'd0) ? r.inst32 : '0;
+            end
+            2'd3: begin
+              u.use_imm = 1;
+              u.imm = off;
+            end
+            default: ;
+          endcase
+          u.aux = {r.inst32[28:26], 5'(off), 1'b0, r.inst32[31:29], r.inst32[25], r.inst32[14:12]};
+          u.first = (w == 0) && (k == 0);
+          u.from_patch = patched;
+          u.from_rom = !patched;
+          u.gen = g;
+          set_common(u, idx);
+          q.push_back(u);
+          made++;
+        end
+        a = (word[19:18] == 2'd1) ? word[11:0] : a + 12'd1;
+      end
+      return 1;
+    endfunction
+
     // TRAP ENTRY AND RETURN
     // Unpatched, these routines are expected from the micro-op lists of the microcode
     // note, not from the ROM image.

@@ -2385,6 +2385,267 @@ module cfe_tb_top;
                      long_open_pd, bound));
   endtask
 
+  // ROUTINES WITH NO END WORD
+  // The move routine's word keeps its copies and jumps to patch word 1, and a loop of
+  // numbered words follows whose last word jumps back to word 1, so the routine never
+  // ends. The back-end model takes part of each such routine and then abandons it with
+  // a resume or an interrupt at the next instruction. Every round stages another loop
+  // and writes COMMIT before the show, while the routine is shown or after its last
+  // taken micro-op (+endless_commit=before, show, end or mix).
+  localparam int unsigned EndlessWaitCycles = 20000;
+
+  bit endless_checks = 0;
+  bit endless_pending = 0;  // COMMIT written, no swap reported yet
+  bit endless_swap_due = 0;
+  bit endless_by_redirect = 0;  // the last swap came in a back-end redirect's cycle
+  bit endless_redirect_prev = 0;
+  bit endless_open_prev = 0;
+  longint unsigned endless_cycle = 0;
+  longint unsigned endless_written_at = 0;
+  longint unsigned endless_swap_at = 0;
+  longint unsigned endless_open_cycles = 0;
+  longint unsigned endless_open_pd = 0;
+  longint unsigned endless_open_override = 0;
+  longint unsigned endless_pending_flush = 0;  // of those, with the commit pending
+  longint unsigned endless_stall_cycles = 0;  // rename not ready with a routine open
+
+  always @(posedge clk) begin
+    if (!rst_n || !endless_checks) begin
+      endless_swap_due = 0;
+      endless_redirect_prev = 0;
+      endless_open_prev = 0;
+    end else begin
+      endless_cycle++;
+
+      // A redirect met the pending commit in the cycle before
+      if (endless_swap_due && !events.seq.commit)
+        fail($sformatf(
+             "cycle %0d: back-end redirect with the commit pending, no swap in its own cycle",
+             u_backend.cycle));
+      endless_swap_due = 0;
+
+      if (events.seq.commit) begin
+        endless_by_redirect = endless_redirect_prev;
+        endless_swap_at = endless_cycle;
+        if (!endless_redirect_prev && endless_open_prev)
+          fail($sformatf(
+               "cycle %0d: swap at a boundary while rename held part of a routine with no end word",
+               u_backend.cycle));
+        endless_pending = 0;
+      end
+      if (redirect.valid && endless_pending && endless_cycle >= endless_written_at + 2)
+        endless_swap_due = 1;
+
+      if (endless_open_prev) begin
+        endless_open_cycles++;
+        if (!uop_ready) endless_stall_cycles++;
+        if (events.pred.pd_redirect) endless_open_pd++;
+        if (events.pred.overrides) endless_open_override++;
+        if ((events.pred.pd_redirect || events.pred.overrides) && endless_pending)
+          endless_pending_flush++;
+      end
+      endless_redirect_prev = redirect.valid;
+      endless_open_prev = u_backend.endless_open;
+    end
+  end
+
+  task automatic stage_endless_routine(int unsigned loop_words, logic [11:0] base);
+    logic [8:0] p = {7'd0, LongEntry[1:0]};
+    logic [63:0] w0 = u_backend.model.rom[LongEntry[10:0]];
+    logic [63:0] words[$];
+    logic [63:0] w;
+    patch_clear_tables();
+    words.push_back(word_with_seq(w0, 2'd1, 12'h800 + 12'(p) + 12'd1));
+    for (int unsigned k = 1; k < loop_words; k++) begin
+      w = filler_word(2'd0, (base + 12'(k)) & 12'h7ff);
+      w[13:12] = 2'd1;
+      words.push_back(w);
+    end
+
+    // The jump back writes t2, so that it differs from the numbered words
+    w = filler_word(2'd1, 12'h800 + 12'(p) + 12'd1);
+    w[51:43] = {2'd1, 1'b0, 6'd34};
+    words.push_back(w);
+    patch_ram(int'(p), words);
+    patch_write(RegCamBase, {1'b1, 19'b0, LongEntry});
+    patch_write(RegCamBase + 12'd4, {7'b0, p, 16'h0000});
+  endtask
+
+  // A routine of the sequencer is being written, and rename holds none of it
+  function automatic bit endless_hidden();
+    if (events.uq.from_seq == 0 || u_backend.endless_open || u_backend.pend.valid ||
+        u_backend.routine_open())
+      return 0;
+    for (int unsigned lane = 0; lane < DeliverW; lane++)
+    if (uop.valid[lane] && (uop.uop[lane].from_patch || uop.uop[lane].from_rom)) return 0;
+    return 1;
+  endfunction
+
+  // COMMIT write at the moment of the variant
+  task automatic endless_commit_at(int unsigned variant);
+    longint unsigned ends = u_backend.n_endless;
+    longint unsigned deadline = u_backend.cycle + EndlessWaitCycles;
+    bit met = 0;
+    while (!met && !u_backend.done && !u_backend.failed && !test_failed &&
+           u_backend.cycle < deadline) begin
+      @(posedge clk);
+      case (variant)
+        0: met = endless_hidden();
+        1: met = u_backend.endless_open && !u_backend.pend.valid && u_backend.endless_taken != 0;
+        default: met = u_backend.n_endless != ends;
+      endcase
+    end
+    if (!met) return;
+    patch_write(RegCommit, 32'h1);
+    endless_written_at = endless_cycle;
+    endless_pending = 1;
+  endtask
+
+  task automatic test_endless_routine();
+    int unsigned rounds = 24;
+    int unsigned take_max = 240;
+    int unsigned trap_pct = 25;
+    int unsigned bound;
+    int unsigned polls;
+    string when = "mix";
+    string variant_name[3] = '{"before the show", "during the show", "after the last group"};
+    int unsigned commits[3] = '{0, 0, 0};
+    int unsigned by_redirect[3] = '{0, 0, 0};
+    int unsigned held[3] = '{0, 0, 0};  // routine open at the back end when the write ended
+    longint unsigned wait_max[3] = '{0, 0, 0};
+    longint unsigned wait_sum[3] = '{0, 0, 0};
+    void'($value$plusargs("endless_rounds=%d", rounds));
+    void'($value$plusargs("endless_take_max=%d", take_max));
+    void'($value$plusargs("endless_trap=%d", trap_pct));
+    void'($value$plusargs("endless_commit=%s", when));
+    if (when != "before" && when != "show" && when != "end" && when != "mix") begin
+      fail($sformatf("+endless_commit=%s is not before, show, end or mix", when));
+      return;
+    end
+    if (u_backend.model.rom[LongEntry[10:0]][19:18] != 2'd2) begin
+      fail("the routine at 0x140 is not a single word that ends");
+      return;
+    end
+    configure_random();
+    limit_insts();
+    u_backend.endless_take_min = 1;
+    u_backend.endless_take_max = take_max;
+    u_backend.endless_trap_pct = trap_pct;
+    start_backend();
+    endless_checks = 1;
+
+    // First image with rename held, as in the long routine test
+    while (u_backend.n_insts < 20 && !u_backend.failed && u_backend.cycle < max_cycles)
+      @(posedge clk);
+    u_backend.stall_pct = 100;
+    u_backend.watchdog_cycles = 40000;
+    stage_endless_routine(2 + $urandom % 89, 12'h000);
+    u_backend.watchdog_cycles = 4000;
+    u_backend.stall_pct = 30;
+    apply_stress_args();
+    patch_commit_and_wait(polls);
+
+    for (int unsigned r = 1; r <= rounds; r++) begin
+      int unsigned variant;
+      bit open_at_write;
+      logic [7:0] gen_before = u_backend.model.gen;
+      logic [31:0] status;
+      longint unsigned written;
+      if (u_backend.done || u_backend.failed || test_failed) break;
+      case (when)
+        "before": variant = 0;
+        "show": variant = 1;
+        "end": variant = 2;
+        default: variant = r % 3;
+      endcase
+      stage_endless_routine(2 + $urandom % 89, 12'(64 * r));
+      endless_commit_at(variant);
+      if (u_backend.done || u_backend.failed || test_failed) break;
+      if (!endless_pending) begin
+        fail($sformatf("no moment %s within %0d cycles", variant_name[variant],
+                       EndlessWaitCycles));
+        break;
+      end
+      written = u_backend.cycle;
+      open_at_write = u_backend.endless_open && !u_backend.pend.valid;
+      commits[variant]++;
+      if (open_at_write) held[variant]++;
+
+      // While rename still holds the routine the commit must stay pending
+      patch_read(RegStatus, status);
+      if (open_at_write && u_backend.endless_open && !u_backend.pend.valid && !status[0])
+        fail($sformatf("STATUS.PENDING clear while rename holds part of a routine with no end word (generation %0d)",
+                       status[15:8]));
+
+      polls = 0;
+      while (status[0] && polls < 4000 && !u_backend.failed && !u_backend.done) begin
+        patch_read(RegStatus, status);
+        polls++;
+      end
+      if (u_backend.failed || u_backend.done) break;
+      if (status[0]) begin
+        fail($sformatf("commit %s still pending after %0d polls", variant_name[variant], polls));
+        break;
+      end
+      wait_cycles(2);
+      if (u_backend.model.gen != gen_before + 8'd1)
+        fail($sformatf("no swap event for the commit %s", variant_name[variant]));
+      if (open_at_write && !endless_by_redirect)
+        fail($sformatf("commit written while rename held a routine with no end word swapped without a redirect (round %0d)",
+                       r));
+      if (endless_by_redirect) begin
+        by_redirect[variant]++;
+        check_first_gen("swapping");
+      end
+      begin
+        longint unsigned waited = u_backend.last_swap_cycle - written;
+        wait_sum[variant] += waited;
+        if (waited > wait_max[variant]) wait_max[variant] = waited;
+      end
+      wait_cycles(20 + $urandom % 200);
+    end
+    run_to_end();
+    endless_checks = 0;
+
+    for (int unsigned v = 0; v < 3; v++)
+    if (commits[v] != 0)
+      $display("[tb] commit %s: %0d commits, %0d with the routine open at rename, %0d swapped in a redirect's cycle, pending for at most %0d cycles (mean %0d)",
+               variant_name[v], commits[v], held[v], by_redirect[v], wait_max[v],
+               wait_sum[v] / commits[v]);
+    $display(
+        "[tb] routines with no end word: %0d abandoned (%0d by an interrupt), at most %0d micro-ops taken, %0d cycles open with %0d stall cycles, meeting %0d pre-decode redirects and %0d P2 overrides (%0d with the commit pending)",
+        u_backend.n_endless, u_backend.n_endless_traps, u_backend.endless_taken_max,
+        endless_open_cycles, endless_stall_cycles, endless_open_pd, endless_open_override,
+        endless_pending_flush);
+    if (test_failed || u_backend.failed) return;
+    if (u_backend.n_endless == 0) fail("no routine with no end word was delivered");
+    else if (u_backend.endless_taken_max <= 60 && take_max > 60)
+      fail("no routine with no end word was taken past 60 micro-ops");
+    if ($value$plusargs("min_endless_commits=%d", bound))
+      for (int unsigned v = 0; v < 3; v++)
+      if ((when == "mix" || v == variant_index(when)) && commits[v] < bound)
+        fail($sformatf("%0d commits %s, expected at least %0d", commits[v], variant_name[v],
+                       bound));
+    if ($value$plusargs("min_endless_held=%d", bound) && held[1] < bound)
+      fail($sformatf("%0d commits met a routine open at rename, expected at least %0d", held[1],
+                     bound));
+    if ($value$plusargs("min_endless_flush=%d", bound) &&
+        endless_open_pd + endless_open_override < bound)
+      fail($sformatf("%0d fetch-side flushes met a routine with no end word, expected at least %0d",
+                     endless_open_pd + endless_open_override, bound));
+    if ($value$plusargs("min_endless_stalls=%d", bound) && endless_stall_cycles < bound)
+      fail($sformatf("%0d stall cycles with a routine with no end word open, expected at least %0d",
+                     endless_stall_cycles, bound));
+  endtask
+
+  function automatic int unsigned variant_index(string when);
+    case (when)
+      "before": return 0;
+      "show": return 1;
+      default: return 2;
+    endcase
+  endfunction
+
   // PORT SHAPE CHECKS
   // With +probe_ready, uop_ready_i is flipped for 2 time units in the second half of
   // every cycle and then restored. No output may follow it before the next edge, and
@@ -2554,6 +2815,7 @@ module cfe_tb_top;
         "queue_fill": test_queue_fill();
         "ras_stage": test_ras_stage();
         "long_routine": test_long_routine();
+        "endless_routine": test_endless_routine();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
