@@ -1099,6 +1099,11 @@ A failed testbench build fails every top-level test.
      - ``long_routine``
      - as ``endless_commit_end`` and ``endless_commit_stall_runs``, with every such
        routine ended by a resume (``+endless_trap=0``)
+   * - ``endless_commit_interrupt``
+     - ``long_routine``
+     - as ``endless_commit_end_resume``, with 40 interrupts per thousand instructions
+       and each ``COMMIT`` written as the back-end model chooses an interrupt after
+       an ordinary instruction
    * - ``ras_overflow_exact``, ``ras_overflow_wrong_path``, ``ras_overflow_stalls``
      - ``ras_overflow``
      - as ``smoke``, ``random`` with ``+wrong_path=50`` and ``stall_bursts``, with
@@ -1210,7 +1215,9 @@ one moment (``+endless_commit``):
 - ``show``: rename has taken part of a routine with no end word and the back-end
   model has not yet chosen its last micro-op,
 - ``end``: the back-end model has just taken its last micro-op of such a routine,
-- ``mix``: the three in turn.
+- ``mix``: the three in turn,
+- ``interrupt``: the back-end model has just chosen an interrupt after an ordinary
+  instruction (with ``+inject_interrupt``), which it sends 0 to 3 cycles later.
 
 The test fails when:
 

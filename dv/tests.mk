@@ -377,7 +377,7 @@ $(foreach t,long_routine_61 long_routine_61_b long_routine_61_c long_routine_120
 # the pre-decode redirects and P2 overrides of the long routine program.
 ENDLESS_TESTS  := endless_commit_before endless_commit_show endless_commit_end \
   endless_commit_flush endless_commit_stall_runs endless_commit_end_resume \
-  endless_commit_stall_resume
+  endless_commit_stall_resume endless_commit_interrupt
 
 $(eval $(call top_test,endless_commit_before,endless_routine,$(LONG_PROG),563))
 $(eval $(call top_test,endless_commit_show,endless_routine,$(LONG_PROG),569))
@@ -396,6 +396,11 @@ $(eval $(call top_test,endless_commit_stall_resume,endless_routine,$(LONG_PROG),
 TEST_ARGS_endless_commit_end_resume += +endless_commit=end +endless_trap=0
 TEST_ARGS_endless_commit_stall_resume += +endless_commit=mix +stall_run=10 +min_endless_held=2 \
   +endless_trap=0
+
+# COMMIT written around an interrupt redirect that follows an ordinary instruction
+$(eval $(call top_test,endless_commit_interrupt,endless_routine,$(LONG_PROG),593))
+TEST_ARGS_endless_commit_interrupt += +endless_commit=interrupt +endless_trap=0 \
+  +inject_interrupt=40
 $(foreach t,$(ENDLESS_TESTS),$(eval TEST_ARGS_$(t) += +max_insts=6000 +max_cycles=400000 \
   +min_endless_commits=4))
 

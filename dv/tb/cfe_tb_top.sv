@@ -2391,7 +2391,9 @@ module cfe_tb_top;
   // ends. The back-end model takes part of each such routine and then abandons it with
   // a resume or an interrupt at the next instruction. Every round stages another loop
   // and writes COMMIT before the show, while the routine is shown or after its last
-  // taken micro-op (+endless_commit=before, show, end or mix).
+  // taken micro-op (+endless_commit=before, show, end or mix). With
+  // +endless_commit=interrupt the write follows the back end's choice of an
+  // interrupt after an ordinary instruction instead, 0 to 3 cycles before its redirect.
   localparam int unsigned EndlessWaitCycles = 20000;
 
   bit endless_checks = 0;
@@ -2484,6 +2486,8 @@ module cfe_tb_top;
   // COMMIT write at the moment of the variant
   task automatic endless_commit_at(int unsigned variant);
     longint unsigned ends = u_backend.n_endless;
+    longint unsigned traps = u_backend.n_traps;
+    longint unsigned endless_traps = u_backend.n_endless_traps;
     longint unsigned deadline = u_backend.cycle + EndlessWaitCycles;
     bit met = 0;
     while (!met && !u_backend.done && !u_backend.failed && !test_failed &&
@@ -2492,7 +2496,12 @@ module cfe_tb_top;
       case (variant)
         0: met = endless_hidden();
         1: met = u_backend.endless_open && !u_backend.pend.valid && u_backend.endless_taken != 0;
-        default: met = u_backend.n_endless != ends;
+        2: met = u_backend.n_endless != ends;
+        default: begin
+          met = u_backend.n_traps != traps && u_backend.n_endless_traps == endless_traps;
+          traps = u_backend.n_traps;
+          endless_traps = u_backend.n_endless_traps;
+        end
       endcase
     end
     if (!met) return;
@@ -2508,18 +2517,21 @@ module cfe_tb_top;
     int unsigned bound;
     int unsigned polls;
     string when = "mix";
-    string variant_name[3] = '{"before the show", "during the show", "after the last group"};
-    int unsigned commits[3] = '{0, 0, 0};
-    int unsigned by_redirect[3] = '{0, 0, 0};
-    int unsigned held[3] = '{0, 0, 0};  // routine open at the back end when the write ended
-    longint unsigned wait_max[3] = '{0, 0, 0};
-    longint unsigned wait_sum[3] = '{0, 0, 0};
+    string variant_name[4] = '{
+        "before the show", "during the show", "after the last group", "after an interrupt"
+    };
+    int unsigned commits[4] = '{0, 0, 0, 0};
+    int unsigned by_redirect[4] = '{0, 0, 0, 0};
+    int unsigned held[4] = '{0, 0, 0, 0};  // routine open at the back end when the write ended
+    longint unsigned wait_max[4] = '{0, 0, 0, 0};
+    longint unsigned wait_sum[4] = '{0, 0, 0, 0};
     void'($value$plusargs("endless_rounds=%d", rounds));
     void'($value$plusargs("endless_take_max=%d", take_max));
     void'($value$plusargs("endless_trap=%d", trap_pct));
     void'($value$plusargs("endless_commit=%s", when));
-    if (when != "before" && when != "show" && when != "end" && when != "mix") begin
-      fail($sformatf("+endless_commit=%s is not before, show, end or mix", when));
+    if (when != "before" && when != "show" && when != "end" && when != "mix" &&
+        when != "interrupt") begin
+      fail($sformatf("+endless_commit=%s is not before, show, end, mix or interrupt", when));
       return;
     end
     if (u_backend.model.rom[LongEntry[10:0]][19:18] != 2'd2) begin
@@ -2556,6 +2568,7 @@ module cfe_tb_top;
         "before": variant = 0;
         "show": variant = 1;
         "end": variant = 2;
+        "interrupt": variant = 3;
         default: variant = r % 3;
       endcase
       stage_endless_routine(2 + $urandom % 89, 12'(64 * r));
@@ -2607,7 +2620,7 @@ module cfe_tb_top;
     run_to_end();
     endless_checks = 0;
 
-    for (int unsigned v = 0; v < 3; v++)
+    for (int unsigned v = 0; v < 4; v++)
     if (commits[v] != 0)
       $display("[tb] commit %s: %0d commits, %0d with the routine open at rename, %0d swapped in a redirect's cycle, pending for at most %0d cycles (mean %0d)",
                variant_name[v], commits[v], held[v], by_redirect[v], wait_max[v],
@@ -2622,8 +2635,8 @@ module cfe_tb_top;
     else if (u_backend.endless_taken_max <= 60 && take_max > 60)
       fail("no routine with no end word was taken past 60 micro-ops");
     if ($value$plusargs("min_endless_commits=%d", bound))
-      for (int unsigned v = 0; v < 3; v++)
-      if ((when == "mix" || v == variant_index(when)) && commits[v] < bound)
+      for (int unsigned v = 0; v < 4; v++)
+      if ((when == "mix" ? v < 3 : v == variant_index(when)) && commits[v] < bound)
         fail($sformatf("%0d commits %s, expected at least %0d", commits[v], variant_name[v],
                        bound));
     if ($value$plusargs("min_endless_held=%d", bound) && held[1] < bound)
@@ -2642,7 +2655,8 @@ module cfe_tb_top;
     case (when)
       "before": return 0;
       "show": return 1;
-      default: return 2;
+      "end": return 2;
+      default: return 3;
     endcase
   endfunction
 
