@@ -1,7 +1,7 @@
 # OpenROAD flow configuration, ASAP7
 export PLATFORM            = asap7
 export DESIGN_NAME        ?= cfe_ifu_small
-export DESIGN_NICKNAME     = $(DESIGN_NAME)
+export DESIGN_NICKNAME     = $(or $(CFE_PIECE),$(DESIGN_NAME))
 export VERILOG_FILES       = $(shell sed 's|^|$(CFE_ROOT)/|' $(CFE_ROOT)/rtl/cfe_ifu.f) \
                              $(CFE_ROOT)/syn/cfe_layout_pkg.sv $(CFE_ROOT)/syn/cfe_ifu_small.sv
 export SDC_FILE            = $(CFE_ROOT)/syn/constraints.sdc
@@ -19,6 +19,21 @@ export CFE_ROOT
 CFE_FULL_SIZE_UNITS        = cfe_dirp
 CFE_LAYOUT_SIZE_UNITS      = cfe_icache cfe_rasind cfe_nfp cfe_uop_queue cfe_uop_cache
 CFE_PLAIN_UNITS            = cfe_ifu_small
+
+# LAYOUT PIECES
+# The decoder and the two micro-op units are past 40,000 cells at every size,
+# so they are laid out piece by piece (syn/pieces.mk). A piece runs with its
+# unit as DESIGN_NAME and its own name as CFE_PIECE. The flow reads the whole
+# unit, and syn/pnr_piece.tcl keeps the piece's instance under the unit's name
+# and turns the pins of the cut instances into ports. Results go under the
+# piece's name.
+include $(CFE_ROOT)/syn/pieces.mk
+export CFE_PIECE           ?=
+ifneq ($(CFE_PIECE),)
+export CFE_PIECE_PATH      = $(filter-out -,$(word 2,$(CFE_PIECE_$(CFE_PIECE))))
+export CFE_PIECE_CUT       = $(wordlist 3,$(words $(CFE_PIECE_$(CFE_PIECE))),$(CFE_PIECE_$(CFE_PIECE)))
+export SYNTH_CANONICALIZE_TCL = $(CFE_ROOT)/syn/pnr_piece.tcl
+endif
 ifneq ($(filter $(DESIGN_NAME),$(CFE_LAYOUT_SIZE_UNITS)),)
 export VERILOG_TOP_PARAMS  = Cfg cfe_layout_pkg::CfeLayoutCfg
 else ifeq ($(filter $(DESIGN_NAME),$(CFE_FULL_SIZE_UNITS) $(CFE_PLAIN_UNITS)),)

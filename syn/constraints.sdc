@@ -3,7 +3,11 @@ set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 60 [get_clocks clk]
 
+# A layout piece takes the budgets and clock tree of its own name
 set design [current_design]
+if {[info exists ::env(CFE_PIECE)] && $::env(CFE_PIECE) ne ""} {
+  set design $::env(CFE_PIECE)
+}
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set root [expr {[info exists ::env(CFE_ROOT)] ? $::env(CFE_ROOT) : "."}]
 

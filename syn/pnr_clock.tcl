@@ -14,7 +14,11 @@ estimate_parasitics -placement
 # The earliest and latest arrival of the rising clock edge over every flop and
 # macro clock pin, read from the latency report.
 set channel [open $report_file w]
-puts $channel "design $::env(DESIGN_NAME)"
+set design $::env(DESIGN_NAME)
+if {[info exists ::env(CFE_PIECE)] && $::env(CFE_PIECE) ne ""} {
+  set design $::env(CFE_PIECE)
+}
+puts $channel "design $design"
 foreach corner $::env(CORNERS) {
   sta::redirect_string_begin
   report_clock_latency -scenes $corner -include_internal_latency -digits 1

@@ -10,8 +10,14 @@ proc emit { line } {
   close $channel
 }
 
+set design $::env(DESIGN_NAME)
+if {[info exists ::env(CFE_PIECE)] && $::env(CFE_PIECE) ne ""} {
+  set design $::env(CFE_PIECE)
+}
+
 proc fail { message } {
-  emit "design $::env(DESIGN_NAME)"
+  global design
+  emit "design $design"
   emit "  error: $message"
   emit "  result FAIL"
   exit 1
@@ -126,7 +132,7 @@ foreach corner $::env(CORNERS) {
 }
 
 # SUMMARY
-emit "design $::env(DESIGN_NAME)"
+emit "design $design"
 emit [format "  cells %d  macros %d  area %.1f um2" $cells $macros $area]
 emit "  routed nets $routed of $nets"
 emit "  router DRC violations $drc"
