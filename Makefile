@@ -140,9 +140,37 @@ budgets:
 	mkdir -p syn/budgets
 	cp $(SYNTH_DIR)/budgets/*.tcl syn/budgets/
 
+# piece-budgets: the port budgets of the layout pieces of syn/pieces.mk, from a
+# full-size synthesis of each unit that keeps its pieces as hierarchy, timed
+# with the unit's own budgets at its ports
+include syn/pieces.mk
+PIECE_DIR     := $(BUILD)/pieces
+PIECE_UNITS   := $(sort $(foreach piece,$(CFE_PIECES),$(word 1,$(CFE_PIECE_$(piece)))))
+piece_list     = $(foreach piece,$(CFE_PIECES),$(if $(filter $(1),$(word 1,$(CFE_PIECE_$(piece)))),$(piece)))
+piece_cuts     = $(sort $(foreach piece,$(call piece_list,$(1)),$(wordlist 3,99,$(CFE_PIECE_$(piece)))))
+piece_table    = $(foreach piece,$(call piece_list,$(1)),{$(piece) $(word 2,$(CFE_PIECE_$(piece))) {$(wordlist 3,99,$(CFE_PIECE_$(piece)))}})
+PIECE_ENV     := TMPDIR=/tmp SYNTH_PERIOD=3125 \
+                 SYNTH_STDCELL_LIBS="$(patsubst %,$(abspath $(PIECE_DIR))/lib/asap7sc7p5t_%.lib,$(SYNTH_STDCELLS))" \
+                 SYNTH_MACRO_LIBS="$(patsubst %,$(ASAP7_LIB)/%.lib,$(SYNTH_MACROS))"
+
+.PHONY: piece-budgets
+piece-budgets:
+	rm -rf $(PIECE_DIR)
+	mkdir -p $(PIECE_DIR)/lib $(addprefix $(PIECE_DIR)/,$(PIECE_UNITS))
+	for cell in $(SYNTH_STDCELLS); do \
+	  zcat -f $(ASAP7_LIB)/asap7sc7p5t_$$cell.lib* > $(PIECE_DIR)/lib/asap7sc7p5t_$$cell.lib; \
+	done
+	$(foreach unit,$(PIECE_UNITS),$(PIECE_ENV) SPLIT_UNIT=$(unit) SPLIT_KEEP="$(call piece_cuts,$(unit))" \
+	  SPLIT_PARAMS= SPLIT_OUT=$(abspath $(PIECE_DIR))/$(unit) \
+	  $(YOSYS) -q -l $(PIECE_DIR)/$(unit)/yosys.log -c syn/split_synth.tcl &&) true
+	$(foreach unit,$(PIECE_UNITS),$(PIECE_ENV) SPLIT_UNIT=$(unit) SPLIT_OUT=$(abspath $(PIECE_DIR))/$(unit) \
+	  SPLIT_PIECES='$(call piece_table,$(unit))' \
+	  sta -no_init -no_splash -exit syn/split_budgets.tcl > $(PIECE_DIR)/$(unit)/budgets.log &&) true
+	cp $(foreach unit,$(PIECE_UNITS),$(PIECE_DIR)/$(unit)/budgets/*.tcl) syn/budgets/
+
 # LAYOUT (outside CI)
 PNR_DESIGNS   ?= cfe_predecode cfe_patch cfe_ftq cfe_useq cfe_rasind cfe_dirp cfe_icache \
-                 cfe_nfp cfe_decode cfe_uop_queue cfe_uop_cache
+                 cfe_nfp $(CFE_PIECES)
 PNR_TARGET    ?= finish
 PNR_CORES     ?= 4
 PNR_MAX_CELLS ?= 40000
@@ -150,35 +178,45 @@ PNR_FLOW      := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/co
                  CFE_ROOT=$(abspath .) WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(PNR_CORES)
 PNR_REPORTS   := $(BUILD)/pnr/reports/asap7
 
+# A layout piece runs with its unit as the flow's design and its own name as
+# CFE_PIECE, and a unit with an empty CFE_PIECE
+pnr_top        = $(if $(filter $(1),$(CFE_PIECES)),$(word 1,$(CFE_PIECE_$(1))):$(1),$(1):)
+
 # A unit over PNR_MAX_CELLS after synthesis is not laid out, because 60,000 cells
 # take about 18 GB in the router. Every design runs before the verdict to avoid
 # one failure hiding the others.
 pnr:
 	mkdir -p $(BUILD)/pnr
 	status=0; laid_out=; \
-	for design in $(PNR_DESIGNS); do \
-	  $(PNR_FLOW) DESIGN_NAME=$$design synth || { status=1; continue; }; \
+	for entry in $(foreach design,$(PNR_DESIGNS),$(call pnr_top,$(design))); do \
+	  piece=$${entry#*:}; design=$${piece:-$${entry%:*}}; \
+	  flow="$(PNR_FLOW) DESIGN_NAME=$${entry%:*} CFE_PIECE=$$piece"; \
+	  $$flow synth || { status=1; continue; }; \
 	  cells=$$(awk '$$NF == "cells" { print $$1 }' $(PNR_REPORTS)/$$design/base/synth_stat.txt); \
 	  if ! [ "$$cells" -gt 0 ] 2>/dev/null; then \
 	    echo "design $$design: no cell count in synth_stat.txt"; status=1; \
 	  elif [ $$cells -gt $(PNR_MAX_CELLS) ]; then \
 	    echo "design $$design: $$cells cells, over $(PNR_MAX_CELLS), not laid out"; status=1; \
-	  elif $(PNR_FLOW) DESIGN_NAME=$$design $(PNR_TARGET); then \
-	    laid_out="$$laid_out $$design"; \
+	  elif $$flow $(PNR_TARGET); then \
+	    laid_out="$$laid_out $$entry"; \
 	  else \
 	    status=1; \
 	  fi; \
 	done; \
-	for design in $$laid_out; do \
+	for entry in $$laid_out; do \
+	  piece=$${entry#*:}; design=$${piece:-$${entry%:*}}; \
+	  flow="$(PNR_FLOW) DESIGN_NAME=$${entry%:*} CFE_PIECE=$$piece"; \
 	  if [ -e $(BUILD)/pnr/results/asap7/$$design/base/4_cts.odb ]; then \
-	    $(PNR_FLOW) DESIGN_NAME=$$design run RUN_SCRIPT=$(abspath syn/pnr_clock.tcl) \
+	    $$flow run RUN_SCRIPT=$(abspath syn/pnr_clock.tcl) \
 	      RUN_LOG_NAME_STEM=cfe_clock > /dev/null && \
 	    cat $(PNR_REPORTS)/$$design/base/cfe_clock.txt || status=1; \
 	  fi; \
 	done; \
 	if [ "$(PNR_TARGET)" = finish ]; then \
-	  for design in $$laid_out; do \
-	    $(PNR_FLOW) DESIGN_NAME=$$design run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
+	  for entry in $$laid_out; do \
+	    piece=$${entry#*:}; design=$${piece:-$${entry%:*}}; \
+	    flow="$(PNR_FLOW) DESIGN_NAME=$${entry%:*} CFE_PIECE=$$piece"; \
+	    $$flow run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
 	      RUN_LOG_NAME_STEM=cfe_report > /dev/null || status=1; \
 	    cat $(PNR_REPORTS)/$$design/base/cfe_summary.txt || \
 	      { status=1; tail -n 20 $(BUILD)/pnr/logs/asap7/$$design/base/cfe_report.log; }; \
