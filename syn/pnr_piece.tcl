@@ -61,19 +61,23 @@ set cells {}
 foreach module $cut_modules {
   lappend cells {*}[list_of -list $unit/t:$module]
 }
-opt -fast {*}$cut_modules
-memory -nomap {*}$cut_modules
-memory_map {*}$cut_modules
-techmap {*}$cut_modules
-opt -fast {*}$cut_modules
-
-# The piece is optimized with the constants, unused pins and tied pins of the
-# cut instances, as a flat synthesis of the unit would be. The decode lanes
-# fill only some fields of their micro-ops, and without this the decode logic
-# keeps the zero fields in its registers and merge logic (51,328 cells against
+# The cut modules are mapped to gates with the generic steps of a synthesis,
+# and the piece is optimized with the constants, unused pins and tied pins of
+# the cut instances, as a flat synthesis of the unit would be. Two rounds let a
+# constant go into a cut instance and come back out. The decode lanes fill
+# only some fields of their micro-ops, and without this the decode logic keeps
+# the zero fields in its registers and merge logic (51,328 cells against
 # 44,010 for the whole unit).
-opt_hier
-opt -fast
+set extra_map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+foreach step [list "opt -full" wreduce peepopt "opt -full" "memory -nomap" memory_map "opt -full" \
+                "techmap -map +/techmap.v -map $extra_map" "opt -full"] {
+  yosys {*}$step {*}$cut_modules
+}
+foreach round {1 2} {
+  opt -full $unit
+  opt_hier
+  opt -full
+}
 
 # The pins of the cut instances become ports named after the instance and pin.
 # Their clock and reset are the piece's own.
