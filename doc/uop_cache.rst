@@ -28,6 +28,9 @@ instruction cache data arrays.
      - assembly of decode's fill groups into one line group per window
    * - ``cfe_uc_compact``
      - compaction buffer between the data stage and the queue
+   * - ``cfe_uc_shift``
+     - packet view of the compaction buffer, the packet shifted by the slot
+       offset within its line
    * - ``cfe_uop_queue``
      - 64-entry queue, source order, microcode hand-over, commit boundary,
        delivery mode and power enables

@@ -26,6 +26,7 @@ rtl/decode/cfe_decode_vec.sv
 rtl/decode/cfe_decode_one.sv
 rtl/decode/cfe_decode.sv
 rtl/uop/cfe_uc_fill_buffer.sv
+rtl/uop/cfe_uc_shift.sv
 rtl/uop/cfe_uc_compact.sv
 rtl/uop/cfe_uc_stream.sv
 rtl/uop/cfe_uc_store.sv

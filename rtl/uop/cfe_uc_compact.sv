@@ -52,20 +52,15 @@ module cfe_uc_compact
   assign pk_base   = CntW'(pk_first_i) + pk_done_q;
   assign pk_base_o = pk_base;
 
-  always_comb begin
-    cfe_uop_store_t [Slots-1:0] shifted;
-    shifted = pk_uop_i;
-    for (int unsigned b = 0; b < ShiftW; b++) begin
-      if (pk_base[b]) begin
-        for (int unsigned m = 0; m < Slots; m++) begin
-          shifted[m] = (m + (1 << b) < Slots) ? shifted[m+(1<<b)] : '0;
-        end
-      end
-    end
-    for (int unsigned m = 0; m < ViewN; m++) begin
-      pk_view[m] = (m < Slots) ? shifted[m] : '0;
-    end
-  end
+  cfe_uc_shift #(
+      .InN   (Slots),
+      .OutN  (ViewN),
+      .ShiftW(ShiftW)
+  ) u_view (
+      .uop_i  (pk_uop_i),
+      .shift_i(pk_base[ShiftW-1:0]),
+      .uop_o  (pk_view)
+  );
 
   // CANDIDATE LANES
   logic                          advance;
