@@ -92,14 +92,10 @@ proc window_time {earliest latest} {
   return [expr {$earliest + $layout_margin + ($spare - 2 * $layout_margin) * $before / ($before + $after)}]
 }
 
-# PORT TIMES OF A PIECE MODULE
+# WINDOWS OF A PIECE MODULE
 # A piece used more than once (the decode lanes) is laid out once, so each
-# bit takes the window common to all its instances. A bus gets one time in
-# the window common to its bits, as in syn/budgets.tcl, and otherwise each bit
-# gets its own. A bit whose instances have no common window takes the middle
-# of its two bounds and is reported, as does a bit with less slack than one
-# clock uncertainty.
-proc instance_times {instances} {
+# bit takes the window common to all its instances.
+proc instance_windows {instances} {
   set windows [dict create]
   foreach instance $instances {
     foreach pin [get_pins $instance/*] {
@@ -121,8 +117,26 @@ proc instance_times {instances} {
       dict set windows $port $bit [list $earliest $latest]
     }
   }
+  return $windows
+}
+
+# PORT TIMES FROM WINDOWS
+# A bus gets one time in the window common to its bits, as in syn/budgets.tcl,
+# and otherwise each bit gets its own. A bit whose window is closed (its
+# instances have no common window, or it has less slack than one clock
+# uncertainty) takes the middle of its bounds and is reported.
+proc window_times {windows name} {
   set times {}
   foreach port [lsort [dict keys $windows]] {
+    # A pin with a bound from a unit port but no timed path keeps the third
+    dict for {bit window} [dict get $windows $port] {
+      if {[lindex $window 0] < -1e20 || [lindex $window 1] > 1e20} {
+        dict unset windows $port $bit
+      }
+    }
+    if {[dict size [dict get $windows $port]] == 0} {
+      continue
+    }
     set earliest -inf
     set latest inf
     dict for {bit window} [dict get $windows $port] {
@@ -136,7 +150,7 @@ proc instance_times {instances} {
     foreach bit [lsort -dictionary [dict keys [dict get $windows $port]]] {
       lassign [dict get $windows $port $bit] earliest latest
       if {$earliest > $latest} {
-        puts "window closed: $bit of [lindex $instances 0] ([format %.0f $earliest] after [format %.0f $latest])"
+        puts "window closed: $bit of $name ([format %.0f $earliest] after [format %.0f $latest])"
         lappend times $bit [expr {($earliest + $latest) / 2}]
       } else {
         lappend times $bit [window_time $earliest $latest]
@@ -146,9 +160,105 @@ proc instance_times {instances} {
   return $times
 }
 
-set base_times [dict create]
+set base_windows [dict create]
 dict for {base instances} $base_instances {
-  dict set base_times $base [instance_times $instances]
+  dict set base_windows $base [instance_windows $instances]
+}
+
+# FEEDTHROUGHS
+# A port of a piece wired straight to a pin of a cut instance is one net, so
+# both take the window common to the two. A unit input wired straight to a cut
+# pin keeps the unit's time, and the cut pin's window starts there.
+set unit_times {}
+set port_times {}
+source syn/budgets/$unit.tcl
+set unit_times $port_times
+
+proc merge_windows {base_a bit_a base_b bit_b} {
+  global base_windows
+  regsub {\[\d+\]$} $bit_a {} port_a
+  regsub {\[\d+\]$} $bit_b {} port_b
+  set windows {}
+  foreach {base port bit} [list $base_a $port_a $bit_a $base_b $port_b $bit_b] {
+    if {[dict exists $base_windows $base $port $bit]} {
+      lappend windows [dict get $base_windows $base $port $bit]
+    }
+  }
+  if {[llength $windows] == 0} {
+    return
+  }
+  set earliest -inf
+  set latest inf
+  foreach window $windows {
+    set earliest [expr {max($earliest, [lindex $window 0])}]
+    set latest [expr {min($latest, [lindex $window 1])}]
+  }
+  dict set base_windows $base_a $port_a $bit_a [list $earliest $latest]
+  dict set base_windows $base_b $port_b $bit_b [list $earliest $latest]
+}
+
+proc clamp_window {base bit time direction} {
+  global base_windows
+  regsub {\[\d+\]$} $bit {} port
+  set earliest -inf
+  set latest inf
+  if {[dict exists $base_windows $base $port $bit]} {
+    lassign [dict get $base_windows $base $port $bit] earliest latest
+  }
+  if {$direction eq "input"} {
+    set earliest [expr {max($earliest, $time)}]
+  } else {
+    set latest [expr {min($latest, $time)}]
+  }
+  dict set base_windows $base $port $bit [list $earliest $latest]
+}
+
+set piece_instances [dict create]
+dict for {module instance} $module_instance {
+  dict set piece_instances $instance [dict get $module_base $module]
+}
+foreach round {1 2} {
+  foreach parent [concat [list ""] [dict keys $piece_instances]] {
+    set cells [expr {$parent eq "" ? [get_cells *] : [get_cells $parent/*]}]
+    foreach cell $cells {
+      set module [get_property $cell ref_name]
+      if {![dict exists $module_base $module]} {
+        continue
+      }
+      set child [get_full_name $cell]
+      set child_base [dict get $module_base $module]
+      foreach pin [get_pins $child/*] {
+        set bit [string range [get_full_name $pin] [expr {[string length $child] + 1}] end]
+        set direction [get_property $pin direction]
+        set net [get_full_name [get_nets -of_objects $pin]]
+        if {$parent eq ""} {
+          set port [get_ports -quiet $net]
+          if {[llength $port] == 0 || [get_property $port direction] ne $direction} {
+            continue
+          }
+          regsub {\[\d+\]$} $net {} unit_port
+          foreach key [list $net $unit_port] {
+            if {[dict exists $unit_times $key]} {
+              clamp_window $child_base $bit [dict get $unit_times $key] $direction
+              break
+            }
+          }
+        } elseif {[string first $parent/ $net] == 0} {
+          set parent_bit [string range $net [expr {[string length $parent] + 1}] end]
+          set parent_pin [get_pins -quiet $parent/$parent_bit]
+          if {[llength $parent_pin] == 0 || [get_property $parent_pin direction] ne $direction} {
+            continue
+          }
+          merge_windows [dict get $piece_instances $parent] $parent_bit $child_base $bit
+        }
+      }
+    }
+  }
+}
+
+set base_times [dict create]
+dict for {base windows} $base_windows {
+  dict set base_times $base [window_times $windows $base]
 }
 
 # PIECE BUDGETS

@@ -1,16 +1,18 @@
 set port_times {
+  age_i                                   896
   binv_hit_o                             2557
-  {binv_i[0]}                            1687
-  {binv_i[1]}                            1659
-  {binv_i[2]}                            1773
-  {binv_i[3]}                            1782
-  {binv_i[4]}                            1771
-  {binv_i[5]}                            1779
-  {binv_i[6]}                            1778
-  {binv_i[7]}                            1688
-  {binv_i[8]}                            1715
-  {binv_i[9]}                            1715
-  {binv_i[10]}                           1786
+  {binv_i[0]}                            1575
+  {binv_i[1]}                            1578
+  {binv_i[2]}                            1589
+  {binv_i[3]}                            1577
+  {binv_i[4]}                            1579
+  {binv_i[5]}                            1574
+  {binv_i[6]}                            1599
+  {binv_i[7]}                            1589
+  {binv_i[8]}                            1575
+  {binv_i[9]}                            1575
+  {binv_i[10]}                           1608
+  csr_i                                  2578
   data_busy_o                             486
   {data_rdata_o[0]}                      1086
   {data_rdata_o[1]}                      1086
@@ -7118,8 +7120,13 @@ set port_times {
   {data_rdata_o[7871]}                    183
   data_read_i                            2647
   data_read_ways_i                       2198
+  dec_idle_i                             2376
+  epoch_i                                 452
+  fill_i                                 1104
+  fill_valid_i                           2492
   fill_write_o                           2420
-  flash_i                                2214
+  flash_i                                1623
+  kill_i                                 2580
   lookup_set_i                            446
   lookup_valid_o                         1037
   port_busy_o                            2028
