@@ -168,6 +168,24 @@ piece-budgets:
 	  sta -no_init -no_splash -exit syn/split_budgets.tcl > $(PIECE_DIR)/$(unit)/budgets.log &&) true
 	cp $(foreach unit,$(PIECE_UNITS),$(PIECE_DIR)/$(unit)/budgets/*.tcl) syn/budgets/
 
+# piece-sta: setup slack of the flow's synthesis of each piece in PIECES that
+# make pnr PNR_TARGET=synth has run, against its budgets, with ideal clocks and
+# no wires. It fails on negative slack.
+PIECES ?= $(CFE_PIECES)
+.PHONY: piece-sta
+piece-sta:
+	test -s $(PIECE_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+	status=0; for piece in $(PIECES); do \
+	  case " $(CFE_PIECES) " in *" $$piece "*) ;; *) echo "$$piece: not a piece"; status=1; continue;; esac; \
+	  netlist=$(BUILD)/pnr/results/asap7/$$piece/base/1_2_yosys.v; \
+	  test -s $$netlist || { echo "$$piece: no netlist"; status=1; continue; }; \
+	  top=$$(sed -n "s/^CFE_PIECE_$$piece *= *\([a-z_]*\) .*/\1/p" syn/pieces.mk); \
+	  $(PIECE_ENV) CFE_PIECE=$$piece CFE_ROOT=$(abspath .) NETLIST=$$netlist TOP=$$top \
+	    sta -no_init -no_splash -exit syn/piece_sta.tcl > $(PIECE_DIR)/sta_$$piece.log 2>&1 || status=1; \
+	  echo "$$piece: $$(grep -h '^worst slack\|^tns' $(PIECE_DIR)/sta_$$piece.log | tr '\n' ' ')"; \
+	  grep -q '^worst slack max [0-9]' $(PIECE_DIR)/sta_$$piece.log || status=1; \
+	done; exit $$status
+
 # LAYOUT (outside CI)
 PNR_DESIGNS   ?= cfe_predecode cfe_patch cfe_ftq cfe_useq cfe_rasind cfe_dirp cfe_icache \
                  cfe_nfp $(CFE_PIECES)

@@ -661,13 +661,15 @@ module as ``DESIGN_NAME`` and sets its ``Cfg`` parameter through the flow's
    * - ``cfe_dirp``
      - full (``CfeDefaultCfg``)
      - its arrays are macros only at full size (27,481 cells, 26 macros)
-   * - ``cfe_icache``, ``cfe_rasind``, ``cfe_nfp``, ``cfe_uop_queue``,
-       ``cfe_uop_cache``
+   * - ``cfe_icache``, ``cfe_rasind``, ``cfe_nfp``
      - layout size (``CfeLayoutCfg`` in ``syn/cfe_layout_pkg.sv``)
      - full-depth RAMs as macros, flop structures at the reduced size
-   * - ``cfe_decode``
+   * - pieces of ``cfe_uop_queue`` and ``cfe_uop_cache``
+     - layout size
+     - over 40,000 cells as one layout at every size, see Layout pieces below
+   * - pieces of ``cfe_decode``
      - no size parameter
-     - 44,010 cells, see below
+     - 44,010 cells as one layout, see Layout pieces below
 
 The layout size starts from the full size and takes the reduced size for the
 fields that only size flop structures. The depths of the RAM macros stay as
@@ -751,30 +753,192 @@ so the BTB also takes two ways.
      - 0
      - 42,882
 
-The micro-op queue and the micro-op cache stay over 40,000 cells at the layout
-size, so ``make pnr`` does not lay them out. Most of the queue is the write and
-read rotations between the eight delivery lanes and its banks, which no
-configuration field changes. With the flow's area mapping (``ABC_AREA=1``) it
-still has 40,523 cells. The micro-op cache at the layout size has the reduced
-ways of ``CfeSmallCfg`` already, and most of its cells are in the eight-lane
-lookup, compaction and fill paths. Both need a layout of their submodules one by
-one once their RTL is settled.
+The micro-op queue and the micro-op cache are over 40,000 cells at the layout
+size, and the decoder has no size parameter. With the flow's area mapping
+(``ABC_AREA=1``) the queue still has 40,523 cells. These three units are laid out
+in pieces.
 
-The decode unit has no size parameter, and its flow synthesis gives 44,010 cells.
-Each of its six lanes holds a ``cfe_rvc_expand`` and a ``cfe_decode_one``, and
-most of the cells are in the decode stages around the lanes. With the lanes as
-black boxes (the flow's ``SYNTH_BLACKBOXES``) the rest grows to 50,698 cells,
-because the constant fields of the lane outputs no longer prune the merge logic
-and its flops. The flow's area mapping gives 52,594 cells. A layout of the
-lanes as blocks of the flow's hierarchical mode would therefore not bring the
-rest under 40,000 cells. The decode stages must be split into modules that are
-laid out one by one, so the unit is not laid out.
+Layout pieces
+~~~~~~~~~~~~~
+
+A piece is one sub-module instance of a unit with the pieces below it cut out,
+or the unit itself with its pieces cut out (the ``_ctrl`` pieces). The pieces are
+listed in ``syn/pieces.mk`` with their unit, the path of one instance and the
+modules cut out of them, and ``PNR_DESIGNS`` names them like units. A piece run
+gives the flow its unit as ``DESIGN_NAME`` and its own name as ``CFE_PIECE``,
+which names the result folders, the budget file in ``syn/budgets`` and the clock
+tree entry in the SDC.
+
+The flow reads the whole unit at its size, because a piece takes its parameters
+and types from the unit (the tag type of the micro-op cache ways, for example).
+``syn/pnr_piece.tcl`` runs in the flow's canonicalize step. It gives the piece's
+instance module the unit's name, so that the later steps find their top, and
+flattens everything in it except the cut modules. The cut modules are mapped to
+gates with the generic steps of a synthesis, and two rounds of ``opt_hier`` carry
+their constants, unused pins and tied pins into the piece as a flat synthesis of
+the unit would. The pins of every cut instance then become ports of the piece,
+named after the instance and the pin (``gen_d1_0__u_table_uop0_o``), except the
+clock and reset, which are the piece's own.
+
+The constants matter in the decoder. The lanes fill only some fields of their two
+micro-ops, and with the lanes as black boxes the decode logic kept the other
+fields in its registers and merge logic (51,328 cells in a Yosys run with the
+steps of ``syn/synth.tcl``, against 44,010 in the flow for the whole unit). With
+the constants it keeps the flops of the flat unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Instance
+     - Cut out
+     - Cells
+     - Flops
+     - Macros
+     - Why this split
+   * - ``cfe_decode_ctrl``
+     - ``cfe_decode``
+     - the six lanes
+     - 37,499
+     - 4,634
+     - 0
+     - skid register, matching, fusion and packing, with the six
+       ``cfe_rvc_expand`` (about 300 cells each) kept in it
+   * - ``cfe_decode_one``
+     - ``gen_d1[0].u_table``
+     - none
+     - 1,124
+     - 0
+     - 0
+     - one lane with its ``cfe_decode_vec``, laid out once for all six
+   * - ``cfe_uop_queue_ctrl``
+     - ``cfe_uop_queue``
+     - ``u_store``
+     - 11,712
+     - 94
+     - 0
+     - queue state, write rotation and output
+   * - ``cfe_uop_queue_store``
+     - ``u_store``
+     - none
+     - 36,783
+     - 1,752
+     - 32
+     - the eight banks and their read rotation
+   * - ``cfe_uop_cache_ctrl``
+     - ``cfe_uop_cache``
+     - compaction, store
+     - 23,995
+     - 588
+     - 0
+     - front end, lookup and data stage (``cfe_uc_lookup``, ``cfe_uc_stream``),
+       under 40,000 together
+   * - ``cfe_uc_compact``
+     - ``u_lookup.u_stream.u_compact``
+     - ``u_view``
+     - 35,008
+     - 2,644
+     - 0
+     - the compaction without its packet view
+   * - ``cfe_uc_shift``
+     - ``u_lookup.u_stream.u_compact.u_view``
+     - none
+     - 13,723
+     - 0
+     - 0
+     - the packet view, which shifts 24 stored micro-ops by the slot offset
+   * - ``cfe_uc_store``
+     - ``u_store``
+     - ``u_fill_buffer``
+     - 24,101
+     - 2,817
+     - 24
+     - tag and data ways, source lines and write select
+   * - ``cfe_uc_fill_buffer``
+     - ``u_store.u_fill_buffer``
+     - none
+     - 26,222
+     - 5,548
+     - 0
+     - the fill buffer, which takes the store over 40,000 cells
+
+The cells, flops and macros are from ``make pnr PNR_DESIGNS=PIECE
+PNR_TARGET=synth``, one piece at a time (``synth_stat.txt``). The other figures
+here are from Yosys runs with the steps of ``syn/synth.tcl`` and the pieces kept
+as hierarchy (``syn/split_synth.tcl``).
+
+The compaction was 45,199 cells at the layout size and had no sub-module. Its
+packet view (three shift stages over 24 stored micro-ops) is now the module
+``cfe_uc_shift``, which leaves about 31,000 cells in the compaction and 14,000 in
+the view. The store with its fill buffer is about 48,000 cells at the layout
+size. The lookup and data stage stay in the unit's piece, which is under 40,000
+cells with them. A decode lane
+is about 1,100 cells, 300 of them in its vector table, so a lane and its table are
+one piece.
+
+A piece's layout places the ports of its cut instances on its own edge, as it
+does for a unit's ports, and the budgets stand for the wires to the instance.
+
+``make piece-sta`` times the flow's synthesis of every piece against its budgets
+(``syn/piece_sta.tcl``, ideal clocks, no wires) and fails on negative slack. Every
+piece fails it today, so none has been laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - WC setup (ps)
+     - TNS (ps)
+     - Worst end point
+   * - ``cfe_decode_ctrl``
+     - -57.4
+     - -263.5
+     - ``idle_o``, combinational from ``inst_valid_i`` between two unit budgets
+   * - ``cfe_decode_one``
+     - -296.6
+     - -3,126.1
+     - ``fuse_rs1_o``, which has no timed path in the unit and keeps a third
+   * - ``cfe_uop_queue_ctrl``
+     - -656.9
+     - -6,490.0
+     - ``deliver_o``, a unit budget
+   * - ``cfe_uop_queue_store``
+     - -19.0
+     - -19,341.2
+     - ``rd_uop_o``, the read rotation
+   * - ``cfe_uop_cache_ctrl``
+     - -513.5
+     - -7,128.5
+     - ``ic_req_blk_o``, a unit budget
+   * - ``cfe_uc_compact``
+     - -190.5
+     - -198,959.2
+     - ``pk_ready_o``
+   * - ``cfe_uc_shift``
+     - -75.9
+     - -1,393.6
+     - ``uop_o``
+   * - ``cfe_uc_store``
+     - -104.0
+     - -92,228.4
+     - ``data_rdata_o``, a closed window on the data way read
+   * - ``cfe_uc_fill_buffer``
+     - -48.2
+     - -48.2
+     - ``req_valid_o``
+
+The unit budgets come from the full-size design, and the queue and micro-op cache
+pieces are mapped at the layout size, so a unit port of the ``_ctrl`` pieces can
+miss its budget by hundreds of picoseconds. The closed windows are where the
+full-size unit has less slack than one clock uncertainty at a cut pin. The
+budgets add up along every cut path, but they leave nothing for the wires yet.
 
 * ``make pnr`` lays out the units of ``PNR_DESIGNS`` in turn, smallest first. A unit
   with more than ``PNR_MAX_CELLS`` (40,000) cells after synthesis is not laid out
   and fails the target, because 60,000 cells take about 18 GB in the router.
-* ``make pnr PNR_DESIGNS=cfe_ftq`` lays out one unit, and ``PNR_DESIGNS=cfe_ifu_small``
-  takes the whole wrapper.
+* ``make pnr PNR_DESIGNS=cfe_ftq`` lays out one unit or piece
+  (``PNR_DESIGNS=cfe_uc_store``), and ``PNR_DESIGNS=cfe_ifu_small`` takes the
+  whole wrapper.
 * ``make pnr PNR_TARGET=synth`` stops every run after the flow's synthesis, and
   ``PNR_TARGET=cts`` after clock tree synthesis.
 * ``PNR_CORES`` (default 4) sets the threads of the flow.
@@ -821,6 +985,20 @@ worst paths, though, so the time between them can be shorter than the path
 through the unit, and where the whole path has little slack each of the three
 segments needs its own clock uncertainty. The unit-alone synthesis below shows
 where this happens.
+
+A piece gets its budgets from a synthesis of its own unit instead
+(``make piece-budgets``, ``syn/split_synth.tcl`` and ``syn/split_budgets.tcl``).
+Yosys maps the unit at full size with the steps of ``syn/synth.tcl``, keeping the
+cut modules of ``syn/pieces.mk`` as hierarchy, and ``opt_hier`` carries the
+constants across their boundaries as in the layout flow. OpenSTA times the
+hierarchical netlist with the unit's own budgets at the unit's ports, and every
+pin of a kept instance gets a boundary time by the rules above. The six decode
+lanes are one piece, so a lane port takes the window common to all six. The unit
+piece keeps the unit's budgets at the unit's ports, and each cut pin takes the
+time of the cut piece's port on both sides, so the two pieces sum to the cycle
+along the real path. A bit whose window is closed (less slack than one clock
+uncertainty) takes the middle of its bounds and is listed in
+``build/pieces/UNIT/budgets.log``.
 
 The full design is timed with ideal clocks, while a layout propagates its own
 tree. On the chip the flops of the neighbouring units sit on trees balanced with
@@ -1095,8 +1273,8 @@ Units without a complete layout
 
 * ``cfe_patch`` and ``cfe_dirp``, see Results above.
 * ``cfe_icache`` at the layout size, after the flow's synthesis (31,494 cells).
-* ``cfe_decode`` (44,010 cells), ``cfe_uop_queue`` (44,303) and
-  ``cfe_uop_cache`` (108,638) are over 40,000 cells, see the unit sizes above.
+* The pieces of ``cfe_decode``, ``cfe_uop_queue`` and ``cfe_uop_cache`` have
+  the flow's synthesis only, see Layout pieces above.
 * ``cfe_rasind`` (18,500 cells at the layout size) and ``cfe_nfp`` (35,437) were
   synthesized in the flow only. An earlier run of the return stack at the
   reduced size (20,514 cells) met setup with +597.0 ps and hold with +15.0 ps
