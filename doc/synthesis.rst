@@ -786,6 +786,9 @@ fields in its registers and merge logic (51,328 cells in a Yosys run with the
 steps of ``syn/synth.tcl``, against 44,010 in the flow for the whole unit). With
 the constants it keeps the flops of the flat unit.
 
+The queue and micro-op cache pieces run at the layout size of their unit, and
+the decode pieces have no size parameter.
+
 .. list-table::
    :header-rows: 1
 
