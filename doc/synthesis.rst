@@ -999,7 +999,10 @@ pin of a kept instance gets a boundary time by the rules above. The six decode
 lanes are one piece, so a lane port takes the window common to all six. The unit
 piece keeps the unit's budgets at the unit's ports, and each cut pin takes the
 time of the cut piece's port on both sides, so the two pieces sum to the cycle
-along the real path. A bit whose window is closed (less slack than one clock
+along the real path. A piece port wired straight to a cut pin is one net, so the
+two share the window common to both, and a unit input wired straight to a cut pin
+bounds the cut pin's window by the unit's time. Such a feedthrough gets no time
+of its own in the piece. A bit whose window is closed (less slack than one clock
 uncertainty) takes the middle of its bounds and is listed in
 ``build/pieces/UNIT/budgets.log``.
 
