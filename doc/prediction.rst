@@ -313,6 +313,12 @@ would carry the committed count past 1,023 drops the entry. With full confidence
 the loop predictor decides the branch at P2 (not taken when the speculative
 count equals the trip count).
 
+A kill or an override drops the blocks in P0 and P1, and a kill drops the P2
+block as well. The loop predictor keeps its P1 and P2 hit flags in that cycle and
+masks them in the next, with ``flush_i`` (registered in the top). No block moves
+into P1 or P2 in the flush cycle, and a P2 block that leaves in it clears its
+flag as it leaves, so the masked flags equal flags cleared in the flush cycle.
+
 The slots of the block's conditional branches are known only late in P2, from
 the BTB's final walk. The direction predictor therefore gives each branch
 position a direction for every one of the 16 slots, with the bimodal counter of
@@ -801,9 +807,11 @@ Tables and write buffers
 
 Every predictor RAM is single port, split into two banks by the low index bit.
 A training write goes into a two-entry buffer per table and drains when its bank
-is not read. A full buffer forces its oldest write onto its bank and stalls the
-pipeline for that cycle if P0 reads the same bank. A buffered write is not seen
-by a lookup, which only affects prediction.
+is not read. A full buffer forces its oldest write onto its bank. In the BTB and
+the indirect table it stalls the pipeline for that cycle if P0 reads the same
+bank. The direction predictor stalls a P0 read on any full buffer of its tables,
+whatever the bank, so that its stall comes from registers alone (see Internal
+ports). A buffered write is not seen by a lookup, which only affects prediction.
 
 After reset the FTQ counts ``sweep_cycles`` (1,024) cycles. During the sweep
 every table writes its reset value into one row of each bank per cycle, no table
@@ -823,6 +831,21 @@ conditional branch slots and the history bits to ``cfe_dirp``, and the final
 block to ``cfe_rasind``. ``cfe_dirp`` returns the exit mark and the loop slot
 (``p0_loop_exit``, ``p0_loop_slot``) to the micro-BTB, and ``cfe_nfp`` tells the
 loop predictor whether the P0 block holds that slot (``p0_loop_reach``).
+
+Two ports of ``cfe_dirp`` meet logic in the top:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``stall_o``
+     - some training buffer of the direction predictor is full. The top ANDs
+       it with ``p0_req`` and ORs it with the stalls of ``cfe_nfp`` and
+       ``cfe_rasind`` into the FTQ's ``stall_i``.
+   * - ``flush_i``
+     - ``kill_o`` or ``override_o`` of the FTQ, registered in the top, so it
+       is high in the cycle after the one that dropped the P0 and P1 blocks.
 
 ``kill_o`` drops the blocks in P0 to P2. ``restart_valid_o`` tells P0 to start
 again at ``restart_pc_o`` and is asserted only in a cycle with ``kill_o``. The

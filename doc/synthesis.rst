@@ -1241,10 +1241,33 @@ nets on the way were shared with paths of little slack. The input buffer of
 gate before ``p2_hit_q`` also took ``p1_go_i`` (95.7 ps at WC), both with
 parasitics estimated from placement on the global routing database. The minimum
 input delay cannot rise, because 250 ps is already the earliest sink at the fast
-corner and one figure serves both corners. The loop predictor now registers the
-flush and masks both hit flags with it a cycle later, which gives the same flags
-in every cycle, so ``flush_i`` loads a single flop whose setup slack leaves room
-for the buffers.
+corner and one figure serves both corners. The loop predictor then registered
+the flush and masked both hit flags with it a cycle later, which gave the same
+flags in every cycle, so ``flush_i`` loaded a single flop.
+
+The second layout, with the per-slot P2 directions, missed setup on ``p0_req_i``
+to ``stall_o`` (-73.4 ps at WC after global routing). The boundary times of the
+two ports in the full-size synthesis are 748 and 811 ps, which leaves about 3 ps
+for the AND gate between them. ``stall_o`` is now high whenever one of the
+tracked buffers is full, from registers alone. The top ANDs it with the
+next-fetch predictor's ``p0_req`` before it joins the other stalls at the FTQ's
+``stall_i``, so the pipeline stalls in exactly the same cycles as before. Inside
+the unit ``p0_req_i`` now only reaches the tables' own stall flags, which only
+the assertions read.
+
+The same layout missed hold on ``flush_i`` to ``u_loop.flush_q`` (-143.4 ps at
+WC, and -32.8 ps of setup and -112.4 ps of hold at BC on the same end point). The
+flush is the FTQ's ``kill_o`` or ``override_o``. Both depend on ``stall_i`` and
+come late in the cycle, so the flop had no setup slack to give to hold buffers.
+The top now registers the OR of the two, and the loop predictor masks its P1 and
+P2 hit flags with ``flush_i`` in place of its own register. The flags are masked
+in the same cycles as before, and ``flush_i`` starts from a flop, with the setup
+slack that hold repair needs. The two masked flags are the only use of
+``flush_i`` in the unit. Through them it reaches the exit estimates and
+``p0_loop_exit_o``, the speculative count update, the loop checkpoint and
+``p2_slot_loop_o`` and ``p2_slot_taken_o``. The paths to the two P2 outputs
+are combinational through the unit, an AND gate and the slot select deep, in
+place of the same logic behind the loop predictor's flop.
 
 ``make synth-units`` on the full-size run with ``u_dirp``, ``u_nfp`` and the logic
 of the top mapped again (the top's own name in ``SYNTH_UNITS``, because the ports
