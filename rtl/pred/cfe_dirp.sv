@@ -221,10 +221,11 @@ module cfe_dirp
 
   // TRAINING BUFFER STATE
   // A table forces the oldest write of a full training buffer onto its port.
-  // The read stalls on any full buffer whatever its bank, which keeps p0_pc_i
-  // out of stall_o at the cost of a cycle on some reads of the other bank.
-  // The buffers are followed here from the pushes and drains that the tables
-  // see, with the bank of each write in order.
+  // The read stalls on any full buffer whatever its bank, at the cost of a
+  // cycle on some reads of the other bank. stall_o then comes from registers
+  // alone, and the top qualifies it with the P0 request. The buffers are
+  // followed here from the pushes and drains that the tables see, with the
+  // bank of each write in order.
   logic [Tables:0]                    buf_push;
   logic [Tables:0]                    buf_drain;
   logic [Tables:0]                    buf_full;
@@ -272,7 +273,7 @@ module cfe_dirp
     end
   end
 
-  assign stall_o = p0_req_i && |buf_full;
+  assign stall_o = |buf_full;
 
   // P1 AND P2 REGISTERS
   logic                                p1_sweep_q;
@@ -519,6 +520,15 @@ module cfe_dirp
   for (genvar t = 0; t <= Tables; t++) begin : g_buf_check
     a_block_when_full :
     assert property (@(posedge clk_i) disable iff (!rst_ni) table_block[t] |-> buf_full[t]);
+  end
+
+  // Tracked counts against the tables' own
+  a_bimodal_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_count_q[Tables] == u_bimodal.count_q);
+  for (genvar t = 0; t < Tables; t++) begin : g_count_check
+    a_table_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        buf_count_q[t] == g_tage[t].g_table.u_table.count_q);
   end
 `endif
 

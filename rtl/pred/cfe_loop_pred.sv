@@ -15,7 +15,7 @@ module cfe_loop_pred
     input  logic       [     VaW-1:0]             p0_pc_i,
     input  logic                                  p0_go_i,
     input  logic                                  p1_go_i,
-    input  logic                                  flush_i,             // P0 and P1 blocks dropped
+    input  logic                                  flush_i,             // blocks dropped last cycle
     input  logic                                  p0_reach_i,          // P0 block holds the branch
     output logic                                  p0_exit_o,
     output logic       [   SlotW-1:0]             p0_slot_o,
@@ -116,15 +116,15 @@ module cfe_loop_pred
   logic [IdxW-1:0] p2_idx_q;
   logic            p2_iter_q;
   logic            p2_exit_q;
-  logic            flush_q;
   logic            p1_hit;
   logic            p2_hit;
 
-  // The flush is registered and masks the hit flags a cycle later, which
-  // gives the same flags as clearing them. Only flush_q then loads flush_i,
-  // so hold buffers on it do not delay the go inputs or the P0 match.
-  assign p1_hit = p1_hit_q && !flush_q;
-  assign p2_hit = p2_hit_q && !flush_q;
+  // The flush comes registered from the top and masks the flags in the cycle
+  // after the blocks were dropped, which gives the same flags as clearing
+  // them. P2 is empty in that cycle, so the P2 outputs, the count update and
+  // the checkpoint take p2_hit_q and keep flush_i off the P2 paths.
+  assign p1_hit = p1_hit_q && !flush_i;
+  assign p2_hit = p2_hit_q && !flush_i;
 
   // Exit estimate per entry
   // Every entry compares its own estimate with its trip count from registers
@@ -165,11 +165,9 @@ module cfe_loop_pred
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_q  <= 1'b0;
       p1_hit_q <= 1'b0;
       p2_hit_q <= 1'b0;
     end else begin
-      flush_q <= flush_i;
       if (p0_go_i) begin
         p1_hit_q <= p0_hit;
       end else if (p1_go_i) begin
@@ -205,7 +203,7 @@ module cfe_loop_pred
   logic   p2_confident;
 
   assign p2_entry     = entry_q[p2_idx_q];
-  assign p2_confident = p2_hit && valid_q[p2_idx_q] && p2_entry.conf == ConfMax;
+  assign p2_confident = p2_hit_q && valid_q[p2_idx_q] && p2_entry.conf == ConfMax;
 
   // The slots of the block come from the BTB late in P2, so the prediction is
   // given for every slot and the BTB selects it.
@@ -230,7 +228,7 @@ module cfe_loop_pred
   end
 
   assign ckpt_counts_o = spec_q;
-  assign ckpt_hit_o    = p2_hit && valid_q[p2_idx_q];
+  assign ckpt_hit_o    = p2_hit_q && valid_q[p2_idx_q];
   assign ckpt_idx_o    = p2_idx_q;
   assign ckpt_slot_o   = p2_entry.slot;
 
@@ -350,7 +348,7 @@ module cfe_loop_pred
         spec_q[repair_idx_i] <= repair_taken_i ? repair_counts_i[repair_idx_i] + 1'b1 : '0;
       end
     end else begin
-      if (p2_fire_i && p2_hit && p2_reached) begin
+      if (p2_fire_i && p2_hit_q && p2_reached) begin
         spec_q[p2_idx_q] <= p2_outcome ? spec_q[p2_idx_q] + 1'b1 : '0;
       end
       if (allocate && !victim_kept) begin
@@ -362,13 +360,19 @@ module cfe_loop_pred
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_use_needs_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |p2_use_o |-> p2_hit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |p2_use_o |-> p2_hit_q);
   a_exit_needs_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p0_exit_o |-> p0_hit);
   a_one_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       p0_first
   ) && (p0_hit == |p0_first));
+  a_flush_empties_p2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> !p1_go_i && !p2_fire_i);
+  a_flush_clears_p1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && !p0_go_i |=> !p1_hit_q);
+  a_flush_clears_p2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !p2_hit_q);
   a_no_fire_in_repair :
   assert property (@(posedge clk_i) disable iff (!rst_ni) repair_i |-> !p2_fire_i);
 `endif

@@ -136,6 +136,8 @@ module cfe_ifu_top
   logic                                                                  nfp_stall;
   logic                                                                  dirp_stall;
   logic                                                                  rasind_stall;
+  logic                                                                  pred_stall;
+  logic                                                                  pred_flush_q;
   logic                                                                  p1_valid;
   cfe_pred_pkg::cfe_pred_blk_t                                           p1_blk;
   logic                                                                  p2_valid;
@@ -205,7 +207,7 @@ module cfe_ifu_top
       .wptr_o         (pred_wptr),
       .sweep_o        (pred_sweep),
       .sweep_addr_o   (pred_sweep_addr),
-      .stall_i        (nfp_stall || dirp_stall || rasind_stall),
+      .stall_i        (pred_stall),
       .p1_valid_i     (p1_valid),
       .p1_blk_i       (p1_blk),
       .p2_valid_i     (p2_valid),
@@ -265,6 +267,19 @@ module cfe_ifu_top
       .train_i        (pred_train)
   );
 
+  // The direction predictor's stall comes from its buffer state alone and is
+  // qualified with the P0 request here. Its flush is registered here, so that
+  // it enters the unit from a flop, a cycle after the blocks are dropped.
+  assign pred_stall = nfp_stall || (dirp_stall && p0_req) || rasind_stall;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_flush_q <= 1'b0;
+    end else begin
+      pred_flush_q <= pred_kill || pred_override;
+    end
+  end
+
   cfe_dirp #(
       .Cfg(Cfg)
   ) u_dirp (
@@ -278,7 +293,7 @@ module cfe_ifu_top
       .p0_en_i        (p0_en),
       .p0_go_i        (p0_go),
       .p1_go_i        (p1_go),
-      .flush_i        (pred_kill || pred_override),
+      .flush_i        (pred_flush_q),
       .p0_loop_reach_i(p0_loop_reach),
       .p0_loop_exit_o (p0_loop_exit),
       .p0_loop_slot_o (p0_loop_slot),

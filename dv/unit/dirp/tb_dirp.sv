@@ -27,12 +27,14 @@ module tb_dirp;
   logic                                     sweep;
   logic        [  SweepW-1:0]               sweep_addr;
   logic                                     stall;
+  logic                                     buf_full;
   logic        [     VaW-1:0]               p0_pc;
   logic                                     p0_req;
   logic                                     p0_en;
   logic                                     p0_go;
   logic                                     p1_go;
   logic                                     flush;
+  logic                                     flush_q;
   logic                                     p0_loop_exit;
   logic        [   SlotW-1:0]               p0_loop_slot;
   cfe_fold_t                                itt_fold;
@@ -52,6 +54,16 @@ module tb_dirp;
 
   assign p0_req = p0_want && !sweep;
   assign p0_en  = p0_req && !stall;
+  assign stall  = buf_full && p0_req;
+
+  // The flush reaches the unit a cycle late, registered as in the top
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush;
+    end
+  end
 
   cfe_dirp #(
       .Cfg(Cfg)
@@ -60,13 +72,13 @@ module tb_dirp;
       .rst_ni         (rst_n),
       .sweep_i        (sweep),
       .sweep_addr_i   (sweep_addr),
-      .stall_o        (stall),
+      .stall_o        (buf_full),
       .p0_pc_i        (p0_pc),
       .p0_req_i       (p0_req),
       .p0_en_i        (p0_en),
       .p0_go_i        (p0_go),
       .p1_go_i        (p1_go),
-      .flush_i        (flush),
+      .flush_i        (flush_q),
       .p0_loop_reach_i(p0_reach),
       .p0_loop_exit_o (p0_loop_exit),
       .p0_loop_slot_o (p0_loop_slot),
@@ -593,11 +605,13 @@ module tb_dirp;
         quiet = 2;
       end else if (blocks.size() < FtqN - 1 && !stall && $urandom_range(0, 2) != 0) begin
         fire_block();
-        p0_go = p0_want;
-        p1_go = 1'b1;
         if ($urandom_range(0, 7) == 0) begin
           flush = 1'b1;
+          quiet = 1;
           n_override++;
+        end else begin
+          p0_go = p0_want;
+          p1_go = 1'b1;
         end
       end else if (blocks.size() > 8 && $urandom_range(0, 1) == 0) begin
         void'(blocks.pop_front());

@@ -265,6 +265,7 @@ module tb_pred_side
   logic                                                 nfp_stall;
   logic                                                 dirp_stall;
   logic                                                 rasind_stall;
+  logic                                                 pred_flush_q;
   logic                                                 p1_valid;
   cfe_pred_blk_t                                        p1_blk;
   logic                                                 p2_valid;
@@ -334,7 +335,7 @@ module tb_pred_side
       .wptr_o         (pred_wptr),
       .sweep_o        (pred_sweep),
       .sweep_addr_o   (pred_sweep_addr),
-      .stall_i        (nfp_stall || dirp_stall || rasind_stall),
+      .stall_i        (nfp_stall || (dirp_stall && p0_req) || rasind_stall),
       .p1_valid_i     (p1_valid),
       .p1_blk_i       (p1_blk),
       .p2_valid_i     (p2_valid),
@@ -394,6 +395,15 @@ module tb_pred_side
       .train_i        (pred_train)
   );
 
+  // Flush of the direction predictor, registered as in the top
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pred_flush_q <= 1'b0;
+    end else begin
+      pred_flush_q <= pred_kill || pred_override;
+    end
+  end
+
   cfe_dirp #(
       .Cfg(Cfg)
   ) u_dirp (
@@ -407,7 +417,7 @@ module tb_pred_side
       .p0_en_i        (p0_en),
       .p0_go_i        (p0_go),
       .p1_go_i        (p1_go),
-      .flush_i        (pred_kill || pred_override),
+      .flush_i        (pred_flush_q),
       .p0_loop_reach_i(p0_loop_reach),
       .p0_loop_exit_o (p0_loop_exit),
       .p0_loop_slot_o (p0_loop_slot),
