@@ -315,9 +315,12 @@ count equals the trip count).
 
 A kill or an override drops the blocks in P0 and P1, and a kill drops the P2
 block as well. The loop predictor keeps its P1 and P2 hit flags in that cycle and
-masks them in the next, with ``flush_i`` (registered in the top). No block moves
-into P1 or P2 in the flush cycle, and a P2 block that leaves in it clears its
-flag as it leaves, so the masked flags equal flags cleared in the flush cycle.
+masks them in the next, with ``flush_i`` (registered in the top). The flag
+registers load the masked flags in that cycle whether the pipeline moves or not.
+No block moves into P1 or P2 in the flush cycle, and a P2 block that leaves in it
+clears its flag as it leaves, so the masked flags equal flags cleared in the
+flush cycle. P2 is empty while ``flush_i`` is high, so only the P0 exit
+estimates and the flag registers take the masked flags.
 
 The slots of the block's conditional branches are known only late in P2, from
 the BTB's final walk. The direction predictor therefore gives each branch
@@ -811,7 +814,10 @@ is not read. A full buffer forces its oldest write onto its bank. In the BTB and
 the indirect table it stalls the pipeline for that cycle if P0 reads the same
 bank. The direction predictor stalls a P0 read on any full buffer of its tables,
 whatever the bank, so that its stall comes from registers alone (see Internal
-ports). A buffered write is not seen by a lookup, which only affects prediction.
+ports). A table reads only in a cycle with ``p0_en`` (a P0 request in a cycle
+that advances). Outside the reset sweep a buffered write therefore drains in
+every cycle in which P0 is idle or stalled, or reads the other bank. A buffered
+write is not seen by a lookup, which only affects prediction.
 
 After reset the FTQ counts ``sweep_cycles`` (1,024) cycles. During the sweep
 every table writes its reset value into one row of each bank per cycle, no table
@@ -960,7 +966,10 @@ checked against models written from this document:
   cycle the folds and the newest 256 history bits are compared with a model
   that keeps the correct-path history as a list of blocks and computes each fold
   from its definition. In the cycle after a repair request the bypassed folds
-  are compared.
+  are compared. The testbench drives the unit as the top does: ``flush_i`` is
+  its own kill or override registered, ``stall_o`` is ANDed with its P0
+  request, and an override moves no block into P1 or P2 in its cycle or the
+  next.
 - The whole prediction side at full size and at ``CfeSmallCfg``, 30,000 cycles
   each, on a synthetic program of 900 instructions of both lengths: loops,
   forward branches, jumps, indirect jumps alternating between two targets, four

@@ -1247,27 +1247,37 @@ flags in every cycle, so ``flush_i`` loaded a single flop.
 
 The second layout, with the per-slot P2 directions, missed setup on ``p0_req_i``
 to ``stall_o`` (-73.4 ps at WC after global routing). The boundary times of the
-two ports in the full-size synthesis are 748 and 811 ps, which leaves about 3 ps
-for the AND gate between them. ``stall_o`` is now high whenever one of the
-tracked buffers is full, from registers alone. The top ANDs it with the
-next-fetch predictor's ``p0_req`` before it joins the other stalls at the FTQ's
-``stall_i``, so the pipeline stalls in exactly the same cycles as before. Inside
-the unit ``p0_req_i`` now only reaches the tables' own stall flags, which only
-the assertions read.
+two ports in the full-size synthesis are 748 and 811 ps, and the 60 ps clock
+uncertainty of the layout takes all but 3 ps of the 63 ps between them, which
+the AND gate and the input and output buffers of the layout had to share.
+``stall_o`` is now high whenever one of the tracked buffers is full, from
+registers alone. The top ANDs it with the next-fetch predictor's ``p0_req``
+before it joins the other stalls at the FTQ's ``stall_i``, so the pipeline
+stalls in exactly the same cycles as before. Inside the unit ``p0_req_i`` now
+only reaches the tables' own stall flags, which only the assertions read.
 
 The same layout missed hold on ``flush_i`` to ``u_loop.flush_q`` (-143.4 ps at
 WC, and -32.8 ps of setup and -112.4 ps of hold at BC on the same end point). The
 flush is the FTQ's ``kill_o`` or ``override_o``. Both depend on ``stall_i`` and
 come late in the cycle, so the flop had no setup slack to give to hold buffers.
 The top now registers the OR of the two, and the loop predictor masks its P1 and
-P2 hit flags with ``flush_i`` in place of its own register. The flags are masked
-in the same cycles as before, and ``flush_i`` starts from a flop, with the setup
-slack that hold repair needs. The two masked flags are the only use of
-``flush_i`` in the unit. Through them it reaches the exit estimates and
-``p0_loop_exit_o``, the speculative count update, the loop checkpoint and
-``p2_slot_loop_o`` and ``p2_slot_taken_o``. The paths to the two P2 outputs
-are combinational through the unit, an AND gate and the slot select deep, in
-place of the same logic behind the loop predictor's flop.
+P2 hit flags with ``flush_i`` in place of its own register. The flag registers
+load the masked flags whether the pipeline moves or not, so a dropped block's
+flag is gone from the cycle after the flush on. P2 is always empty while
+``flush_i`` is high, because the kill or override of the cycle before emptied it,
+so the P2 outputs, the speculative count update and the loop checkpoint take the
+unmasked P2 flag. ``flush_i`` therefore reaches only the exit estimates of P0
+(and ``p0_loop_exit_o``) and the two flag registers, and no path from it reaches
+``p2_slot_loop_o`` or ``p2_slot_taken_o``. It starts from a flop, with the setup
+slack that hold repair needs. The new flop in the top takes the place of the
+loop predictor's, on the same late path from the FTQ, so it belongs beside the
+FTQ's outputs in the floorplan. ``make synth`` times it at the slow corner only,
+and the top's logic is not laid out on its own, so its hold is not timed.
+
+An assertion in the loop predictor checks that no block moves into P1 or P2
+while ``flush_i`` is high, and two more that both flags are clear in the cycle
+after unless a new block moved into P1. Another checks in every cycle that each
+tracked buffer count equals the count of its table.
 
 ``make synth-units`` on the full-size run with ``u_dirp``, ``u_nfp`` and the logic
 of the top mapped again (the top's own name in ``SYNTH_UNITS``, because the ports
