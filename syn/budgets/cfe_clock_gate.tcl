@@ -1,5 +1,5 @@
 set port_times {
   test_en_i                      1280
   clk_o                          5314
-  en_i                           1492
+  en_i                           1463
 }
