@@ -1283,7 +1283,48 @@ tracked buffer count equals the count of its table.
 of the top mapped again (the top's own name in ``SYNTH_UNITS``, because the ports
 between the two units changed) gives 639,241 cells and no failing end point. The
 direction predictor has 27,705 cells and +304.5 ps, the next-fetch predictor
-58,159 cells and +459.0 ps. The budgets in ``syn/budgets`` come from this run.
+58,159 cells and +459.0 ps.
+
+For the registered stall and flush, ``make synth-units SYNTH_UNITS="u_dirp u_nfp
+cfe_ifu_top"`` on a copy of the last full-size run gives 641,617 cells and no
+failing end point. The results are below, against the full run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Worst slack (ps)
+     - Worst slack in the full run (ps)
+   * - ``u_dirp``
+     - 27,770
+     - 2,073
+     - +164.2
+     - +198.6
+   * - ``u_nfp``
+     - 57,799
+     - 5,994
+     - +374.7
+     - +409.8
+   * - ``cfe_ifu_top``
+     - 84
+     - 39
+     - +666.9
+     - +731.5
+
+The worst paths of the direction predictor, the next-fetch predictor, the FTQ
+and the return stack are the same path as in the full run. It starts at a P2
+register of the direction predictor and runs through ``p2_slot_taken_o``, the
+BTB walk, the override and the FTQ's advance back to ``p0_go``. The direction
+predictor's part of it, up to ``p2_slot_taken_o``, takes 874.4 ps against
+840.0 ps, which is the difference between the two mappings of the unit, and
+all four units lose the same 34.4 ps. The top's worst end point is the new
+flush register (+666.9 ps), and its worst path from that register, through the
+exit mark into the micro-BTB, has +1,570.3 ps. The worst path through
+``stall_o`` has +1,670.3 ps. The budgets in ``syn/budgets`` come from this run,
+with ``flush_i`` at 472 ps and ``stall_o`` at 748 ps, and ``p0_req_i`` has no
+timed path left.
 
 What was not run
 ----------------
