@@ -1279,6 +1279,32 @@ while ``flush_i`` is high, and two more that both flags are clear in the cycle
 after unless a new block moved into P1. Another checks in every cycle that each
 tracked buffer count equals the count of its table.
 
+``make unit-dirp`` passes. Its whole prediction side, loop kernel and call
+kernel scenes give the same counts as before the change. The unit-alone scene
+now drives the flush as the top does, so its own counts differ. The top-level
+tests below report the same cycles, mispredicts, overrides, redirects and
+TARGET lines as before the change, and ``latency_targets_uc`` fails as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Tests
+   * - smoke and loops
+     - ``smoke``, ``trip_count_fast``, ``random_trip_count``, ``latency_loop``,
+       ``rate_loop_alu``, ``rate_loop_matrix``, ``random_loop_hash``
+   * - tagged tables
+     - ``random_branch_pattern``, ``random_rand_s2``
+   * - redirects
+     - ``redirects_branch_pattern``, ``redirects_loop_alu``,
+       ``redirects_loop_matrix``, ``redirects_trip_count``,
+       ``redirects_override_redirect``, ``redirects_rand_s1``
+   * - conditional fall-through
+     - ``cond_fall_redirects``, ``cond_fall_fence``, ``random_cond_fall``,
+       ``redirects_cond_fall``
+   * - stalls and latency
+     - ``stall_bursts_loop``, ``ftq_hold_loop``, ``latency_targets_uc``
+
 ``make synth-units`` on the full-size run with ``u_dirp``, ``u_nfp`` and the logic
 of the top mapped again (the top's own name in ``SYNTH_UNITS``, because the ports
 between the two units changed) gives 639,241 cells and no failing end point. The
