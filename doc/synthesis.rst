@@ -1304,6 +1304,10 @@ TARGET lines as before the change, and ``latency_targets_uc`` fails as before.
        ``redirects_cond_fall``
    * - stalls and latency
      - ``stall_bursts_loop``, ``ftq_hold_loop``, ``latency_targets_uc``
+   * - others
+     - ``reset_loop_alu``, ``random_loop_alu``, ``random_override_redirect``,
+       ``random_switch_table``, ``redirects_rand_s3``, ``redirects_call_heavy``,
+       ``queue_fill_loop``, ``long_routine_copies_loop``
 
 ``make synth-units`` on the full-size run with ``u_dirp``, ``u_nfp`` and the logic
 of the top mapped again (the top's own name in ``SYNTH_UNITS``, because the ports
