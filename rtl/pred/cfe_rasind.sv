@@ -50,6 +50,10 @@ module cfe_rasind
   localparam int unsigned IttIdxW = $clog2(IttN);
   localparam int unsigned IttTagW = 10;
   localparam int unsigned FtqW = $clog2(Cfg.ftq_entries);
+  localparam int unsigned IttBanks = 2;
+  localparam int unsigned IttBufDepth = 2;
+  localparam int unsigned BufCountW = $clog2(IttBufDepth + 1);
+  localparam int unsigned BufSlotW = $clog2(IttBufDepth);
 
   typedef logic [VaW-1:1] ras_addr_t;
 
@@ -419,6 +423,7 @@ module cfe_rasind
   logic                     itt_wr;
   itt_entry_t               itt_wr_entry;
   itt_meta_t                train_meta;
+  logic                     itt_block;
 
   // The block's start slot enters index and tag, so that calls that end
   // blocks of one window under the same history keep their own targets
@@ -428,8 +433,10 @@ module cfe_rasind
                       IttTagW'(p0_pc_i[4:1]);
 
   cfe_pred_table #(
-      .Depth(IttN),
-      .Width($bits(itt_entry_t))
+      .Depth   (IttN),
+      .Width   ($bits(itt_entry_t)),
+      .Banks   (IttBanks),
+      .BufDepth(IttBufDepth)
   ) u_itt (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -439,11 +446,54 @@ module cfe_rasind
       .rd_en_i     (p0_en_i),
       .rd_addr_i   (p0_itt_idx),
       .rd_data_o   (itt_rdata),
-      .rd_block_o  (stall_o),
+      .rd_block_o  (itt_block),
       .wr_valid_i  (itt_wr),
       .wr_addr_i   (train_meta.idx),
       .wr_data_i   (itt_wr_entry)
   );
+
+  // ITT BUFFER STATE
+  // A full training buffer forces its oldest write onto the port. The read
+  // stalls on a full buffer whatever the bank it reads, at the cost of a cycle
+  // on some reads of the other bank, so that stall_o comes from registers
+  // alone. The top qualifies it with the P0 request. The buffer is followed
+  // here from the pushes and drains that the table sees, with the bank of
+  // each write in order.
+  logic                   buf_push;
+  logic                   buf_drain;
+  logic                   buf_full;
+  logic [  BufCountW-1:0] buf_count_q;
+  logic [IttBufDepth-1:0] buf_bank_q;  // oldest write in bit 0
+
+  assign buf_push = itt_wr && !sweep_i;
+  assign buf_full = buf_count_q == BufCountW'(IttBufDepth);
+  assign buf_drain = buf_count_q != '0 && !sweep_i &&
+                     (buf_full || !p0_en_i || buf_bank_q[0] != p0_itt_idx[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_count_q <= '0;
+    end else begin
+      buf_count_q <= buf_count_q + BufCountW'(buf_push) - BufCountW'(buf_drain);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [IttBufDepth-1:0] banks;
+    logic [  BufCountW-1:0] count;
+    banks = buf_bank_q;
+    count = buf_count_q;
+    if (buf_drain) begin
+      banks = banks >> 1;
+      count = count - 1'b1;
+    end
+    if (buf_push) begin
+      banks[BufSlotW'(count)] = train_meta.idx[0];
+    end
+    buf_bank_q <= banks;
+  end
+
+  assign stall_o = buf_full;
 
   logic      [IttIdxW-1:0] p1_idx_q;
   logic      [IttTagW-1:0] p1_tag_q;
@@ -532,6 +582,14 @@ module cfe_rasind
   a_push_on_top :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_wr_q |-> window_q[0].live && window_q[0].index == push_index_q);
+
+  // Tracked buffer against the table's own
+  a_itt_block_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) itt_block |-> buf_full);
+  a_itt_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_count_q == u_itt.count_q);
+  a_itt_no_read_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_full |-> !p0_en_i);
 `endif
 
 endmodule

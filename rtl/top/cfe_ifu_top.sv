@@ -267,10 +267,11 @@ module cfe_ifu_top
       .train_i        (pred_train)
   );
 
-  // The direction predictor's stall comes from its buffer state alone and is
-  // qualified with the P0 request here. Its flush is registered here, so that
-  // it enters the unit from a flop, a cycle after the blocks are dropped.
-  assign pred_stall = nfp_stall || (dirp_stall && p0_req) || rasind_stall;
+  // The stalls of the direction predictor and the indirect table come from
+  // their buffer state alone and are qualified with the P0 request here. The
+  // direction predictor's flush is registered here, so that it enters the
+  // unit from a flop, a cycle after the blocks are dropped.
+  assign pred_stall = nfp_stall || ((dirp_stall || rasind_stall) && p0_req);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

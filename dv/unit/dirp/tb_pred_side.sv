@@ -335,7 +335,7 @@ module tb_pred_side
       .wptr_o         (pred_wptr),
       .sweep_o        (pred_sweep),
       .sweep_addr_o   (pred_sweep_addr),
-      .stall_i        (nfp_stall || (dirp_stall && p0_req) || rasind_stall),
+      .stall_i        (nfp_stall || ((dirp_stall || rasind_stall) && p0_req)),
       .p1_valid_i     (p1_valid),
       .p1_blk_i       (p1_blk),
       .p2_valid_i     (p2_valid),
