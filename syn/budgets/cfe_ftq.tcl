@@ -17,15 +17,15 @@ set port_times {
   keep_idx_o                     1038
   keep_slot_o                     863
   kill_o                         1850
-  override_o                     2436
+  override_o                     2435
   p1_blk_i                        428
   p1_valid_i                      608
   p2_blk_i                       2457
   p2_done_o                      1008
   p2_idx_i                        782
-  p2_override_i                  2284
-  p2_valid_i                      735
-  patch_restart_i                1584
+  p2_override_i                  2283
+  p2_valid_i                      733
+  patch_restart_i                1583
   pd_keep_i                      1261
   pd_redirect_i                   510
   pd_straddler_i                 1564
@@ -34,10 +34,10 @@ set port_times {
   restart_pc_o                   2704
   restart_valid_o                2758
   slot_wb_i                       757
-  stall_i                        1183
+  stall_i                         942
   sweep_addr_o                   1413
-  sweep_o                         575
-  train_o                        1150
+  sweep_o                         585
+  train_o                        1151
   train_rd_idx_o                 1425
   train_rd_o                     1916
   uc_redirect_i                   500
@@ -45,5 +45,5 @@ set port_times {
   {events_o[0]}                  2096
   {events_o[1]}                  2548
   {events_o[2]}                  1164
-  {events_o[3]}                  2436
+  {events_o[3]}                  2435
 }

@@ -1,37 +1,37 @@
 set port_times {
   adv_i                          1746
   itt_hit_i                       475
-  itt_target_i                    508
+  itt_target_i                    507
   kill_i                         1850
-  override_i                     2436
+  override_i                     2435
   p0_en_o                        2274
-  p0_go_o                        2726
+  p0_go_o                        2727
   p0_loop_exit_i                 1874
   p0_loop_reach_o                2631
   p0_loop_slot_i                 1633
-  p0_pc_o                         355
-  p0_req_o                        746
+  p0_pc_o                         356
+  p0_req_o                        755
   p1_blk_o                        428
   p1_go_o                        2727
   p1_valid_o                      608
   p2_cond_slot_o                 1992
   p2_fire_o                      2352
   p2_idx_o                        782
-  p2_override_o                  2284
+  p2_override_o                  2283
   p2_push_bits_o                 2464
   p2_push_cnt_o                  2315
   p2_slot_loop_i                 2041
-  p2_slot_taken_i                 986
-  p2_valid_o                      735
-  ras_below_i                    1159
-  ras_third_i                     869
-  ras_top_i                      1300
+  p2_slot_taken_i                 984
+  p2_valid_o                      733
+  ras_below_i                    1157
+  ras_third_i                     895
+  ras_top_i                      1306
   restart_pc_i                   2704
   restart_valid_i                2758
-  stall_o                         864
+  stall_o                         877
   sweep_addr_i                   1450
-  sweep_i                         575
-  train_i                        1984
+  sweep_i                         585
+  train_i                        1985
   train_rd_i                     2533
   train_rd_idx_i                 2458
   wptr_i                         2005
@@ -45,86 +45,86 @@ set port_times {
   {p2_blk_o[7]}                  2664
   {p2_blk_o[8]}                  2627
   {p2_blk_o[9]}                  2628
-  {p2_blk_o[11]}                 2060
-  {p2_blk_o[12]}                 2057
-  {p2_blk_o[13]}                 2056
-  {p2_blk_o[14]}                 2041
-  {p2_blk_o[15]}                 2050
-  {p2_blk_o[16]}                 1992
-  {p2_blk_o[17]}                 2102
-  {p2_blk_o[18]}                 2040
-  {p2_blk_o[19]}                 2060
-  {p2_blk_o[20]}                 1978
-  {p2_blk_o[21]}                 2101
-  {p2_blk_o[22]}                 2059
-  {p2_blk_o[23]}                 2059
-  {p2_blk_o[24]}                 2058
-  {p2_blk_o[25]}                 2049
-  {p2_blk_o[26]}                 2103
-  {p2_blk_o[27]}                 2103
-  {p2_blk_o[28]}                 2059
-  {p2_blk_o[29]}                 2060
-  {p2_blk_o[30]}                 2042
-  {p2_blk_o[31]}                 2061
-  {p2_blk_o[32]}                 2059
-  {p2_blk_o[33]}                 2049
-  {p2_blk_o[34]}                 2057
-  {p2_blk_o[35]}                 2058
-  {p2_blk_o[36]}                 2059
-  {p2_blk_o[37]}                 1944
-  {p2_blk_o[38]}                 2043
-  {p2_blk_o[39]}                 2058
-  {p2_blk_o[40]}                 1981
-  {p2_blk_o[41]}                 2112
-  {p2_blk_o[42]}                 1991
-  {p2_blk_o[43]}                 2059
-  {p2_blk_o[44]}                 2101
-  {p2_blk_o[45]}                 2058
-  {p2_blk_o[46]}                 1991
-  {p2_blk_o[47]}                 2112
-  {p2_blk_o[48]}                 1992
-  {p2_blk_o[49]}                 2048
-  {p2_blk_o[50]}                 2102
-  {p2_blk_o[51]}                 2055
-  {p2_blk_o[52]}                 1977
-  {p2_blk_o[53]}                 2101
-  {p2_blk_o[54]}                 2053
-  {p2_blk_o[55]}                 2059
-  {p2_blk_o[56]}                 2057
-  {p2_blk_o[57]}                 2101
-  {p2_blk_o[58]}                 2087
-  {p2_blk_o[59]}                 2030
-  {p2_blk_o[60]}                 2030
-  {p2_blk_o[61]}                 2027
+  {p2_blk_o[11]}                 2059
+  {p2_blk_o[12]}                 2056
+  {p2_blk_o[13]}                 2054
+  {p2_blk_o[14]}                 2040
+  {p2_blk_o[15]}                 2049
+  {p2_blk_o[16]}                 1990
+  {p2_blk_o[17]}                 2101
+  {p2_blk_o[18]}                 2039
+  {p2_blk_o[19]}                 2059
+  {p2_blk_o[20]}                 1977
+  {p2_blk_o[21]}                 2100
+  {p2_blk_o[22]}                 2058
+  {p2_blk_o[23]}                 2058
+  {p2_blk_o[24]}                 2057
+  {p2_blk_o[25]}                 2048
+  {p2_blk_o[26]}                 2102
+  {p2_blk_o[27]}                 2102
+  {p2_blk_o[28]}                 2058
+  {p2_blk_o[29]}                 2059
+  {p2_blk_o[30]}                 2041
+  {p2_blk_o[31]}                 2060
+  {p2_blk_o[32]}                 2058
+  {p2_blk_o[33]}                 2048
+  {p2_blk_o[34]}                 2056
+  {p2_blk_o[35]}                 2056
+  {p2_blk_o[36]}                 2058
+  {p2_blk_o[37]}                 1943
+  {p2_blk_o[38]}                 2042
+  {p2_blk_o[39]}                 2057
+  {p2_blk_o[40]}                 1980
+  {p2_blk_o[41]}                 2110
+  {p2_blk_o[42]}                 1990
+  {p2_blk_o[43]}                 2057
+  {p2_blk_o[44]}                 2100
+  {p2_blk_o[45]}                 2057
+  {p2_blk_o[46]}                 1989
+  {p2_blk_o[47]}                 2111
+  {p2_blk_o[48]}                 1991
+  {p2_blk_o[49]}                 2047
+  {p2_blk_o[50]}                 2101
+  {p2_blk_o[51]}                 2054
+  {p2_blk_o[52]}                 1976
+  {p2_blk_o[53]}                 2100
+  {p2_blk_o[54]}                 2052
+  {p2_blk_o[55]}                 2057
+  {p2_blk_o[56]}                 2056
+  {p2_blk_o[57]}                 2100
+  {p2_blk_o[58]}                 2086
+  {p2_blk_o[59]}                 2029
+  {p2_blk_o[60]}                 2029
+  {p2_blk_o[61]}                 2026
   {p2_blk_o[62]}                 2396
-  {p2_blk_o[63]}                 2049
-  {p2_blk_o[64]}                 2028
-  {p2_blk_o[65]}                 2048
-  {p2_blk_o[66]}                 2031
+  {p2_blk_o[63]}                 2048
+  {p2_blk_o[64]}                 2027
+  {p2_blk_o[65]}                 2047
+  {p2_blk_o[66]}                 2030
   {p2_blk_o[67]}                 1842
   {p2_blk_o[68]}                  381
-  {p2_blk_o[69]}                  381
+  {p2_blk_o[69]}                  380
   {p2_blk_o[70]}                  386
   {p2_blk_o[71]}                  376
   {p2_blk_o[72]}                  694
   {p2_blk_o[73]}                  745
   {p2_blk_o[74]}                  688
-  {p2_blk_o[75]}                  667
+  {p2_blk_o[75]}                  664
   {p2_blk_o[76]}                  697
   {p2_blk_o[77]}                  710
   {p2_blk_o[78]}                  666
-  {p2_blk_o[79]}                  711
-  {p2_blk_o[80]}                  650
+  {p2_blk_o[79]}                  713
+  {p2_blk_o[80]}                  649
   {p2_blk_o[81]}                  650
   {p2_blk_o[82]}                  643
   {p2_blk_o[83]}                  642
   {p2_blk_o[84]}                  674
-  {p2_blk_o[85]}                  683
+  {p2_blk_o[85]}                  675
   {p2_blk_o[86]}                  668
   {p2_blk_o[87]}                  644
   {p2_blk_o[88]}                  641
   {p2_blk_o[89]}                  648
-  {p2_blk_o[90]}                  664
+  {p2_blk_o[90]}                  663
   {p2_blk_o[91]}                  661
   {p2_blk_o[92]}                  700
   {p2_blk_o[93]}                  704
@@ -141,12 +141,12 @@ set port_times {
   {p2_blk_o[104]}                 684
   {p2_blk_o[105]}                 712
   {p2_blk_o[106]}                 707
-  {p2_blk_o[107]}                 736
-  {p2_blk_o[108]}                 732
-  {p2_blk_o[109]}                 768
-  {p2_blk_o[110]}                 764
-  {p2_blk_o[111]}                 817
-  {p2_blk_o[112]}                 855
+  {p2_blk_o[107]}                 734
+  {p2_blk_o[108]}                 735
+  {p2_blk_o[109]}                 764
+  {p2_blk_o[110]}                 766
+  {p2_blk_o[111]}                 819
+  {p2_blk_o[112]}                 853
   {p2_blk_o[113]}                 851
   {p2_blk_o[114]}                 875
 }
