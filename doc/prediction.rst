@@ -810,11 +810,11 @@ Tables and write buffers
 
 Every predictor RAM is single port, split into two banks by the low index bit.
 A training write goes into a two-entry buffer per table and drains when its bank
-is not read. A full buffer forces its oldest write onto its bank. In the BTB and
-the indirect table it stalls the pipeline for that cycle if P0 reads the same
-bank. The direction predictor stalls a P0 read on any full buffer of its tables,
-whatever the bank, so that its stall comes from registers alone (see Internal
-ports). A table reads only in a cycle with ``p0_en`` (a P0 request in a cycle
+is not read. A full buffer forces its oldest write onto its bank. In the BTB it
+stalls the pipeline for that cycle if P0 reads the same bank. The direction
+predictor and the indirect table stall a P0 read on any full buffer of their
+tables, whatever the bank, so that their stalls come from registers alone (see
+Internal ports). A table reads only in a cycle with ``p0_en`` (a P0 request in a cycle
 that advances). Outside the reset sweep a buffered write therefore drains in
 every cycle in which P0 is idle or stalled, or reads the other bank. A buffered
 write is not seen by a lookup, which only affects prediction.
@@ -838,18 +838,22 @@ block to ``cfe_rasind``. ``cfe_dirp`` returns the exit mark and the loop slot
 (``p0_loop_exit``, ``p0_loop_slot``) to the micro-BTB, and ``cfe_nfp`` tells the
 loop predictor whether the P0 block holds that slot (``p0_loop_reach``).
 
-Two ports of ``cfe_dirp`` meet logic in the top:
+Two ports of ``cfe_dirp`` and one of ``cfe_rasind`` meet logic in the top:
 
 .. list-table::
    :header-rows: 1
 
    * - Port
      - Meaning
-   * - ``stall_o``
-     - some training buffer of the direction predictor is full. The top ANDs
-       it with ``p0_req`` and ORs it with the stalls of ``cfe_nfp`` and
-       ``cfe_rasind`` into the FTQ's ``stall_i``.
-   * - ``flush_i``
+   * - ``stall_o`` of ``cfe_dirp``
+     - some training buffer of the direction predictor is full. The top ORs
+       it with the stall of ``cfe_rasind``, ANDs the two with ``p0_req`` and
+       ORs the result with the stall of ``cfe_nfp`` into the FTQ's
+       ``stall_i``.
+   * - ``stall_o`` of ``cfe_rasind``
+     - the training buffer of the indirect table is full. It joins the
+       direction predictor's stall in the top.
+   * - ``flush_i`` of ``cfe_dirp``
      - ``kill_o`` or ``override_o`` of the FTQ, registered in the top, so it
        is high in the cycle after the one that dropped the P0 and P1 blocks.
 

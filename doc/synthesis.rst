@@ -1356,6 +1356,88 @@ exit mark into the micro-BTB, has +1,570.3 ps. The worst path through
 with ``flush_i`` at 472 ps and ``stall_o`` at 748 ps, and ``p0_req_i`` has no
 timed path left.
 
+Indirect table timing
+~~~~~~~~~~~~~~~~~~~~~
+
+The first layout of ``cfe_rasind`` at the layout size missed setup at WC by
+564.6 ps after global routing, on the path from ``itt_fold_i`` to ``stall_o``.
+The stall was the indirect table's read stall, which compared the bank of the
+P0 index, a hash of ``p0_pc_i`` and the fold, with the head of a full training
+buffer. The boundary times gave the fold 1,351 ps and the stall 1,076 ps, so
+the stall was due before the fold arrived.
+
+The indirect table now follows the direction predictor. A P0 read stalls on a
+full training buffer whatever its bank. The unit follows the table's buffer from
+the same pushes and drains (a count and the bank of each write in order), and
+``stall_o`` is the full flag of that state. The top ORs it with the direction
+predictor's stall and ANDs the two with ``p0_req``. ``cfe_pred_table`` is
+unchanged, and so are its instances in the BTB and the direction predictor.
+Assertions check that every stall of the table finds the tracked buffer full,
+that the tracked count equals the table's and that no read goes ahead while the
+buffer is full.
+
+``make lint``, ``make elab`` and ``make unit-dirp`` pass. In the unit, the whole
+prediction side at ``CfeSmallCfg`` gives 11,931 blocks against 11,932 before,
+and every other count is the same. The top-level tests below were run on the
+change and on the RTL before it. They pass, ``latency_targets_uc`` fails as
+before, and every mispredict count is the same except in
+``redirects_ras_wrong_path``. Indirect mispredicts are the same in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles before
+     - Cycles after
+     - Mispredicts before
+     - Mispredicts after
+   * - ``ras_nested_leaf_fast``
+     - 7,558
+     - 7,562
+     - 91
+     - 91
+   * - ``ras_wrong_path_random``
+     - 27,565
+     - 27,423
+     - 395
+     - 395
+   * - ``ras_deep_wrong_path_fast``
+     - 43,021
+     - 43,023
+     - 228
+     - 228
+   * - ``random_call_heavy``
+     - 13,644
+     - 13,643
+     - 428
+     - 428
+   * - ``redirects_ras_wrong_path``
+     - 23,171
+     - 22,631
+     - 180
+     - 175
+
+The redirects test injects redirects at random cycles, so a shift of one cycle
+puts later redirects on other blocks. The tests with the same cycle and
+mispredict counts before and after are ``smoke``, ``ras_overflow_fast``,
+``ras_stage_sweep``, ``ras_overflow_stalls``, ``redirects_call_heavy``,
+``random_indirect_pattern``, ``redirects_indirect_pattern``,
+``indirect_pattern_fast``, ``redirects_switch_table``, ``redirects_rand_s1``,
+``redirects_jump_chain``, ``rate_loop_alu`` (7.33 micro-ops per cycle),
+``rate_loop_hash`` (7.30), ``rate_loop_matrix`` (6.32) and
+``latency_targets_uc``.
+
+``make synth-units SYNTH_UNITS="u_rasind u_dirp u_nfp cfe_ifu_top"`` on a copy
+of the last full-size run, which had not yet seen the registered direction
+predictor stall, gives 641,489 cells and no failing end point. The return stack
+has 96,382 cells and +262.4 ps, on the same path from the direction predictor
+through ``p0_go`` as the other predictors. The direction predictor has
++161.8 ps and the next-fetch predictor +374.7 ps. The budgets in
+``syn/budgets`` come from this run. ``stall_o`` of ``cfe_rasind`` now has a
+boundary time of 589 ps, ``itt_fold_i`` 1,914 ps and ``p0_pc_i`` 804 ps, and
+``p0_req_i`` has no timed path left. The FTQ's ``stall_i`` moves from 1,183 to
+942 ps.
+
 What was not run
 ----------------
 
@@ -1363,8 +1445,8 @@ What was not run
   complete layout.
 * The second I-cache layout at the layout size, because the patch unit's
   detailed routing held the first layout slot.
-* Layouts of ``cfe_rasind`` and ``cfe_nfp`` at the layout size, which have only
-  the flow's synthesis.
+* A layout of ``cfe_rasind`` with the registered stall, and of ``cfe_nfp`` at
+  the layout size, which has only the flow's synthesis.
 * The unit-alone synthesis of the micro-op cache.
 * The fast corner, hold timing and reset recovery in ``make synth``.
 * The flow's complete ABC script at full size.
