@@ -1411,6 +1411,16 @@ before, and every mispredict count is the same except in
      - 13,643
      - 428
      - 428
+   * - ``wrong_path_calls``
+     - 13,588
+     - 13,642
+     - 427
+     - 427
+   * - ``ftq_hold_calls``
+     - 75,792
+     - 75,795
+     - 2,687
+     - 2,687
    * - ``redirects_ras_wrong_path``
      - 23,171
      - 22,631
@@ -1423,7 +1433,8 @@ mispredict counts before and after are ``smoke``, ``ras_overflow_fast``,
 ``ras_stage_sweep``, ``ras_overflow_stalls``, ``redirects_call_heavy``,
 ``random_indirect_pattern``, ``redirects_indirect_pattern``,
 ``indirect_pattern_fast``, ``redirects_switch_table``, ``redirects_rand_s1``,
-``redirects_jump_chain``, ``rate_loop_alu`` (7.33 micro-ops per cycle),
+``redirects_jump_chain``, ``port_shape_calls``, ``sweep_heavy_injection``,
+``rate_loop_alu`` (7.33 micro-ops per cycle),
 ``rate_loop_hash`` (7.30), ``rate_loop_matrix`` (6.32) and
 ``latency_targets_uc``.
 
