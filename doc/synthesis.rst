@@ -1367,7 +1367,7 @@ buffer. The boundary times gave the fold 1,351 ps and the stall 1,076 ps, so
 the stall was due before the fold arrived.
 
 The indirect table now follows the direction predictor. A P0 read stalls on a
-full training buffer whatever its bank. The unit follows the table's buffer from
+full training buffer whatever its bank. ``cfe_rasind`` follows the buffer from
 the same pushes and drains (a count and the bank of each write in order), and
 ``stall_o`` is the full flag of that state. The top ORs it with the direction
 predictor's stall and ANDs the two with ``p0_req``. ``cfe_pred_table`` is
@@ -1379,8 +1379,8 @@ buffer is full.
 ``make lint``, ``make elab`` and ``make unit-dirp`` pass. In the unit, the whole
 prediction side at ``CfeSmallCfg`` gives 11,931 blocks against 11,932 before,
 and every other count is the same. The top-level tests below were run on the
-change and on the RTL before it. They pass, ``latency_targets_uc`` fails as
-before, and every mispredict count is the same except in
+change and on the RTL before it. All pass except ``latency_targets_uc``, which
+fails as before, and every mispredict count is the same except in
 ``redirects_ras_wrong_path``. Indirect mispredicts are the same in every test.
 
 .. list-table::
