@@ -313,6 +313,15 @@ would carry the committed count past 1,023 drops the entry. With full confidence
 the loop predictor decides the branch at P2 (not taken when the speculative
 count equals the trip count).
 
+A kill or an override drops the blocks in P0 and P1, and a kill drops the P2
+block as well. The loop predictor keeps its P1 and P2 hit flags in that cycle and
+masks them in the next, with ``flush_i`` (registered in the top). The flag
+registers load the masked flags in that cycle whether the pipeline moves or not.
+No block moves into P1 or P2 in the flush cycle, and a P2 block that leaves in it
+clears its flag as it leaves, so the masked flags equal flags cleared in the
+flush cycle. P2 is empty while ``flush_i`` is high, so only the P0 exit
+estimates and the flag registers take the masked flags.
+
 The slots of the block's conditional branches are known only late in P2, from
 the BTB's final walk. The direction predictor therefore gives each branch
 position a direction for every one of the 16 slots, with the bimodal counter of
@@ -801,9 +810,14 @@ Tables and write buffers
 
 Every predictor RAM is single port, split into two banks by the low index bit.
 A training write goes into a two-entry buffer per table and drains when its bank
-is not read. A full buffer forces its oldest write onto its bank and stalls the
-pipeline for that cycle if P0 reads the same bank. A buffered write is not seen
-by a lookup, which only affects prediction.
+is not read. A full buffer forces its oldest write onto its bank. In the BTB it
+stalls the pipeline for that cycle if P0 reads the same bank. The direction
+predictor and the indirect table stall a P0 read on any full buffer of their
+tables, whatever the bank, so that their stalls come from registers alone (see
+Internal ports). A table reads only in a cycle with ``p0_en`` (a P0 request in a cycle
+that advances). Outside the reset sweep a buffered write therefore drains in
+every cycle in which P0 is idle or stalled, or reads the other bank. A buffered
+write is not seen by a lookup, which only affects prediction.
 
 After reset the FTQ counts ``sweep_cycles`` (1,024) cycles. During the sweep
 every table writes its reset value into one row of each bank per cycle, no table
@@ -823,6 +837,25 @@ conditional branch slots and the history bits to ``cfe_dirp``, and the final
 block to ``cfe_rasind``. ``cfe_dirp`` returns the exit mark and the loop slot
 (``p0_loop_exit``, ``p0_loop_slot``) to the micro-BTB, and ``cfe_nfp`` tells the
 loop predictor whether the P0 block holds that slot (``p0_loop_reach``).
+
+Two ports of ``cfe_dirp`` and one of ``cfe_rasind`` meet logic in the top:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``stall_o`` of ``cfe_dirp``
+     - some training buffer of the direction predictor is full. The top ORs
+       it with the stall of ``cfe_rasind``, ANDs the two with ``p0_req`` and
+       ORs the result with the stall of ``cfe_nfp`` into the FTQ's
+       ``stall_i``.
+   * - ``stall_o`` of ``cfe_rasind``
+     - the training buffer of the indirect table is full. It joins the
+       direction predictor's stall in the top.
+   * - ``flush_i`` of ``cfe_dirp``
+     - ``kill_o`` or ``override_o`` of the FTQ, registered in the top, so it
+       is high in the cycle after the one that dropped the P0 and P1 blocks.
 
 ``kill_o`` drops the blocks in P0 to P2. ``restart_valid_o`` tells P0 to start
 again at ``restart_pc_o`` and is asserted only in a cycle with ``kill_o``. The
@@ -937,7 +970,10 @@ checked against models written from this document:
   cycle the folds and the newest 256 history bits are compared with a model
   that keeps the correct-path history as a list of blocks and computes each fold
   from its definition. In the cycle after a repair request the bypassed folds
-  are compared.
+  are compared. The testbench drives the unit as the top does: ``flush_i`` is
+  its own kill or override registered, ``stall_o`` is ANDed with its P0
+  request, and an override moves no block into P1 or P2 in its cycle or the
+  next.
 - The whole prediction side at full size and at ``CfeSmallCfg``, 30,000 cycles
   each, on a synthetic program of 900 instructions of both lengths: loops,
   forward branches, jumps, indirect jumps alternating between two targets, four

@@ -1425,16 +1425,213 @@ nets on the way were shared with paths of little slack. The input buffer of
 gate before ``p2_hit_q`` also took ``p1_go_i`` (95.7 ps at WC), both with
 parasitics estimated from placement on the global routing database. The minimum
 input delay cannot rise, because 250 ps is already the earliest sink at the fast
-corner and one figure serves both corners. The loop predictor now registers the
-flush and masks both hit flags with it a cycle later, which gives the same flags
-in every cycle, so ``flush_i`` loads a single flop whose setup slack leaves room
-for the buffers.
+corner and one figure serves both corners. The loop predictor then registered
+the flush and masked both hit flags with it a cycle later, which gave the same
+flags in every cycle, so ``flush_i`` loaded a single flop.
+
+The second layout, with the per-slot P2 directions, missed setup on ``p0_req_i``
+to ``stall_o`` (-73.4 ps at WC after global routing). The boundary times of the
+two ports in the full-size synthesis are 748 and 811 ps, and the 60 ps clock
+uncertainty of the layout takes all but 3 ps of the 63 ps between them, which
+the AND gate and the input and output buffers of the layout had to share.
+``stall_o`` is now high whenever one of the tracked buffers is full, from
+registers alone. The top ANDs it with the next-fetch predictor's ``p0_req``
+before it joins the other stalls at the FTQ's ``stall_i``, so the pipeline
+stalls in exactly the same cycles as before. Inside the unit ``p0_req_i`` now
+only reaches the tables' own stall flags, which only the assertions read.
+
+The same layout missed hold on ``flush_i`` to ``u_loop.flush_q`` (-143.4 ps at
+WC, and -32.8 ps of setup and -112.4 ps of hold at BC on the same end point). The
+flush is the FTQ's ``kill_o`` or ``override_o``. Both depend on ``stall_i`` and
+come late in the cycle, so the flop had no setup slack to give to hold buffers.
+The top now registers the OR of the two, and the loop predictor masks its P1 and
+P2 hit flags with ``flush_i`` in place of its own register. The flag registers
+load the masked flags whether the pipeline moves or not, so a dropped block's
+flag is gone from the cycle after the flush on. P2 is always empty while
+``flush_i`` is high, because the kill or override of the cycle before emptied it,
+so the P2 outputs, the speculative count update and the loop checkpoint take the
+unmasked P2 flag. ``flush_i`` therefore reaches only the exit estimates of P0
+(and ``p0_loop_exit_o``) and the two flag registers, and no path from it reaches
+``p2_slot_loop_o`` or ``p2_slot_taken_o``. It starts from a flop, with the setup
+slack that hold repair needs. The new flop in the top takes the place of the
+loop predictor's, on the same late path from the FTQ, so it belongs beside the
+FTQ's outputs in the floorplan. ``make synth`` times it at the slow corner only,
+and the top's logic is not laid out on its own, so its hold is not timed.
+
+An assertion in the loop predictor checks that no block moves into P1 or P2
+while ``flush_i`` is high, and two more that both flags are clear in the cycle
+after unless a new block moved into P1. Another checks in every cycle that each
+tracked buffer count equals the count of its table.
+
+``make unit-dirp`` passes. Its whole prediction side, loop kernel and call
+kernel scenes give the same counts as before the change. The unit-alone scene
+now drives the flush as the top does, so its own counts differ. The top-level
+tests below report the same cycles, mispredicts, overrides, redirects and
+TARGET lines as before the change, and ``latency_targets_uc`` fails as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Tests
+   * - smoke and loops
+     - ``smoke``, ``trip_count_fast``, ``random_trip_count``, ``latency_loop``,
+       ``rate_loop_alu``, ``rate_loop_matrix``, ``random_loop_hash``
+   * - tagged tables
+     - ``random_branch_pattern``, ``random_rand_s2``
+   * - redirects
+     - ``redirects_branch_pattern``, ``redirects_loop_alu``,
+       ``redirects_loop_matrix``, ``redirects_trip_count``,
+       ``redirects_override_redirect``, ``redirects_rand_s1``
+   * - conditional fall-through
+     - ``cond_fall_redirects``, ``cond_fall_fence``, ``random_cond_fall``,
+       ``redirects_cond_fall``
+   * - stalls and latency
+     - ``stall_bursts_loop``, ``ftq_hold_loop``, ``latency_targets_uc``
+   * - others
+     - ``reset_loop_alu``, ``random_loop_alu``, ``random_override_redirect``,
+       ``random_switch_table``, ``redirects_rand_s3``, ``redirects_call_heavy``,
+       ``queue_fill_loop``, ``long_routine_copies_loop``
 
 ``make synth-units`` on the full-size run with ``u_dirp``, ``u_nfp`` and the logic
 of the top mapped again (the top's own name in ``SYNTH_UNITS``, because the ports
 between the two units changed) gives 639,241 cells and no failing end point. The
 direction predictor has 27,705 cells and +304.5 ps, the next-fetch predictor
-58,159 cells and +459.0 ps. The budgets in ``syn/budgets`` come from this run.
+58,159 cells and +459.0 ps.
+
+For the registered stall and flush, ``make synth-units SYNTH_UNITS="u_dirp u_nfp
+cfe_ifu_top"`` on a copy of the last full-size run gives 641,617 cells and no
+failing end point. The results are below, against the full run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Worst slack (ps)
+     - Worst slack in the full run (ps)
+   * - ``u_dirp``
+     - 27,770
+     - 2,073
+     - +164.2
+     - +198.6
+   * - ``u_nfp``
+     - 57,799
+     - 5,994
+     - +374.7
+     - +409.8
+   * - ``cfe_ifu_top``
+     - 84
+     - 39
+     - +666.9
+     - +731.5
+
+The worst paths of the direction predictor, the next-fetch predictor, the FTQ
+and the return stack are the same path as in the full run. It starts at a P2
+register of the direction predictor and runs through ``p2_slot_taken_o``, the
+BTB walk, the override and the FTQ's advance back to ``p0_go``. The direction
+predictor's part of it, up to ``p2_slot_taken_o``, takes 874.4 ps against
+840.0 ps, which is the difference between the two mappings of the unit, and
+all four units lose the same 34.4 ps. The top's worst end point is the new
+flush register (+666.9 ps), and its worst path from that register, through the
+exit mark into the micro-BTB, has +1,570.3 ps. The worst path through
+``stall_o`` has +1,670.3 ps. The budgets in ``syn/budgets`` come from this run,
+with ``flush_i`` at 472 ps and ``stall_o`` at 748 ps, and ``p0_req_i`` has no
+timed path left.
+
+Indirect table timing
+~~~~~~~~~~~~~~~~~~~~~
+
+The first layout of ``cfe_rasind`` at the layout size missed setup at WC by
+564.6 ps after global routing, on the path from ``itt_fold_i`` to ``stall_o``.
+The stall was the indirect table's read stall, which compared the bank of the
+P0 index, a hash of ``p0_pc_i`` and the fold, with the head of a full training
+buffer. The boundary times gave the fold 1,351 ps and the stall 1,076 ps, so
+the stall was due before the fold arrived.
+
+The indirect table now follows the direction predictor. A P0 read stalls on a
+full training buffer whatever its bank. ``cfe_rasind`` follows the buffer from
+the same pushes and drains (a count and the bank of each write in order), and
+``stall_o`` is the full flag of that state. The top ORs it with the direction
+predictor's stall and ANDs the two with ``p0_req``. ``cfe_pred_table`` is
+unchanged, and so are its instances in the BTB and the direction predictor.
+Assertions check that every stall of the table finds the tracked buffer full,
+that the tracked count equals the table's and that no read goes ahead while the
+buffer is full.
+
+``make lint``, ``make elab`` and ``make unit-dirp`` pass. In the unit, the whole
+prediction side at ``CfeSmallCfg`` gives 11,931 blocks against 11,932 before,
+and every other count is the same. The top-level tests below were run on the
+change and on the RTL before it. All pass except ``latency_targets_uc``, which
+fails as before, and every mispredict count is the same except in
+``redirects_ras_wrong_path``. Indirect mispredicts are the same in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles before
+     - Cycles after
+     - Mispredicts before
+     - Mispredicts after
+   * - ``ras_nested_leaf_fast``
+     - 7,558
+     - 7,562
+     - 91
+     - 91
+   * - ``ras_wrong_path_random``
+     - 27,565
+     - 27,423
+     - 395
+     - 395
+   * - ``ras_deep_wrong_path_fast``
+     - 43,021
+     - 43,023
+     - 228
+     - 228
+   * - ``random_call_heavy``
+     - 13,644
+     - 13,643
+     - 428
+     - 428
+   * - ``wrong_path_calls``
+     - 13,588
+     - 13,642
+     - 427
+     - 427
+   * - ``ftq_hold_calls``
+     - 75,792
+     - 75,795
+     - 2,687
+     - 2,687
+   * - ``redirects_ras_wrong_path``
+     - 23,171
+     - 22,631
+     - 180
+     - 175
+
+The redirects test injects redirects at random cycles, so a shift of one cycle
+puts later redirects on other blocks. The tests with the same cycle and
+mispredict counts before and after are ``smoke``, ``ras_overflow_fast``,
+``ras_stage_sweep``, ``ras_overflow_stalls``, ``redirects_call_heavy``,
+``random_indirect_pattern``, ``redirects_indirect_pattern``,
+``indirect_pattern_fast``, ``redirects_switch_table``, ``redirects_rand_s1``,
+``redirects_jump_chain``, ``port_shape_calls``, ``sweep_heavy_injection``,
+``rate_loop_alu`` (7.33 micro-ops per cycle),
+``rate_loop_hash`` (7.30), ``rate_loop_matrix`` (6.32) and
+``latency_targets_uc``.
+
+``make synth-units SYNTH_UNITS="u_rasind u_dirp u_nfp cfe_ifu_top"`` on a copy
+of the last full-size run, which had not yet seen the registered direction
+predictor stall, gives 641,489 cells and no failing end point. The return stack
+has 96,382 cells and +262.4 ps, on the same path from the direction predictor
+through ``p0_go`` as the other predictors. The direction predictor has
++161.8 ps and the next-fetch predictor +374.7 ps. The budgets in
+``syn/budgets`` come from this run. ``stall_o`` of ``cfe_rasind`` now has a
+boundary time of 589 ps, ``itt_fold_i`` 1,914 ps and ``p0_pc_i`` 804 ps, and
+``p0_req_i`` has no timed path left. The FTQ's ``stall_i`` moves from 1,183 to
+942 ps.
 
 What was not run
 ----------------
@@ -1443,8 +1640,8 @@ What was not run
   complete layout.
 * The second I-cache layout at the layout size, because the patch unit's
   detailed routing held the first layout slot.
-* Layouts of ``cfe_rasind`` and ``cfe_nfp`` at the layout size, which have only
-  the flow's synthesis.
+* A layout of ``cfe_rasind`` with the registered stall, and of ``cfe_nfp`` at
+  the layout size, which has only the flow's synthesis.
 * The unit-alone synthesis of the micro-op cache.
 * The fast corner, hold timing and reset recovery in ``make synth``.
 * The flow's complete ABC script at full size.
