@@ -167,8 +167,19 @@ Weaknesses found
   flush leaves the routine in the queue and the sequencer. Before that change a
   pre-decode redirect or P2 override after the show delivered the routine's
   first micro-ops again (``long_routine_*``). A shown routine with no end word
-  now holds a pending patch commit until the next back-end redirect, and no
-  test runs such a routine.
+  holds a pending patch commit until the next back-end redirect, which swaps
+  in its own cycle (``endless_commit_*``). The notes give no limit on that
+  wait, so target 4 cannot hold while the back end runs such a routine. Up to
+  112 cycles from the COMMIT write to the swap were measured
+  (``endless_commit_before``).
+- The tests that inject redirects (65 of 248) run differently in the coverage
+  build than in the plain build with the same seeds, while the plain build
+  repeats exactly for every ``+verilator+seed`` and random-reset mode tried. A
+  counted event near its floor can then pass in one build and fail in the
+  other (``port_shape_redirects`` saw 6 and 3 splits against a floor of 5 on
+  one pass of ``rvc_windows``, and now runs three). Every floor of a counted
+  event now holds with at least twice its value in both builds, and the tests
+  that inject redirects were checked on three more values of ``+seed``.
 - ``long_routine_61_c`` (seed 1) no longer meets a shown routine with a P2
   override while streaming, so that case is reached only by the other seeds of
   the ``long_routine`` tests.
