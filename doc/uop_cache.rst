@@ -303,8 +303,7 @@ register:
 
 * ``ftq_idx`` is the block's,
 * ``pred_taken`` is set when the block is predicted taken, ``slot`` equals its
-  ``end_slot`` and the unit is ``UnitBranch`` (S2 hands on a block cut at a
-  missed jump with the jump as its taken end, see `Missed jumps`_),
+  ``end_slot`` and the unit is ``UnitBranch``,
 * ``pc`` is the window with ``slot`` and a zero bit 0,
 * ``pred_target`` is the block's ``target`` when ``pred_taken`` is set, and zero
   otherwise.
@@ -377,31 +376,38 @@ with target 0, and the FTQ takes the target from the return stack checkpoint
 of the entry. A missed jump takes priority over the end check of the same
 block, and a block raises at most one redirect.
 
-The slots after the cut are neither delivered nor started:
-
-* A jump or call is delivered with its LINK micro-op. S2 hands the compaction
-  buffer the block cut there, predicted taken at the jump's slot with the
-  jump's kind and target, so the jump leaves with ``pred_taken`` and
-  ``pred_target`` set, as in pre-decode's kept head.
-* A return is not delivered, because its target is not known here. The
-  slots before it are delivered, and a block that starts at the return
-  delivers nothing. The flush refetches the entry from the return, which is
-  then predicted taken with the return stack's target.
-* A placeholder behind the cut sends no start.
+The cut is made before the jump. The slots before it are delivered, and the
+jump and every slot after it are neither delivered nor started, so a block
+that starts at the jump delivers nothing. The flush refetches the entry from
+the jump, which is then predicted taken with its kind and target (for a
+return, the return stack's), and it streams again as a block that ends
+taken at the jump. We do not hand on the jump with the new prediction, as
+pre-decode's kept head does, because the FTQ drops a picked redirect when a
+P2 override or a patch restart flushes in the pick or act cycle. The refetch
+then starts at the delivery point. Behind a delivered jump it would start
+on the fall-through path and never see the jump again. With the jump held
+back, the refetch starts at the jump, which raises the redirect again.
 
 The FTQ handles the redirect as one from pre-decode. It rewrites the entry,
 repairs the history and the return stack (a call pushes the address after the
 jump), and the flush sets the fetch pointer from the delivery point. Nothing
-younger than the jump reaches the queue, and the front end takes no block
-until the flush, as after any stream redirect. In a split block the rest is
-not sent to the instruction cache, because S1 does not leave in the cycle in
-which S2 raises a redirect, and S1 is cleared then.
+from the jump on reaches the queue, and the front end takes no block until
+the flush, as after any stream redirect.
+
+A split block can carry a missed jump in its streamed head, which the end
+check never did, because that needs a group that covers the end. S1 passes
+the head to S2 in one cycle and raises ``ic_req_valid_o`` for the rest from
+the next cycle on, which is the head's first S2 cycle. A redirect in that
+cycle gates ``ic_req_valid_o`` and clears S1, so the rest is never requested
+and no raised request is withdrawn.
 
 The check runs beside the placeholder and end checks. It decodes ``unit``,
-``op`` and ``rs1`` of every place from the data RAM outputs, and the first
-missed jump limits the count and the available slots that S2 already hands
-the compaction buffer. The target adder feeds only ``uc_redirect_q`` and the
-block fields of the compaction output and carry, never the handshake.
+``op``, ``rs1`` and ``last`` of every place, and ``rd`` of the place after it,
+from the data RAM outputs. The first missed jump limits the count and the
+available slots that S2 hands the compaction buffer, and the placeholders
+that may start. Its valid joins the existing redirect valid into S1's leave
+and ``ic_req_valid_o``, as the end check did before. The target adder feeds
+only ``uc_redirect_q``. No synthesis run covers these paths yet.
 
 ``ic_req_extra_o`` is set for a block predicted taken at a 32-bit instruction at
 halfword 15.
@@ -1097,18 +1103,31 @@ that drive the ports and check the fill and lookup events.
        ``c.j`` at slot 2 and ALU instructions around it.
      - One ``PdMissedJump`` redirect at slot 2 with ``rvc`` set, ``br_kind``
        ``BrJump``, ``taken`` set and the target at the window plus 4 plus the
-       immediate. Slots 0 to 2 delivered, the ``c.j`` with ``pred_taken`` and
-       that target, nothing after it.
+       immediate. Slots 0 and 1 delivered, nothing from the ``c.j`` on.
    * - Missed call
      - As above with a ``jal ra`` at slot 2 (JAL and LINK with ``rd`` x1),
        and once more with a placeholder at slot 6.
-     - ``br_kind`` ``BrCall``, ``rvc`` clear, both micro-ops of the call
-       delivered, nothing after them, and no sequencer start.
+     - ``br_kind`` ``BrCall``, ``rvc`` clear, slots 0 and 1 delivered and no
+       sequencer start.
    * - Missed return
      - As above with ``c.jr ra`` at slot 2, and once more with the return at
        the block start.
      - ``br_kind`` ``BrRet`` and target 0. Slots 0 and 1 delivered, or nothing
        for the block that starts at the return.
+   * - Missed jumps with other ends
+     - A ``c.j`` at slot 2 and another at slot 4. A ``c.j`` at slot 2 in a
+       block predicted taken at the ALU instruction of slot 5.
+     - One ``PdMissedJump`` redirect at slot 2, and slots 0 and 1 delivered.
+   * - Missed straddler
+     - A hit of slots 8 to 15 of an upper window whose slot 15 holds a
+       ``jal`` or a ``jalr x0, 0(ra)`` of 32 bits.
+     - One ``PdMissedJump`` redirect at slot 15 with ``rvc`` clear, and slots 8
+       to 14 delivered.
+   * - Missed jump in a split head
+     - A block to slot 12 over a group of slots 0 to 7 with a ``c.j`` at slot
+       2, with the instruction cache ready and not ready.
+     - One ``PdMissedJump`` redirect, slots 0 and 1 delivered, and
+       ``ic_req_valid_o`` never raised.
    * - Jump at the taken end
      - A hit that ends taken (``BrJump``) at its ``c.j``, and a block that
        runs past a ``jalr`` through x6 and a ``jalr ra, 0(ra)``.
