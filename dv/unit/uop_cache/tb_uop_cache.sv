@@ -1545,13 +1545,21 @@ module tb_uop_cache;
   localparam int MissRetAtStart = 4;
   localparam int TakenJump = 5;
   localparam int OtherJalr = 6;
+  localparam int MissTwo = 7;
+  localparam int MissBeforeNoBranch = 8;
+  localparam int MissJump15 = 9;
+  localparam int MissRet15 = 10;
+  localparam int SplitJump = 11;
+  localparam int SplitJumpBusy = 12;
 
-  cfe_uop_t dir_seen[$];  // micro-ops delivered by the cache
+  cfe_uop_t dir_seen    [$];  // micro-ops delivered by the cache
   int       dir_starts;
+  int       dir_ic_reqs;
 
   always @(posedge clk) begin
     if (rst_n && dir_active) begin
-      dir_starts <= dir_starts + int'(start_valid && start_ready);
+      dir_starts  <= dir_starts + int'(start_valid && start_ready);
+      dir_ic_reqs <= dir_ic_reqs + int'(ic_req_valid);
       if (uc_valid && uc_ready) begin
         for (int k = 0; k < DeliverW; k++) begin
           if (uc_group.valid[k]) begin
@@ -1587,32 +1595,42 @@ module tb_uop_cache;
 
   // A window of 16-bit ALU instructions at slots 0 to 7 holds a control transfer at
   // slot 2 (slots 2 and 3 for a 32-bit one, a jalr through x6 in the OtherJalr
-  // case). Slot 4 holds jalr ra, 0(ra) in the
-  // OtherJalr case, and slot 7 a placeholder in the MissCallUcode case. The block
-  // runs from slot 0 (slot 2 for MissRetAtStart) to slot 7 not taken, or ends taken
-  // at slot 2 for TakenJump. Expected: a PdMissedJump redirect for the missed cases,
-  // the micro-ops up to the jump (before a return), and the jump with its target.
+  // case). Slot 4 holds jalr ra, 0(ra) in the OtherJalr case and a second c.j in
+  // the MissTwo case, and slot 7 a placeholder in the MissCallUcode case. The
+  // straddler cases fill slots 8 to 15 of an upper window instead, with a 32-bit jal
+  // or jalr x0, 0(ra) at slot 15. The block runs from the first slot to slot 7 (15)
+  // not taken, ends taken at slot 2 (TakenJump) or at the ALU instruction of slot 5
+  // (MissBeforeNoBranch), or runs to slot 12 over the group of slots 0 to 7 (split).
+  // Expected: a PdMissedJump redirect for the missed cases, and the micro-ops before
+  // the jump, which stays behind.
   task automatic dir_missed_jump(string name, int shape, int w, int way, logic [31:0] imm);
-    cfe_uc_fill_t     g;
-    cfe_uop_t         uops [$];
-    cfe_fetch_block_t blk;
-    cfe_pd_redirect_t seen;
-    logic             missed;
-    logic             wide;
-    logic [VaW-1:0]   target;
-    cfe_br_e          kind;
-    int               first_slot;
-    int               last_uop;  // index in uops of the last micro-op to be delivered
-    int               redirects;
-    int               hits;
-    int               starts;
-    int               fills;
-    int               n;
+    cfe_uc_fill_t               g;
+    cfe_uop_t                   uops       [$];
+    cfe_fetch_block_t           blk;
+    cfe_pd_redirect_t           seen;
+    logic                       missed;
+    logic                       wide;
+    logic                       high;
+    logic                       split;
+    logic             [VaW-1:0] target;
+    cfe_br_e                    kind;
+    int                         jump_slot;
+    int                         first_slot;
+    int                         end_slot;
+    int                         redirects;
+    int                         hits;
+    int                         starts;
+    int                         ic_reqs;
+    int                         fills;
+    int                         n;
 
     dir_reset();
     wide = (shape == MissCall) || (shape == MissCallUcode) || (shape == OtherJalr);
-    for (int slot = 0; slot < 8; slot++) begin
-      if (slot == 2) begin
+    high = (shape == MissJump15) || (shape == MissRet15);
+    split = (shape == SplitJump) || (shape == SplitJumpBusy);
+    jump_slot = high ? 15 : 2;
+    for (int slot = high ? 8 : 0; slot < (high ? 16 : 8); slot++) begin
+      if ((slot == 2) || ((shape == MissTwo) && (slot == 4))) begin
         case (shape)
           MissCall, MissCallUcode: begin
             uops.push_back(dir_uop(w, 2, UnitBranch, DirOpJal, 1'b0, 1'b1, 1'b0));
@@ -1632,7 +1650,7 @@ module tb_uop_cache;
             uops[$].imm = '0;
           end
           default: begin
-            uops.push_back(dir_uop(w, 2, UnitBranch, DirOpJal, 1'b1, 1'b1, 1'b1));
+            uops.push_back(dir_uop(w, slot, UnitBranch, DirOpJal, 1'b1, 1'b1, 1'b1));
             uops[$].imm = imm;
           end
         endcase
@@ -1648,11 +1666,21 @@ module tb_uop_cache;
       end else if ((shape == MissCallUcode) && (slot == 7)) begin
         uops.push_back(dir_uop(w, 7, UnitUcode, '0, 1'b1, 1'b1, 1'b1));
         uops[$].aux = 16'h0040;
+      end else if (high && (slot == 15)) begin
+        uops.push_back(
+            dir_uop(w, 15, UnitBranch, (shape == MissRet15) ? DirOpJalr : DirOpJal, 1'b0, 1'b1, 1'b1
+            ));
+        uops[$].imm = (shape == MissRet15) ? '0 : imm;
+        uops[$].rs1 = (shape == MissRet15) ? dir_reg(1) : '0;
       end else begin
         uops.push_back(dir_uop(w, slot, UnitAlu, '0, 1'b1, 1'b1, 1'b1));
       end
     end
-    g = dir_group(w, 0, 0, 1'b1, 1'b1, int'(epoch), dir_line(line_of(w) % IcSets, way));
+    g = dir_group(w, high ? 8 : 0, 0, 1'b1, 1'b1, int'(epoch), dir_line(line_of(w) % IcSets, way));
+    if (high) begin
+      g.line_valid = 2'b11;
+      g.line[1]    = dir_line(line_of(w + 1) % IcSets, way);
+    end
     for (int k = 0; k < uops.size(); k++) begin
       g.group.valid[k] = 1'b1;
       g.group.uop[k]   = uops[k];
@@ -1667,38 +1695,40 @@ module tb_uop_cache;
 
     // Expected outcome, from the instructions placed above
     missed = (shape != TakenJump) && (shape != OtherJalr);
-    first_slot = (shape == MissRetAtStart) ? 2 : 0;
+    first_slot = (shape == MissRetAtStart) ? 2 : (high ? 8 : 0);
+    end_slot = high ? 15 : (split ? 12 : 7);
+    if (shape == TakenJump) begin
+      end_slot = 2;
+    end else if (shape == MissBeforeNoBranch) begin
+      end_slot = 5;
+    end
     target = '0;
-    kind = BrJump;
-    if ((shape == MissRet) || (shape == MissRetAtStart)) begin
+    kind   = BrJump;
+    if ((shape == MissRet) || (shape == MissRetAtStart) || (shape == MissRet15)) begin
       kind = BrRet;
-    end else if (wide && (shape != OtherJalr)) begin
+    end else if (shape == MissCall || shape == MissCallUcode) begin
       kind = BrCall;
     end
     if ((kind != BrRet) && (shape != OtherJalr)) begin
-      target = win_base(w) + VaW'(4) + VaW'({{(VaW - 32) {imm[31]}}, imm});
-    end
-    last_uop = uops.size() - 1;
-    if (missed) begin
-      last_uop = (kind == BrRet) ? 1 : (wide ? 3 : 2);
-    end else if (shape == TakenJump) begin
-      last_uop = 2;
+      target = win_base(w) + VaW'(jump_slot * 2) + VaW'({{(VaW - 32) {imm[31]}}, imm});
     end
 
     redirects = dir_redirects;
     hits = dir_hits;
     starts = dir_starts;
+    ic_reqs = dir_ic_reqs;
     dir_seen.delete();
-    blk = dir_block(w, first_slot, (shape == TakenJump) ? 2 : 7);
-    blk.taken_rvc = 1'b1;
-    if (shape == TakenJump) begin
+    blk = dir_block(w, first_slot, end_slot);
+    blk.taken_rvc = !high;
+    if ((shape == TakenJump) || (shape == MissBeforeNoBranch)) begin
       blk.taken      = 1'b1;
-      blk.taken_rvc  = 1'b1;
       blk.taken_kind = BrJump;
-      blk.target     = target;
+      blk.target     = (shape == TakenJump) ? target : win_base(w + 9);
     end
+    ic_req_ready = (shape != SplitJumpBusy);
     dir_fetch(blk);
     dir_step(12);
+    ic_req_ready = 1'b1;
 
     if (dir_hits == hits) begin
       fail($sformatf("%s: the block did not hit", name));
@@ -1711,8 +1741,9 @@ module tb_uop_cache;
     end
     if (missed && (dir_redirects == redirects + 1)) begin
       seen = dir_last_redirect;
-      if (seen.kind != PdMissedJump || seen.ftq_idx != blk.ftq_idx || seen.slot != SlotW'(2) ||
-          seen.rvc != !wide || seen.br_kind != kind || !seen.taken || seen.target != target) begin
+      if (seen.kind != PdMissedJump || seen.ftq_idx != blk.ftq_idx
+          || seen.slot != SlotW'(jump_slot) || seen.rvc != !(wide || high)
+          || seen.br_kind != kind || !seen.taken || seen.target != target) begin
         fail($sformatf(
              "%s: redirect kind %s ftq %0d slot %0d rvc %b br_kind %s taken %b target %h",
              name,
@@ -1726,20 +1757,23 @@ module tb_uop_cache;
              ));
       end
     end
+    if (split && (dir_ic_reqs != ic_reqs)) begin
+      fail($sformatf("%s: the rest of the split block was requested", name));
+    end
 
-    // Delivered micro-ops
+    // Delivered micro-ops: those before the missed jump, or up to the taken end
     n = 0;
-    for (int k = 0; k <= last_uop; k++) begin
+    for (int k = 0; k < uops.size(); k++) begin
       logic jump_uop;
-      if (int'(uops[k].slot) < first_slot) begin
+      if ((int'(uops[k].slot) < first_slot) || (missed && (int'(uops[k].slot) >= jump_slot))
+          || (int'(uops[k].slot) > end_slot)) begin
         continue;
       end
       if (n >= dir_seen.size()) begin
         fail($sformatf("%s: micro-op %0d at slot %0d not delivered", name, k, uops[k].slot));
         break;
       end
-      jump_uop = (uops[k].unit == UnitBranch) && (uops[k].slot == SlotW'(2))
-          && (shape != OtherJalr);
+      jump_uop = (shape == TakenJump) && (uops[k].slot == SlotW'(2));
       if (dir_seen[n].slot != uops[k].slot || dir_seen[n].unit != uops[k].unit
           || dir_seen[n].imm != uops[k].imm || dir_seen[n].ftq_idx != blk.ftq_idx
           || dir_seen[n].pred_taken != jump_uop
@@ -1961,6 +1995,12 @@ module tb_uop_cache;
     dir_missed_jump("missed c.jr ra at the block start", MissRetAtStart, 57, 1, '0);
     dir_missed_jump("c.j at the taken end", TakenJump, 58, 2, 32'h0000_0080);
     dir_missed_jump("jalr through x6 and jalr ra, 0(ra)", OtherJalr, 59, 3, '0);
+    dir_missed_jump("two missed c.j", MissTwo, 60, 0, 32'h0000_0200);
+    dir_missed_jump("missed c.j before a taken ALU end", MissBeforeNoBranch, 61, 1, 32'h0000_0020);
+    dir_missed_jump("missed jal at halfword 15", MissJump15, 63, 2, 32'hffff_f000);
+    dir_missed_jump("missed return at halfword 15", MissRet15, 65, 3, '0);
+    dir_missed_jump("missed c.j in a split head", SplitJump, 66, 0, 32'h0000_0040);
+    dir_missed_jump("missed c.j in a split head, cache busy", SplitJumpBusy, 68, 1, 32'h0000_0040);
     if (dir_stray_binv != 0) begin
       fail($sformatf(
            "back-invalidation event in %0d cycles without a back-invalidation", dir_stray_binv));
