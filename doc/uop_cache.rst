@@ -1227,7 +1227,7 @@ compares the micro-ops at rename with the program order of each scene:
    * - Queue split scenes
      - 5 scenes, no error
    * - Directed tests
-     - 43 runs, no error
+     - 65 runs, no error
    * - Errors
      - none, PASS
 
