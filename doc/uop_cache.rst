@@ -376,23 +376,30 @@ with target 0, and the FTQ takes the target from the return stack checkpoint
 of the entry. A missed jump takes priority over the end check of the same
 block, and a block raises at most one redirect.
 
-The cut is made before the jump. The slots before it are delivered, and the
-jump and every slot after it are neither delivered nor started, so a block
-that starts at the jump delivers nothing. The flush refetches the entry from
-the jump, which is then predicted taken with its kind and target (for a
-return, the return stack's), and it streams again as a block that ends
-taken at the jump. We do not hand on the jump with the new prediction, as
-pre-decode's kept head does, because the FTQ drops a picked redirect when a
-P2 override or a patch restart flushes in the pick or act cycle. The refetch
-then starts at the delivery point. Behind a delivered jump it would start
-on the fall-through path and never see the jump again. With the jump held
-back, the refetch starts at the jump, which raises the redirect again.
+The slots after the cut are neither delivered nor started:
+
+* A jump or call is delivered with its LINK micro-op. S2 hands the compaction
+  buffer the block cut there, predicted taken at the jump's slot with the
+  jump's kind and target, so the jump leaves with ``pred_taken`` and
+  ``pred_target`` set, as in pre-decode's kept head.
+* A return is not delivered, because its target is not known here. The slots
+  before it are delivered, and a block that starts at the return delivers
+  nothing. The flush refetches the entry from the return, which is then
+  predicted taken with the return stack's target.
+* A placeholder behind the cut sends no start.
+
+We first held a jump back like a return, so that a refetch after a dropped
+redirect would meet the jump again. That added the redirect's round trip to
+every back-end redirect whose target is a missed jump, and a straddling
+``jal`` at such a target took 11 cycles to its first micro-op against at most
+9. A delivered jump relies on the FTQ acting on the redirect once it is
+picked (see the known issues).
 
 The FTQ handles the redirect as one from pre-decode. It rewrites the entry,
 repairs the history and the return stack (a call pushes the address after the
 jump), and the flush sets the fetch pointer from the delivery point. Nothing
-from the jump on reaches the queue, and the front end takes no block until
-the flush, as after any stream redirect.
+younger than the cut reaches the queue, and the front end takes no block
+until the flush, as after any stream redirect.
 
 A split block can carry a missed jump in its streamed head, which the end
 check never did, because that needs a group that covers the end. S1 passes
@@ -407,7 +414,10 @@ from the data RAM outputs. The first missed jump limits the count and the
 available slots that S2 hands the compaction buffer, and the placeholders
 that may start. Its valid joins the existing redirect valid into S1's leave
 and ``ic_req_valid_o``, as the end check did before. The target adder feeds
-only ``uc_redirect_q``. No synthesis run covers these paths yet.
+``uc_redirect_q`` and the block fields of the compaction output and carry,
+never the handshake. The target is read from the jump's lane, which holds it
+as long as the jump has not been handed on. No synthesis run covers these
+paths yet.
 
 ``ic_req_extra_o`` is set for a block predicted taken at a 32-bit instruction at
 halfword 15.
@@ -1103,12 +1113,13 @@ that drive the ports and check the fill and lookup events.
        ``c.j`` at slot 2 and ALU instructions around it.
      - One ``PdMissedJump`` redirect at slot 2 with ``rvc`` set, ``br_kind``
        ``BrJump``, ``taken`` set and the target at the window plus 4 plus the
-       immediate. Slots 0 and 1 delivered, nothing from the ``c.j`` on.
+       immediate. Slots 0 to 2 delivered, the ``c.j`` with ``pred_taken`` and
+       that target, nothing after it.
    * - Missed call
      - As above with a ``jal ra`` at slot 2 (JAL and LINK with ``rd`` x1),
        and once more with a placeholder at slot 6.
-     - ``br_kind`` ``BrCall``, ``rvc`` clear, slots 0 and 1 delivered and no
-       sequencer start.
+     - ``br_kind`` ``BrCall``, ``rvc`` clear, both micro-ops of the call
+       delivered, nothing after them, and no sequencer start.
    * - Missed return
      - As above with ``c.jr ra`` at slot 2, and once more with the return at
        the block start.
@@ -1117,16 +1128,16 @@ that drive the ports and check the fill and lookup events.
    * - Missed jumps with other ends
      - A ``c.j`` at slot 2 and another at slot 4. A ``c.j`` at slot 2 in a
        block predicted taken at the ALU instruction of slot 5.
-     - One ``PdMissedJump`` redirect at slot 2, and slots 0 and 1 delivered.
+     - One ``PdMissedJump`` redirect at slot 2, and slots 0 to 2 delivered.
    * - Missed straddler
      - A hit of slots 8 to 15 of an upper window whose slot 15 holds a
        ``jal`` or a ``jalr x0, 0(ra)`` of 32 bits.
-     - One ``PdMissedJump`` redirect at slot 15 with ``rvc`` clear, and slots 8
-       to 14 delivered.
+     - One ``PdMissedJump`` redirect at slot 15 with ``rvc`` clear. Slots 8 to
+       15 delivered for the ``jal``, slots 8 to 14 for the return.
    * - Missed jump in a split head
      - A block to slot 12 over a group of slots 0 to 7 with a ``c.j`` at slot
        2, with the instruction cache ready and not ready.
-     - One ``PdMissedJump`` redirect, slots 0 and 1 delivered, and
+     - One ``PdMissedJump`` redirect, slots 0 to 2 delivered, and
        ``ic_req_valid_o`` never raised.
    * - Jump at the taken end
      - A hit that ends taken (``BrJump``) at its ``c.j``, and a block that
@@ -1245,6 +1256,15 @@ window of several microcoded instructions and the one-deep start port of the
 sequencer (now the compaction buffer releases slots up to the next unstarted
 placeholder), and a miss that waited for the instruction cache and then left the
 front end in stream mode.
+
+A later check of the back-end model counts direct jumps and returns of the
+correct path that arrive without ``pred_taken``. Before S2 checked for missed
+jumps, the cache streamed past a ``c.j`` that is the fifth branch of its window,
+which the BTB never keeps, on 299 of 300 laps of ``missed_jump_fast`` (339
+back-end mispredicts), and past returns in ``straddle`` and ``uc_one_window``.
+With the check, no such jump or return arrives in any of the 22 top-level tests
+we ran, and ``missed_jump_fast`` has 49 mispredicts. The rate tests report the
+same cycle counts and micro-op rates as before.
 
 Only 74% of the micro-ops of ``loop_matrix`` came from the cache at first. A
 window whose first instruction is the ``auipc`` of a fused pair was filled with

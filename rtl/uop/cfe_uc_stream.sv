@@ -150,13 +150,14 @@ module cfe_uc_stream
 
   // MISSED JUMPS
   // A direct jump, call or return that is not the predicted-taken end. The first one
-  // cuts the packet before it, so neither it nor any younger slot is handed on.
+  // cuts the packet after a jump or call and its link, and before a return, whose
+  // target is not known here. No younger slot is handed on.
   logic [Slots-1:0] s2_jump;
   logic [Slots-1:0] s2_ret;
   logic [Slots-1:0] s2_call;
   logic [Slots-1:0] s2_jump_first;
   logic             s2_jump_any;
-  logic [ CntW-1:0] s2_cut;  // places below the first missed jump
+  logic [ CntW-1:0] s2_cut;  // places up to the cut
   logic [Slots-1:0] s2_kept;
 
   always_comb begin
@@ -176,7 +177,11 @@ module cfe_uc_stream
       if (s2_jump[i]) begin
         s2_jump_first    = '0;
         s2_jump_first[i] = 1'b1;
-        s2_cut           = CntW'(i);
+        if (s2_ret[i]) begin
+          s2_cut = CntW'(i);
+        end else begin
+          s2_cut = CntW'(i) + (s2_last[i] ? CntW'(1) : CntW'(2));
+        end
       end
     end
     s2_jump_any = s2_jump != '0;
@@ -311,9 +316,27 @@ module cfe_uc_stream
   assign redirect_now_o = uc_redirect_d.valid;
 
   // COMPACTION
-  logic pk_valid;
-  logic pk_ready;
-  logic compact_idle;
+  logic             pk_valid;
+  logic             pk_ready;
+  logic             compact_idle;
+  cfe_fetch_block_t pk_blk;
+
+  // A block cut at a missed jump or call ends taken there, so the jump leaves with
+  // its new prediction. Its target is only needed while the jump is in the lanes.
+  always_comb begin
+    pk_blk = s2_blk_q;
+    if (s2_jump_any && ((s2_jump_first & s2_ret) == '0)) begin
+      pk_blk.taken      = 1'b1;
+      pk_blk.taken_rvc  = jump_uop.rvc;
+      pk_blk.taken_kind = ((s2_jump_first & s2_call) != '0) ? BrCall : BrJump;
+      pk_blk.target     = jump_pc + {{(VaW - 32) {jump_uop.imm[31]}}, jump_uop.imm};
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (s2_jump_first[i]) begin
+          pk_blk.end_slot = s2_off_q[i];
+        end
+      end
+    end
+  end
 
   // The packet is offered even in a kill cycle. kill_i clears the compaction buffer
   // and S2 itself, so leaving it out here keeps it off the path to free_o.
@@ -329,7 +352,7 @@ module cfe_uc_stream
       .kill_i     (kill_i),
       .pk_valid_i (pk_valid),
       .pk_uop_i   (s2_lane),
-      .pk_blk_i   (s2_blk_q),
+      .pk_blk_i   (pk_blk),
       .pk_first_i (s2_first_q),
       .pk_count_i (s2_count),
       .pk_avail_i (s2_avail),
@@ -409,7 +432,7 @@ module cfe_uc_stream
   a_cut_in_packet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && s2_jump_any |-> s2_cut >= CntW'(s2_first_q)
-      && s2_cut < CntW'(s2_first_q) + s2_count_q);
+      && s2_cut <= CntW'(s2_first_q) + s2_count_q);
   a_load_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> free_o);
   // verilator lint_on SYNCASYNCNET

@@ -1601,8 +1601,8 @@ module tb_uop_cache;
   // or jalr x0, 0(ra) at slot 15. The block runs from the first slot to slot 7 (15)
   // not taken, ends taken at slot 2 (TakenJump) or at the ALU instruction of slot 5
   // (MissBeforeNoBranch), or runs to slot 12 over the group of slots 0 to 7 (split).
-  // Expected: a PdMissedJump redirect for the missed cases, and the micro-ops before
-  // the jump, which stays behind.
+  // Expected: a PdMissedJump redirect for the missed cases, and the micro-ops up to
+  // the jump or call, which is predicted taken to its target, or before the return.
   task automatic dir_missed_jump(string name, int shape, int w, int way, logic [31:0] imm);
     cfe_uc_fill_t               g;
     cfe_uop_t                   uops       [$];
@@ -1761,19 +1761,22 @@ module tb_uop_cache;
       fail($sformatf("%s: the rest of the split block was requested", name));
     end
 
-    // Delivered micro-ops: those before the missed jump, or up to the taken end
+    // Delivered micro-ops: those up to a missed jump or call and before a missed
+    // return, or up to the taken end. The jump leaves with its new prediction.
     n = 0;
     for (int k = 0; k < uops.size(); k++) begin
       logic jump_uop;
-      if ((int'(uops[k].slot) < first_slot) || (missed && (int'(uops[k].slot) >= jump_slot))
-          || (int'(uops[k].slot) > end_slot)) begin
+      if ((int'(uops[k].slot) < first_slot) || (int'(uops[k].slot) > end_slot)
+          || (missed && (kind == BrRet) && (int'(uops[k].slot) >= jump_slot))
+          || (missed && (int'(uops[k].slot) > jump_slot))) begin
         continue;
       end
       if (n >= dir_seen.size()) begin
         fail($sformatf("%s: micro-op %0d at slot %0d not delivered", name, k, uops[k].slot));
         break;
       end
-      jump_uop = (shape == TakenJump) && (uops[k].slot == SlotW'(2));
+      jump_uop = ((shape == TakenJump) || (missed && (kind != BrRet)))
+          && (uops[k].unit == UnitBranch) && (uops[k].slot == SlotW'(jump_slot));
       if (dir_seen[n].slot != uops[k].slot || dir_seen[n].unit != uops[k].unit
           || dir_seen[n].imm != uops[k].imm || dir_seen[n].ftq_idx != blk.ftq_idx
           || dir_seen[n].pred_taken != jump_uop
