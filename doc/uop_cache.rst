@@ -1262,8 +1262,8 @@ correct path that arrive without ``pred_taken``. Before S2 checked for missed
 jumps, the cache streamed past a ``c.j`` that is the fifth branch of its window,
 which the BTB never keeps, on 299 of 300 laps of ``missed_jump_fast`` (339
 back-end mispredicts), and past returns in ``straddle`` and ``uc_one_window``.
-With the check, no such jump or return arrives in any of the 22 top-level tests
-we ran, and ``missed_jump_fast`` has 49 mispredicts. The rate tests report the
+With the check, no such jump or return arrives in any of the 32 top-level tests
+we ran, and ``missed_jump_fast`` has 42 mispredicts. The rate tests report the
 same cycle counts and micro-op rates as before.
 
 Only 74% of the micro-ops of ``loop_matrix`` came from the cache at first. A
