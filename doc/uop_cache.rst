@@ -393,7 +393,7 @@ redirect would meet the jump again. That added the redirect's round trip to
 every back-end redirect whose target is a missed jump, and a straddling
 ``jal`` at such a target took 11 cycles to its first micro-op against at most
 9. A delivered jump relies on the FTQ acting on the redirect once it is
-picked (see the known issues).
+picked (see Known issues).
 
 The FTQ handles the redirect as one from pre-decode. It rewrites the entry,
 repairs the history and the return stack (a call pushes the address after the
