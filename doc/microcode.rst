@@ -389,15 +389,29 @@ through these ports (types from ``cfe_ucode_pkg``):
    * - ``cam_result[4]``
      - patch unit to sequencer, same cycle
      - hit, patch word index, detour, detour length and return address
-   * - ``pram_en[4]``, ``pram_row[4]``
+   * - ``pram_en[4]``
      - sequencer to patch unit
-     - read of one row of each active patch RAM bank at the end of Q0
+     - read of each active patch RAM bank at the end of Q0
    * - ``pram_rdata[4]``
      - patch unit to sequencer, next cycle
      - the rows read, held until the next read of that bank
    * - ``patch_swap``
      - patch unit to sequencer, same cycle
      - the images swap at the end of this cycle, counted as a commit event
+
+The patch unit forms the row of each bank read itself, from the same Q0 lookup
+it returns on ``cam_result``. A bank whose address hits reads row ``p[8:2]`` of
+its patch word index ``p``, which lies in that bank (see `Patch CAM`_). A bank
+whose address misses reads row ``a[8:2]`` of its own address ``a``, which
+matters only for an address at 0x800 and above. The row is therefore a function
+of ``cam_addr`` and the active CAM alone. The sequencer decides only which banks
+read, because that depends on the sequencing of the group and on whether Q0
+issues.
+
+The row is not chosen in the sequencer, because that path would cross between
+the two units three times (address out, CAM result back, row out) and reach the
+macro's address pins late in the cycle, where the hold buffers that those pins
+need leave no room.
 
 Measured cost
 ~~~~~~~~~~~~~
