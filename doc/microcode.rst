@@ -389,9 +389,10 @@ through these ports (types from ``cfe_ucode_pkg``):
    * - ``cam_result[4]``
      - patch unit to sequencer, same cycle
      - hit, patch word index, detour, detour length and return address
-   * - ``pram_en[4]``
+   * - ``pram_en``
      - sequencer to patch unit
-     - read of each active patch RAM bank at the end of Q0
+     - Q0 issues a group, so the patch unit reads the active patch RAM banks
+       at the end of Q0
    * - ``pram_rdata[4]``
      - patch unit to sequencer, next cycle
      - the rows read, held until the next read of that bank
@@ -399,19 +400,30 @@ through these ports (types from ``cfe_ucode_pkg``):
      - patch unit to sequencer, same cycle
      - the images swap at the end of this cycle, counted as a commit event
 
-The patch unit forms the row of each bank read itself, from the same Q0 lookup
-it returns on ``cam_result``. A bank whose address hits reads row ``p[8:2]`` of
-its patch word index ``p``, which lies in that bank (see `Patch CAM`_). A bank
-whose address misses reads row ``a[8:2]`` of its own address ``a``, which
-matters only for an address at 0x800 and above. The row is therefore a function
-of ``cam_addr`` and the active CAM alone. The sequencer decides only which banks
-read, because that depends on the sequencing of the group and on whether Q0
-issues.
+The patch unit decides which banks read and forms their rows itself, from the
+same Q0 lookup that it returns on ``cam_result``. With ``pram_en`` high, a bank
+reads when its Q0 address ``a`` hits or is at 0x800 and above, also when the
+group is cut before that bank. A bank that hits reads row ``p[8:2]`` of its
+patch word index ``p``, and one that misses reads row ``a[8:2]``. The unit takes
+``p[1:0]`` from ``a[1:0]`` whatever was written to ``TARGET[1:0]``, so ``p`` is
+always in the bank of ``a``. The reads and rows are therefore a function of
+``pram_en``, ``cam_addr`` and the active CAM alone.
 
-The row is not chosen in the sequencer, because that path would cross between
-the two units three times (address out, CAM result back, row out) and reach the
-macro's address pins late in the cycle, where the hold buffers that those pins
-need leave no room.
+A read of a bank outside the group changes nothing that is used. Q0 issues only
+when Q1 is free or hands its group on in the same cycle, so no stage needs the
+rows held before, and Q1 uses only the banks of the lanes in its group.
+
+The sequencer sends only the issue bit, because a read or row formed there from
+the CAM result would cross between the two units three times (address out, CAM
+result back, read out) and reach the macro pins late in the cycle, where the
+hold buffers that those pins need leave no room.
+
+Each image has its own four bank macros. The macros of the active image take
+only the sequencer's reads, and those of the staging image only the APB
+accesses, so an APB access never disturbs the rows held for Q1. A swap changes
+which macros ``pram_rdata`` shows. It happens only while the sequencer is idle
+(no work in Q0, Q1, Q2 or the carry) or with a back-end redirect, which empties
+every stage, so Q1 never uses a row held across a swap.
 
 Measured cost
 ~~~~~~~~~~~~~
@@ -445,7 +457,10 @@ last micro-op, with rename always ready:
      - 7
      - 2
 
-With the detour the 14 micro-ops leave in 4 consecutive cycles.
+With the detour the 14 micro-ops leave in 4 consecutive cycles. The
+specification's limit of 2 cycles for a patched entry therefore holds for a patch
+that describes each added block of words with the detour fields of its CAM
+entry. A patch that adds one word with plain jumps and no detour fields costs 3 cycles.
 A whole-register load of 8 registers (9 micro-ops) takes 3 cycles.
 
 Routines
