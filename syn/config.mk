@@ -52,6 +52,23 @@ ifeq ($(DESIGN_NAME),cfe_dirp)
 export MACRO_PLACE_HALO    = 4 4
 export MACRO_BLOCKAGE_HALO = 1
 endif
+
+# The fakeram macros have all their signal pins on one side edge. In the patch
+# unit the macro placer set its eight macros in two rows 4 um apart, with pin
+# edges facing each other or the back of the next macro, so up to 276 pins left
+# through one blocked channel. The I/O placer also put about 800 pins in the
+# 3 um strips between those rows and the die edge. Detailed routing took 65 min
+# for its first pass and left 5,340 violations. The macros are now placed by
+# script in a column on each side edge of the core, pins facing the core, and
+# the I/O pins are kept to the top and bottom edges. The wider row halo leaves
+# room to fan the 138 pins of a macro out before the first cell rows.
+ifeq ($(DESIGN_NAME),cfe_patch)
+export MACRO_PLACEMENT_TCL = $(CFE_ROOT)/syn/pnr_patch_macros.tcl
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
+export MACRO_ROWS_HALO_X   = 4
+export CORE_UTILIZATION    = 35
+export PLACE_DENSITY       = 0.50
+endif
 export GDS_ALLOW_EMPTY     = fake.*
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
