@@ -29,22 +29,21 @@ module cfe_fv_patch
   localparam cfe_cfg_t Cfg = small_cfg();
 
   // DUT
-  logic                                           dec_start_ready;
-  logic                                           uc_start_ready;
-  logic                                           seq_valid;
-  cfe_seq_group_t                                 seq_group;
-  logic                                           seq_idle;
-  cfe_seq_events_t                                seq_events;
-  logic            [     GenW-1:0]                gen;
-  logic                                           commit_pending;
-  logic                                           patch_swap;
-  cfe_apb_resp_t                                  apb_resp;
-  cfe_enc_match_t  [EncMatchN-1:0]                enc_match;
-  logic            [  UcBanks-1:0][   UaddrW-1:0] cam_addr;
-  cfe_cam_result_t [  UcBanks-1:0]                cam_result;
-  logic            [  UcBanks-1:0]                pram_en;
-  logic            [  UcBanks-1:0][PatchRowW-1:0] pram_row;
-  logic            [  UcBanks-1:0][   UwordW-1:0] pram_rdata;
+  logic                                        dec_start_ready;
+  logic                                        uc_start_ready;
+  logic                                        seq_valid;
+  cfe_seq_group_t                              seq_group;
+  logic                                        seq_idle;
+  cfe_seq_events_t                             seq_events;
+  logic            [     GenW-1:0]             gen;
+  logic                                        commit_pending;
+  logic                                        patch_swap;
+  cfe_apb_resp_t                               apb_resp;
+  cfe_enc_match_t  [EncMatchN-1:0]             enc_match;
+  logic            [  UcBanks-1:0][UaddrW-1:0] cam_addr;
+  cfe_cam_result_t [  UcBanks-1:0]             cam_result;
+  logic                                        pram_en;
+  logic            [  UcBanks-1:0][UwordW-1:0] pram_rdata;
 
   cfe_useq #(
       .Cfg(Cfg)
@@ -71,7 +70,6 @@ module cfe_fv_patch
       .cam_addr_o       (cam_addr),
       .cam_result_i     (cam_result),
       .pram_en_o        (pram_en),
-      .pram_row_o       (pram_row),
       .pram_rdata_i     (pram_rdata)
   );
 
@@ -91,7 +89,6 @@ module cfe_fv_patch
       .cam_addr_i       (cam_addr),
       .cam_result_o     (cam_result),
       .pram_en_i        (pram_en),
-      .pram_row_i       (pram_row),
       .pram_rdata_o     (pram_rdata)
   );
 

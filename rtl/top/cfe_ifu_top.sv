@@ -490,8 +490,7 @@ module cfe_ifu_top
   // MICROCODE SEQUENCER AND PATCH UNIT
   logic [cfe_ucode_pkg::UcBanks-1:0][UaddrW-1:0] ucode_cam_addr;
   cfe_ucode_pkg::cfe_cam_result_t [cfe_ucode_pkg::UcBanks-1:0] ucode_cam_result;
-  logic [cfe_ucode_pkg::UcBanks-1:0] ucode_pram_en;
-  logic [cfe_ucode_pkg::UcBanks-1:0][cfe_ucode_pkg::PatchRowW-1:0] ucode_pram_row;
+  logic ucode_pram_en;
   logic [cfe_ucode_pkg::UcBanks-1:0][cfe_ucode_pkg::UwordW-1:0] ucode_pram_rdata;
 
   cfe_useq #(
@@ -519,7 +518,6 @@ module cfe_ifu_top
       .cam_addr_o       (ucode_cam_addr),
       .cam_result_i     (ucode_cam_result),
       .pram_en_o        (ucode_pram_en),
-      .pram_row_o       (ucode_pram_row),
       .pram_rdata_i     (ucode_pram_rdata)
   );
 
@@ -541,7 +539,6 @@ module cfe_ifu_top
       .cam_addr_i       (ucode_cam_addr),
       .cam_result_o     (ucode_cam_result),
       .pram_en_i        (ucode_pram_en),
-      .pram_row_i       (ucode_pram_row),
       .pram_rdata_o     (ucode_pram_rdata)
   );
 

@@ -7,21 +7,20 @@ module cfe_patch
     parameter type      apb_req_t  = cfe_apb_req_t,
     parameter type      apb_resp_t = cfe_apb_resp_t
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  cfe_redirect_t                                  redirect_i,
-    input  apb_req_t                                       apb_req_i,
-    output apb_resp_t                                      apb_resp_o,
-    output cfe_enc_match_t  [EncMatchN-1:0]                enc_match_o,
-    output logic            [     GenW-1:0]                gen_o,
-    output logic                                           commit_pending_o,
-    input  logic                                           commit_boundary_i,
-    output logic                                           patch_swap_o,
-    input  logic            [  UcBanks-1:0][   UaddrW-1:0] cam_addr_i,
-    output cfe_cam_result_t [  UcBanks-1:0]                cam_result_o,
-    input  logic            [  UcBanks-1:0]                pram_en_i,
-    input  logic            [  UcBanks-1:0][PatchRowW-1:0] pram_row_i,
-    output logic            [  UcBanks-1:0][   UwordW-1:0] pram_rdata_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  cfe_redirect_t                               redirect_i,
+    input  apb_req_t                                    apb_req_i,
+    output apb_resp_t                                   apb_resp_o,
+    output cfe_enc_match_t  [EncMatchN-1:0]             enc_match_o,
+    output logic            [     GenW-1:0]             gen_o,
+    output logic                                        commit_pending_o,
+    input  logic                                        commit_boundary_i,
+    output logic                                        patch_swap_o,
+    input  logic            [  UcBanks-1:0][UaddrW-1:0] cam_addr_i,
+    output cfe_cam_result_t [  UcBanks-1:0]             cam_result_o,
+    input  logic                                        pram_en_i,
+    output logic            [  UcBanks-1:0][UwordW-1:0] pram_rdata_o
 );
 
   localparam int unsigned CamN = Cfg.patch_cam_entries;
@@ -108,6 +107,22 @@ module cfe_patch
 
   assign enc_match_o = enc_active_q;
 
+  // SEQUENCER READS
+  // Each bank takes its read and its row from this unit's own Q0 lookup and only
+  // the issue bit from the sequencer. A row or read formed in the sequencer would
+  // come back through the CAM result and reach the macro pins too late for the
+  // hold buffers that they need.
+  logic [UcBanks-1:0]                seq_en;
+  logic [UcBanks-1:0][PatchRowW-1:0] seq_row;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < UcBanks; bank++) begin
+      seq_en[bank] = pram_en_i && (cam_result_o[bank].hit || cam_addr_i[bank][UaddrW-1]);
+      seq_row[bank] = cam_result_o[bank].hit ? cam_result_o[bank].index[PatchIdxW-1:UcBankW]
+                                              : cam_addr_i[bank][PatchIdxW-1:UcBankW];
+    end
+  end
+
   // PATCH RAM
   // Two images of four one-port banks. The active image serves the sequencer
   // and the staging image serves APB, so the two never share a port.
@@ -131,10 +146,9 @@ module cfe_patch
       logic [PatchRowW-1:0] row;
 
       assign is_active = active_q == 1'(image);
-      assign en  = is_active ? pram_en_i[bank]
-                             : stage_en && stage_addr[UcBankW-1:0] == UcBankW'(bank);
+      assign en = is_active ? seq_en[bank] : stage_en && stage_addr[UcBankW-1:0] == UcBankW'(bank);
       assign we = !is_active && stage_we;
-      assign row = is_active ? pram_row_i[bank] : stage_addr[PatchIdxW-1:UcBankW];
+      assign row = is_active ? seq_row[bank] : stage_addr[PatchIdxW-1:UcBankW];
 
       cfe_ram_1p #(
           .Depth(PatchRows),

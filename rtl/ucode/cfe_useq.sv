@@ -5,30 +5,29 @@ module cfe_useq
 #(
     parameter cfe_cfg_t Cfg = CfeDefaultCfg
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  cfe_redirect_t                                redirect_i,
-    input  cfe_flush_t                                   flush_i,
-    input  logic                                         dec_start_valid_i,
-    input  cfe_seq_start_t                               dec_start_i,
-    output logic                                         dec_start_ready_o,
-    input  logic                                         uc_start_valid_i,
-    input  cfe_seq_start_t                               uc_start_i,
-    output logic                                         uc_start_ready_o,
-    output logic                                         seq_valid_o,
-    output cfe_seq_group_t                               seq_group_o,
-    input  logic                                         seq_ready_i,
-    input  logic                                         keep_i,
-    output logic                                         idle_o,
-    input  logic            [   GenW-1:0]                gen_i,
-    input  logic                                         commit_pending_i,
-    input  logic                                         patch_swap_i,
-    output cfe_seq_events_t                              events_o,
-    output logic            [UcBanks-1:0][   UaddrW-1:0] cam_addr_o,
-    input  cfe_cam_result_t [UcBanks-1:0]                cam_result_i,
-    output logic            [UcBanks-1:0]                pram_en_o,
-    output logic            [UcBanks-1:0][PatchRowW-1:0] pram_row_o,
-    input  logic            [UcBanks-1:0][   UwordW-1:0] pram_rdata_i
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  cfe_redirect_t                             redirect_i,
+    input  cfe_flush_t                                flush_i,
+    input  logic                                      dec_start_valid_i,
+    input  cfe_seq_start_t                            dec_start_i,
+    output logic                                      dec_start_ready_o,
+    input  logic                                      uc_start_valid_i,
+    input  cfe_seq_start_t                            uc_start_i,
+    output logic                                      uc_start_ready_o,
+    output logic                                      seq_valid_o,
+    output cfe_seq_group_t                            seq_group_o,
+    input  logic                                      seq_ready_i,
+    input  logic                                      keep_i,
+    output logic                                      idle_o,
+    input  logic            [   GenW-1:0]             gen_i,
+    input  logic                                      commit_pending_i,
+    input  logic                                      patch_swap_i,
+    output cfe_seq_events_t                           events_o,
+    output logic            [UcBanks-1:0][UaddrW-1:0] cam_addr_o,
+    input  cfe_cam_result_t [UcBanks-1:0]             cam_result_i,
+    output logic                                      pram_en_o,
+    input  logic            [UcBanks-1:0][UwordW-1:0] pram_rdata_i
 );
 
   localparam int unsigned LaneNumW = 3;  // words in a group, 1 to 4
@@ -257,21 +256,18 @@ module cfe_useq
   assign q0_end_issue = q0_issue && q0_end;
 
   // Q0 ADDRESSES AND CAM
-  logic [   UcBanks-1:0][   UaddrW-1:0] bank_addr;
-  logic [   UcBanks-1:0]                bank_patch;
-  logic [   UcBanks-1:0][PatchIdxW-1:0] bank_index;
-  logic [   UcBanks-1:0][  RomRowW-1:0] rom_row;
-  logic [   UcBanks-1:0][   UwordW-1:0] rom_word;
-  logic [   UcBanks-1:0]                lane_valid;
-  logic [   UcBanks-1:0]                lane_patch;
-  logic [   UcBanks-1:0]                bank_valid;
-  logic [  LaneNumW-1:0]                q0_limit;
-  logic [  LaneNumW-1:0]                q0_num;
-  logic [    UaddrW-1:0]                q0_next_pc;
-  logic                                 q0_detour;
-  logic [DetourLenW-1:0]                q0_detour_len;
-  logic [    UaddrW-1:0]                q0_detour_ret;
-  logic                                 q0_hit;
+  logic [   UcBanks-1:0][ UaddrW-1:0] bank_addr;
+  logic [   UcBanks-1:0]              bank_patch;
+  logic [   UcBanks-1:0][RomRowW-1:0] rom_row;
+  logic [   UcBanks-1:0][ UwordW-1:0] rom_word;
+  logic [   UcBanks-1:0]              lane_patch;
+  logic [  LaneNumW-1:0]              q0_limit;
+  logic [  LaneNumW-1:0]              q0_num;
+  logic [    UaddrW-1:0]              q0_next_pc;
+  logic                               q0_detour;
+  logic [DetourLenW-1:0]              q0_detour_len;
+  logic [    UaddrW-1:0]              q0_detour_ret;
+  logic                               q0_hit;
 
   always_comb begin
     for (int unsigned bank = 0; bank < UcBanks; bank++) begin
@@ -286,8 +282,6 @@ module cfe_useq
   always_comb begin
     for (int unsigned bank = 0; bank < UcBanks; bank++) begin
       bank_patch[bank] = cam_result_i[bank].hit || bank_addr[bank][UaddrW-1];
-      bank_index[bank] = cam_result_i[bank].hit ? cam_result_i[bank].index
-                                                : bank_addr[bank][PatchIdxW-1:0];
     end
   end
 
@@ -326,14 +320,12 @@ module cfe_useq
     q0_detour_ret = '0;
     q0_next_pc    = detour_q ? detour_ret_q : fetch_pc_q + UaddrW'(UcBanks);
     q0_hit        = 1'b0;
-    lane_valid    = '0;
     lane_patch    = '0;
     for (int unsigned lane = 0; lane < UcBanks; lane++) begin
       logic [UcBankW-1:0] bank;
       bank = fetch_pc_q[UcBankW-1:0] + UcBankW'(lane);
       lane_patch[lane] = bank_patch[bank];
       if (!found && LaneNumW'(lane) < q0_limit) begin
-        lane_valid[lane] = 1'b1;
         q0_hit = q0_hit || cam_result_i[bank].hit;
         if (cam_result_i[bank].hit && cam_result_i[bank].detour) begin
           found = 1'b1;
@@ -353,18 +345,13 @@ module cfe_useq
         patch_before = patch_before || bank_patch[bank];
       end
     end
-    for (int unsigned bank = 0; bank < UcBanks; bank++) begin
-      bank_valid[bank] = lane_valid[UcBankW'(bank)-fetch_pc_q[UcBankW-1:0]];
-    end
   end
 
   // PATCH RAM READ
-  always_comb begin
-    for (int unsigned bank = 0; bank < UcBanks; bank++) begin
-      pram_en_o[bank]  = q0_issue && bank_valid[bank] && bank_patch[bank];
-      pram_row_o[bank] = bank_index[bank][PatchIdxW-1:UcBankW];
-    end
-  end
+  // The patch unit reads every bank whose Q0 address hits or lies in the patch
+  // RAM, also past a cut of the group. The rows held for Q1 are free once Q0
+  // issues, so the extra reads change no word.
+  assign pram_en_o = q0_issue;
 
   // Q1 TO Q2 COPIES
   logic [UcBanks-1:0][CopyW-1:0] q1_copies;

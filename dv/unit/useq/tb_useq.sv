@@ -30,32 +30,31 @@ module tb_useq;
   always @(posedge clk_i) cycle <= cycle + 1;
 
   // DUT SIGNALS
-  cfe_redirect_t                                  redirect;
-  cfe_flush_t                                     flush;
-  logic                                           dec_valid;
-  cfe_seq_start_t                                 dec_start;
-  logic                                           dec_ready;
-  logic                                           uc_valid;
-  cfe_seq_start_t                                 uc_start;
-  logic                                           uc_ready;
-  logic                                           seq_valid;
-  cfe_seq_group_t                                 seq_group;
-  logic                                           seq_ready;
-  logic                                           seq_keep;
-  logic                                           idle;
-  logic            [     GenW-1:0]                gen;
-  logic                                           commit_pending;
-  logic                                           commit_boundary;
-  logic                                           patch_swap;
-  cfe_seq_events_t                                events;
-  cfe_enc_match_t  [EncMatchN-1:0]                enc_match;
-  cfe_apb_req_t                                   apb_req;
-  cfe_apb_resp_t                                  apb_resp;
-  logic            [  UcBanks-1:0][   UaddrW-1:0] cam_addr;
-  cfe_cam_result_t [  UcBanks-1:0]                cam_result;
-  logic            [  UcBanks-1:0]                pram_en;
-  logic            [  UcBanks-1:0][PatchRowW-1:0] pram_row;
-  logic            [  UcBanks-1:0][   UwordW-1:0] pram_rdata;
+  cfe_redirect_t                               redirect;
+  cfe_flush_t                                  flush;
+  logic                                        dec_valid;
+  cfe_seq_start_t                              dec_start;
+  logic                                        dec_ready;
+  logic                                        uc_valid;
+  cfe_seq_start_t                              uc_start;
+  logic                                        uc_ready;
+  logic                                        seq_valid;
+  cfe_seq_group_t                              seq_group;
+  logic                                        seq_ready;
+  logic                                        seq_keep;
+  logic                                        idle;
+  logic            [     GenW-1:0]             gen;
+  logic                                        commit_pending;
+  logic                                        commit_boundary;
+  logic                                        patch_swap;
+  cfe_seq_events_t                             events;
+  cfe_enc_match_t  [EncMatchN-1:0]             enc_match;
+  cfe_apb_req_t                                apb_req;
+  cfe_apb_resp_t                               apb_resp;
+  logic            [  UcBanks-1:0][UaddrW-1:0] cam_addr;
+  cfe_cam_result_t [  UcBanks-1:0]             cam_result;
+  logic                                        pram_en;
+  logic            [  UcBanks-1:0][UwordW-1:0] pram_rdata;
 
   cfe_useq #(
       .Cfg(Cfg)
@@ -82,7 +81,6 @@ module tb_useq;
       .cam_addr_o       (cam_addr),
       .cam_result_i     (cam_result),
       .pram_en_o        (pram_en),
-      .pram_row_o       (pram_row),
       .pram_rdata_i     (pram_rdata)
   );
 
@@ -102,7 +100,6 @@ module tb_useq;
       .cam_addr_i       (cam_addr),
       .cam_result_o     (cam_result),
       .pram_en_i        (pram_en),
-      .pram_row_i       (pram_row),
       .pram_rdata_o     (pram_rdata)
   );
 
