@@ -55,6 +55,14 @@ Missed targets
        runs from decode until the build path, which holds several iterations,
        has drained (about 80 cycles). Capping how many blocks build mode sends
        ahead of delivery would shorten that phase; it is not built.
+   * - Target 3, a patch that adds words without detour fields
+     - 3 cycles over the unpatched entry for one added word (8 against 5,
+       ``make unit-useq``, patch cost line)
+     - A patch whose added words are reached by plain jumps, with no detour
+       fields in its CAM entry, takes the jump through the sequencer's fetch of
+       the next group. With detour fields the cost is 0.7 to 1.0 cycles
+       (``patch_cost``). The limit holds only for patches that give their
+       detours in the CAM entry.
    * - Layout at the slow and fast corners
      - ``cfe_predecode``, ``cfe_ftq`` and ``cfe_useq`` passed on older RTL (every
        net routed, no DRC, no negative setup or hold slack at WC and BC). No
@@ -76,39 +84,52 @@ input delay from the unit's own clock tree.
   and +12.2 ps) and ``cfe_useq`` (26,225 cells, WC +35.1 and +20.0 ps, BC
   +563.2 and +10.4 ps) passed with the earlier flat budgets, on RTL older than
   the current pre-decoder and FTQ. They were not laid out again.
-- ``cfe_dirp`` at full size, second run, with the per-slot P2 directions
-  (28,112 cells after synthesis, 36,313 after CTS, 26 macros, 5,083 hold
-  buffers): after global routing WC setup misses by 73.4 ps on ``p0_req_i`` to
-  ``stall_o``, whose new boundary times (748 and 811 ps) leave 3 ps for the
-  gate, and WC hold by 143.4 ps on ``flush_i`` to ``u_loop.flush_q``. Hold
-  repair does not buffer that flop, because its setup slack at BC (168.6 ps) is
-  below its hold shortfall at WC, and the SDC can give only one minimum input
-  delay for both corners. Registering the flush where it is formed, in the FTQ
-  or ``cfe_nfp``, is the fix, and is not built. BC setup is -32.8 ps and BC
-  hold -112.4 ps on the same end points. The router was stopped by the
-  machine's memory limit as detailed routing began, so there are no routed-net
-  or DRC figures.
-- ``cfe_patch``, second run (11,329 cells after synthesis, 19,424 after global
-  routing, 8 macros, 572 hold buffers against 6,502 in the first run): after
-  global routing WC setup misses by 15.6 ps (total -15.7 ps) on the patch RAM
-  addresses from ``pram_row_i``, where hold buffer chains against the macro's
-  50 ps hold take 269 of the 361 ps left. WC hold +25.2, BC setup +106.6 and BC
-  hold +15.0 ps. A minimum input delay per port from the full design, or a
-  register on the row in the sequencer, is the fix. Detailed routing ran for
-  two hours and was stopped by the machine's memory limit in its third pass,
-  with 650 violations left (5,340 after the first pass), so there are no final
-  routed-net or DRC figures.
-- The last two layouts ran beside test, mutant, synthesis and
-  gate-level runs, and both routers were stopped for memory. A
-  layout needs the machine to itself from detailed routing on.
-- ``cfe_icache`` has its clock tree figure in the SDC now. Its second layout did
-  not run, because both layout slots were taken.
-- ``cfe_rasind`` (18,500 cells) and ``cfe_nfp`` (35,437) fit at the layout size
-  but have only the flow's synthesis.
-- ``cfe_decode`` (44,010 cells), ``cfe_uop_queue`` (44,303, or 40,523 with area
-  mapping) and ``cfe_uop_cache`` (108,638) are over 40,000 cells at every size
-  and need a split into modules that are laid out one by one. Laying out the
-  decode lanes as blocks makes the rest larger (50,698 cells).
+- ``cfe_dirp`` at full size, third run, with the stall from registers and the
+  flush registered in the top (27,980 cells after the flow's synthesis, 26
+  macros): after detailed placement, with an ideal clock, WC setup is -424.6 ps
+  on ``p1_go_i`` to the P2 metadata enables. In CTS, setup repair reached
+  -73.6 ps on ``itt_fold_o`` and hold repair ended at -105.2 ps on the metadata
+  RAM write pins. The run had not reached detailed routing when these notes
+  were written.
+  The second run, with the per-slot P2 directions, missed after global
+  routing by 73.4 ps WC setup on ``p0_req_i`` to ``stall_o`` and by 143.4 ps
+  WC hold on ``flush_i`` to the loop predictor's flush register, the two paths
+  that the third run removes.
+- ``cfe_patch``, third run (11,245 cells after synthesis, 8 macros in two
+  columns on the side edges facing the core, I/O pins on the top and bottom
+  edges, 6,340 hold buffers): the patch unit now forms its RAM rows from its
+  own CAM lookup, so ``pram_row_i`` is gone. After global routing WC setup is
+  +10.35 ps (on ``pram_en_i`` to a macro enable pin) and hold +15.16 ps, with
+  no overflow. Detailed routing was running when these notes were written, so
+  there are no routed-net or DRC figures. The second run missed WC setup by 15.6 ps on
+  ``pram_row_i``, and its detailed routing was stopped for memory in its third
+  pass with 650 violations, after the macro placer had faced the signal pins
+  of its 8 macros into 4 um channels.
+- ``cfe_rasind`` at the layout size, first run (28,324 cells after global
+  routing, 70 hold buffers): WC setup -564.6 ps (total -309,950 ps) on
+  ``itt_fold_i`` to ``stall_o``, which was combinational from the indirect
+  table's read address. Hold met. The run was stopped in detailed routing to
+  free its slot. The stall now comes from registers (boundary time of
+  ``stall_o`` 589 ps against 1,076 before, ``make synth-units``), and the unit
+  has not been laid out again.
+- ``cfe_icache`` at the layout size, second run: detailed placement failed, with
+  68 of 32,043 cells finding no site between the tag macros. The first run had
+  also ended in placement. ``syn/config.mk`` now spaces its macros as the
+  direction predictor's (4 um halo, 1 um blockage), which has not run.
+- ``cfe_nfp`` (35,437 cells at the layout size) has only the flow's synthesis.
+- ``cfe_decode``, ``cfe_uop_queue`` and ``cfe_uop_cache`` are over 40,000 cells
+  at every size, so ``make pnr`` runs them as nine pieces along their
+  sub-modules (``syn/pieces.mk``). The pieces have the flow's synthesis only
+  (``make pnr PNR_DESIGNS=PIECE PNR_TARGET=synth``). The largest are
+  ``cfe_decode_ctrl`` (37,499 cells) and ``cfe_uop_queue_store`` (36,783). None
+  is laid out.
+- Every piece misses its budgets before layout (``make piece-sta``), from
+  -19.0 ps (``cfe_uop_queue_store``) to -656.9 ps (``cfe_uop_queue_ctrl`` on
+  ``deliver_o``). The full-size unit budgets are missed at the layout size, and
+  397 cut-pin bits have closed windows (``make piece-budgets``). A piece port
+  with no timed path in its unit keeps a third of the cycle
+  (``cfe_decode_one`` ``fuse_rs1_o``, -296.6 ps), and a feedthrough through a
+  piece gets no time of its own.
 - Unit-alone ``make synth TOP=...`` maps and links every unit, but misses its
   port budgets on combinational paths through the unit or a neighbour, because
   the two ends of such a budget come from different worst paths. Moving the two
