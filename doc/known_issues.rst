@@ -58,11 +58,11 @@ Missed targets
    * - Target 3, a patch that adds words without detour fields
      - 3 cycles over the unpatched entry for one added word (8 against 5,
        ``make unit-useq``, patch cost line)
-     - A patch whose added words are reached by plain jumps, with no detour
-       fields in its CAM entry, takes the jump through the sequencer's fetch of
-       the next group. With detour fields the cost is 0.7 to 1.0 cycles
-       (``patch_cost``). The limit holds only for patches that give their
-       detours in the CAM entry.
+     - Without the detour fields the sequencer learns of the jump out to the
+       patch RAM and of the jump back only when it reads those words, so it
+       waits on both reads. With the fields the same patch costs 1 cycle (6
+       against 5), and a wrong return address 2. The limit holds only for
+       patches that describe their added words in the CAM entry.
    * - Layout at the slow and fast corners
      - ``cfe_predecode``, ``cfe_ftq`` and ``cfe_useq`` passed on older RTL (every
        net routed, no DRC, no negative setup or hold slack at WC and BC). No
