@@ -56,8 +56,6 @@ module cfe_decode_one
   localparam cfe_op_t AluAuipc = 8'h20;
   localparam cfe_op_t AluLui = 8'h21;
   localparam cfe_op_t AluLink = 8'h22;
-  localparam cfe_op_t BrJal = 8'h08;
-  localparam cfe_op_t BrJalr = 8'h09;
   localparam cfe_op_t StoreData = 8'h80;
   localparam cfe_op_t FpAccess = 8'h10;
   localparam cfe_op_t SysEcall = 8'h00;

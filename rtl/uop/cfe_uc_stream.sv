@@ -40,10 +40,6 @@ module cfe_uc_stream
   localparam int unsigned CntW = $clog2(Slots + 1);
   localparam int unsigned LineIdxW = $clog2(LineSlots);
 
-  // Branch operation codes of the decode table
-  localparam cfe_op_t JalOp = 8'h08;
-  localparam cfe_op_t JalrOp = 8'h09;
-
   function automatic logic is_link(cfe_reg_t r);
     return (r.cls == RegInt) && ((r.idx == 6'd1) || (r.idx == 6'd5));
   endfunction
@@ -166,10 +162,10 @@ module cfe_uc_stream
       logic taken_end;
       next_link = (i + 1 < Slots) ? is_link(s2_rd[(i+1)%Slots]) : 1'b0;
       taken_end = s2_blk_q.taken && (s2_off_q[i] == s2_blk_q.end_slot);
-      s2_ret[i] = (s2_op[i] == JalrOp) && is_link(s2_rs1[i]) && (s2_last[i] || !next_link);
-      s2_call[i] = (s2_op[i] == JalOp) && !s2_last[i] && next_link;
+      s2_ret[i] = (s2_op[i] == BrJalr) && is_link(s2_rs1[i]) && (s2_last[i] || !next_link);
+      s2_call[i] = (s2_op[i] == BrJal) && !s2_last[i] && next_link;
       s2_jump[i] = s2_sel_q[i] && (s2_unit[i] == UnitBranch) && !taken_end
-          && ((s2_op[i] == JalOp) || s2_ret[i]);
+          && ((s2_op[i] == BrJal) || s2_ret[i]);
     end
     s2_jump_first = '0;
     s2_cut        = CntW'(Slots);
