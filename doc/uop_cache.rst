@@ -829,6 +829,12 @@ same way, but it moves no delivery point. It is never met by a pre-decode or
 override flush, because the FTQ is idle from an exception redirect until the
 next redirect.
 
+A patch commit that becomes pending after an exception redirect reaches its
+boundary before the trap-entry routine begins, because the sequencer is idle
+and holds the trap start until the swap. The ``FlushPatch`` flush that follows
+leaves the queue in trap mode, so the routine is still taken from the
+sequencer when it begins.
+
 Because a routine is hidden until its last write, a routine of more than 8
 micro-ops needs two output groups after that write. It reaches rename one cycle
 later than ceil(n/4) cycles after the instruction before it, even when the

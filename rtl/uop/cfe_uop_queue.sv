@@ -481,8 +481,9 @@ module cfe_uop_queue
       stop_q          <= 1'b0;
       boundary_hold_q <= 1'b0;
     end else if (flush_i.valid && (flush_i.src != FlushBackend) && !released_q) begin
-      seq_mode_q     <= 1'b0;
-      trap_mode_q    <= 1'b0;
+      // A commit that becomes pending behind an exception redirect swaps before the
+      // trap-entry routine begins, so the FlushPatch flush must keep trap mode.
+      seq_mode_q     <= trap_mode_q;
       routine_open_q <= 1'b0;
       released_q     <= 1'b0;
       if (flush_i.src == FlushPatch) begin
