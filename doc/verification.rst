@@ -1320,6 +1320,13 @@ With the flush no longer clearing the queue's sequencer mode (a copy of the desi
 outside the repository), the first scene fails because the queue refuses the
 refetched placeholder.
 
+A fourth scene gives an exception redirect and sets pending in the back-end flush
+cycle after it, as the commit write behind an interrupt does at the top level. The
+test expects the boundary in that cycle, and after the swap and its ``FlushPatch``
+flush it offers a 13-micro-op trap-entry routine of generation 1. Each group must be
+taken within 8 cycles without moving the delivery point, and rename must see every
+micro-op of the routine once, in order and with generation 1.
+
 ``unit_uop_cache_long_show`` runs the same binary with ``+long_show_only``, the
 directed queue test of a routine shown early (also part of ``unit_uop_cache``). A
 70-micro-op routine follows an instruction in one FTQ entry, and a model of the

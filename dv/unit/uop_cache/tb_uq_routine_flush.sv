@@ -14,6 +14,7 @@ module tb_uq_routine_flush
   localparam int unsigned PlainSlot = 0;  // 4-byte instruction at byte 0
   localparam int unsigned UcodeSlot = 2;  // microcoded instruction at byte 4
   localparam int unsigned RefetchWait = 8;  // progress bound of the pipeline model
+  localparam int unsigned TrapLength = 13;  // micro-ops of the trap-entry routine
 
   `include "tb_uq_dut.svh"
   `include "tb_uq_steps.svh"
@@ -259,13 +260,92 @@ module tb_uq_routine_flush
     end
   endtask
 
+  // SCENE C
+  // The commit write sets pending in the cycle after an exception redirect. The
+  // sequencer holds the trap start, so the boundary and the swap come first and
+  // the trap-entry routine follows the FlushPatch flush under the new generation.
+  task automatic scene_trap_after_swap();
+    int u;
+    int waited;
+    scene = "trap start held by a commit after the redirect";
+    reset_queue(1'b1, 1'b1, 2);
+
+    // Exception redirect
+    redirect.valid = 1'b1;
+    redirect.kind  = RedirException;
+    @(negedge clk_i);
+    finish_step();
+
+    // Pending seen in the back-end flush cycle
+    flush.valid    = 1'b1;
+    flush.src      = FlushBackend;
+    commit_pending = 1'b1;
+    @(negedge clk_i);
+    if (!commit_boundary) begin
+      fail("no commit boundary with the trap start held");
+    end
+    finish_step();
+
+    // Swap
+    @(negedge clk_i);
+    finish_step();
+    commit_pending = 1'b0;
+
+    // FlushPatch while the trap start is still held
+    flush.valid = 1'b1;
+    flush.src = FlushPatch;
+    @(negedge clk_i);
+    finish_step();
+
+    // Trap-entry routine
+    u        = 0;
+    waited   = 0;
+    seq_idle = 1'b0;
+    while (u < TrapLength && waited <= RefetchWait) begin
+      seq_valid = 1'b1;
+      seq_group = '0;
+      for (int k = 0; k < SeqLanes && u + k < TrapLength; k++) begin
+        seq_group.valid[k] = 1'b1;
+        seq_group.uop[k]   = routine_uop(21, u + k, TrapLength, GenW'(1));
+      end
+      @(negedge clk_i);
+      if (seq_ready) begin
+        u      = u + SeqLanes;
+        waited = 0;
+        expect_delivery(1'b0, 0, "a trap-entry group");
+      end else begin
+        waited++;
+      end
+      finish_step();
+    end
+    seq_idle = 1'b1;
+    if (u < TrapLength) begin
+      fail("queue refused the trap-entry routine after the swap");
+    end
+
+    // Rename sees the routine once
+    repeat (4) finish_step();
+    if (seen_imm.size() != TrapLength) begin
+      fail($sformatf("%0d micro-ops reached rename, expected %0d", seen_imm.size(), TrapLength));
+    end
+    for (int i = 0; i < seen_imm.size(); i++) begin
+      if (seen_imm[i] !== {24'd21, 8'(i)} || seen_gen[i] !== GenW'(1)) begin
+        fail($sformatf("micro-op %0d at rename is %h generation %0d", i, seen_imm[i], seen_gen[i]));
+      end
+    end
+    if (boundaries != 1) begin
+      fail($sformatf("commit boundary raised %0d times, expected once", boundaries));
+    end
+  endtask
+
   // MAIN
   initial begin
     start_test();
     scene_pending_start();
     scene_hidden_routine(FlushPredecode);
     scene_hidden_routine(FlushOverride);
-    end_test("routine flush", 3);
+    scene_trap_after_swap();
+    end_test("routine flush", 4);
   end
 
 endmodule
