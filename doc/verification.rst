@@ -1325,7 +1325,9 @@ cycle after it, as the commit write behind an interrupt does at the top level. T
 test expects the boundary in that cycle, and after the swap and its ``FlushPatch``
 flush it offers a 13-micro-op trap-entry routine of generation 1. Each group must be
 taken within 8 cycles without moving the delivery point, and rename must see every
-micro-op of the routine once, in order and with generation 1.
+micro-op of the routine once, in order and with generation 1. With the flush also
+clearing the queue's trap mode (the queue before it kept that mode), the fourth
+scene fails because the queue refuses the routine and rename sees none of it.
 
 ``unit_uop_cache_long_show`` runs the same binary with ``+long_show_only``, the
 directed queue test of a routine shown early (also part of ``unit_uop_cache``). A
