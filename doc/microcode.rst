@@ -268,10 +268,11 @@ as a routine in progress, so ``idle_o`` stays high and the commit can reach its
 boundary. The fetch-side flush that follows the swap then drops the held start,
 and its instruction is fetched again under the new image. A trap-entry routine
 waits for the pending commit to swap, so it runs entirely on the new image.
-When the commit becomes pending only after the exception redirect, it swaps at
-the boundary that the idle sequencer gives at once. The ``FlushPatch`` flush
-that follows keeps the trap start here and the trap mode of the micro-op queue,
-and the routine then begins under the new generation.
+When the commit becomes pending only after the exception redirect, the
+sequencer is idle, so the boundary and the swap come before the routine begins.
+The ``FlushPatch`` flush that follows keeps the trap start here and the trap
+mode of the micro-op queue, and the routine then begins under the new
+generation.
 
 A back-end redirect abandons the routine in progress and any start not yet
 begun. A fetch-side flush (``flush_i.valid``) abandons a routine started from
