@@ -407,9 +407,55 @@ design and has its test.
        through chains of hold buffers, which cost 15.6 ps of setup at WC in the
        patch unit's layout.
      - medium (timing)
-     - Open. A minimum input delay per port from the full design, or a register
-       on the row in the sequencer.
-     - ``make pnr PNR_DESIGNS=cfe_patch``
+     - The patch unit forms each bank's row and read from its own CAM lookup,
+       and the sequencer sends only its issue bit (see the review below).
+     - ``make pnr PNR_DESIGNS=cfe_patch`` (third run, +10.35 ps after global
+       routing)
+   * - The direction predictor's ``stall_o`` was ``p0_req_i`` and its buffer
+       flags, with 3 ps left for the gate between the two boundary times, and
+       its flush came late from the top into a flop that hold repair could not
+       buffer.
+     - medium (timing)
+     - The stall comes from registers and the top qualifies it with the P0
+       request. The top registers the flush, and the loop predictor masks its
+       hit flags with it directly (see the review below).
+     - ``unit-dirp``, ``make synth-units``, ``make pnr PNR_DESIGNS=cfe_dirp``
+   * - The indirect table's ``stall_o`` was combinational from its read address
+       (``itt_fold_i`` and ``p0_pc_i``), 564.6 ps short at WC after global
+       routing.
+     - high (timing)
+     - A P0 read stalls on a full training buffer whatever its bank. The unit
+       follows the buffer from its pushes and drains, so ``stall_o`` comes from
+       registers, and the top qualifies it with the P0 request.
+     - ``unit-dirp``, ``ras_*``, ``make synth-units``
+   * - The micro-op cache streamed past a direct jump, call or return that the
+       BTB did not hold (the fifth branch of a window, a return after a
+       straddler), so the back end took a mispredict on every lap
+       (``missed_jump_fast``, 299 of 300 laps).
+     - medium
+     - S2 of the micro-op cache raises a missed-jump redirect as pre-decode does
+       (see the review below).
+     - ``missed_jump_*``, ``missed_return_*``, ``unit-uop_cache``
+   * - A patch commit that became pending one cycle after an interrupt redirect
+       swapped at a boundary, and the ``FlushPatch`` flush that followed cleared
+       the queue's trap mode. The trap-entry routine was never taken and fetch
+       stopped (``endless_commit_interrupt``, seed 593).
+     - high (hang)
+     - A fetch-side flush keeps the queue's trap mode, so the routine is taken
+       once, of the new generation.
+     - ``endless_commit_*``, ``unit_uop_cache_routine_flush`` scene 4
+   * - ``port_shape_redirects`` saw 6 split instructions in the plain build and 3
+       in the coverage build against its floor of 5, and failed CI.
+     - low (test)
+     - It runs three passes of ``rvc_windows``. Every counted floor was checked
+       in both builds and on three more seeds, and three tests got denser
+       stimulus.
+     - ``port_shape_*``, ``sfence_page_split``, ``commit_redirect_*``
+   * - The instruction cache's detailed placement found no site for 68 cells
+       between its tag macros.
+     - medium (layout)
+     - Its macros are spaced as the direction predictor's. Not run yet.
+     - ``make pnr PNR_DESIGNS=cfe_icache``
 
 Review of the kept head and the early lookup
 --------------------------------------------
