@@ -828,3 +828,147 @@ or the FTQ rewind to the next instruction.
      - The notes say so. Listed as a known issue.
      - none
 
+
+Review of the registered predictor stall and flush
+--------------------------------------------------
+
+The direction predictor's stall now comes from its buffer state alone and the top
+qualifies it with the P0 request, and the top registers the flush that the loop
+predictor's hit flags see. This was reviewed from the notes before its RTL. The
+review found no fault in the moved gate (both ends use the same request net), in
+kill cycles, the exception wait, the reset sweep or a reset in mid-operation, and
+found no combinational loop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - After a flush with P0 stalled, an unmasked P1 flag could be kept and
+       bring back a dropped block's loop hit, marking the exit an iteration
+       early.
+     - medium
+     - None needed in the RTL, because the flag registers already load the
+       masked flags. The notes say so, and two assertions check that both flags
+       are clear after a flush.
+     - ``unit-dirp``, 30 top-level tests with identical counts
+   * - The mask on the P2 outputs put the top's flush on the P2 walk path.
+     - low
+     - The P2 outputs, the count update and the checkpoint take the unmasked
+       flag, because P2 is empty while the flush is high (asserted).
+     - ``unit-dirp``, ``make synth-units``
+   * - No timing was given for the new flop in the top.
+     - low
+     - ``make synth-units`` gives +666.9 ps at its input at the slow corner.
+       Hold and the fast corner are not timed, because the top's own logic is
+       not laid out alone.
+     - ``make synth-units``
+   * - The notes did not say when a table counts as read.
+     - low (notes)
+     - A table reads only on ``p0_en`` and drains otherwise, and the tracked
+       counts are asserted equal to the tables' own.
+     - ``unit-dirp``
+   * - The unit testbench had to drive the registered flush and qualify the
+       stall itself.
+     - low (verification)
+     - Both benches drive the unit as the top does.
+     - ``unit-dirp``
+   * - The 3 ps left between the boundary times did not add up.
+     - low (notes)
+     - The notes say that the 60 ps clock uncertainty takes the rest.
+     - none
+
+Review of the patch RAM rows in the patch unit
+----------------------------------------------
+
+The patch unit now forms each bank's RAM row and read from its own CAM lookup,
+and the sequencer sends only its issue bit. The review worked a hit and a miss
+per bank in one group across the ROM and patch addresses, wrap-around, aligned and
+unaligned masked block hits, a detour group, a Q0 stall with Q1 holding data, a
+swap in the cycle of a read and a reset in mid-operation, and found no case where
+a word, a read cycle or a micro-op changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A CAM hit changes the group cut, so a per-bank read enable from the
+       sequencer crossed the two units three times, like the row.
+     - medium (timing)
+     - The read enable is the sequencer's issue bit alone, and the patch unit
+       gates each bank with its own hit or a patch address.
+     - ``unit-useq``, ``patch_*``, ``make pnr PNR_DESIGNS=cfe_patch``
+   * - A target whose low bits differ from the address's could read another
+       bank.
+     - low (notes)
+     - None in the RTL, because the CAM takes those bits from the address. The
+       notes say so.
+     - ``unit-useq``, CAM bank assertion
+   * - An APB access could disturb the rows held for Q1.
+     - low (notes)
+     - The notes state that each image has its own four macros.
+     - ``unit-useq``, ``patch_mid``
+   * - A held row could be read across a swap.
+     - low (notes)
+     - The notes state that a swap needs the sequencer idle or a redirect.
+     - ``make formal`` patch commit proof, ``patch_mid``
+   * - A patch without detour fields costs 3 cycles over the unpatched entry.
+     - medium
+     - Listed as a target 3 miss for such patches.
+     - ``unit-useq`` patch cost line
+
+Review of missed jumps in the micro-op cache
+--------------------------------------------
+
+S2 of the micro-op cache now finds a direct jump, call or return in the streamed
+range that is not the block's predicted-taken end, raises a missed-jump redirect
+and cuts the block there. This was reviewed from the notes before its RTL. The
+review found the jump classification, the target sum, the history, loop and
+return stack repair, the rewind for each cut, part writes that split a jump from
+its link and the placeholders behind the cut correct.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A redirect that the FTQ has picked is dropped by a patch restart or a
+       younger override in its pick or act cycle. If its instruction is
+       already in the queue (a streamed jump, the instruction at a wrong end,
+       a kept head), the rewind starts after it and the redirect is not raised
+       again, so a wrong path reaches the back end.
+     - high
+     - Open. Holding the jump back in the micro-op cache avoided it for the new
+       redirect but made ``latency_straddler`` miss (11 against 9), so it was
+       not kept. A change that keeps a stored redirect across such flushes was
+       reviewed and found two further faults (a stored redirect acting on a
+       reused entry, and an older redirect arriving in a younger one's act
+       cycle), and is not built. Not seen in any test.
+     - none
+   * - The notes did not say when a split block's rest goes to the instruction
+       cache.
+     - low (notes)
+     - It is raised from the head's first S2 cycle and held off by the
+       redirect.
+     - ``unit-uop_cache``, missed jump in a split head, cache ready and busy
+   * - The interface lets the back end commit a block once its last delivered
+       instruction arrives, and a return cut from the block is delivered later
+       with the same FTQ index.
+     - low (notes)
+     - Open, as for pre-decode's kept head. Not seen in any test.
+     - none
+   * - No directed cases for a jump at halfword 15, two missed jumps in one
+       block, or a missed jump ahead of a taken end that is not a branch.
+     - low (verification)
+     - Added.
+     - ``unit-uop_cache``
