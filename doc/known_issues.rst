@@ -193,6 +193,23 @@ Weaknesses found
   wait, so target 4 cannot hold while the back end runs such a routine. Up to
   112 cycles from the COMMIT write to the swap were measured
   (``endless_commit_before``).
+- A pre-decode or micro-op cache redirect that the FTQ has picked is dropped
+  by a P2 override of a younger entry or by a patch restart in its pick or act
+  cycle. If its instruction is already in the queue (a streamed missed jump or
+  call, the instruction at a wrong end, a kept head), the rewind starts behind
+  it and the redirect is not raised again, so the back end can receive a wrong
+  path without a mispredict. This was found by reading the notes and has not
+  been seen in any test. A scheme that keeps a stored redirect across such
+  flushes was reviewed, the review found two more faults in it, and it is not
+  built.
+- The interface lets the back end commit a block once its last delivered
+  instruction arrives. A return that the micro-op cache or pre-decode cuts
+  from a block is delivered later with the same FTQ index, so the entry may be
+  free by then. Not seen in any test.
+- A P0 read waits a cycle when the indirect table's training buffer is full,
+  even when it reads the other bank. On the return stack and call tests this
+  changes the run length by at most 0.4 % (``redirects_ras_wrong_path`` runs
+  2.3 % shorter).
 - The tests that inject redirects (65 of 248) run differently in the coverage
   build than in the plain build with the same seeds, while the plain build
   repeats exactly for every ``+verilator+seed`` and random-reset mode tried. A
