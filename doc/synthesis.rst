@@ -230,15 +230,16 @@ Results
 
 Figures are from a complete ``make synth`` at full size of an earlier RTL,
 with ``make synth-units`` then mapping every unit changed since, and the logic
-of the top, again from the current RTL into the same run, so every row is of
-the current RTL. The design meets the clock with no failing end point,
-641,711 cells, 73,244 flops and 155 macros. The worst end point is the decode
-clock gate's latch (+58.2 ps, see Closest paths), and the worst flop end
-point is the micro-op cache's data RAM address (+91.1 ps), on a path from
-``redirect_i`` through the instruction cache where one AOI21 drives 32 macro
-pins. The unit's worst slack was +536.6 ps, at its tag RAM, in an earlier
-mapping of the same RTL less one assertion, so this figure moves by several
-hundred picoseconds between mappings.
+of the top, again into the same run. Every row is of the current RTL except the
+micro-op queue, whose one-line trap-mode fix came after its last mapping. The
+design meets the clock with no failing end point, 648,984 cells, 73,248 flops
+and 155 macros. The worst end point is the decode clock gate's latch (+54.2 ps,
+see Closest paths), and the worst flop end point is the FTQ's ``first_pc_o``
+(+107.3 ps), on the path from the micro-op cache's data RAM outputs through the
+missed-jump target sum into the FTQ. The micro-op cache's own worst is +124.8 ps
+at its data RAM address, on a path from ``redirect_i`` through the instruction
+cache. These figures move by tens to hundreds of picoseconds between mappings
+of the same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -251,45 +252,45 @@ hundred picoseconds between mappings.
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 141,953
+     - 149,276
      - 14,425
      - 48
-     - +91.1
+     - +124.8
      - 0
      - 0
    * - ``u_ftq``
      - 84,975
      - 8,839
      - 0
-     - +386.3
+     - +107.3
      - 0
      - 0
    * - ``u_rasind``
-     - 96,510
-     - 15,588
+     - 96,382
+     - 15,592
      - 4
-     - +300.5
+     - +262.4
      - 0
      - 0
    * - ``u_icache``
      - 82,214
      - 13,021
      - 16
-     - +638.8
+     - +672.7
      - 0
      - 0
    * - ``u_nfp``
      - 57,799
      - 5,994
      - 21
-     - +409.8
+     - +374.7
      - 0
      - 0
    * - ``u_uop_queue``
      - 46,658
      - 1,846
      - 32
-     - +666.1
+     - +659.0
      - 0
      - 0
    * - ``u_decode``
@@ -300,59 +301,45 @@ hundred picoseconds between mappings.
      - 0
      - 0
    * - ``u_patch``
-     - 31,242
+     - 31,506
      - 4,344
      - 8
-     - +815.4
+     - +1245.1
      - 0
      - 0
    * - ``u_dirp``
-     - 27,867
-     - 2,074
+     - 27,770
+     - 2,073
      - 26
-     - +198.6
+     - +161.8
      - 0
      - 0
    * - ``u_useq``
-     - 16,214
+     - 16,122
      - 1,570
      - 0
-     - +617.4
+     - +850.4
      - 0
      - 0
    * - ``u_predecode``
      - 13,313
      - 883
      - 0
-     - +1,140.9
+     - +1140.9
      - 0
      - 0
    * - ``u_dec_clk_gate``
      - 3
      - 0
      - 0
-     - +58.2
+     - +54.2
      - 0
      - 0
-   * - top-level logic
-     - 81
-     - 38
+   * - ``cfe_ifu_top``
+     - 84
+     - 39
      - 0
-     - +731.5
-     - 0
-     - 0
-   * - outputs (``ports``)
-     -
-     -
-     -
-     - +1,307.6
-     - 0
-     - 0
-   * - whole design
-     - 641,711
-     - 73,244
-     - 155
-     - +58.2
+     - +466.5
      - 0
      - 0
 

@@ -40,7 +40,8 @@ microcode ROM that can be patched in the field over APB.
 - Micro-op cache of 64 sets by 8 ways of 8 micro-ops, kept a subset of the
   instruction cache and flushed by fence.i, sfence.vma and patch commits. It
   stores micro-ops without their PC and predicted target (32 data macros of
-  64x256).
+  64x256), and reports a direct jump, call or return in a streamed block that
+  the prediction missed, as pre-decode does.
 - Microcode sequencer with a 2,048-word ROM, a 512-word patch RAM, a 32-entry
   address CAM and an APB4 patch port with an atomic commit. Trap entry honours
   `medeleg` and `mideleg`, writes the full cause and `xtval`, and takes vectored
@@ -87,13 +88,18 @@ return stack, the next-fetch predictor, the queue and the micro-op cache run at
 `CfeLayoutCfg`, which keeps every RAM at full depth and takes the reduced size
 for fields that size only flop structures. The other units run at the reduced
 size (`CfeSmallCfg`). The decoder (44,010 cells), the queue (44,303) and the
-micro-op cache (108,638) stay over the 40,000 cells of one layout at every size,
-so they are not laid out. Port budgets come from the boundary times of the
-full-size synthesis (`make budgets`). `make gate` synthesizes the reduced-size
+micro-op cache (108,638) are over the 40,000 cells of one layout at every size,
+so they are laid out in nine pieces along their sub-modules (`syn/pieces.mk`), at
+their unit's size: the decode logic and one lane, the queue logic and its store,
+and the micro-op cache's own logic with its lookup and data stage, the
+compaction, its packet view, the store and the fill buffer. Port budgets come
+from the boundary times of the full-size synthesis (`make budgets`), and those of
+the pieces from a full-size synthesis of each unit with the pieces kept as
+hierarchy (`make piece-budgets`). `make gate` synthesizes the reduced-size
 wrapper, checks in Icarus that the whole netlist leaves reset from unknown state
 with every control output known, and runs the smoke test once per unit netlist,
 with the other units in RTL, in Verilator (`GATE_UNITS="..."` limits it to named
-units). `make model` runs the Murphi models. None of these runs in CI. The
+units, `GATE_JOBS=2` builds two at a time). `make model` runs the Murphi models. None of these runs in CI. The
 RISC-V cross compiler and QEMU come from Debian's packages
 (`gcc-riscv64-unknown-elf`, `qemu-system-riscv`). The correct-path instruction
 stream comes from QEMU, which replaces Spike because no registry reachable here
