@@ -951,9 +951,10 @@ its link and the placeholders behind the cut correct.
      - Open. Holding the jump back in the micro-op cache avoided it for the new
        redirect but made ``latency_straddler`` miss (11 against 9), so it was
        not kept. A change that keeps a stored redirect across such flushes was
-       reviewed and found two further faults (a stored redirect acting on a
+       reviewed, which found two further faults (a stored redirect acting on a
        reused entry, and an older redirect arriving in a younger one's act
-       cycle), and is not built. Not seen in any test.
+       cycle), and built with both fixed, but it is not in the design, because
+       the whole test list has not run on it. Not seen in any test.
      - none
    * - The notes did not say when a split block's rest goes to the instruction
        cache.

@@ -199,9 +199,14 @@ Weaknesses found
   call, the instruction at a wrong end, a kept head), the rewind starts behind
   it and the redirect is not raised again, so the back end can receive a wrong
   path without a mispredict. This was found by reading the notes and has not
-  been seen in any test. A scheme that keeps a stored redirect across such
-  flushes was reviewed, the review found two more faults in it, and it is not
-  built.
+  been seen in any test. A trace of ``missed_jump_patch`` (160 patch commits
+  around micro-op cache redirects) found the queue writing nothing in the
+  cycle before a swap, so the patch restart case did not reach rename, and the
+  override case needs the redirect's own block held before its P2 by a
+  prediction stall. A change that keeps a stored redirect across such flushes
+  was reviewed, with the review's two further faults taken in, and passes the
+  FTQ proof and 22 tests, but it is not in the design, because the whole test
+  list has not run on it.
 - The interface lets the back end commit a block once its last delivered
   instruction arrives. A return that the micro-op cache or pre-decode cuts
   from a block is delivered later with the same FTQ index, so the entry may be
