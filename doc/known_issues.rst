@@ -89,8 +89,8 @@ input delay from the unit's own clock tree.
   macros): after detailed placement, with an ideal clock, WC setup is -424.6 ps
   on ``p1_go_i`` to the P2 metadata enables. In CTS, setup repair reached
   -73.6 ps on ``itt_fold_o`` and hold repair ended at -105.2 ps on the metadata
-  RAM write pins. The run had not reached detailed routing when these notes
-  were written.
+  RAM write pins. The run ended there, with the job that had started it, so
+  there are no figures after CTS.
   The second run, with the per-slot P2 directions, missed after global
   routing by 73.4 ps WC setup on ``p0_req_i`` to ``stall_o`` and by 143.4 ps
   WC hold on ``flush_i`` to the loop predictor's flush register, the two paths
