@@ -433,9 +433,11 @@ design and has its test.
        straddler), so the back end took a mispredict on every lap
        (``missed_jump_fast``, 299 of 300 laps).
      - medium
-     - S2 of the micro-op cache raises a missed-jump redirect as pre-decode does
-       (see the review below).
-     - ``missed_jump_*``, ``missed_return_*``, ``unit-uop_cache``
+     - Open. S2 of the micro-op cache was given a missed-jump redirect as
+       pre-decode has (see the review below), which fixed these tests, but
+       ``queue_fill_chain`` then held 56 micro-ops against 60 behind one
+       stall, so the change was taken out again.
+     - ``missed_jump_*``, ``missed_return_*`` (failing)
    * - A patch commit that became pending one cycle after an interrupt redirect
        swapped at a boundary, and the ``FlushPatch`` flush that followed cleared
        the queue's trap mode. The trap-entry routine was never taken and fetch
@@ -927,9 +929,10 @@ a word, a read cycle or a micro-op changes.
 Review of missed jumps in the micro-op cache
 --------------------------------------------
 
-S2 of the micro-op cache now finds a direct jump, call or return in the streamed
-range that is not the block's predicted-taken end, raises a missed-jump redirect
-and cuts the block there. This was reviewed from the notes before its RTL. The
+S2 of the micro-op cache was to find a direct jump, call or return in the
+streamed range that is not the block's predicted-taken end, raise a missed-jump
+redirect and cut the block there. This was reviewed from the notes before its
+RTL, built, and taken out again after ``queue_fill_chain`` failed on it. The
 review found the jump classification, the target sum, the history, loop and
 return stack repair, the rewind for each cut, part writes that split a jump from
 its link and the placeholders behind the cut correct.

@@ -193,6 +193,15 @@ Weaknesses found
   wait, so target 4 cannot hold while the back end runs such a routine. Up to
   112 cycles from the COMMIT write to the swap were measured
   (``endless_commit_before``).
+- The micro-op cache streams past a direct jump, call or return that the BTB
+  does not hold (the fifth branch of a window, a return after a straddler),
+  so the back end takes a mispredict on every lap (``missed_jump_fast``, 299
+  of 300 laps), although the prediction notes give such a jump a pre-decode
+  redirect. A missed-jump redirect from the micro-op cache's S2 was built,
+  reviewed and passed those tests, but ``queue_fill_chain`` then held 56
+  micro-ops against 60 behind one of its 26 stalls, so it was taken out again.
+  Only tests with ``+max_missed_jumps=0`` fail on it, and 36 of 64 other tests
+  run meet such jumps.
 - A pre-decode or micro-op cache redirect that the FTQ has picked is dropped
   by a P2 override of a younger entry or by a patch restart in its pick or act
   cycle. If its instruction is already in the queue (a streamed missed jump or

@@ -231,12 +231,15 @@ Results
 Figures are from a complete ``make synth`` at full size of an earlier RTL,
 with ``make synth-units`` then mapping every unit changed since, and the logic
 of the top, again into the same run. Every row is of the current RTL except the
-micro-op queue, whose one-line trap-mode fix came after its last mapping. The
+micro-op queue, whose one-line trap-mode fix came after its last mapping, and
+the micro-op cache, which was mapped with a missed-jump redirect in S2 that was
+taken out afterwards (without it the unit was last mapped at 141,953 cells and
++91.1 ps, before its packet view became a module of its own). The
 design meets the clock with no failing end point, 648,984 cells, 73,248 flops
 and 155 macros. The worst end point is the decode clock gate's latch (+54.2 ps,
 see Closest paths), and the worst flop end point is the FTQ's ``first_pc_o``
 (+107.3 ps), on the path from the micro-op cache's data RAM outputs through the
-missed-jump target sum into the FTQ. The micro-op cache's own worst is +124.8 ps
+missed-jump target sum into the FTQ, which is gone with that change. The micro-op cache's own worst is +124.8 ps
 at its data RAM address, on a path from ``redirect_i`` through the instruction
 cache. These figures move by tens to hundreds of picoseconds between mappings
 of the same RTL.
