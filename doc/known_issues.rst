@@ -140,26 +140,26 @@ input delay from the unit's own clock tree.
 Failing tests
 -------------
 
-- ``latency_targets_uc`` and ``latency_targets_ic`` (``make test``): the target 2
-  misses above.
+- ``latency_targets_uc``, ``latency_targets_ic`` and ``latency_patched``
+  (``make test``): the target 2 misses above.
+- ``missed_jump_fast``, ``missed_jump_random``, ``missed_jump_stalls``,
+  ``missed_return_straddle`` and ``missed_return_one_window``: jumps and returns
+  that the micro-op cache streams past (see Weaknesses found).
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.
 
-No other test in ``make test`` fails (257 of 259 pass).
+No other test in ``make test`` fails (266 of 274 pass).
 
 Features not complete
 ---------------------
 
 - Layout, above.
-- The gate-level checks were not repeated after the last two fixes (the
-  long-routine keep in the queue and sequencer, and the not-installed
-  straddler in pre-decode). Before them ``make gate-xstart`` passed on the whole
-  reduced-size netlist and ``make gate-test`` passed with each of the eleven
-  unit netlists in the RTL of the other units, four of them (decoder,
-  instruction cache, return stack, micro-op cache) on netlists of the RTL
-  before the predictor, pre-decode and queue changes. No unit ran a laid-out
-  netlist, because none exists.
+- The gate-level checks (``make gate-xstart``, ``make gate-test``) passed on
+  synthesis netlists of every unit, of the RTL before this round's changes to
+  the predictors, the patch unit, the sequencer, the micro-op cache and the
+  queue, and were not repeated after them. No unit ran a laid-out netlist,
+  because none of the current RTL exists.
 - ``make formal`` proves the micro-op queue, the FTQ, the instruction cache
   miss registers, the micro-op cache arrays and fill buffer, and the patch
   commit. The lookup side of the micro-op cache has no proof, and the front
