@@ -391,7 +391,9 @@ Redirect sources
 Inside the block, redirects come from four sources with a fixed priority: back
 end, patch restart, pre-decode, P2 override. At most one acts per cycle. A
 redirect that loses is held and acts later unless the winner discarded the block
-it came from.
+it came from. A pre-decode or micro-op cache redirect is therefore kept through
+a patch restart and through an override of its own or a younger block, and
+only a back-end redirect or an override of an older block removes it.
 
 Commit
 ------

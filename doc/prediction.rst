@@ -710,10 +710,10 @@ pre-decode, P2 override.
        ``FlushPredecode``, in the cycle after it is picked (below), but the
        delivery point stays as recorded and the flush sets the fetch pointer
        from it (see Rewind); picked once its entry has passed P2, and for a return
-       one cycle later; dropped when a back-end redirect, patch restart or
-       override flushes the fetch side (pre-decode raises it again on the
-       refetch); ignored in a flush cycle, while idle, or for an entry outside
-       the queue; of two in one cycle the older entry wins
+       one cycle later; kept through a patch restart or an override of its own
+       or a younger block, and dropped only by a back-end redirect or when its
+       entry leaves the queue; ignored in a flush cycle, while idle, or for an
+       entry outside the queue; of two in one cycle the older entry wins
    * - P2 override
      - held (pipeline stalled) in a cycle with a patch restart, dropped by a
        back-end or pre-decode redirect
@@ -727,14 +727,30 @@ register in the next, so the age compare of the candidates never reaches the
 restart address, the entry write or the write pointer. In the pick cycle only
 the candidate and its entry index are stored. In the act cycle the restart
 address is formed from the stored target, or for a fall-through from the start
-PC of the stored entry plus the slot and length. A picked redirect is dropped
-in the act cycle by a back-end redirect or a patch restart, and it is also
-dropped if its entry has left the queue, which happens when an override of an
-older block acted in the pick cycle. Every such case flushes the fetch side,
-so pre-decode raises the redirect again on the refetch. Candidates that arrive
-in the pick or act cycle are dropped for the same reason. An override still
-acts in the pick cycle, because a patch restart in the next cycle can drop the
-picked redirect and the override is then needed.
+PC of the stored entry plus the slot and length.
+
+A stored redirect, picked or still waiting for its pick, must act even when a
+flush comes first. The instruction that raised it may already be in the
+micro-op queue (a jump cut by the micro-op cache, the instruction at a wrong
+end, or a kept head), so the delivery point lies past it and the refetch would
+never raise it again. We therefore keep it as follows:
+
+- A patch restart in the act cycle holds the picked redirect in its register,
+  and it acts in the next cycle without a back-end redirect or patch restart.
+  A patch restart in the pick cycle leaves the candidate held, and it is picked
+  in a later cycle.
+- An override of the redirect's own block or of a younger block leaves the
+  stored redirect as it is.
+- A back-end redirect drops every stored redirect.
+- A stored redirect whose entry has left the queue is dropped, at the pick or
+  in the act cycle. This happens after an override of an older block, whose
+  flush refetches the redirect's block if it is still on the path.
+
+A redirect held through a flush never keeps its head, because that flush has
+already dropped decode, so its own flush is a full one. Candidates that arrive
+in the act cycle are dropped, because the act flushes the fetch side and
+nothing younger than the redirect was handed over. An override still acts in
+the pick cycle, because the picked redirect may wait behind a patch restart.
 
 Against the direct version this costs one cycle on every pre-decode redirect,
 and the flush follows two cycles after the redirect arrives. This is safe
@@ -1039,7 +1055,8 @@ checked against models written from this document:
 - The assertions of the modules: pointer order, no write into a full FTQ, one
   redirect per cycle, ``p2_done`` only on written entries, an offered block held
   until taken, a picked pre-decode redirect acting in the next cycle unless an
-  older redirect wins, the new block offered two cycles after a back-end
+  older redirect wins, a stored pre-decode redirect leaving only by acting, a
+  back-end redirect or the loss of its entry, the new block offered two cycles after a back-end
   redirect, write
   buffer bounds, one micro-BTB entry per slot, BTB branch order, the exit mark
   passing over the loop branch, the exit mark only on a loop predictor hit.
