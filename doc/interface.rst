@@ -392,8 +392,11 @@ Inside the block, redirects come from four sources with a fixed priority: back
 end, patch restart, pre-decode, P2 override. At most one acts per cycle. A
 redirect that loses is held and acts later unless the winner discarded the block
 it came from. A pre-decode or micro-op cache redirect is therefore kept through
-a patch restart and through an override of its own or a younger block, and
-only a back-end redirect or an override of an older block removes it.
+a patch restart and through an override of its own or a younger block. It is
+removed by a back-end redirect, by an override or pre-decode redirect of an
+older block, or when it arrives behind a picked redirect of an older or the
+same block. Redirects that arrive in a flush cycle, while fetch is idle, or for
+a block outside the queue are ignored.
 
 Commit
 ------

@@ -711,9 +711,11 @@ pre-decode, P2 override.
        delivery point stays as recorded and the flush sets the fetch pointer
        from it (see Rewind); picked once its entry has passed P2, and for a return
        one cycle later; kept through a patch restart or an override of its own
-       or a younger block, and dropped only by a back-end redirect or when its
-       entry leaves the queue; ignored in a flush cycle, while idle, or for an
-       entry outside the queue; of two in one cycle the older entry wins
+       or a younger block, and dropped only by a back-end redirect, when its
+       entry leaves the queue, or when it arrives behind a picked redirect of an
+       entry that is not younger (below); ignored in a flush cycle, while idle,
+       or for an entry outside the queue; of two in one cycle the older entry
+       wins
    * - P2 override
      - held (pipeline stalled) in a cycle with a patch restart, dropped by a
        back-end or pre-decode redirect
@@ -738,19 +740,26 @@ never raise it again. We therefore keep it as follows:
 - A patch restart in the act cycle holds the picked redirect in its register,
   and it acts in the next cycle without a back-end redirect or patch restart.
   A patch restart in the pick cycle leaves the candidate held, and it is picked
-  in a later cycle.
+  in the flush cycle that follows once its entry has passed P2.
 - An override of the redirect's own block or of a younger block leaves the
   stored redirect as it is.
 - A back-end redirect drops every stored redirect.
-- A stored redirect whose entry has left the queue is dropped, at the pick or
-  in the act cycle. This happens after an override of an older block, whose
-  flush refetches the redirect's block if it is still on the path.
+- A stored redirect whose entry has left the queue is dropped. This happens
+  after an override of an older block or the act of an older pre-decode
+  redirect, whose flush refetches the block if it is still on the path. A
+  waiting candidate is dropped in the cycle after the write pointer moved,
+  before P1 can write its entry again, and a picked one in its act cycle.
+- A candidate that arrives in the act cycle is dropped if its entry is not
+  older than the acting one, because the act flushes the fetch side and nothing
+  younger than the redirect was handed over. An older one waits and acts next.
 
-A redirect held through a flush never keeps its head, because that flush has
-already dropped decode, so its own flush is a full one. Candidates that arrive
-in the act cycle are dropped, because the act flushes the fetch side and
-nothing younger than the redirect was handed over. An override still acts in
-the pick cycle, because the picked redirect may wait behind a patch restart.
+A stored redirect acts in the cycle of the flush it survived or in the cycle
+after it, once its entry has passed P2. The refetch hands nothing over that
+early, and an assertion checks that no instruction past a stored redirect is
+delivered between such a flush and the act. A redirect held through a flush
+never keeps its head, because that flush has already dropped decode, so its
+own flush is a full one. An override still acts in the pick cycle, because the
+picked redirect may wait behind a patch restart.
 
 Against the direct version this costs one cycle on every pre-decode redirect,
 and the flush follows two cycles after the redirect arrives. This is safe
@@ -774,8 +783,8 @@ block start) is the return address. The checkpoint sits in a registered RAM in
 redirect in the next cycle if it is still the oldest candidate. The read is
 issued from the held candidate or straight from the input, ahead of the age
 compare, and counts only if the entry had passed P2 when it was issued. The
-read shares the port of the repair read, and a repair in that cycle also drops
-the candidate. The target is stored with the
+read shares the port of the repair read. A repair in that cycle leaves the
+candidate waiting, and the read is issued again in the next cycle. The target is stored with the
 picked redirect, used for the restart and written into the rewritten entry,
 and the repair pops the return stack as for a predicted return.
 
