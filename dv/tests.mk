@@ -446,9 +446,13 @@ MISSED_PROG    = $(call REVIEW_PROG,missed_jump)
 $(eval $(call top_test,missed_jump_fast,smoke,$(MISSED_PROG),563))
 $(eval $(call top_test,missed_jump_random,random,$(MISSED_PROG),569))
 $(eval $(call top_test,missed_jump_stalls,stall_bursts,$(MISSED_PROG),571))
+# Empty patch commits swept over the laps, so that patch restarts meet picked and
+# waiting redirects of jumps already delivered.
+$(eval $(call top_test,missed_jump_patch,patch_drop,$(MISSED_PROG),573))
 $(eval $(call top_test,missed_return_straddle,smoke,$(STRADDLE_PROG),577))
 $(eval $(call top_test,missed_return_one_window,smoke,$(call REVIEW_PROG,uc_one_window),587))
-$(foreach t,missed_jump_fast missed_jump_random missed_jump_stalls missed_return_straddle \
+$(foreach t,missed_jump_fast missed_jump_random missed_jump_stalls missed_jump_patch \
+  missed_return_straddle \
   missed_return_one_window smoke latency_loop patch_mid patch_jump queue_fill_loop \
   $(filter rate_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +max_missed_jumps=0))
 

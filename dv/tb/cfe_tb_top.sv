@@ -919,6 +919,43 @@ module cfe_tb_top;
     run_to_end();
   endtask
 
+  // SWAPS AGAINST STORED PRE-DECODE REDIRECTS
+  // Empty commits at every offset from the laps of loops whose jump is missed on every
+  // pass, so that patch restarts meet picked and waiting redirects. The micro-op cache
+  // delivers a missed jump in the cycle its redirect reaches the FTQ, so the commits
+  // start once it streams. Each stored redirect met counts once, in the swap cycle.
+  int unsigned swap_meets_pick;
+  int unsigned swap_meets_act;
+  int unsigned uc_redirects_seen;
+
+  always @(posedge clk)
+    if (rst_n) begin
+      if (u_dut.u_ftq.uc_redirect_i.valid) uc_redirects_seen++;
+      if (u_dut.patch_swap && !redirect.valid && uc_redirects_seen != 0) begin
+        if (u_dut.u_ftq.u_redirect.pd_rw_q.valid) swap_meets_act++;
+        else if (u_dut.u_ftq.u_redirect.pd_cand.valid) swap_meets_pick++;
+      end
+    end
+
+  task automatic test_patch_drop();
+    int unsigned rounds = 160;
+    int unsigned polls;
+    void'($value$plusargs("rounds=%d", rounds));
+    configure_fast();
+    start_backend();
+    while (uc_redirects_seen == 0 && !u_backend.done && !u_backend.failed) @(posedge clk);
+    for (int unsigned k = 0; k < rounds; k++) begin
+      if (u_backend.done || u_backend.failed || test_failed) break;
+      patch_commit_and_wait(polls);
+      wait_cycles(k % 17);
+    end
+    $display("[tb] %0d swaps met a picked redirect, %0d a redirect waiting for its pick",
+             swap_meets_act, swap_meets_pick);
+    if (!test_failed && !u_backend.failed && (swap_meets_act == 0 || swap_meets_pick == 0))
+      fail("the swaps did not meet both a picked and a waiting pre-decode redirect");
+    run_to_end();
+  endtask
+
   // COMMIT PENDING AGAINST BACK-END REDIRECTS
   // A forced redirect is held while rename drops everything after it, then rename stops so
   // that the queue fills behind a routine and a commit stays pending. The redirect is let
@@ -2926,6 +2963,7 @@ module cfe_tb_top;
         "smc_slow": test_smc_slow();
         "routine_rate": test_routine_rate();
         "patch_sweep": test_patch_sweep();
+        "patch_drop": test_patch_drop();
         "sfence": test_sfence();
         "commit_redirect": test_commit_redirect();
         "apb_errors": test_apb_errors();
