@@ -67,6 +67,8 @@ module cfe_ftq_redirect
   logic             pd_pick;
   logic             ov_act;
   cfe_pd_redirect_t pd_held_q;
+  cfe_pd_redirect_t pd_held;  // held candidate while its entry is in the queue
+  cfe_ftq_rewrite_t pd_rw_q;  // picked redirect
   cfe_pd_redirect_t pd_new;
   cfe_pd_redirect_t pd_cand;
   logic             pd_cand_keep;
@@ -102,37 +104,46 @@ module cfe_ftq_redirect
     return (ftq_age(b.ftq_idx, base_i, N) < ftq_age(a.ftq_idx, base_i, N)) ? b : a;
   endfunction
 
-  // Pre-decode redirects seen in the flush cycle describe discarded work
+  // Pre-decode redirects seen in the flush cycle describe discarded work. A held
+  // one is dropped once an override of an older block has freed its entry.
   always_comb begin
     cfe_pd_redirect_t pd_in;
     cfe_pd_redirect_t uc_in;
-    pd_in       = pd_redirect_i;
-    uc_in       = uc_redirect_i;
-    pd_in.valid = pd_redirect_i.valid && in_queue(pd_redirect_i.ftq_idx) && !flush_i && !idle_i;
-    uc_in.valid = uc_redirect_i.valid && in_queue(uc_redirect_i.ftq_idx) && !flush_i && !idle_i;
-    pd_new      = pd_older(pd_in, uc_in);
-    pd_cand     = pd_older(pd_held_q, pd_new);
+    pd_held       = pd_held_q;
+    pd_held.valid = pd_held_q.valid && in_queue(pd_held_q.ftq_idx);
+    pd_in         = pd_redirect_i;
+    uc_in         = uc_redirect_i;
+    pd_in.valid   = pd_redirect_i.valid && in_queue(pd_redirect_i.ftq_idx) && !flush_i && !idle_i;
+    uc_in.valid   = uc_redirect_i.valid && in_queue(uc_redirect_i.ftq_idx) && !flush_i && !idle_i;
+    pd_new        = pd_older(pd_in, uc_in);
+    pd_cand       = pd_older(pd_held, pd_new);
   end
 
   // A pre-decode redirect spares decode only when it is picked at once, or a cycle
   // late for a return's checkpoint read. A redirect that waits longer could see
-  // younger blocks streamed past it, and those need the full flush.
+  // younger blocks streamed past it, and those need the full flush. A patch restart
+  // or an override flush while it waits has dropped decode already, so it ends the
+  // keeping as well.
   logic pd_new_keep;
   logic pd_held_keep_q;
   logic pd_held_straddler_q;
 
   assign pd_new_keep = pd_keep_i && pd_redirect_i.valid && !uc_redirect_i.valid;
-  assign pd_cand_keep = pd_held_q.valid ? (pd_held_keep_q && !pd_new.valid) : pd_new_keep;
-  assign pd_cand_straddler = pd_held_q.valid ? pd_held_straddler_q : pd_straddler_i;
+  assign pd_cand_keep = pd_held.valid ? (pd_held_keep_q && !pd_new.valid) : pd_new_keep;
+  assign pd_cand_straddler = pd_held.valid ? pd_held_straddler_q : pd_straddler_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pd_held_keep_q      <= 1'b0;
       pd_held_straddler_q <= 1'b0;
+    end else if (ov_flush_i) begin
+      pd_held_keep_q      <= 1'b0;
+      pd_held_straddler_q <= 1'b0;
     end else begin
-      pd_held_keep_q <= !pd_held_q.valid && pd_new_keep && (pd_redirect_i.br_kind == BrRet);
-      pd_held_straddler_q <= !pd_held_q.valid && pd_new_keep && (pd_redirect_i.br_kind == BrRet)
-                             && pd_straddler_i;
+      pd_held_keep_q <= !pd_held.valid && pd_new_keep && (pd_redirect_i.br_kind == BrRet)
+                        && !patch_act && !pd_rw_q.valid;
+      pd_held_straddler_q <= !pd_held.valid && pd_new_keep && (pd_redirect_i.br_kind == BrRet)
+                             && pd_straddler_i && !patch_act && !pd_rw_q.valid;
     end
   end
 
@@ -150,10 +161,10 @@ module cfe_ftq_redirect
   logic               ret_rd_q;
   logic [FtqIdxW-1:0] ret_idx_q;
 
-  assign held_ret = pd_held_q.valid && pd_held_q.br_kind == BrRet;
+  assign held_ret = pd_held.valid && pd_held.br_kind == BrRet;
   assign pd_ret = pd_redirect_i.valid && pd_redirect_i.br_kind == BrRet;
   assign ret_rd = held_ret || pd_ret || (uc_redirect_i.valid && uc_redirect_i.br_kind == BrRet);
-  assign ret_rd_idx = held_ret ? pd_held_q.ftq_idx :
+  assign ret_rd_idx = held_ret ? pd_held.ftq_idx :
                       pd_ret ? pd_redirect_i.ftq_idx : uc_redirect_i.ftq_idx;
   assign ret_ready = ret_rd_q && ret_idx_q == pd_cand.ftq_idx;
   assign ckpt_rd_o = ret_rd;
@@ -170,10 +181,15 @@ module cfe_ftq_redirect
   end
 
   // REGISTERED INTERNAL REDIRECT
-  // The winner is picked in one cycle and acts from flops in the next. An override of an older block or a back-end
-  // redirect in between drops it, so it acts only if its entry is still held.
+  // The winner is picked in one cycle and acts from flops in the next. Its
+  // instruction may already be delivered, so the refetch after a flush need not
+  // raise it again. A patch restart therefore holds it for another cycle, and only
+  // a back-end redirect, or an override of an older block that frees its entry,
+  // drops it.
   cfe_ftq_rewrite_t pd_rw_d;
-  cfe_ftq_rewrite_t pd_rw_q;
+  logic             pd_rw_hold;
+
+  assign pd_rw_hold = pd_rw_q.valid && patch_act && in_queue(pd_rw_q.idx);
 
   assign pd_pick = pd_cand.valid && !be_act && !patch_act && !pd_rw_q.valid &&
                    p2_done_i[IdxW'(pd_cand.ftq_idx)] && (pd_cand.br_kind != BrRet || ret_ready);
@@ -190,6 +206,11 @@ module cfe_ftq_redirect
     pd_rw_d.no_branch = (pd_cand.kind == PdNoBranch);
     pd_rw_d.keep      = pd_cand_keep;
     pd_rw_d.straddler = pd_cand_keep && pd_cand_straddler;
+    if (pd_rw_hold) begin
+      pd_rw_d           = pd_rw_q;
+      pd_rw_d.keep      = 1'b0;
+      pd_rw_d.straddler = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -202,16 +223,17 @@ module cfe_ftq_redirect
 
   assign pd_act = pd_rw_q.valid && !be_act && !patch_act && in_queue(pd_rw_q.idx);
 
-  // The override flush clears the held candidate as the last gate, because it
-  // depends on the late fetch handshake.
+  // A candidate not yet picked waits through a patch restart and an override. One
+  // that arrives behind a picked redirect is dropped unless its entry is older,
+  // because the act flushes the fetch side and nothing younger was handed over.
   cfe_pd_redirect_t pd_held_d;
+  logic             pd_cand_older;
 
-  assign pd_held_d = (be_act || patch_act || pd_pick || pd_rw_q.valid) ? '0 : pd_cand;
+  assign pd_cand_older = ftq_age(pd_cand.ftq_idx, base_i, N) < ftq_age(pd_rw_q.idx, base_i, N);
+  assign pd_held_d = (be_act || pd_pick || (pd_rw_q.valid && !pd_cand_older)) ? '0 : pd_cand;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pd_held_q <= '0;
-    end else if (ov_flush_i) begin
       pd_held_q <= '0;
     end else begin
       pd_held_q <= pd_held_d;
@@ -219,8 +241,8 @@ module cfe_ftq_redirect
   end
 
   // PIPELINE ADVANCE AND THE OVERRIDE
-  // An override still acts in the cycle a redirect is picked. The redirect can
-  // lose to a patch restart in the next cycle, and the override is then needed.
+  // An override still acts in the cycle a redirect is picked, because the
+  // redirect can wait behind a patch restart in the next cycle.
   assign adv_o      = !stall_i && !(p1_valid_i && full_i) && !patch_act;
   assign ov_act     = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
   assign kill_o     = be_act || pd_act || boot_i;
@@ -352,6 +374,56 @@ module cfe_ftq_redirect
       pd_pick |=> pd_act || be_act || patch_act || !in_queue(
       pd_rw_q.idx
   ));
+  // A stored redirect leaves only by acting, a back-end redirect or the loss of its entry
+  a_picked_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pd_rw_q.valid && !pd_act && !be_act && in_queue(
+      pd_rw_q.idx
+  ) |=> pd_rw_q.valid && pd_rw_q.idx == $past(
+      pd_rw_q.idx
+  ));
+  a_held_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pd_held.valid && !pd_pick && !be_act && !pd_rw_q.valid |=> pd_held_q.valid);
+  // A held candidate is gone in the cycle after its entry leaves the queue
+  a_held_in_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pd_held_q.valid && !in_queue(
+      pd_held_q.ftq_idx
+  ) |=> !pd_held_q.valid || in_queue(
+      pd_held_q.ftq_idx
+  ));
+  // A redirect held through a flush acts before the refetch hands anything over
+  logic stored_flushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_flushed_q <= 1'b0;
+    end else begin
+      stored_flushed_q <= (pd_held_d.valid || pd_rw_d.valid) && !be_act &&
+          (stored_flushed_q || flush_i || patch_act || ov_flush_i || pd_act);
+    end
+  end
+
+  function automatic logic delivered_past(logic [FtqIdxW-1:0] idx, logic [SlotW-1:0] slot,
+                                          logic rvc);
+    return ftq_age(deliver_i.ftq_idx, base_i, N) > ftq_age(idx, base_i, N) ||
+        (deliver_i.ftq_idx == idx && deliver_i.end_byte > {1'b0, slot, 1'b0} + (rvc ? 6'd2 : 6'd4));
+  endfunction
+
+  a_act_before_refetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stored_flushed_q && !flush_i && deliver_i.valid |->
+      !(pd_rw_q.valid && delivered_past(
+      pd_rw_q.idx, pd_rw_q.slot, pd_rw_q.rvc
+  )) && !(pd_held.valid && delivered_past(
+      pd_held.ftq_idx, pd_held.slot, pd_held.rvc
+  )));
+  // A redirect held through a flush never keeps its head
+  a_held_no_keep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      patch_act || ov_flush_i |=> !pd_held_keep_q);
+  a_picked_no_keep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pd_rw_hold |=> !pd_rw_q.keep);
 `endif
 
 endmodule
