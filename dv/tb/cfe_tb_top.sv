@@ -126,6 +126,17 @@ module cfe_tb_top;
       .events_i   (events)
   );
 
+  // FEATURE TRACE COUNTS
+  cfe_tb_feature u_feature (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .redirect_i(redirect),
+      .axi_req_i (axi_req),
+      .axi_resp_i(axi_resp),
+      .events_i  (events),
+      .insts_i   (u_backend.n_insts)
+  );
+
   // Committed stores and satp changes go to the memory and walker models
   always @(posedge clk) begin
     while (u_backend.store_q.size() != 0) begin
@@ -2829,6 +2840,110 @@ module cfe_tb_top;
                      crack_splits, bound));
   endfunction
 
+  // HISTORY REPAIR AT A LOOP HEAD
+  // Resumes after the first instruction of the hottest loop, which is not a branch, so
+  // the repaired history must equal the history of the loop head and the pattern
+  // branches behind it must stay predicted as without the resumes.
+  task automatic test_repair_resume();
+    int count[logic [VaW-1:0]];
+    logic [VaW-1:0] head = '0;
+    int best_n = 0;
+    int unsigned resumes = 0;
+    int unsigned bound = 500;
+    void'($value$plusargs("min_resumes=%d", bound));
+    for (int unsigned i = 0; i < u_backend.model.trace.size(); i++) begin
+      logic [VaW-1:0] pc = u_backend.model.trace[i].pc[VaW-1:0];
+      logic [VaW-1:0] next = u_backend.model.trace[i].next[VaW-1:0];
+      if (u_backend.model.trace[i].len == 0 || !u_backend.model.is_ctrl(i)) continue;
+      if (u_backend.model.br_kind(i) != BrCond || next >= pc) continue;
+      if (!count.exists(next)) count[next] = 0;
+      count[next]++;
+    end
+    foreach (count[pc])
+    if (count[pc] > best_n) begin
+      head   = pc;
+      best_n = count[pc];
+    end
+    configure_fast();
+    limit_insts();
+    start_backend();
+    if (best_n == 0) begin
+      fail("program has no loop");
+      return;
+    end
+    $display("[tb] resumes after the loop head at %0h", head);
+    while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
+    begin
+      wait_cycles(20 + $urandom % 40);
+      u_backend.force_pc = head;
+      u_backend.force_at_pc = 1;
+      u_backend.force_next = 2;
+      while (u_backend.force_next != 0 && !u_backend.done && !u_backend.failed &&
+             u_backend.cycle < max_cycles)
+      @(posedge clk);
+      if (u_backend.force_next == 0) resumes++;
+    end
+    u_backend.force_at_pc = 0;
+    u_backend.force_next  = 0;
+    run_to_end();
+    $display("[tb] %0d resumes after the loop head", resumes);
+    if (resumes < bound)
+      fail($sformatf("%0d resumes after the loop head, expected at least %0d", resumes, bound));
+  endtask
+
+  // LAST PATCH TABLE ENTRIES
+  // The hot routine is patched in place through CAM entry 31 alone, then the hot plain
+  // instruction is diverted through encoding entry 7 alone. Each phase must deliver
+  // patched micro-ops, which only that entry can cause.
+  task automatic test_last_entries();
+    localparam int unsigned CamLast = 31;
+    localparam int unsigned EncLast = EncMatchN - 1;
+    int entry = hot_routine();
+    logic [31:0] inst = hot_instruction();
+    logic [8:0] slot;
+    logic [63:0] words[$];
+    longint unsigned patched;
+    int unsigned polls;
+    configure_random();
+    start_backend();
+    limit_insts();
+    if (entry < 0 || inst == 0) begin
+      fail("program has no microcoded or no plain 32-bit instruction to patch");
+      return;
+    end
+    $display("[tb] routine 0x%03h through CAM entry %0d, %08h through encoding entry %0d", entry,
+             CamLast, inst, EncLast);
+    wait_cycles(2000);
+
+    // CAM entry 31
+    slot = {7'd16, 2'(entry)};
+    patch_clear_tables();
+    words.push_back(u_backend.model.rom[entry[10:0]]);
+    patch_ram(int'(slot), words);
+    patch_write(RegCamBase + 12'(8 * CamLast), {1'b1, 19'b0, 12'(entry)});
+    patch_write(RegCamBase + 12'(8 * CamLast + 4), {7'b0, slot, 16'h0000});
+    patched = u_backend.n_patched_uops;
+    patch_commit_and_wait(polls);
+    wait_cycles(3000);
+    if (!test_failed && !u_backend.failed && u_backend.n_patched_uops == patched)
+      fail($sformatf("no patched micro-op through CAM entry %0d", CamLast));
+
+    // Encoding entry 7
+    words.delete();
+    words.push_back(filler_word(2'd2, 12'h0));
+    patch_clear_tables();
+    patch_ram(64, words);
+    patch_write(RegEncBase + 12'(16 * EncLast), inst);
+    patch_write(RegEncBase + 12'(16 * EncLast + 4), 32'hffff_ffff);
+    patch_write(RegEncBase + 12'(16 * EncLast + 8), {1'b1, 19'b0, 12'h840});
+    patched = u_backend.n_patched_uops;
+    patch_commit_and_wait(polls);
+    run_to_end();
+    if (!test_failed && u_backend.n_patched_uops == patched)
+      fail($sformatf("%08h never ran from the patch RAM through encoding entry %0d", inst, EncLast
+           ));
+  endtask
+
   // MAIN
   initial begin
     int loaded;
@@ -2937,6 +3052,8 @@ module cfe_tb_top;
         "ras_stage": test_ras_stage();
         "long_routine": test_long_routine();
         "endless_routine": test_endless_routine();
+        "last_entries": test_last_entries();
+        "repair_resume": test_repair_resume();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
@@ -3002,6 +3119,11 @@ module cfe_tb_top;
                      event_errors));
     report_port_shape();
     report_stream_order();
+    begin
+      string why;
+      why = u_feature.check();
+      if (why != "") fail(why);
+    end
 
     // The back-end model's reason names the first wrong micro-op, so it wins
     if (u_backend.failed) begin
