@@ -101,8 +101,8 @@ $(PROG_DIR)/%.trace: $(PROG_DIR)/%.elf dv/scripts/qemu_trace.py
 # DENSER CASE PROGRAMS
 # Case programs built again with a define that adds calls or stores to their loops,
 # for the tests whose event counts would otherwise sit close to their floors.
-DENSE_CASE_PROGS := vector_seg_stores page_split_sv39_calls
-FULL_TRACE       += page_split_sv39_calls
+DENSE_CASE_PROGS := vector_seg_stores page_split_sv39_calls itlb_full
+FULL_TRACE       += page_split_sv39_calls itlb_full
 
 $(PROG_DIR)/vector_seg_stores.elf: $(PROG_SRC)/vector_seg.S $(PROG_DEPS)
 	@mkdir -p $(@D)
@@ -111,5 +111,10 @@ $(PROG_DIR)/vector_seg_stores.elf: $(PROG_SRC)/vector_seg.S $(PROG_DEPS)
 $(PROG_DIR)/page_split_sv39_calls.elf: $(PROG_SRC)/page_split_sv39.S $(PROG_DEPS)
 	@mkdir -p $(@D)
 	$(PROG_CC) $(PROG_CFLAGS) -DLEAF_CALLS=16 $(PROG_LIB)/crt0.S $< -o $@
+
+# 47 leaf pages and the loop's own page fill the 48-entry ITLB exactly
+$(PROG_DIR)/itlb_full.elf: $(PROG_SRC)/itlb_capacity.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DPAGES=47 $(PROG_LIB)/crt0.S $< -o $@
 
 programs: $(foreach p,$(DENSE_CASE_PROGS),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)

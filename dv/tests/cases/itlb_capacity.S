@@ -7,7 +7,9 @@
    shares one translation among the virtual addresses of a physical page, and the trace
    needs one for each. */
 #define ROUNDS 20
+#ifndef PAGES
 #define PAGES 40
+#endif
 
 #define CODE_FLAGS (PTE_V | PTE_R | PTE_X | PTE_A)
 #define GIGA_FLAGS (CODE_FLAGS | PTE_W | PTE_D)
