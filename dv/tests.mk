@@ -452,6 +452,46 @@ $(foreach t,missed_jump_fast missed_jump_random missed_jump_stalls missed_return
   missed_return_one_window smoke latency_loop patch_mid patch_jump queue_fill_loop \
   $(filter rate_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +max_missed_jumps=0))
 
+# FEATURE TRACE
+# Micro-op cache sets filled to 7 of 8 ways with groups of 3 ways, an instruction cache
+# loop of 48 KiB that must stop reading L2 after its first lap and decode 6 per cycle,
+# a burst of misses with prefetches, the history repair under resumes, redirects that
+# meet a fill, the last CAM and encoding entries, 48 pages in the 48-entry ITLB, and the
+# targets that the rate, cost and commit tests only print, which fail here when their
+# own test reports a miss.
+$(eval $(call top_test,uc_capacity_share,rate,$(call REVIEW_PROG,uc_capacity),601))
+TEST_ARGS_uc_capacity_share += +min_uc_share=85 +rate_warmup=3000
+$(eval $(call top_test,ic_capacity_hold,smoke,$(call REVIEW_PROG,ic_capacity),607))
+TEST_ARGS_ic_capacity_hold += +max_insts=40000 +feature_from=13000 +max_reads_after=16 \
+  +min_decode_peak=6 +min_decode_full=1000
+$(eval $(call top_test,miss_burst_in_flight,smoke,$(call REVIEW_PROG,miss_burst),613))
+TEST_ARGS_miss_burst_in_flight += +l2_lat_min=200 +l2_lat_max=240 +min_reads_in_flight=8 \
+  +min_prefetches=8
+$(eval $(call top_test,branch_pattern_repair,repair_resume,$(call REVIEW_PROG,branch_pattern),617))
+TEST_ARGS_branch_pattern_repair += +max_insts=100000 +mispredict_from=20000 +max_mispredicts=160
+$(eval $(call top_test,redirect_fill_meet,smoke,$(call REVIEW_PROG,redirect_fill),619))
+TEST_ARGS_redirect_fill_meet += +min_redirect_fills=20
+$(eval $(call top_test,patch_last_entries,last_entries,$(PATCH_PROG),631))
+$(eval $(call top_test,itlb_full_fast,smoke,itlb_full,641))
+TEST_ARGS_itlb_full_fast += +max_walks=96 +check_ports
+$(eval $(call top_test,rate_ubtb_chain,rate,$(call REVIEW_PROG,ubtb_chain),643))
+
+# A target test passes when its own test passed and printed at least one TARGET line,
+# none of them missed
+define target_met_test
+TOP_TESTS += target_met_$(1)
+$(TB_DIR)/results/target_met_$(1).result: $(TB_DIR)/results/$(1).result
+	@mkdir -p $$(@D) $(TB_DIR)/logs
+	@log=$(TB_DIR)/logs/$(1).log; out=$(TB_DIR)/logs/target_met_$(1).log; \
+	  grep -h '^TARGET' $$$$log > $$$$out 2>/dev/null; \
+	  if grep -q '^pass' $$< && [ -s $$$$out ] && ! grep -q 'MISSED' $$$$out; \
+	  then echo PASS >> $$$$out; echo pass > $$@; \
+	  else echo "FAIL target missed, not measured or its test failed" >> $$$$out; echo fail > $$@; fi
+endef
+
+$(foreach t,$(filter rate_%,$(TOP_TESTS)) patch_cost patch_detour_w1 patch_latency,\
+  $(eval $(call target_met_test,$(t))))
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
