@@ -368,6 +368,21 @@ Directed programs
    * - ``queue_chain_one``, ``queue_chain_two``, ``queue_chain_mixed``
      - chains of 64 windows of one micro-op, of two, and of one and two in turn, as in
        ``jump_chain`` (``lib/window_chain.inc``), 200 passes
+   * - ``uc_capacity``
+     - a 6 KiB loop of 128 windows of eight cracked ``c.sd`` and eight ``c.addi`` (24
+       micro-ops, a group of 3 ways) and 64 windows of eight 32-bit adds, so that 7
+       ways of every micro-op cache set are in use, 60 laps; self-checking
+   * - ``ic_capacity``
+     - a 48 KiB loop of 32-bit adds, three lines in every instruction cache set, 3 laps
+   * - ``miss_burst``
+     - a chain of 32 jumps, one window in each 128-byte block, closed by ``fence.i``,
+       12 rounds
+   * - ``ubtb_chain``
+     - a loop of 48 windows 64 bytes apart, each of seven adds and a jump to the next,
+       500 laps
+   * - ``itlb_full``
+     - ``itlb_capacity`` built with 47 leaf pages, so that with the loop's own page 48
+       translations are in use
 
 The two ASID programs take their page tables and the M-mode code that switches
 ``satp`` between runs from ``lib/asid_switch.inc``, and each adds its own code for
@@ -662,6 +677,19 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        path or only the instruction cache hit path
    * - ``+mispredict_delay_max=N``, ``+serial_delay_max=N``
      - longest delay in cycles of a mispredict redirect and of a serializing redirect
+   * - ``+feature_from=N``, ``+max_reads_after=M``
+     - the run fails with more than M L2 reads accepted after N retired instructions
+   * - ``+min_reads_in_flight=N``
+     - the run fails unless at some cycle N reads have been accepted on AR without
+       their last R beat
+   * - ``+min_prefetches=N``
+     - the run fails with fewer than N prefetches on ``events_o.ic.prefetch``
+   * - ``+min_decode_peak=N``, ``+min_decode_full=N``
+     - the run fails unless some cycle writes N micro-ops from decode
+       (``events_o.uq.from_decode``), or with fewer than N cycles that write 6
+   * - ``+min_redirect_fills=N``
+     - the run fails with fewer than N cycles in which ``redirect_i`` is valid and
+       ``events_o.uc.fill`` is set
 
 Back-end model
 --------------
@@ -1363,8 +1391,8 @@ to what those tests check. We read each test named here. A row is tested when a 
 of the test fails on a wrong outcome of that item. Exercised means the item is run but
 only the general checks (the stream against the model, the subset checker, the patch
 commit checks and the assertions) would see it fail. Every top-level test runs those
-general checks. Measured means the test prints the figure as met or missed (see
-`Measured targets`_) and does not fail on it.
+general checks. The targets that a test only prints as met or missed (see
+`Measured targets`_) are tested by the ``target_met_NAME`` test of that test.
 
 .. list-table::
    :header-rows: 1
@@ -1396,9 +1424,11 @@ general checks. Measured means the test prints the figure as met or missed (see
        with the wrong length and expects the redirect to its fall-through
      - tested
    * - History repaired exactly on every redirect
-     - ``redirects_NAME``, ``fence_mix_fill``, ``commit_redirect_mid``
-     - stream only; an inexact repair costs accuracy, which no test bounds
-     - exercised
+     - ``redirects_NAME``, ``fence_mix_fill``, ``commit_redirect_mid``,
+       ``branch_pattern_repair``
+     - the stream, and at most 160 mispredicts with 500 or more resumes at a loop
+       head (see `Features against tests`_)
+     - tested
    * - Return stack of 32 entries, checkpointed per block
      - every ``redirects_NAME`` and ``ras_*`` test, ``ras_deep_wrong_path_*``,
        ``ras_stage_sweep``, ``ras_overflow_exact``, ``ras_overflow_wrong_path``,
@@ -1522,9 +1552,9 @@ general checks. Measured means the test prints the figure as met or missed (see
      - data-way reads per instruction; the decoder enable is not visible at the ports
      - tested in part
    * - Target 1, rate, share and data-way reads
-     - ``rate_NAME``
+     - ``rate_NAME``, ``target_met_rate_NAME``
      - the three figures against 5.5, 85% and 0.2
-     - measured
+     - tested
    * - Target 2, redirect latency
      - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
        ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``
@@ -1532,13 +1562,13 @@ general checks. Measured means the test prints the figure as met or missed (see
        target kind on each path in the last two
      - tested
    * - Target 3, patched entry cost
-     - ``patch_cost``, ``patch_detour_w1``
+     - ``patch_cost``, ``patch_detour_w1``, their ``target_met_NAME`` tests
      - in-place and detour cost against 2 cycles
-     - measured
+     - tested
    * - Target 4, commit to first patched micro-op
-     - ``patch_latency``
+     - ``patch_latency``, ``target_met_patch_latency``
      - against 64 cycles
-     - measured
+     - tested
    * - Stream equals the model, nothing lost or duplicated
      - every test
      - the back-end model
@@ -1568,9 +1598,9 @@ general checks. Measured means the test prints the figure as met or missed (see
      - stream of the rewritten code, ``c_fence_i_cached``
      - tested
    * - Redirect in the cycle of a micro-op cache fill
-     - ``redirect_fill`` tests, ``fence_mix_fill``
-     - stream and subset checker, ``c_redirect_fill``
-     - exercised
+     - ``redirect_fill`` tests, ``fence_mix_fill``, ``redirect_fill_meet``
+     - stream and subset checker, ``c_redirect_fill``, at least 20 such cycles
+     - tested
    * - Return-stack overflow and nested mispredicts
      - ``ras_overflow_fast``, ``ras_overflow_exact``, ``ras_overflow_wrong_path``
      - wrong-target returns against the model's stack, every predicted return equal
@@ -1706,6 +1736,312 @@ fixed. They gave the figures below, each from its own result file after the fix:
        the new programs
      - pass
      -
+
+Features against tests
+----------------------
+
+The table below lists every feature, rule and figure of the requirements once, with
+the top-level tests that reach it and the check that fails when it is wrong. We call
+a feature tested when a check of a named test fails on a wrong outcome and the test
+also shows that the feature was reached (a floor on a count, a fault in the trace, or
+an instruction kind that the program runs on every lap). It is weak when the feature
+is reached but a fault in it could pass every check, for example a table size that
+the ports never show. The detailed checks are in `Requirements trace`_ above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+     - Check
+     - Status
+   * - Micro-BTB of 64 entries, zero bubble
+     - ``rate_ubtb_chain``, ``target_met_rate_ubtb_chain``
+     - target 1 rate on a loop of 48 blocks that each end in a taken jump
+     - tested
+   * - Main BTB of 4,096 entries, 4 ways, one 32-byte block per cycle
+     - ``rate_NAME``, ``override_after_redirect``
+     - target 1 rate, at least one P2 override; the size is not visible
+     - weak
+   * - Bimodal base and 6 tagged tables
+     - ``branch_pattern_fast``
+     - at most 160 mispredicts after 20,000 instructions
+     - tested
+   * - Loop predictor
+     - ``trip_count_fast``
+     - at most 4 mispredicts over the last 20 loop exits
+     - tested
+   * - Speculative history repaired exactly on every redirect
+     - ``branch_pattern_repair``
+     - at most 160 mispredicts after 20,000 instructions with a resume redirect
+       after 2% of instructions
+     - tested
+   * - Return stack of 32 entries, checkpointed per block
+     - ``ras_*``, ``end_length_swap_*``, every ``redirects_NAME``
+     - every predicted return equal to a plain 32-entry stack's entry
+     - tested
+   * - Indirect target table of 512 entries
+     - ``indirect_pattern_fast``
+     - at most 150 wrong targets of 1,500 history-dependent calls
+     - tested
+   * - FTQ of 48 entries, its full behaviour and restart from any entry
+     - ``ftq_hold_loop``, ``ftq_hold_calls``, every ``redirects_NAME``
+     - 47 blocks delivered with commits held, then none; the stream after every
+       redirect
+     - tested
+   * - Instruction cache of 64 KiB, 4 ways, 64-byte lines
+     - ``ic_capacity_hold``
+     - at most 16 L2 reads after the first lap of a 48 KiB loop
+     - tested
+   * - Way prediction, one data way per access
+     - ``rate_NAME``
+     - fewer than 0.2 data-way reads per instruction, not checked access by access
+     - weak
+   * - 8 misses in flight
+     - ``miss_burst_in_flight``
+     - 8 reads accepted on AR and not yet answered at some cycle
+     - tested
+   * - Next-line prefetch
+     - ``miss_burst_in_flight``
+     - at least 8 prefetches
+     - tested
+   * - AXI4 read port of 256 bits, bus errors
+     - every test, ``fetch_error_*``, the ``+check_ports`` tests
+     - the L2 model's protocol checks, the AR fields, access faults where the trace
+       has them
+     - tested
+   * - An error on a prefetch is dropped and the demand asks again
+     - ``fetch_error_prefetch``
+     - the outcome only, the new request is not checked
+     - weak
+   * - ITLB of 48 entries, fully associative
+     - ``itlb_capacity_fast``, ``itlb_full_fast``
+     - at most 82 walks for 41 pages and 96 walks for 48 pages over 20 rounds
+     - tested
+   * - 4 KiB, 2 MiB and 1 GiB pages, walker port, fault reporting
+     - page-split tests, ``walk_faults_fast``, ``walk_access_fault_fast``,
+       ``user_kernel_window_fast``
+     - the stream, and every page and access fault where the trace has one
+     - tested
+   * - Pre-decode across blocks, lines and pages
+     - ``straddle_fast``, page-split tests, ``rvc_windows_*``
+     - the stream, in which a wrong boundary changes every following micro-op
+     - tested
+   * - Compressed instructions
+     - ``rvc_windows_*``, ``cond_fall_*``, every test
+     - the stream against the decode table after expansion
+     - tested
+   * - Decoders 6 wide
+     - ``ic_capacity_hold``
+     - 6 micro-ops from decode in one cycle, and in at least 1,000 cycles
+     - tested
+   * - Cracking to at most two micro-ops, the fusion list
+     - every test
+     - every micro-op field by field, fused pairs only from the list
+     - tested
+   * - Vector instructions
+     - ``vector_seg`` tests, ``port_shape_vector``
+     - the stream, including every segment and whole-register routine
+     - tested
+   * - Micro-op cache of 64 sets by 8 ways, up to 3 ways per window
+     - ``uc_capacity_share``
+     - at least 85% of micro-ops from the cache with 7 ways of every set in use,
+       two groups of 3 ways in each
+     - tested
+   * - Micro-op cache tags by virtual address and ASID
+     - ``asid_stale_btb_fast``, ``asid_call_length_*``
+     - no micro-op of the other ASID
+     - tested
+   * - Micro-op cache inclusive of the instruction cache
+     - every test, ``back_inval_set_fast``
+     - ``a_uc_subset_of_ic``
+     - tested
+   * - Micro-op cache flushed by ``fence.i`` and ``sfence.vma``
+     - ``smc_fencei`` tests, ``smc_slow_line``, the ``sfence`` tests
+     - the stream of rewritten and remapped code
+     - tested
+   * - Microcode ROM of 2,048 words
+     - every test with microcode
+     - the routines in use against the ROM image; words past the trap routines are
+       never read
+     - weak
+   * - Microcode for segment and whole-register operations, trap entry and return,
+       fences and serializing CSR writes
+     - ``vector_seg``, ``trap_mret``, ``seq_back_to_back``, ``smc_fencei`` and
+       ``sfence_select`` tests
+     - each routine against the model
+     - tested
+   * - Sequencer, 4 micro-ops per cycle
+     - ``routine_rate_vector``, ``routine_rate_patch``
+     - every instance within ceil(n/4) cycles
+     - tested
+   * - Patch CAM of 32 entries with low-bit masks
+     - ``patch_mask``, ``patch_last_entries``
+     - masked blocks of 4 to 16 words, and entry 31 alone patching the hot routine
+     - tested
+   * - Encoding match of 8 entries
+     - ``enc_match_*``, ``patch_last_entries``
+     - the diverted instruction from the patch RAM, also through entry 7 alone
+     - tested
+   * - Patch RAM of 512 words, APB4 staging, one commit write
+     - ``long_routine_max``, ``apb_errors``, ``patch_mid``, ``patch_jump``
+     - 511 patch words, ``STATUS``, PSLVERR, the generation of every micro-op
+     - tested
+   * - Commit drains the sequencer and invalidates what it affects
+     - ``patch_redirect_sweep``, ``commit_redirect_*``, ``endless_commit_*``
+     - one generation per instruction, the swap at a boundary
+     - tested
+   * - Micro-op queue of 64 entries, backpressure and flush
+     - every ``random_NAME``, ``stall_bursts_*``, ``queue_fill_*``
+     - held group stable, the stream
+     - tested
+   * - Enables that hold decode and the data arrays idle while streaming
+     - ``rate_NAME``
+     - data-way reads per instruction; the decoder enable is not visible
+     - weak
+   * - Privilege modes, paging, traps and their return
+     - ``trap_mret`` tests, ``user_kernel_window_fast``, page-split tests
+     - trap fields and trap-entry lists against the model
+     - tested
+   * - ``fence.i`` and ``sfence.vma``
+     - ``smc_*``, ``sfence_select_*``, ``sfence_page_split*``
+     - the stream, a fenced page walked again and a kept one not
+     - tested
+   * - Interrupts and redirects of every kind, the younger one winning
+     - every ``redirects_NAME``, ``wrong_path_*``, ``sweep_heavy_injection``
+     - trap entry, resume and the stream after each
+     - tested
+   * - Reset in mid-traffic and an access in the first cycle after it
+     - ``reset_*``, ``reset_patch``, ``reset_walk_*``
+     - the trace from its start, stale answers ignored, outputs low in reset
+     - tested
+   * - Interface rules of ``uop_o`` and the prediction fields
+     - ``port_shape_*``, the ``+check_ports`` tests
+     - no output follows ``uop_ready_i``, held groups, prediction fields
+     - tested
+   * - Target 1
+     - ``rate_NAME`` and ``target_met_rate_NAME`` for the loop programs and
+       ``ubtb_chain``
+     - rate, share and data-way reads against 5.5, 85% and 0.2
+     - tested
+   * - Target 2
+     - ``latency_*``
+     - worst case per path against 9 and 13 cycles
+     - tested
+   * - Target 3
+     - ``patch_cost``, ``patch_detour_w1``, ``target_met_patch_cost``,
+       ``target_met_patch_detour_w1``
+     - in-place and detour cost against 2 cycles
+     - tested
+   * - Target 4
+     - ``patch_latency``, ``target_met_patch_latency``
+     - commit to first patched micro-op against 64 cycles
+     - tested
+   * - The stream equals the model's, no stale translation after a commit, the
+       micro-op cache a subset of the instruction cache
+     - every test
+     - the back-end model, its generation rules, ``a_uc_subset_of_ic``
+     - tested
+   * - Straddler split across a page whose second half misses the ITLB
+     - page-split tests, ``sfence_page_split*``
+     - the stream on 4 KiB and 2 MiB pages, the fault on the upper half
+     - tested
+   * - Commit while the patched sequence is in flight
+     - ``patch_mid``, ``patch_jump``, ``patch_redirect_sweep``
+     - generation rules
+     - tested
+   * - Self-modifying code and ``fence.i`` on cached lines
+     - ``smc_fencei`` tests, ``smc_slow_line``
+     - the stream of the rewritten code
+     - tested
+   * - Redirect in the cycle of a micro-op cache fill
+     - ``redirect_fill_meet``
+     - at least 20 such cycles, then the stream and the subset checker
+     - tested
+   * - Return-stack overflow followed by nested mispredicts
+     - ``ras_overflow_*``
+     - every predicted return against the plain stack
+     - tested
+   * - Encoding match on an instruction cached as micro-ops
+     - ``enc_match_xori``, ``enc_match_cslli``
+     - the stream under the new generation
+     - tested
+
+Before the tests of this section were added, 31 of the 50 rows were tested, 18 weak
+and one (the decode width) not tested. With them, 45 rows are tested and 5 are weak:
+the main BTB and its size, way prediction access by access, the retry after a dropped
+prefetch error, the ROM beyond the routines in use and the decoder enable. None is
+untested. Every new test passes on the current design.
+
+The new tests are these:
+
+- ``uc_capacity_share`` runs the ``rate`` test on ``uc_capacity`` and fails below 85%
+  of micro-ops from the micro-op cache after 3,000 cycles. A cache that could not keep
+  groups of 3 ways would serve at most 14% here, and one with fewer ways would lose
+  windows in every set.
+- ``ic_capacity_hold`` fails with more than 16 L2 reads after the first lap of
+  ``ic_capacity`` (13,000 instructions), with no cycle that writes 6 micro-ops from
+  decode, or with fewer than 1,000 such cycles.
+- ``miss_burst_in_flight`` runs ``miss_burst`` with L2 latency 200 to 240 cycles and
+  fails unless 8 reads are accepted and not yet answered at some cycle, and with fewer
+  than 8 prefetches. Because the response queue holds 4 windows, the 8 misses are 4
+  demands and their 4 next-line prefetches.
+- ``branch_pattern_repair`` (test ``repair_resume``) forces a resume after the first
+  instruction of the hottest loop every 20 to 60 cycles, at least 500 times, and keeps
+  the 160-mispredict bound of ``branch_pattern_fast``. The resume target starts a
+  block at an instruction that is not a branch, so an exact repair leaves every
+  prediction as it would have been. We first tried resumes after random instructions
+  (``+inject_resume=20``), which gave 289 mispredicts after 20,000 instructions. A
+  resume after a not-taken branch starts the next block inside its window with one
+  more history bit, so the branches behind it are looked up with another history than
+  in the trained blocks, and that count does not show an inexact repair.
+- ``redirect_fill_meet`` runs ``redirect_fill`` with rename always ready and fails
+  with fewer than 20 cycles in which ``redirect_i`` is valid beside
+  ``events_o.uc.fill``.
+- ``patch_last_entries`` (test ``last_entries``) patches the hot routine in place
+  through CAM entry 31 alone and then diverts the hot plain instruction through
+  encoding entry 7 alone. Each phase fails when no patched micro-op follows its
+  commit, and the stream is checked against the model's image of each generation.
+- ``itlb_full_fast`` fails with more than 96 walks over the 20 rounds of
+  ``itlb_full``, where a smaller ITLB with LRU replacement would walk every page
+  again in every round.
+- ``rate_ubtb_chain`` runs the ``rate`` test on ``ubtb_chain``, where a bubble after
+  each jump would halve the rate.
+- ``target_met_NAME`` passes when its own test ``NAME`` passed and printed at least one
+  ``TARGET`` line, none of them missed. It reads that test's log and runs nothing
+  itself, and there is one for each ``rate_NAME`` test, ``patch_cost``,
+  ``patch_detour_w1`` and ``patch_latency``.
+
+The runs on the current design gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figures
+   * - ``uc_capacity_share``
+     - 100.0% from the micro-op cache
+   * - ``ic_capacity_hold``
+     - 778 reads in all, 1 after the first lap, decode peak 6 in 4,611 cycles
+   * - ``miss_burst_in_flight``
+     - 8 reads in flight at most, 240 prefetches
+   * - ``branch_pattern_repair``
+     - 588 resumes, 158 mispredicts in the whole run of 46,838 instructions
+   * - ``redirect_fill_meet``
+     - 369 of 1,013 redirects in a fill cycle
+   * - ``patch_last_entries``
+     - routine 0x140 through CAM entry 31, ``0002b023`` through encoding entry 7
+   * - ``itlb_full_fast``
+     - 48 walks, one for each page
+   * - ``rate_ubtb_chain``
+     - 7.49 micro-ops per cycle, 99.7% from the micro-op cache
+   * - ``target_met_*``
+     - targets 1, 3 and 4 met, as in `Measured targets`_
+
+``rate_ubtb_chain`` also shows 103 correct-path jumps delivered without
+``pred_taken`` (the ``+max_missed_jumps`` count, which that test does not bound). They
+come in the second lap, from windows that the micro-op cache streams before the BTB
+has been trained on their jumps, the case of the missed-jump known issue.
 
 Measured targets
 ----------------
