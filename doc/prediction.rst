@@ -199,7 +199,8 @@ other than the first entry's, else the rotating way, stepped past the first
 entry's way. Every configuration must have at least two ways.
 
 A window's fifth and later branches are not kept. A missed jump, call or
-return costs a pre-decode redirect, a missed taken conditional branch costs a
+return costs a redirect from pre-decode or, for a streamed block, from the
+micro-op cache, a missed taken conditional branch costs a
 back-end mispredict, and a missed not-taken conditional branch pushes no
 history bit (prediction and repair agree on this, so the history stays exact).
 We looked at entries keyed by slot, one branch per way. They would hold at most

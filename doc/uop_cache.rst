@@ -23,7 +23,8 @@ instruction cache data arrays.
      - tag and data arrays, valid bits and source lines, replacement, fill write
        and back-invalidation
    * - ``cfe_uc_stream``
-     - data stage (S2), microcode starts and the check of a predicted-taken end
+     - data stage (S2), microcode starts, the check of the block end and of
+       missed jumps
    * - ``cfe_uc_fill_buffer``
      - assembly of decode's fill groups into one line group per window
    * - ``cfe_uc_compact``
@@ -259,7 +260,7 @@ Lookup and streaming
        or request to the instruction cache
    * - S2
      - 24 stored micro-ops from the hit ways, microcode starts, check of the
-       predicted-taken end
+       block end and of missed jumps
    * - Compaction
      - up to 8 micro-ops of whole instructions, with the block fields added,
        into an output register
@@ -347,6 +348,79 @@ behind that instruction. A predicted-taken end at a branch of the other length
 raises ``PdWrongEnd`` as well, with the block's ``taken_kind``, ``taken`` = 1
 and the block's ``target``, so the entry is rewritten with the real length
 and a call pushes the right return address.
+
+Missed jumps
+~~~~~~~~~~~~
+
+S2 also finds the direct jumps, calls and returns that the prediction missed,
+with the same meaning as pre-decode. A selected slot holds a missed jump when
+its micro-op is ``UnitBranch`` with
+
+* ``op`` JAL (``jal`` and ``c.j``), or
+* ``op`` JALR, ``rs1`` x1 or x5, and no link written to x1 or x5 (a return),
+
+and the slot is not the ``end_slot`` of a predicted-taken block. A return
+writes no link when its micro-op has ``last`` set (``rd`` is x0), or when the
+LINK micro-op in the next slot has an ``rd`` other than x1 and x5. A fused
+``auipc`` and ``jalr`` (FUSE_CALL) writes its ``rs1`` as link, so it is never a
+return, as in pre-decode.
+
+A stored micro-op already holds every field the check needs: ``unit``, ``op``,
+``rs1`` and ``imm`` (the J-immediate of a ``jal``), ``rvc``, ``slot`` and
+``last``, and the ``rd`` of the LINK micro-op of a call. The line needs no new
+field, and no flop is added beyond the existing redirect register.
+
+The first missed jump of the streamed range ends the block. S2 raises
+``uc_redirect_o`` with ``PdMissedJump`` and ``taken`` set. It names the jump's
+slot and length, and its kind is ``BrCall`` for a ``jal`` that links x1 or x5,
+``BrJump`` for another ``jal`` and ``BrRet`` for a return. The target is the
+jump's PC plus the sign-extended ``imm`` for a ``jal``. A return is reported
+with target 0, and the FTQ takes the target from the return stack checkpoint
+of the entry. A missed jump takes priority over the end check of the same
+block, and a block raises at most one redirect.
+
+The slots after the cut are neither delivered nor started:
+
+* A jump or call is delivered with its LINK micro-op. S2 hands the compaction
+  buffer the block cut there, predicted taken at the jump's slot with the
+  jump's kind and target, so the jump leaves with ``pred_taken`` and
+  ``pred_target`` set, as in pre-decode's kept head.
+* A return is not delivered, because its target is not known here. The slots
+  before it are delivered, and a block that starts at the return delivers
+  nothing. The flush refetches the entry from the return, which is then
+  predicted taken with the return stack's target.
+* A placeholder behind the cut sends no start.
+
+We first held a jump back like a return, so that a refetch after a dropped
+redirect would meet the jump again. That added the redirect's round trip to
+every back-end redirect whose target is a missed jump, and a straddling
+``jal`` at such a target took 11 cycles to its first micro-op against at most
+9. A delivered jump relies on the FTQ acting on the redirect once it is
+picked (see Known issues).
+
+The FTQ handles the redirect as one from pre-decode. It rewrites the entry,
+repairs the history and the return stack (a call pushes the address after the
+jump), and the flush sets the fetch pointer from the delivery point. Nothing
+younger than the cut reaches the queue, and the front end takes no block
+until the flush, as after any stream redirect.
+
+A split block can carry a missed jump in its streamed head, which the end
+check never did, because that needs a group that covers the end. S1 passes
+the head to S2 in one cycle and raises ``ic_req_valid_o`` for the rest from
+the next cycle on, which is the head's first S2 cycle. A redirect in that
+cycle gates ``ic_req_valid_o`` and clears S1, so the rest is never requested
+and no raised request is withdrawn.
+
+The check runs beside the placeholder and end checks. It decodes ``unit``,
+``op``, ``rs1`` and ``last`` of every place, and ``rd`` of the place after it,
+from the data RAM outputs. The first missed jump limits the count and the
+available slots that S2 hands the compaction buffer, and the placeholders
+that may start. Its valid joins the existing redirect valid into S1's leave
+and ``ic_req_valid_o``, as the end check did before. The target adder feeds
+``uc_redirect_q`` and the block fields of the compaction output and carry,
+never the handshake. The target is read from the jump's lane, which holds it
+as long as the jump has not been handed on. No synthesis run covers these
+paths yet.
 
 ``ic_req_extra_o`` is set for a block predicted taken at a 32-bit instruction at
 halfword 15.
@@ -968,7 +1042,8 @@ and context, and the checks are:
 * a stream redirect comes exactly for a wrong predicted-taken end (no
   instruction, no branch or a branch of the other length there), of the right
   kind (the random run ends not-taken blocks at the window end only, so the
-  not-taken length check is left to a directed test);
+  not-taken length check is left to a directed test, and its branches are all
+  conditional, so missed jumps are left to the directed tests as well);
 * every microcode start matches its streamed placeholder, in order;
 * with the cache output taken only in the delivery mode the queue would be in,
   no block streams while an older block is still in the build path.
@@ -1042,6 +1117,41 @@ that drive the ports and check the fill and lookup events.
      - No redirect for 16 bits. For 32 bits one ``PdWrongEnd`` redirect at
        slot 2 with ``rvc`` set, ``br_kind`` ``BrCall``, ``taken`` set and the
        block's target.
+   * - Missed jump
+     - A hit of slots 0 to 7 whose block ends not taken at slot 7, with a
+       ``c.j`` at slot 2 and ALU instructions around it.
+     - One ``PdMissedJump`` redirect at slot 2 with ``rvc`` set, ``br_kind``
+       ``BrJump``, ``taken`` set and the target at the window plus 4 plus the
+       immediate. Slots 0 to 2 delivered, the ``c.j`` with ``pred_taken`` and
+       that target, nothing after it.
+   * - Missed call
+     - As above with a ``jal ra`` at slot 2 (JAL and LINK with ``rd`` x1),
+       and once more with a placeholder at slot 6.
+     - ``br_kind`` ``BrCall``, ``rvc`` clear, both micro-ops of the call
+       delivered, nothing after them, and no sequencer start.
+   * - Missed return
+     - As above with ``c.jr ra`` at slot 2, and once more with the return at
+       the block start.
+     - ``br_kind`` ``BrRet`` and target 0. Slots 0 and 1 delivered, or nothing
+       for the block that starts at the return.
+   * - Missed jumps with other ends
+     - A ``c.j`` at slot 2 and another at slot 4. A ``c.j`` at slot 2 in a
+       block predicted taken at the ALU instruction of slot 5.
+     - One ``PdMissedJump`` redirect at slot 2, and slots 0 to 2 delivered.
+   * - Missed straddler
+     - A hit of slots 8 to 15 of an upper window whose slot 15 holds a
+       ``jal`` or a ``jalr x0, 0(ra)`` of 32 bits.
+     - One ``PdMissedJump`` redirect at slot 15 with ``rvc`` clear. Slots 8 to
+       15 delivered for the ``jal``, slots 8 to 14 for the return.
+   * - Missed jump in a split head
+     - A block to slot 12 over a group of slots 0 to 7 with a ``c.j`` at slot
+       2, with the instruction cache ready and not ready.
+     - One ``PdMissedJump`` redirect, slots 0 to 2 delivered, and
+       ``ic_req_valid_o`` never raised.
+   * - Jump at the taken end
+     - A hit that ends taken (``BrJump``) at its ``c.j``, and a block that
+       runs past a ``jalr`` through x6 and a ``jalr ra, 0(ra)``.
+     - No redirect, and every micro-op delivered.
    * - Flush with an empty front end
      - A flush after a streamed block has left.
      - No micro-op after the flush.
@@ -1137,7 +1247,7 @@ compares the micro-ops at rename with the program order of each scene:
    * - Queue split scenes
      - 5 scenes, no error
    * - Directed tests
-     - 43 runs, no error
+     - 65 runs, no error
    * - Errors
      - none, PASS
 
@@ -1155,6 +1265,15 @@ window of several microcoded instructions and the one-deep start port of the
 sequencer (now the compaction buffer releases slots up to the next unstarted
 placeholder), and a miss that waited for the instruction cache and then left the
 front end in stream mode.
+
+A later check of the back-end model counts direct jumps and returns of the
+correct path that arrive without ``pred_taken``. Before S2 checked for missed
+jumps, the cache streamed past a ``c.j`` that is the fifth branch of its window,
+which the BTB never keeps, on 299 of 300 laps of ``missed_jump_fast`` (339
+back-end mispredicts), and past returns in ``straddle`` and ``uc_one_window``.
+With the check, no such jump or return arrives in any of the 32 top-level tests
+we ran, and ``missed_jump_fast`` has 42 mispredicts. The rate tests report the
+same cycle counts and micro-op rates as before.
 
 Only 74% of the micro-ops of ``loop_matrix`` came from the cache at first. A
 window whose first instruction is the ``auipc`` of a fused pair was filled with

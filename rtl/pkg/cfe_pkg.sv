@@ -168,7 +168,7 @@ package cfe_pkg;
   // The operation code is read together with the unit; the decode table lists every value
   typedef logic [7:0] cfe_op_t;
 
-  // Branch unit operations of the decode table
+  // Branch unit operations that the micro-op cache reads back from its lines
   localparam cfe_op_t BrJal = 8'h08;
   localparam cfe_op_t BrJalr = 8'h09;
 

@@ -40,6 +40,10 @@ module cfe_uc_stream
   localparam int unsigned CntW = $clog2(Slots + 1);
   localparam int unsigned LineIdxW = $clog2(LineSlots);
 
+  function automatic logic is_link(cfe_reg_t r);
+    return (r.cls == RegInt) && ((r.idx == 6'd1) || (r.idx == 6'd5));
+  endfunction
+
   logic                                            s2_valid_q;
   logic                                            s2_release;
 
@@ -104,25 +108,90 @@ module cfe_uc_stream
   // SLOT UNITS
   // The unit of every slot in its own place, for the placeholders and the end check
   cfe_unit_e [Slots-1:0] s2_unit;
+  cfe_op_t   [Slots-1:0] s2_op;
+  cfe_reg_t  [Slots-1:0] s2_rs1;
+  cfe_reg_t  [Slots-1:0] s2_rd;
+  logic      [Slots-1:0] s2_last;
   logic      [Slots-1:0] s2_ph;
   logic                  s2_branch_at_end;
 
   always_comb begin
-    s2_branch_at_end = 1'b0;
     for (int unsigned p = 0; p < GroupWays; p++) begin
       for (int unsigned j = 0; j < LineSlots; j++) begin
-        logic [IdxW-1:0] i;
-        logic [3:0] unit;
-        i    = IdxW'(p * LineSlots + j);
+        logic     [3:0] unit;
+        cfe_op_t        op;
+        cfe_reg_t       rs1;
+        cfe_reg_t       rd;
+        logic           last;
         unit = '0;
+        op   = '0;
+        rs1  = '0;
+        rd   = '0;
+        last = 1'b0;
         for (int unsigned w = 0; w < Ways; w++) begin
           unit = unit | (data_rdata_i[w][j].unit & {4{s2_pos_way_q[p][w]}});
+          op   = op | (data_rdata_i[w][j].op & {$bits(cfe_op_t) {s2_pos_way_q[p][w]}});
+          rs1  = rs1 | (data_rdata_i[w][j].rs1 & {$bits(cfe_reg_t) {s2_pos_way_q[p][w]}});
+          rd   = rd | (data_rdata_i[w][j].rd & {$bits(cfe_reg_t) {s2_pos_way_q[p][w]}});
+          last = last | (data_rdata_i[w][j].last & s2_pos_way_q[p][w]);
         end
-        s2_unit[i] = cfe_unit_e'(unit);
-        s2_ph[i]   = s2_sel_q[i] && (s2_unit[i] == UnitUcode) && !s2_started_q[i];
-        if (s2_sel_q[i] && (s2_off_q[i] == s2_blk_q.end_slot) && (s2_unit[i] == UnitBranch)) begin
-          s2_branch_at_end = 1'b1;
+        s2_unit[p*LineSlots+j] = cfe_unit_e'(unit);
+        s2_op[p*LineSlots+j]   = op;
+        s2_rs1[p*LineSlots+j]  = rs1;
+        s2_rd[p*LineSlots+j]   = rd;
+        s2_last[p*LineSlots+j] = last;
+      end
+    end
+  end
+
+  // MISSED JUMPS
+  // A direct jump, call or return that is not the predicted-taken end. The first one
+  // cuts the packet after a jump or call and its link, and before a return, whose
+  // target is not known here. No younger slot is handed on.
+  logic [Slots-1:0] s2_jump;
+  logic [Slots-1:0] s2_ret;
+  logic [Slots-1:0] s2_call;
+  logic [Slots-1:0] s2_jump_first;
+  logic             s2_jump_any;
+  logic [ CntW-1:0] s2_cut;  // places up to the cut
+  logic [Slots-1:0] s2_kept;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Slots; i++) begin
+      logic next_link;
+      logic taken_end;
+      next_link = (i + 1 < Slots) ? is_link(s2_rd[(i+1)%Slots]) : 1'b0;
+      taken_end = s2_blk_q.taken && (s2_off_q[i] == s2_blk_q.end_slot);
+      s2_ret[i] = (s2_op[i] == BrJalr) && is_link(s2_rs1[i]) && (s2_last[i] || !next_link);
+      s2_call[i] = (s2_op[i] == BrJal) && !s2_last[i] && next_link;
+      s2_jump[i] = s2_sel_q[i] && (s2_unit[i] == UnitBranch) && !taken_end
+          && ((s2_op[i] == BrJal) || s2_ret[i]);
+    end
+    s2_jump_first = '0;
+    s2_cut        = CntW'(Slots);
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (s2_jump[i]) begin
+        s2_jump_first    = '0;
+        s2_jump_first[i] = 1'b1;
+        if (s2_ret[i]) begin
+          s2_cut = CntW'(i);
+        end else begin
+          s2_cut = CntW'(i) + (s2_last[i] ? CntW'(1) : CntW'(2));
         end
+      end
+    end
+    s2_jump_any = s2_jump != '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      s2_kept[i] = CntW'(i) < s2_cut;
+    end
+  end
+
+  always_comb begin
+    s2_branch_at_end = 1'b0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      s2_ph[i] = s2_sel_q[i] && s2_kept[i] && (s2_unit[i] == UnitUcode) && !s2_started_q[i];
+      if (s2_sel_q[i] && (s2_off_q[i] == s2_blk_q.end_slot) && (s2_unit[i] == UnitBranch)) begin
+        s2_branch_at_end = 1'b1;
       end
     end
   end
@@ -160,8 +229,12 @@ module cfe_uc_stream
   // start has not been taken. The sequencer holds one start at a time, so a
   // placeholder must reach the queue before the next one can start.
   logic [CntW-1:0] s2_avail;
+  logic [CntW-1:0] s2_count;
+
+  assign s2_count = s2_jump_any ? (s2_cut - CntW'(s2_first_q)) : s2_count_q;
+
   always_comb begin
-    s2_avail = s2_count_q;
+    s2_avail = s2_count;
     for (int i = Slots - 1; i >= 0; i--) begin
       if (s2_ph[i]) begin
         s2_avail = CntW'(i) - CntW'(s2_first_q);
@@ -180,9 +253,38 @@ module cfe_uc_stream
 
   assign s2_len_fix = s2_len_wrong_q && !s2_wrong_end_q && (!s2_blk_q.taken || s2_branch_at_end);
 
+  // The missed jump's own fields, from its lane. S2 raises the redirect in its first
+  // cycle, when nothing of the packet has been handed on, so the jump is in the lanes.
+  logic           [Slots-1:0] jump_lane;
+  cfe_uop_store_t             jump_uop;
+  logic           [  VaW-1:0] jump_pc;
+
+  always_comb begin
+    jump_lane = s2_jump_first >> (LineSlots * line_shift);
+    jump_uop  = '0;
+    for (int unsigned m = 0; m < Slots; m++) begin
+      jump_uop = jump_uop | (s2_lane[m] & {$bits(cfe_uop_store_t) {jump_lane[m]}});
+    end
+    jump_pc = {s2_blk_q.pc[VaW-1:5], jump_uop.slot, 1'b0};
+  end
+
   always_comb begin
     uc_redirect_d = '0;
-    if (s2_valid_q && s2_check_q && !s2_checked_q && !kill_i
+    if (s2_valid_q && !s2_checked_q && !kill_i && s2_jump_any) begin
+      uc_redirect_d.valid   = 1'b1;
+      uc_redirect_d.kind    = PdMissedJump;
+      uc_redirect_d.ftq_idx = s2_blk_q.ftq_idx;
+      uc_redirect_d.slot    = jump_uop.slot;
+      uc_redirect_d.rvc     = jump_uop.rvc;
+      uc_redirect_d.taken   = 1'b1;
+      if ((s2_jump_first & s2_ret) != '0) begin
+        uc_redirect_d.br_kind = BrRet;
+        uc_redirect_d.target  = '0;
+      end else begin
+        uc_redirect_d.br_kind = ((s2_jump_first & s2_call) != '0) ? BrCall : BrJump;
+        uc_redirect_d.target  = jump_pc + {{(VaW - 32) {jump_uop.imm[31]}}, jump_uop.imm};
+      end
+    end else if (s2_valid_q && s2_check_q && !s2_checked_q && !kill_i
         && (s2_wrong_end_q || s2_len_wrong_q || !s2_branch_at_end)) begin
       uc_redirect_d.valid   = 1'b1;
       uc_redirect_d.kind    = (s2_wrong_end_q || s2_len_fix) ? PdWrongEnd : PdNoBranch;
@@ -210,9 +312,27 @@ module cfe_uc_stream
   assign redirect_now_o = uc_redirect_d.valid;
 
   // COMPACTION
-  logic pk_valid;
-  logic pk_ready;
-  logic compact_idle;
+  logic             pk_valid;
+  logic             pk_ready;
+  logic             compact_idle;
+  cfe_fetch_block_t pk_blk;
+
+  // A block cut at a missed jump or call ends taken there, so the jump leaves with
+  // its new prediction. Its target is only needed while the jump is in the lanes.
+  always_comb begin
+    pk_blk = s2_blk_q;
+    if (s2_jump_any && ((s2_jump_first & s2_ret) == '0)) begin
+      pk_blk.taken      = 1'b1;
+      pk_blk.taken_rvc  = jump_uop.rvc;
+      pk_blk.taken_kind = ((s2_jump_first & s2_call) != '0) ? BrCall : BrJump;
+      pk_blk.target     = jump_pc + {{(VaW - 32) {jump_uop.imm[31]}}, jump_uop.imm};
+      for (int unsigned i = 0; i < Slots; i++) begin
+        if (s2_jump_first[i]) begin
+          pk_blk.end_slot = s2_off_q[i];
+        end
+      end
+    end
+  end
 
   // The packet is offered even in a kill cycle. kill_i clears the compaction buffer
   // and S2 itself, so leaving it out here keeps it off the path to free_o.
@@ -228,9 +348,9 @@ module cfe_uc_stream
       .kill_i     (kill_i),
       .pk_valid_i (pk_valid),
       .pk_uop_i   (s2_lane),
-      .pk_blk_i   (s2_blk_q),
+      .pk_blk_i   (pk_blk),
       .pk_first_i (s2_first_q),
-      .pk_count_i (s2_count_q),
+      .pk_count_i (s2_count),
       .pk_avail_i (s2_avail),
       .pk_ready_o (pk_ready),
       .pk_base_o  (pk_base),
@@ -302,6 +422,13 @@ module cfe_uc_stream
   a_ph_in_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q |-> (s2_ph_first & ~({Slots{1'b1}} << (LineSlots * line_shift))) == '0);
+  a_jump_in_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && !s2_checked_q |-> (jump_lane << (LineSlots * line_shift)) == s2_jump_first);
+  a_cut_in_packet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s2_jump_any |-> s2_cut >= CntW'(s2_first_q)
+      && s2_cut <= CntW'(s2_first_q) + s2_count_q);
   a_load_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> free_o);
   // verilator lint_on SYNCASYNCNET

@@ -1533,6 +1533,276 @@ module tb_uop_cache;
     end
   endtask
 
+  // MISSED JUMPS
+  localparam cfe_op_t DirOpJal = 8'h08;
+  localparam cfe_op_t DirOpJalr = 8'h09;
+  localparam cfe_op_t DirOpLink = 8'h22;
+
+  localparam int MissJump = 0;
+  localparam int MissCall = 1;
+  localparam int MissCallUcode = 2;
+  localparam int MissRet = 3;
+  localparam int MissRetAtStart = 4;
+  localparam int TakenJump = 5;
+  localparam int OtherJalr = 6;
+  localparam int MissTwo = 7;
+  localparam int MissBeforeNoBranch = 8;
+  localparam int MissJump15 = 9;
+  localparam int MissRet15 = 10;
+  localparam int SplitJump = 11;
+  localparam int SplitJumpBusy = 12;
+
+  cfe_uop_t dir_seen    [$];  // micro-ops delivered by the cache
+  int       dir_starts;
+  int       dir_ic_reqs;
+
+  always @(posedge clk) begin
+    if (rst_n && dir_active) begin
+      dir_starts  <= dir_starts + int'(start_valid && start_ready);
+      dir_ic_reqs <= dir_ic_reqs + int'(ic_req_valid);
+      if (uc_valid && uc_ready) begin
+        for (int k = 0; k < DeliverW; k++) begin
+          if (uc_group.valid[k]) begin
+            dir_seen.push_back(uc_group.uop[k]);
+          end
+        end
+      end
+    end
+  end
+
+  function automatic cfe_reg_t dir_reg(int idx);
+    cfe_reg_t r;
+    r.cls = RegInt;
+    r.idx = 6'(idx);
+    return r;
+  endfunction
+
+  // One micro-op of the missed-jump window
+  function automatic cfe_uop_t dir_uop(int w, int slot, cfe_unit_e unit, cfe_op_t op, logic rvc,
+                                       logic first, logic last);
+    cfe_uop_t uop;
+    uop       = '0;
+    uop.unit  = unit;
+    uop.op    = op;
+    uop.imm   = 32'(slot);
+    uop.pc    = win_base(w) + VaW'(slot * 2);
+    uop.rvc   = rvc;
+    uop.slot  = SlotW'(slot);
+    uop.first = first;
+    uop.last  = last;
+    return uop;
+  endfunction
+
+  // A window of 16-bit ALU instructions at slots 0 to 7 holds a control transfer at
+  // slot 2 (slots 2 and 3 for a 32-bit one, a jalr through x6 in the OtherJalr
+  // case). Slot 4 holds jalr ra, 0(ra) in the OtherJalr case and a second c.j in
+  // the MissTwo case, and slot 7 a placeholder in the MissCallUcode case. The
+  // straddler cases fill slots 8 to 15 of an upper window instead, with a 32-bit jal
+  // or jalr x0, 0(ra) at slot 15. The block runs from the first slot to slot 7 (15)
+  // not taken, ends taken at slot 2 (TakenJump) or at the ALU instruction of slot 5
+  // (MissBeforeNoBranch), or runs to slot 12 over the group of slots 0 to 7 (split).
+  // Expected: a PdMissedJump redirect for the missed cases, and the micro-ops up to
+  // the jump or call, which is predicted taken to its target, or before the return.
+  task automatic dir_missed_jump(string name, int shape, int w, int way, logic [31:0] imm);
+    cfe_uc_fill_t               g;
+    cfe_uop_t                   uops       [$];
+    cfe_fetch_block_t           blk;
+    cfe_pd_redirect_t           seen;
+    logic                       missed;
+    logic                       wide;
+    logic                       high;
+    logic                       split;
+    logic             [VaW-1:0] target;
+    cfe_br_e                    kind;
+    int                         jump_slot;
+    int                         first_slot;
+    int                         end_slot;
+    int                         redirects;
+    int                         hits;
+    int                         starts;
+    int                         ic_reqs;
+    int                         fills;
+    int                         n;
+
+    dir_reset();
+    wide = (shape == MissCall) || (shape == MissCallUcode) || (shape == OtherJalr);
+    high = (shape == MissJump15) || (shape == MissRet15);
+    split = (shape == SplitJump) || (shape == SplitJumpBusy);
+    jump_slot = high ? 15 : 2;
+    for (int slot = high ? 8 : 0; slot < (high ? 16 : 8); slot++) begin
+      if ((slot == 2) || ((shape == MissTwo) && (slot == 4))) begin
+        case (shape)
+          MissCall, MissCallUcode: begin
+            uops.push_back(dir_uop(w, 2, UnitBranch, DirOpJal, 1'b0, 1'b1, 1'b0));
+            uops[$].imm = imm;
+            uops.push_back(dir_uop(w, 2, UnitAlu, DirOpLink, 1'b0, 1'b0, 1'b1));
+            uops[$].rd  = dir_reg(1);
+            uops[$].imm = 32'd4;
+          end
+          MissRet, MissRetAtStart: begin
+            uops.push_back(dir_uop(w, 2, UnitBranch, DirOpJalr, 1'b1, 1'b1, 1'b1));
+            uops[$].rs1 = dir_reg(1);
+            uops[$].imm = '0;
+          end
+          OtherJalr: begin
+            uops.push_back(dir_uop(w, 2, UnitBranch, DirOpJalr, 1'b0, 1'b1, 1'b1));
+            uops[$].rs1 = dir_reg(6);
+            uops[$].imm = '0;
+          end
+          default: begin
+            uops.push_back(dir_uop(w, slot, UnitBranch, DirOpJal, 1'b1, 1'b1, 1'b1));
+            uops[$].imm = imm;
+          end
+        endcase
+      end else if (wide && (slot == 3)) begin
+        continue;
+      end else if ((shape == OtherJalr) && (slot == 4)) begin
+        uops.push_back(dir_uop(w, 4, UnitBranch, DirOpJalr, 1'b1, 1'b1, 1'b0));
+        uops[$].rs1 = dir_reg(1);
+        uops[$].imm = '0;
+        uops.push_back(dir_uop(w, 4, UnitAlu, DirOpLink, 1'b1, 1'b0, 1'b1));
+        uops[$].rd  = dir_reg(1);
+        uops[$].imm = 32'd2;
+      end else if ((shape == MissCallUcode) && (slot == 7)) begin
+        uops.push_back(dir_uop(w, 7, UnitUcode, '0, 1'b1, 1'b1, 1'b1));
+        uops[$].aux = 16'h0040;
+      end else if (high && (slot == 15)) begin
+        uops.push_back(
+            dir_uop(w, 15, UnitBranch, (shape == MissRet15) ? DirOpJalr : DirOpJal, 1'b0, 1'b1, 1'b1
+            ));
+        uops[$].imm = (shape == MissRet15) ? '0 : imm;
+        uops[$].rs1 = (shape == MissRet15) ? dir_reg(1) : '0;
+      end else begin
+        uops.push_back(dir_uop(w, slot, UnitAlu, '0, 1'b1, 1'b1, 1'b1));
+      end
+    end
+    g = dir_group(w, high ? 8 : 0, 0, 1'b1, 1'b1, int'(epoch), dir_line(line_of(w) % IcSets, way));
+    if (high) begin
+      g.line_valid = 2'b11;
+      g.line[1]    = dir_line(line_of(w + 1) % IcSets, way);
+    end
+    for (int k = 0; k < uops.size(); k++) begin
+      g.group.valid[k] = 1'b1;
+      g.group.uop[k]   = uops[k];
+    end
+    fills = dir_fills;
+    dir_fill(g);
+    dir_step(6);
+    if (dir_fills == fills) begin
+      fail($sformatf("%s: the fill was not written", name));
+    end
+    dir_flush();
+
+    // Expected outcome, from the instructions placed above
+    missed = (shape != TakenJump) && (shape != OtherJalr);
+    first_slot = (shape == MissRetAtStart) ? 2 : (high ? 8 : 0);
+    end_slot = high ? 15 : (split ? 12 : 7);
+    if (shape == TakenJump) begin
+      end_slot = 2;
+    end else if (shape == MissBeforeNoBranch) begin
+      end_slot = 5;
+    end
+    target = '0;
+    kind   = BrJump;
+    if ((shape == MissRet) || (shape == MissRetAtStart) || (shape == MissRet15)) begin
+      kind = BrRet;
+    end else if (shape == MissCall || shape == MissCallUcode) begin
+      kind = BrCall;
+    end
+    if ((kind != BrRet) && (shape != OtherJalr)) begin
+      target = win_base(w) + VaW'(jump_slot * 2) + VaW'({{(VaW - 32) {imm[31]}}, imm});
+    end
+
+    redirects = dir_redirects;
+    hits = dir_hits;
+    starts = dir_starts;
+    ic_reqs = dir_ic_reqs;
+    dir_seen.delete();
+    blk = dir_block(w, first_slot, end_slot);
+    blk.taken_rvc = !high;
+    if ((shape == TakenJump) || (shape == MissBeforeNoBranch)) begin
+      blk.taken      = 1'b1;
+      blk.taken_kind = BrJump;
+      blk.target     = (shape == TakenJump) ? target : win_base(w + 9);
+    end
+    ic_req_ready = (shape != SplitJumpBusy);
+    dir_fetch(blk);
+    dir_step(12);
+    ic_req_ready = 1'b1;
+
+    if (dir_hits == hits) begin
+      fail($sformatf("%s: the block did not hit", name));
+    end
+    if (!missed && (dir_redirects != redirects)) begin
+      fail($sformatf("%s: stream redirect for a block with no missed jump", name));
+    end
+    if (missed && (dir_redirects != redirects + 1)) begin
+      fail($sformatf("%s: %0d stream redirects, expected 1", name, dir_redirects - redirects));
+    end
+    if (missed && (dir_redirects == redirects + 1)) begin
+      seen = dir_last_redirect;
+      if (seen.kind != PdMissedJump || seen.ftq_idx != blk.ftq_idx
+          || seen.slot != SlotW'(jump_slot) || seen.rvc != !(wide || high)
+          || seen.br_kind != kind || !seen.taken || seen.target != target) begin
+        fail($sformatf(
+             "%s: redirect kind %s ftq %0d slot %0d rvc %b br_kind %s taken %b target %h",
+             name,
+             seen.kind.name(),
+             seen.ftq_idx,
+             seen.slot,
+             seen.rvc,
+             seen.br_kind.name(),
+             seen.taken,
+             seen.target
+             ));
+      end
+    end
+    if (split && (dir_ic_reqs != ic_reqs)) begin
+      fail($sformatf("%s: the rest of the split block was requested", name));
+    end
+
+    // Delivered micro-ops: those up to a missed jump or call and before a missed
+    // return, or up to the taken end. The jump leaves with its new prediction.
+    n = 0;
+    for (int k = 0; k < uops.size(); k++) begin
+      logic jump_uop;
+      if ((int'(uops[k].slot) < first_slot) || (int'(uops[k].slot) > end_slot)
+          || (missed && (kind == BrRet) && (int'(uops[k].slot) >= jump_slot))
+          || (missed && (int'(uops[k].slot) > jump_slot))) begin
+        continue;
+      end
+      if (n >= dir_seen.size()) begin
+        fail($sformatf("%s: micro-op %0d at slot %0d not delivered", name, k, uops[k].slot));
+        break;
+      end
+      jump_uop = ((shape == TakenJump) || (missed && (kind != BrRet)))
+          && (uops[k].unit == UnitBranch) && (uops[k].slot == SlotW'(jump_slot));
+      if (dir_seen[n].slot != uops[k].slot || dir_seen[n].unit != uops[k].unit
+          || dir_seen[n].imm != uops[k].imm || dir_seen[n].ftq_idx != blk.ftq_idx
+          || dir_seen[n].pred_taken != jump_uop
+          || dir_seen[n].pred_target != (jump_uop ? target : '0)) begin
+        fail($sformatf(
+             "%s: micro-op %0d is slot %0d unit %s pred_taken %b target %h, expected slot %0d",
+             name,
+             n,
+             dir_seen[n].slot,
+             dir_seen[n].unit.name(),
+             dir_seen[n].pred_taken,
+             dir_seen[n].pred_target,
+             uops[k].slot
+             ));
+      end
+      n++;
+    end
+    if (dir_seen.size() > n) begin
+      fail($sformatf("%s: %0d micro-ops delivered, expected %0d", name, dir_seen.size(), n));
+    end
+    if ((shape == MissCallUcode) && (dir_starts != starts)) begin
+      fail($sformatf("%s: the placeholder behind the call started the sequencer", name));
+    end
+    dir_flush();
+  endtask
+
   // A fill that begins with a fused pair. The pair is two 16-bit instructions
   // (c.slli, c.srli) or two 32-bit ones (lui, addi), and a 16-bit ALU instruction
   // follows it.
@@ -1720,6 +1990,20 @@ module tb_uop_cache;
     dir_quiet_after_flush();
     dir_fused_head(1'b0);
     dir_fused_head(1'b1);
+    dir_missed_jump("missed c.j", MissJump, 52, 0, 32'h0000_0040);
+    dir_missed_jump("missed c.j backwards", MissJump, 53, 1, 32'hffff_ffe0);
+    dir_missed_jump("missed jal ra", MissCall, 54, 2, 32'h0001_0000);
+    dir_missed_jump("missed jal ra before a placeholder", MissCallUcode, 55, 3, 32'h0000_0100);
+    dir_missed_jump("missed c.jr ra", MissRet, 56, 0, '0);
+    dir_missed_jump("missed c.jr ra at the block start", MissRetAtStart, 57, 1, '0);
+    dir_missed_jump("c.j at the taken end", TakenJump, 58, 2, 32'h0000_0080);
+    dir_missed_jump("jalr through x6 and jalr ra, 0(ra)", OtherJalr, 59, 3, '0);
+    dir_missed_jump("two missed c.j", MissTwo, 60, 0, 32'h0000_0200);
+    dir_missed_jump("missed c.j before a taken ALU end", MissBeforeNoBranch, 61, 1, 32'h0000_0020);
+    dir_missed_jump("missed jal at halfword 15", MissJump15, 63, 2, 32'hffff_f000);
+    dir_missed_jump("missed return at halfword 15", MissRet15, 65, 3, '0);
+    dir_missed_jump("missed c.j in a split head", SplitJump, 66, 0, 32'h0000_0040);
+    dir_missed_jump("missed c.j in a split head, cache busy", SplitJumpBusy, 68, 1, 32'h0000_0040);
     if (dir_stray_binv != 0) begin
       fail($sformatf(
            "back-invalidation event in %0d cycles without a back-invalidation", dir_stray_binv));
