@@ -1819,20 +1819,32 @@ module cfe_tb_top;
 
   // Micro-ops that a stalled queue must hold: those of the next blocks on the correct
   // path, as many blocks as the FTQ can hold beside the ones in flight, and at most a
-  // full queue. Blocks end at a taken transfer or a window end.
+  // full queue. Blocks end at a taken transfer or a window end. The count stops after
+  // the first taken transfer that has not run before, because no predictor can know it
+  // and fetch redirects there.
+  bit queue_taken_seen[logic [63:0]];
+  int unsigned queue_seen_upto = 0;
+
   function automatic int unsigned queue_fill_bound(int unsigned blocks);
     int unsigned uops = 0;
     int unsigned count = 1;
     int unsigned limit = TbCfg.uop_queue_entries;
+    for (; queue_seen_upto < u_backend.ptr; queue_seen_upto++) begin
+      trace_entry_t t = u_backend.model.trace[queue_seen_upto];
+      if (t.len != 0 && t.next != u_backend.model.fallthrough(queue_seen_upto))
+        queue_taken_seen[t.pc] = 1'b1;
+    end
     for (int unsigned i = u_backend.ptr; i < u_backend.model.trace.size(); i++) begin
       cfe_uop_t q[$];
       string why;
       trace_entry_t t = u_backend.model.trace[i];
+      bit taken = t.next != u_backend.model.fallthrough(i);
       if (t.len == 0 || t.cause != NoTrap) break;
       void'(u_backend.model.expand_inst(i, u_backend.model.gen, q, why));
       uops += q.size();
       if (uops >= limit) return limit;
-      if (t.next != u_backend.model.fallthrough(i) || t.next[63:5] != t.pc[63:5]) count++;
+      if (taken && !queue_taken_seen.exists(t.pc)) break;
+      if (taken || t.next[63:5] != t.pc[63:5]) count++;
       if (count > blocks) break;
     end
     return uops;
