@@ -402,11 +402,28 @@ Commit
 ------
 
 ``commit_i.valid`` with ``ftq_idx`` reports that every instruction of that block,
-and of every older block, has committed or been discarded. The back end may
-report a block only after it has received every micro-op of the block up to the
-block's last delivered instruction. Entries are trained and freed in order. An
-entry that has not been reported stays allocated, so a back end that never
-commits stops fetch after 48 blocks.
+and of every older block, has committed or been discarded. Entries are trained
+and freed in order. An entry that has not been reported stays allocated, so a
+back end that never commits stops fetch after 48 blocks.
+
+A block is complete once the back end has taken a micro-op of a younger block,
+or has sent a redirect that names the block or an older one. The back end may
+report a block only when it is complete and every instruction of it that was
+taken has committed or been discarded. Neither a pause in delivery nor the end
+of a group or of an instruction closes a block, because the rest of a block can
+arrive later under the same ``ftq_idx``:
+
+- A return that the branch predictor missed is cut from its block by
+  pre-decode or the micro-op cache. The instructions ahead of it are
+  delivered, and the return is fetched again and delivered a few cycles later
+  as the last instruction of the block, with ``pred_taken`` set.
+- A patch swap that falls inside a block restarts fetch at the instruction
+  boundary, and the rest of the block follows the swap.
+
+The fetch unit never delivers a micro-op of a younger block before the rest
+of an older one, so the first micro-op of a younger block always closes the
+blocks before it. A mispredict of a late return names a block that the FTQ
+still holds.
 
 Commits must move forward. A commit never names a block older than one already
 reported, because the FTQ keeps its pointer order only under that rule.

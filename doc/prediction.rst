@@ -811,7 +811,8 @@ cycle. The fetch pointer moves to the entry after the rewritten one, whose
 prediction starts at the new target. For a missed return the head ends at the
 slot before the return, and the fetch pointer stays on the rewritten entry with
 its PC at the return, so the return is fetched again and takes its target from
-the return stack. A flush already under way in the pick cycle ends the keeping,
+the return stack. The return then reaches the back end under the same
+entry index, after the head and ahead of every younger block. A flush already under way in the pick cycle ends the keeping,
 and the flush is then a full one.
 
 With ``pd_straddler_i`` also set, the kept head is the straddler at slot 15 of
@@ -829,6 +830,24 @@ Commit and training
 metadata RAMs and, in the next cycle, sent as a training request to the BTB,
 micro-BTB (corrected entries only), bimodal and tagged tables, loop predictor and
 indirect table, and then freed. Training during the reset sweep is dropped.
+
+A report frees the named entry, so the FTQ relies on the back end reporting a
+block only once a micro-op of a younger block has reached it, or once it has
+sent a redirect on the block or an older one. Delivery can pause inside a
+block and go on later under the same index: after a kept missed return the
+fetch pointer stays on the rewritten entry until the return is fetched again,
+and a patch restart inside a block rewinds to the delivery point in the same
+entry. A report in that pause would free the entry under the fetch pointer. The
+pointer order would then break, and a rewind from a freed delivery point would
+skip the rest of the block, while a mispredict of the late return would name a
+free entry.
+
+The assertion ``a_commit_behind_delivery`` checks the rule from the FTQ's side.
+Every report of a held entry must name an entry older than that of the
+delivery point, unless nothing has been delivered since the last back-end
+redirect. A block can only be reported after a younger block has been written
+into the queue, so the delivery point has moved past it by then. The FTQ proof
+assumes the same rule for its commit input.
 
 Tables and write buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~
