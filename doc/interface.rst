@@ -360,10 +360,14 @@ and jump to the handler. The microcode note lists those micro-ops exactly.
      - Value
    * - ``ftq_idx``, ``slot``, ``rvc``
      - The trapping instruction as delivered. For an interrupt, the
-       instruction that has not run because of the interrupt.
+       instruction that has not run because of the interrupt, or the youngest
+       delivered instruction when the next one has not been delivered (see
+       `Commit`_).
    * - ``target``
      - The address that goes to ``xepc``: the trapping instruction's address,
-       or for an interrupt the address of the instruction named above.
+       or for an interrupt the address of the instruction that has not run
+       (the one named above, or the one after it when the youngest delivered
+       instruction is named).
    * - ``trap_intr``
      - 1 for an interrupt, 0 for an exception.
    * - ``trap``
@@ -407,23 +411,31 @@ and freed in order. An entry that has not been reported stays allocated, so a
 back end that never commits stops fetch after 48 blocks.
 
 A block is complete once the back end has taken a micro-op of a younger block,
-or has sent a redirect that names the block or an older one. The back end may
-report a block only when it is complete and every instruction of it that was
-taken has committed or been discarded. Neither a pause in delivery nor the end
-of a group or of an instruction closes a block, because the rest of a block can
-arrive later under the same ``ftq_idx``:
+or has sent a redirect that names the block itself. The back end may report a
+block only when it is complete and every instruction of it that was taken has
+committed or been discarded. The report may come in the cycle of the redirect
+that completes the block. A redirect drops every block younger than the one it
+names, and from then on their indices name new blocks, so a dropped block is
+never reported. A block may be reported again until a micro-op of a younger
+block has been taken (the trap-entry routine carries the index of the trapping
+block), and a report that names no block the FTQ holds is ignored.
+
+Neither a pause in delivery nor the end of a group or of an instruction closes
+a block, because the rest of a block can arrive later under the same
+``ftq_idx``:
 
 - A return that the branch predictor missed is cut from its block by
   pre-decode or the micro-op cache. The instructions ahead of it are
-  delivered, and the return is fetched again and delivered a few cycles later
-  as the last instruction of the block, with ``pred_taken`` set.
+  delivered, and the block is fetched again from the return a few cycles
+  later.
 - A patch swap that falls inside a block restarts fetch at the instruction
   boundary, and the rest of the block follows the swap.
 
-The fetch unit never delivers a micro-op of a younger block before the rest
-of an older one, so the first micro-op of a younger block always closes the
-blocks before it. A mispredict of a late return names a block that the FTQ
-still holds.
+In both cases the rest of the block arrives before any micro-op of a younger
+block, so the first micro-op of a younger block always closes the blocks
+before it. An interrupt taken while nothing after the youngest delivered
+instruction has arrived names that instruction, with ``target`` the address
+after it, and so completes its block.
 
 Commits must move forward. A commit never names a block older than one already
 reported, because the FTQ keeps its pointer order only under that rule.
@@ -638,6 +650,9 @@ Requests that meet on one resource
      - The back-end redirect wins and every held redirect is dropped.
    * - Back-end redirect against a pending commit
      - The swap happens in the redirect's cycle, with no rewind.
+   * - Report on ``commit_i`` and back-end redirect in one cycle
+     - The redirect acts, and the report frees its block and every older one.
+       The report must not name a block younger than the redirect's.
    * - Second COMMIT or a staging write during a commit
      - PSLVERR, no effect.
    * - Instruction cache refill of a line whose window is between the cache

@@ -833,7 +833,7 @@ indirect table, and then freed. Training during the reset sweep is dropped.
 
 A report frees the named entry, so the FTQ relies on the back end reporting a
 block only once a micro-op of a younger block has reached it, or once it has
-sent a redirect on the block or an older one. Delivery can pause inside a
+sent a redirect on the block. Delivery can pause inside a
 block and go on later under the same index: after a kept missed return the
 fetch pointer stays on the rewritten entry until the return is fetched again,
 and a patch restart inside a block rewinds to the delivery point in the same
@@ -843,11 +843,13 @@ skip the rest of the block, while a mispredict of the late return would name a
 free entry.
 
 The assertion ``a_commit_behind_delivery`` checks the rule from the FTQ's side.
-Every report of a held entry must name an entry older than that of the
-delivery point, unless nothing has been delivered since the last back-end
-redirect. A block can only be reported after a younger block has been written
-into the queue, so the delivery point has moved past it by then. The FTQ proof
-assumes the same rule for its commit input.
+A report of a held entry must name an entry older than that of the delivery
+point. A block can only be reported after a younger block has been written into
+the queue, so the delivery point has moved past it by then. In the cycle of a
+back-end redirect on a held entry the bound is that entry, and until the next
+delivery after a redirect it is the entry after the redirected one, because
+the trap-entry routine does not move the delivery point. The FTQ proof assumes
+a stricter form of the rule for its commit input.
 
 Tables and write buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~
