@@ -739,6 +739,29 @@ module cfe_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni) CntW'(age_of(
       tptr_q.idx, cptr_q
   )) <= count);
+  logic            commit_held;
+  logic [CntW-1:0] commit_age;
+  logic [CntW-1:0] commit_bound;  // a report must name an entry below this age
+
+  assign commit_held = commit_i.valid && in_queue(commit_i.ftq_idx, count, cptr_q);
+  assign commit_age  = CntW'(age_of(IdxW'(commit_i.ftq_idx), cptr_q));
+
+  always_comb begin
+    commit_bound = CntW'(age_of(dp_idx_q, cptr_q));
+    if (be_held) begin
+      commit_bound = CntW'(age_of(IdxW'(redirect_i.ftq_idx), cptr_q)) + 1'b1;
+    end else if (dp_fresh_q && full && (dp_idx_q == wptr_q.idx)) begin
+      commit_bound = CntW'(N);
+    end
+  end
+
+  // A block is reported only once a younger one has been delivered or a redirect
+  // has named it. Delivery can pause inside a block (a cut missed return, a patch
+  // restart) and go on under the same index, so an earlier report would free the
+  // entry under the refetch.
+  a_commit_behind_delivery :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_held |-> (dp_fresh_q || dp_valid || be_held) && (commit_age < commit_bound));
   a_no_write_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p1_write |-> !full);
   a_p2_done_written :
