@@ -497,10 +497,11 @@ mode, which says which source it drains (``stream_o``).
   instructions can hold several iterations in the build path, which take longer
   than 24 cycles to drain while they still deliver. A hit that stops waiting
   is sent to the instruction cache like a miss and never switches the mode, so
-  only a drained build path returns the front end to stream. In particular no
-  group of a younger block waits on ``uc_*`` when pre-decode keeps a head, so the
-  rest of a block cut there is delivered before any younger block (assertion
-  ``a_keep_no_uc_group`` in the top level).
+  only a drained build path returns the front end to stream. A group that
+  waits on ``uc_*`` when pre-decode keeps a head was therefore streamed before
+  the build path started (``a_keep_older``), and it stays offered through that
+  flush (``a_keep_holds_group``). The rest of a block cut there is still
+  delivered before any younger block.
 * Any flush or back-end redirect returns both to stream, except a flush that
   keeps (``flush_keep_i``), which reaches neither the queue nor decode and leaves
   the mode to the drain check.

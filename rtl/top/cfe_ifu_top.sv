@@ -650,9 +650,6 @@ module cfe_ifu_top
                    |=> (uc_start_valid && $stable(
       uc_start
   )) || fetch_side_flush);
-  // The rest of a block cut at a kept head must come before any younger block
-  a_keep_no_uc_group :
-  assert property (fetch_flush.valid && flush_keep |-> !uc_valid);
   a_seq_hold :
   assert property (seq_valid && !seq_ready && !seq_flush |=> (seq_valid && $stable(
       seq_group
