@@ -54,6 +54,8 @@ module cfe_backend_bfm
   // 4 mispredict at the next control transfer, 5 fence.i at the next instruction end
   bit force_hold = 0;  // a forced redirect waits for release_held
   bit commit_hold = 0;  // no block is reported on commit_o
+  bit commit_asap = 0;  // a complete block is reported with no lag
+  bit commit_open = 0;  // the current block is reported at every instruction end, against the rule
   int unsigned wrong_path_pct = 0;  // resume on a dropped branch ahead of the pending redirect
   cfe_redirect_t force_sfence;  // fence fields of a forced sfence.vma
   bit record_starts = 0;  // keep the trace line of every instruction start in start_q
@@ -102,6 +104,8 @@ module cfe_backend_bfm
   bit discard_prev;
   bit have_blk;
   logic [FtqIdxW-1:0] cur_blk;
+  bit closed_valid;  // a younger block has started since closed_blk, with no redirect since
+  logic [FtqIdxW-1:0] closed_blk;
   bit commit_want;
   logic [FtqIdxW-1:0] commit_idx;
   int unsigned commit_due;
@@ -186,6 +190,13 @@ module cfe_backend_bfm
     end
   endfunction
 
+  // The lag draw is skipped with commit_asap only, so other runs keep their random sequence
+  function automatic void want_commit(logic [FtqIdxW-1:0] idx);
+    if (!commit_want) commit_due = commit_asap ? 0 : 1 + ($urandom % MaxCommitLag);
+    commit_want = 1;
+    commit_idx  = idx;
+  endfunction
+
   function automatic int unsigned rand_range(int unsigned lo, int unsigned hi);
     if (hi <= lo) return lo;
     return lo + ($urandom % (hi - lo + 1));
@@ -200,6 +211,7 @@ module cfe_backend_bfm
     pend.valid = 0;
     redirect_now = 0;
     have_blk = 0;
+    closed_valid = 0;
     commit_want = 0;
     live_blocks = 0;
     last_gen = '0;
@@ -301,11 +313,10 @@ module cfe_backend_bfm
     // The block of a trapping instruction is reported only after the resume that
     // ends the trap-entry routine, because that redirect names it too
     if (have_blk && !pend.expect_trap) begin
-      if (!commit_want) commit_due = 1 + ($urandom % MaxCommitLag);
-      commit_want = 1;
-      commit_idx = cur_blk;
+      want_commit(cur_blk);
       have_blk = 0;
     end
+    closed_valid = 0;
     first_gen_seen = 0;
     lat_open   = 1;
     lat_clean  = 1;
@@ -434,18 +445,25 @@ module cfe_backend_bfm
     end
 
     // Block accounting
+    if (closed_valid && (cur_first.ftq_idx == closed_blk || last_uop.ftq_idx == closed_blk))
+      fail($sformatf(
+           "instruction at %0h arrived in block %0d after a younger block had started",
+           t.pc,
+           closed_blk
+           ));
     if (!have_blk || cur_blk != last_uop.ftq_idx) begin
       n_blocks++;
       live_blocks++;
       if (live_blocks > max_live_blocks) max_live_blocks = live_blocks;
     end
     if (have_blk && cur_blk != cur_first.ftq_idx) begin
-      if (!commit_want) commit_due = 1 + ($urandom % MaxCommitLag);
-      commit_want = 1;
-      commit_idx  = cur_blk;
+      want_commit(cur_blk);
+      closed_valid = 1;
+      closed_blk   = cur_blk;
     end
     have_blk = 1;
     cur_blk  = last_uop.ftq_idx;
+    if (commit_open) want_commit(cur_blk);
 
     // Trap taken by this instruction
     if (t.cause != NoTrap) begin

@@ -148,6 +148,7 @@ module cfe_tb_top;
   longint unsigned ev_uc_hits;
   longint unsigned ev_uc_misses;
   longint unsigned ev_pd_redirects;
+  longint unsigned ev_cut_returns;  // missed returns cut from a kept head and fetched again
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -162,6 +163,9 @@ module cfe_tb_top;
       ev_uc_hits += events.uc.hit;
       ev_uc_misses += events.uc.miss;
       ev_pd_redirects += events.pred.pd_redirect;
+      if (u_dut.u_ftq.keep_act && !u_dut.u_ftq.rewrite.straddler
+          && u_dut.u_ftq.rewrite.kind == BrRet)
+        ev_cut_returns++;
     end
   end
 
@@ -653,6 +657,8 @@ module cfe_tb_top;
     int unsigned value;
     if ($value$plusargs("stall_pct=%d", value)) u_backend.stall_pct = value;
     if ($value$plusargs("stall_run=%d", value)) u_backend.stall_run_max = value;
+    if ($test$plusargs("commit_asap")) u_backend.commit_asap = 1;
+    if ($test$plusargs("commit_open")) u_backend.commit_open = 1;
     if ($value$plusargs("mispredict_delay_max=%d", value)) begin
       u_backend.mispredict_delay_max = value;
       if (u_backend.mispredict_delay_min > value) u_backend.mispredict_delay_min = value;
@@ -3013,6 +3019,9 @@ module cfe_tb_top;
              ));
       if ($value$plusargs("min_pd_redirects=%d", bound) && ev_pd_redirects < bound)
         fail($sformatf("%0d pre-decode redirects, expected at least %0d", ev_pd_redirects, bound));
+      if ($value$plusargs("min_cut_returns=%d", bound) && ev_cut_returns < bound)
+        fail($sformatf("%0d missed returns cut from a block, expected at least %0d", ev_cut_returns,
+                       bound));
       if ($test$plusargs("expect_bus_error") && u_l2.error_count == 0)
         fail("no read got an error response");
       if ($value$plusargs("max_walks=%d", bound) && walks_accepted > bound)
@@ -3027,6 +3036,7 @@ module cfe_tb_top;
           "[tb] %0d P2 overrides, %0d pre-decode redirects, %0d returns to a wrong target (%0d for a 32-entry stack), %0d returns not predicted, %0d indirect mispredicts, %0d error beats",
           ev_overrides, ev_pd_redirects, u_backend.n_ret_mispredicts, stack_wrong,
           u_backend.n_ret_unpredicted, u_backend.n_ind_mispredicts, u_l2.error_count);
+      $display("[tb] %0d missed returns cut from a block and fetched again", ev_cut_returns);
     end
 
     $display(
