@@ -652,6 +652,14 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        value (``stall_bursts`` sets its own between the bursts)
    * - ``+stall_run=N``
      - each stall lasts 1 to N cycles at random (``stall_run_max``) rather than one
+   * - ``+commit_asap``
+     - report a block in the cycle after it is complete, with no lag
+   * - ``+min_cut_returns=N``
+     - the run fails with fewer than N missed returns cut from a kept head and
+       fetched again
+   * - ``+commit_open``
+     - report the current block at every instruction end, which breaks the commit
+       rule of the interface and must fail once a missed return is cut from a block
    * - ``+trace_swap``
      - print every redirect, swap and commit event with its cycle, for debugging
    * - ``+patch_entry=H``
@@ -731,7 +739,9 @@ The model redirects as the core's back end would:
 
 Lanes seen in a redirect's own cycle are dropped, as the interface requires. A block is
 reported on ``commit_i`` one to four cycles after the first instruction of a younger
-block, or a redirect, has been taken. Stores recorded in the trace go to the L2 model
+block, or a redirect, has been taken. The model fails the run when an instruction of a block arrives
+after a younger block has started with no redirect in between, because the commit
+rule depends on that order. Stores recorded in the trace go to the L2 model
 and new ``satp`` values to the walker model when their instruction retires.
 
 The model also checks:
@@ -949,6 +959,14 @@ A failed testbench build fails every top-level test.
      - ``patch_mispredict``
      - as ``commit_redirect_mix``, and the swap must show on ``events_o.seq.commit`` in
        the cycle after the redirect's own cycle
+   * - ``commit_asap_ras``, ``commit_asap_ras_redirects``
+     - ``ras_nested_leaf``, ``ras_wrong_path``
+     - as ``smoke`` and ``redirects``, with every block reported in the cycle after
+       it is complete (``+commit_asap``); at least 20 and 8 missed returns are cut
+       from a kept head and fetched again
+   * - ``commit_asap_straddle``, ``commit_asap_patch``
+     - straddler program, patch program
+     - as ``smoke`` and ``patch_mid``, with ``+commit_asap``
    * - ``apb_errors``
      - patch program
      - as ``random``; a staging RAM word read back through ``RAM_DATA_LO`` and the

@@ -456,6 +456,17 @@ $(foreach t,missed_jump_fast missed_jump_random missed_jump_stalls missed_jump_p
   missed_return_one_window smoke latency_loop patch_mid patch_jump queue_fill_loop \
   $(filter rate_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +max_missed_jumps=0))
 
+# A back end that reports each block in the cycle after the commit rule allows it,
+# on programs whose returns the BTB misses at first and on patch swaps inside blocks.
+$(eval $(call top_test,commit_asap_ras,smoke,$(call REVIEW_PROG,ras_nested_leaf),601))
+$(eval $(call top_test,commit_asap_ras_redirects,redirects,$(RAS_WP_PROG),607))
+$(eval $(call top_test,commit_asap_straddle,smoke,$(STRADDLE_PROG),613))
+$(eval $(call top_test,commit_asap_patch,patch_mid,$(PATCH_PROG),617))
+$(foreach t,commit_asap_ras commit_asap_ras_redirects commit_asap_straddle commit_asap_patch,\
+  $(eval TEST_ARGS_$(t) += +commit_asap))
+TEST_ARGS_commit_asap_ras += +min_cut_returns=20
+TEST_ARGS_commit_asap_ras_redirects += +min_cut_returns=8
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
