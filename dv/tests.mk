@@ -496,6 +496,17 @@ endef
 $(foreach t,$(filter rate_%,$(TOP_TESTS)) patch_cost patch_detour_w1 patch_latency,\
   $(eval $(call target_met_test,$(t))))
 
+# A back end that reports each block in the cycle after the commit rule allows it,
+# on programs whose returns the BTB misses at first and on patch swaps inside blocks.
+$(eval $(call top_test,commit_asap_ras,smoke,$(call REVIEW_PROG,ras_nested_leaf),601))
+$(eval $(call top_test,commit_asap_ras_redirects,redirects,$(RAS_WP_PROG),607))
+$(eval $(call top_test,commit_asap_straddle,smoke,$(STRADDLE_PROG),613))
+$(eval $(call top_test,commit_asap_patch,patch_mid,$(PATCH_PROG),617))
+$(foreach t,commit_asap_ras commit_asap_ras_redirects commit_asap_straddle commit_asap_patch,\
+  $(eval TEST_ARGS_$(t) += +commit_asap))
+TEST_ARGS_commit_asap_ras += +min_cut_returns=20
+TEST_ARGS_commit_asap_ras_redirects += +min_cut_returns=8
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
