@@ -82,6 +82,20 @@ module cfe_backend_bfm
   bit exact_returns = 0;  // +exact_returns, set by start_test
   bit check_pred_fields = 0;  // +check_pred_fields, set by start_test
 
+  // EARLY COMMITS
+  // With +early_commit a block is reported in the cycle after its last delivered
+  // instruction is taken, as far as the port shows that instruction: a correctly
+  // predicted taken end, an instruction that reaches the end of its window, or the first
+  // micro-op of another block. A later micro-op that names the reported entry fails.
+  bit early_commit = 0;
+  bit blk_reported;  // cur_blk is reported while still the youngest block
+  bit early_open;  // no micro-op of another block since that report
+  logic [FtqIdxW-1:0] early_idx;
+  longint unsigned early_cycle;
+  longint unsigned n_early_taken;  // reports at a predicted-taken end
+  longint unsigned n_early_window;  // reports at a window end
+  longint unsigned n_early_cut_ends;  // reports at an end that is not a taken transfer
+
   // STATE
   int unsigned ptr;
   cur_e cur;
@@ -200,6 +214,8 @@ module cfe_backend_bfm
     pend.valid = 0;
     redirect_now = 0;
     have_blk = 0;
+    blk_reported = 0;
+    early_open = 0;
     commit_want = 0;
     live_blocks = 0;
     last_gen = '0;
@@ -226,6 +242,7 @@ module cfe_backend_bfm
     verbose = $test$plusargs("verbose");
     exact_returns = $test$plusargs("exact_returns");
     check_pred_fields = $test$plusargs("check_pred_fields");
+    early_commit = $test$plusargs("early_commit");
     if (exact_returns) model.ret_stack_targets(ret_expect);
     reset_state();
     done = 0;
@@ -300,8 +317,8 @@ module cfe_backend_bfm
     end
     // The block of a trapping instruction is reported only after the resume that
     // ends the trap-entry routine, because that redirect names it too
-    if (have_blk && !pend.expect_trap) begin
-      if (!commit_want) commit_due = 1 + ($urandom % MaxCommitLag);
+    if (have_blk && !pend.expect_trap && !blk_reported) begin
+      if (!commit_want) commit_due = early_commit ? 0 : 1 + ($urandom % MaxCommitLag);
       commit_want = 1;
       commit_idx = cur_blk;
       have_blk = 0;
@@ -439,11 +456,12 @@ module cfe_backend_bfm
       live_blocks++;
       if (live_blocks > max_live_blocks) max_live_blocks = live_blocks;
     end
-    if (have_blk && cur_blk != cur_first.ftq_idx) begin
-      if (!commit_want) commit_due = 1 + ($urandom % MaxCommitLag);
+    if (have_blk && cur_blk != cur_first.ftq_idx && !blk_reported) begin
+      if (!commit_want) commit_due = early_commit ? 0 : 1 + ($urandom % MaxCommitLag);
       commit_want = 1;
       commit_idx  = cur_blk;
     end
+    if (!have_blk || cur_blk != last_uop.ftq_idx) blk_reported = 0;
     have_blk = 1;
     cur_blk  = last_uop.ftq_idx;
 
@@ -574,6 +592,24 @@ module cfe_backend_bfm
     ptr = next_ptr;
   endfunction
 
+  // Report the youngest block at once when the instruction just finished ends it
+  function automatic void early_report(cfe_uop_t last_uop);
+    int unsigned idx = cur_idx + cur_count - 1;
+    bit window_end = 32'(last_uop.slot) * 2 + model.trace[idx].len >= 32;
+    if (!early_commit || pend.valid || !have_blk || blk_reported) return;
+    if (!cur_pred_taken && !window_end) return;
+    if (cur_pred_taken) n_early_taken++;
+    else n_early_window++;
+    if (!model.is_ctrl(idx)) n_early_cut_ends++;
+    commit_want  = 1;
+    commit_due   = 0;
+    commit_idx   = cur_blk;
+    blk_reported = 1;
+    early_open   = 1;
+    early_idx    = cur_blk;
+    early_cycle  = cycle;
+  endfunction
+
   // The instruction counts as done once its routine is abandoned, and the redirect
   // goes to the instruction after it
   function automatic void end_endless(cfe_uop_t u);
@@ -659,6 +695,18 @@ module cfe_backend_bfm
       return;
     end
 
+    // Entry already reported
+    if (early_open && u.ftq_idx == early_idx) begin
+      fail($sformatf(
+           "micro-op at %0h names FTQ entry %0d, whose block was reported on commit_o at cycle %0d",
+           u.pc,
+           u.ftq_idx,
+           early_cycle
+           ));
+      return;
+    end
+    early_open = 0;
+
     // Start of an instruction or routine
     if (exp_q.size() == 0) begin
       cur_first = u;
@@ -687,6 +735,12 @@ module cfe_backend_bfm
         cur = CurInst;
         cur_idx = ptr;
         cur_endless = 0;
+        if (early_commit && have_blk && !blk_reported && u.ftq_idx != cur_blk) begin
+          commit_want  = 1;
+          commit_due   = 0;
+          commit_idx   = cur_blk;
+          blk_reported = 1;
+        end
         if (record_starts) begin
           start_q.push_back(ptr);
           start_time_q.push_back($time);
@@ -821,6 +875,7 @@ module cfe_backend_bfm
     end
     if (cur_first.from_rom || cur_first.from_patch) n_ucode++;
     finish_instruction(u);
+    if (!failed) early_report(u);
     if (!pend.valid) cur = CurNone;
     if (ptr >= model.trace.size() && !pend.valid) done = 1;
     if (max_insts != 0 && n_insts >= max_insts && !pend.valid) done = 1;
