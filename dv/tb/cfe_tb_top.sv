@@ -1449,6 +1449,88 @@ module cfe_tb_top;
     run_to_end();
   endtask
 
+  // DROPPED INTERNAL REDIRECTS
+  // Pre-decode redirects seen on events_o, and the P2 overrides and patch swaps that
+  // follow one within two cycles, which is where a picked redirect can be dropped.
+  // Events come from flops, so a count lands a cycle after its cause on both sides.
+  localparam int unsigned MeetCycles = 2;
+  longint unsigned drop_swaps;
+  longint unsigned drop_swap_meets;
+  longint unsigned drop_override_meets;
+  longint unsigned drop_last_pd = 0;
+  bit drop_pd_seen = 0;
+  longint unsigned drop_bursts;
+  bit drop_running = 0;
+
+  always @(posedge clk)
+    if (rst_n) begin
+      if (events.pred.pd_redirect) begin
+        drop_pd_seen = 1;
+        drop_last_pd = u_backend.cycle;
+      end
+      if (events.seq.commit) begin
+        drop_swaps++;
+        if (drop_pd_seen && u_backend.cycle - drop_last_pd <= MeetCycles) drop_swap_meets++;
+      end
+      if (events.pred.overrides && drop_pd_seen && u_backend.cycle - drop_last_pd <= MeetCycles)
+        drop_override_meets++;
+    end
+
+  // Commits held for a while and then released in one report, so that training runs one
+  // entry per cycle for up to a full queue and the training buffers fill
+  task automatic commit_bursts(int unsigned hold_max);
+    while (drop_running && !u_backend.done && !u_backend.failed && !test_failed) begin
+      wait_cycles(20 + $urandom % 200);
+      if (!drop_running) break;
+      u_backend.commit_hold = 1;
+      wait_cycles(1 + $urandom % hold_max);
+      u_backend.commit_hold = 0;
+      drop_bursts++;
+    end
+  endtask
+
+  // Empty patch commits from the first pre-decode redirect on, each a sweep offset after
+  // the previous swap, with +swaps=N rounds
+  task automatic drop_swap_sweep(int unsigned rounds);
+    int unsigned polls;
+    while (!drop_pd_seen && !u_backend.done && !u_backend.failed) @(posedge clk);
+    for (int unsigned k = 0; k < rounds; k++) begin
+      if (u_backend.done || u_backend.failed || test_failed) break;
+      patch_commit_and_wait(polls);
+      wait_cycles(k % 23);
+    end
+  endtask
+
+  task automatic test_drop_sweep();
+    int unsigned rounds = 0;
+    int unsigned hold_max = 0;
+    int unsigned bound;
+    void'($value$plusargs("swaps=%d", rounds));
+    void'($value$plusargs("commit_bursts=%d", hold_max));
+    if ($test$plusargs("drop_random")) configure_random();
+    else configure_fast();
+    limit_insts();
+    start_backend();
+    drop_running = 1;
+    fork
+      if (hold_max != 0) commit_bursts(hold_max);
+      if (rounds != 0) drop_swap_sweep(rounds);
+    join_none
+    run_to_end();
+    drop_running = 0;
+    $display(
+        "[tb] drop: %0d pre-decode redirects, %0d P2 overrides, %0d swaps, %0d swaps and %0d overrides within %0d cycles of a pre-decode redirect, %0d commit bursts",
+        ev_pd_redirects, ev_overrides, drop_swaps, drop_swap_meets, drop_override_meets,
+        MeetCycles, drop_bursts);
+    if (rounds != 0 && drop_swaps == 0) fail("no patch swap seen");
+    if ($value$plusargs("min_swap_meets=%d", bound) && drop_swap_meets < bound)
+      fail($sformatf("%0d swaps near a pre-decode redirect, expected at least %0d",
+                     drop_swap_meets, bound));
+    if ($value$plusargs("min_override_meets=%d", bound) && drop_override_meets < bound)
+      fail($sformatf("%0d overrides near a pre-decode redirect, expected at least %0d",
+                     drop_override_meets, bound));
+  endtask
+
   // LONG RENAME STALLS
   // Rename stops for 50 to 400 cycles at a time, so the queue stays full behind routines
   task automatic test_stall_bursts();
@@ -2829,6 +2911,16 @@ module cfe_tb_top;
                      crack_splits, bound));
   endfunction
 
+  // EARLY COMMIT REPORT
+  function automatic void report_early_commits();
+    if (!u_backend.early_commit) return;
+    $display(
+        "[tb] early commits: %0d at a predicted-taken end, %0d at a window end (%0d of them not at a transfer)",
+        u_backend.n_early_taken, u_backend.n_early_window, u_backend.n_early_cut_ends);
+    if (u_backend.n_early_taken + u_backend.n_early_window == 0)
+      fail("+early_commit reported no block before its next block started");
+  endfunction
+
   // MAIN
   initial begin
     int loaded;
@@ -2932,6 +3024,7 @@ module cfe_tb_top;
         "patch_mask": test_patch_mask();
         "reset_patch": test_reset_patch();
         "ftq_hold": test_ftq_hold();
+        "drop_sweep": test_drop_sweep();
         "stall_bursts": test_stall_bursts();
         "queue_fill": test_queue_fill();
         "ras_stage": test_ras_stage();
@@ -3002,6 +3095,7 @@ module cfe_tb_top;
                      event_errors));
     report_port_shape();
     report_stream_order();
+    report_early_commits();
 
     // The back-end model's reason names the first wrong micro-op, so it wins
     if (u_backend.failed) begin
