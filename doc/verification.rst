@@ -268,6 +268,12 @@ Directed programs
    * - ``uc_one_window``
      - ``fence.i`` in every other round, then a loop that fits in one window and a
        routine entered at byte 12 and then at byte 0 of its window, self-checking
+   * - ``drop_mix``
+     - 400 laps of a ``c.j`` as the fifth branch of its window, a ``c.j`` and a call
+       behind straddlers, a return two bytes into the window after a straddler, a
+       loop of two or three passes, and four indirect calls through a table of eight
+       targets with a branch after each, ``fence.i`` in every eighth lap,
+       self-checking
    * - ``shared_window``
      - a hot loop calling ``f`` (bytes 0 to 9 of a window) and ``g`` (from byte 16 of
        the same window)
@@ -638,6 +644,16 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+wrong_path=N``
      - percent chance of a resume on a dropped wrong-path branch (``wrong_path_pct``);
        the run fails when none was sent
+   * - ``+early_commit``
+     - report each block as early as the interface allows (see Back-end model); the
+       run fails when no block was reported before a younger one started
+   * - ``+swaps=N``, ``+commit_bursts=N``, ``+drop_random``
+     - in the ``drop_sweep`` test, N empty patch commits from the first pre-decode
+       redirect on, commits held for 1 to N cycles every 20 to 220 cycles, and the
+       stimulus of ``random`` rather than ``smoke``
+   * - ``+min_swap_meets=N``, ``+min_override_meets=N``
+     - in the ``drop_sweep`` test, the run fails with fewer than N swaps or P2
+       overrides within two cycles after a pre-decode redirect
    * - ``+stall_detour``
      - in the ``stall_bursts`` test, commit a detour patch of the hot routine first
    * - ``+detour_words=N``, ``+detour_entry=H``
@@ -733,6 +749,13 @@ Lanes seen in a redirect's own cycle are dropped, as the interface requires. A b
 reported on ``commit_i`` one to four cycles after the first instruction of a younger
 block, or a redirect, has been taken. Stores recorded in the trace go to the L2 model
 and new ``satp`` values to the walker model when their instruction retires.
+
+With ``+early_commit`` a block is reported in the cycle after the port shows its last
+delivered instruction, which is the earliest the interface allows. That is a correctly
+predicted taken transfer (``pred_taken``), an instruction that reaches the end of its
+32-byte window, or else the first micro-op of a younger block. A block with a pending
+redirect is reported when the redirect leaves, as before. A later correct-path
+micro-op that names the reported entry fails the run, because that entry is free.
 
 The model also checks:
 
@@ -1354,6 +1377,45 @@ rename always ready and half the time, and expects the long routine once and
 nothing of the younger one. With every stage kept while ``keep_i`` is high,
 ignoring the routine tags (a copy of the design, outside the repository), it
 reports micro-ops of the younger routine with no start.
+
+Dropped redirects and early commits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests aim at two hazards found in the notes. A pre-decode redirect that the FTQ
+has picked can be dropped by a patch restart or a P2 override of a younger block, and
+a return cut from its block arrives after the block could have been reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program
+     - Stimulus
+   * - ``drop_mix_fast``, ``drop_mix_random``, ``drop_mix_stalls``, ``drop_mix_fence``
+     - ``drop_mix``
+     - as ``smoke``, ``random`` and ``stall_bursts``, and ``random`` with 20
+       injected ``fence.i`` per thousand instructions
+   * - ``drop_mix_swaps``, ``drop_mix_bursts``, ``drop_mix_swap_bursts``
+     - ``drop_mix``
+     - ``drop_sweep`` with 200 empty patch commits, with commits held in bursts of up
+       to 60 cycles, and with both under the ``random`` stimulus
+   * - ``drop_jump_swap_bursts``
+     - ``missed_jump``
+     - ``drop_sweep`` with 200 empty patch commits and commit bursts of up to 60 cycles
+   * - ``early_commit_NAME``
+     - ``straddle``, ``uc_one_window``, ``ras_wrong_path``, ``ras_nested_leaf``,
+       ``ras_overflow``, ``drop_mix``
+     - ``+early_commit`` under ``smoke``, ``random``, ``stall_bursts``, ``redirects``
+       (``straddle``) and the swaps of ``drop_sweep``
+
+A dropped redirect shows as a correct-path instruction that is not the trace's next
+one, or as a break in the stream order. ``drop_sweep`` prints the pre-decode
+redirects, P2 overrides and swaps it saw on ``events_o``, and how many swaps and
+overrides came within two cycles after a pre-decode redirect. The port does not show
+whether a redirect was picked, so those counts only bound how often the case can have
+been met. ``make seeds-NAME`` runs a listed test on ``SEED_COUNT`` seeds (20) from
+``SEED_BASE`` (1001), two at a time, prints each seed's result and counts, and fails
+if any seed fails. Its logs are in ``build/tb/seeds``.
 
 Requirements trace
 ------------------

@@ -452,6 +452,50 @@ $(foreach t,missed_jump_fast missed_jump_random missed_jump_stalls missed_return
   missed_return_one_window smoke latency_loop patch_mid patch_jump queue_fill_loop \
   $(filter rate_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +max_missed_jumps=0))
 
+# DROPPED REDIRECTS AND EARLY COMMITS
+# Jumps the BTB never holds beside loops that P2 overrides and bursts of indirect and
+# conditional training, with empty patch commits swept from the first pre-decode
+# redirect and commits held and released in bursts, so that a picked redirect meets a
+# patch restart or a younger override. The stream-order check fails on a dropped one.
+DROP_PROG      = $(call REVIEW_PROG,drop_mix)
+$(eval $(call top_test,drop_mix_fast,smoke,$(DROP_PROG),601))
+$(eval $(call top_test,drop_mix_random,random,$(DROP_PROG),607))
+$(eval $(call top_test,drop_mix_stalls,stall_bursts,$(DROP_PROG),613))
+$(eval $(call top_test,drop_mix_swaps,drop_sweep,$(DROP_PROG),617))
+$(eval $(call top_test,drop_mix_bursts,drop_sweep,$(DROP_PROG),619))
+$(eval $(call top_test,drop_mix_swap_bursts,drop_sweep,$(DROP_PROG),631))
+$(eval $(call top_test,drop_mix_fence,random,$(DROP_PROG),643))
+$(eval $(call top_test,drop_jump_swap_bursts,drop_sweep,$(MISSED_PROG),641))
+TEST_ARGS_drop_mix_swaps += +swaps=200
+TEST_ARGS_drop_mix_bursts += +commit_bursts=60
+TEST_ARGS_drop_mix_swap_bursts += +swaps=200 +commit_bursts=60 +drop_random
+TEST_ARGS_drop_mix_fence += +inject_fencei=20
+TEST_ARGS_drop_jump_swap_bursts += +swaps=200 +commit_bursts=60
+
+# Blocks reported on commit_o as early as the interface allows, on the programs with
+# returns that pre-decode or the micro-op cache cut from their blocks. A micro-op that
+# names a reported entry fails.
+$(eval $(call top_test,early_commit_straddle,smoke,$(STRADDLE_PROG),653))
+$(eval $(call top_test,early_commit_one_window,smoke,$(call REVIEW_PROG,uc_one_window),659))
+$(eval $(call top_test,early_commit_ras_wrong_path,random,$(RAS_WP_PROG),661))
+$(eval $(call top_test,early_commit_ras_nested_leaf,smoke,$(call REVIEW_PROG,ras_nested_leaf),673))
+$(eval $(call top_test,early_commit_ras_overflow,stall_bursts,$(RAS_OVF_PROG),677))
+$(eval $(call top_test,early_commit_drop_mix,drop_sweep,$(DROP_PROG),683))
+$(eval $(call top_test,early_commit_redirects,redirects,$(STRADDLE_PROG),691))
+TEST_ARGS_early_commit_ras_wrong_path += +max_insts=100000
+TEST_ARGS_early_commit_drop_mix += +swaps=200 +drop_random
+$(foreach t,$(filter early_commit_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +early_commit))
+
+# SEED SWEEPS
+# make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
+# with logs in $(TB_DIR)/seeds, and fails if any seed fails
+SEED_COUNT    ?= 20
+SEED_BASE     ?= 1001
+seeds-%: | $(TB_BIN) $(TB_ROM)
+	@dv/scripts/seed_sweep.sh $(TB_DIR)/seeds/$* $(SEED_BASE) $(SEED_COUNT) \
+	  timeout $(TB_TIMEOUT) $(TB_BIN) $(filter-out +seed=% +verilator+seed+%,$(TEST_ARGS_$*)) \
+	  +rom=$(TB_ROM) +max_insts=$(TB_INSTS) +verilator+rand+reset+2
+
 UNIT_TESTS    := $(addprefix unit_,$(UNITS))
 ALL_TESTS     := $(UNIT_TESTS) $(TOP_TESTS)
 
