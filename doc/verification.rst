@@ -1407,6 +1407,10 @@ a return cut from its block arrives after the block could have been reported.
        ``ras_overflow``, ``drop_mix``
      - ``+early_commit`` under ``smoke``, ``random``, ``stall_bursts``, ``redirects``
        (``straddle``) and the swaps of ``drop_sweep``
+   * - ``early_commit_straddle_swaps``, ``drop_straddle_swaps``
+     - ``straddle``
+     - ``drop_sweep`` with 200 empty patch commits, with and without
+       ``+early_commit``, so that swaps meet the restart behind a reported straddler
 
 A dropped redirect shows as a correct-path instruction that is not the trace's next
 one, or as a break in the stream order. ``drop_sweep`` prints the pre-decode

@@ -482,6 +482,10 @@ $(eval $(call top_test,early_commit_ras_nested_leaf,smoke,$(call REVIEW_PROG,ras
 $(eval $(call top_test,early_commit_ras_overflow,stall_bursts,$(RAS_OVF_PROG),677))
 $(eval $(call top_test,early_commit_drop_mix,drop_sweep,$(DROP_PROG),683))
 $(eval $(call top_test,early_commit_redirects,redirects,$(STRADDLE_PROG),691))
+$(eval $(call top_test,early_commit_straddle_swaps,drop_sweep,$(STRADDLE_PROG),701))
+$(eval $(call top_test,drop_straddle_swaps,drop_sweep,$(STRADDLE_PROG),701))
+TEST_ARGS_early_commit_straddle_swaps += +swaps=200
+TEST_ARGS_drop_straddle_swaps += +swaps=200
 TEST_ARGS_early_commit_ras_wrong_path += +max_insts=100000
 TEST_ARGS_early_commit_drop_mix += +swaps=200 +drop_random
 $(foreach t,$(filter early_commit_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +early_commit))
