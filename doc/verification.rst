@@ -1407,10 +1407,12 @@ a return cut from its block arrives after the block could have been reported.
        ``ras_overflow``, ``drop_mix``
      - ``+early_commit`` under ``smoke``, ``random``, ``stall_bursts``, ``redirects``
        (``straddle``) and the swaps of ``drop_sweep``
-   * - ``early_commit_straddle_swaps``, ``drop_straddle_swaps``
+   * - ``early_commit_straddle_swaps``, ``early_commit_straddle_swaps_random``,
+       ``drop_straddle_swaps``
      - ``straddle``
-     - ``drop_sweep`` with 200 empty patch commits, with and without
-       ``+early_commit``, so that swaps meet the restart behind a reported straddler
+     - ``drop_sweep`` with 200 empty patch commits, with ``+early_commit`` under the
+       ``smoke`` and ``random`` stimulus, and without it, so that swaps meet the
+       restart behind a reported block
 
 A dropped redirect shows as a correct-path instruction that is not the trace's next
 one, or as a break in the stream order. ``drop_sweep`` prints the pre-decode
@@ -1420,6 +1422,15 @@ whether a redirect was picked, so those counts only bound how often the case can
 been met. ``make seeds-NAME`` runs a listed test on ``SEED_COUNT`` seeds (20) from
 ``SEED_BASE`` (1001), two at a time, prints each seed's result and counts, and fails
 if any seed fails. Its logs are in ``build/tb/seeds``.
+
+Every ``drop_*`` test passed on 20 seeds. None showed a dropped redirect, and no
+override came within two cycles after a pre-decode redirect, while 6 to 18 swaps per
+run did. Under ``+early_commit`` with the ``smoke`` stimulus the seeds change little,
+because the commit lag is then fixed at zero. The early-commit tests without swaps
+passed on 20 seeds, and no micro-op named a reported entry, so the cut return was not
+reached. With swaps, a report of the block that ends at a straddler or a taken end is
+followed by a restart 2 bytes early (at the straddler's upper half) or by a fetch that
+delivers nothing more. The same runs without ``+early_commit`` pass.
 
 Requirements trace
 ------------------

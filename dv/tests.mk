@@ -484,7 +484,9 @@ $(eval $(call top_test,early_commit_drop_mix,drop_sweep,$(DROP_PROG),683))
 $(eval $(call top_test,early_commit_redirects,redirects,$(STRADDLE_PROG),691))
 $(eval $(call top_test,early_commit_straddle_swaps,drop_sweep,$(STRADDLE_PROG),701))
 $(eval $(call top_test,drop_straddle_swaps,drop_sweep,$(STRADDLE_PROG),701))
+$(eval $(call top_test,early_commit_straddle_swaps_random,drop_sweep,$(STRADDLE_PROG),709))
 TEST_ARGS_early_commit_straddle_swaps += +swaps=200
+TEST_ARGS_early_commit_straddle_swaps_random += +swaps=200 +drop_random
 TEST_ARGS_drop_straddle_swaps += +swaps=200
 TEST_ARGS_early_commit_ras_wrong_path += +max_insts=100000
 TEST_ARGS_early_commit_drop_mix += +swaps=200 +drop_random
