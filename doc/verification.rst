@@ -1427,7 +1427,7 @@ Every ``drop_*`` test passed on 20 seeds (``make seeds-NAME``). None showed a
 dropped redirect. No override came within two cycles after a pre-decode redirect,
 while 9 to 26 of the 200 swaps of each run did. Under ``+early_commit`` with the ``smoke`` stimulus the seeds change little,
 because the commit lag is then fixed at zero. The early-commit tests without swaps
-passed on 20 seeds (``early_commit_ras_wrong_path`` on its own seed only), and no
+passed on 20 seeds, and no
 micro-op named a reported entry, so the cut return was not reached. With swaps, a report of the block that ends at a straddler or a taken end is
 followed by a restart 2 bytes early (at the straddler's upper half) or by a fetch that
 delivers nothing more. The same runs without ``+early_commit`` pass.
