@@ -1423,14 +1423,15 @@ been met. ``make seeds-NAME`` runs a listed test on ``SEED_COUNT`` seeds (20) fr
 ``SEED_BASE`` (1001), two at a time, prints each seed's result and counts, and fails
 if any seed fails. Its logs are in ``build/tb/seeds``.
 
-Every ``drop_*`` test passed on 20 seeds (``make seeds-NAME``). None showed a
-dropped redirect. No override came within two cycles after a pre-decode redirect,
-while 9 to 26 of the 200 swaps of each run did. Under ``+early_commit`` with the ``smoke`` stimulus the seeds change little,
-because the commit lag is then fixed at zero. The early-commit tests without swaps
-passed on 20 seeds, and no
-micro-op named a reported entry, so the cut return was not reached. With swaps, a report of the block that ends at a straddler or a taken end is
-followed by a restart 2 bytes early (at the straddler's upper half) or by a fetch that
-delivers nothing more. The same runs without ``+early_commit`` pass.
+Every ``drop_*`` test passed on 20 seeds (``make seeds-NAME``), and none showed a
+dropped redirect. In the tests with swaps, 9 to 26 of the 200 swaps of each run came
+within two cycles after a pre-decode redirect, and no override did in any test.
+Under ``+early_commit`` with the ``smoke`` stimulus the seeds change little, because
+the commit lag is then fixed at zero. The early-commit tests without swaps passed on
+20 seeds, and no micro-op named a reported entry, so the cut return was not reached.
+With swaps, the report of a block that ends at a straddler or at a taken end is
+followed by a restart 2 bytes early (at the straddler's upper half) or by a fetch
+that delivers nothing more. The same runs without ``+early_commit`` pass.
 
 Requirements trace
 ------------------
