@@ -125,7 +125,7 @@ A hit takes two cycles from the request handshake to the window.
    * - Lookup
      - Tag compare against the registered physical page, way check, MSHR
        search on a miss. The window enters the response queue as a hit (bytes
-       known), a fault, or a waiter on an MSHR.
+       known), a late hit (hit way read now), a fault, or a waiter on an MSHR.
    * - Window
      - The oldest entry leaves on ``win_valid_o``/``win_o`` once its bytes or
        its fault are known.
@@ -144,11 +144,21 @@ The array port is shared, with this priority per cycle:
 3. a prefetch probe reads the tags
 4. the request queue issues a new lookup
 
-A replay happens after a way mispredict (the right way is read in the next
-cycle), after a walk installed the missing translation, and when a fill wrote
-the set of the entry waiting in the lookup stage. The lookup stage does nothing
-in a fill cycle. So it never compares against a tag that is being replaced, and
-it never becomes a waiter on an MSHR that completes in the same cycle.
+A replay happens after a walk installed the missing translation, and when a
+fill wrote the set of the entry waiting in the lookup stage. The lookup stage
+does nothing in a fill cycle. So it never compares against a tag that is being
+replaced, and it never becomes a waiter on an MSHR that completes in the same
+cycle.
+
+A hit whose data way was not read (a way mispredict, or a serial lookup) does
+not replay. It leaves the lookup stage for the response queue as a late entry,
+and the data RAM of the hit way is read in the same cycle, outside the port
+priority above, because the tags are already known. The late read uses one data
+RAM only, so a new lookup or a probe can issue beside it. A new lookup is held
+for a cycle when its window lies in the same half as the late read, because
+both would need the same data RAM. The late entry takes its bytes from the RAM
+in the next cycle and leaves as a window one cycle after that, as a replayed hit
+did. When the response queue is full, the hit replays instead.
 
 Way prediction and data enable
 ------------------------------
@@ -157,11 +167,14 @@ The predictor holds the way of the last fill or the last hit that mispredicted,
 per set. It is read when a request is queued, and an update in the same cycle
 is forwarded to the queued requests, so that the second window of a line does
 not repeat the first one's mispredict. The ``way_mispredict`` event counts each
-mispredict, and each costs one cycle.
+mispredict. A mispredict delays its own window by one cycle. The next lookup
+issues beside the late read, so two windows that both mispredict (such as the
+two windows of a straddling redirect target that runs into the next line) cost
+one cycle together, not two.
 
 ``data_en_i`` low turns the lookup of a queued request into a serial one: the
 tags are read first, and the data RAM of the hit way only in the next cycle,
-through a replay. A miss or a fault then reads no data at all. The micro-op
+through a late read. A miss or a fault then reads no data at all. The micro-op
 queue holds the enable low while the micro-op cache streams, when a lookup is
 rare. A request is never refused because of ``data_en_i``.
 
@@ -169,8 +182,13 @@ A request that issues in the cycle of its handshake (the request queue is
 empty) reads its predicted data way whatever ``data_en_i`` says. Only the build
 path sends requests, and the enable rises one cycle after the front end has
 switched to build, so the first block after a redirect to the build path would
-otherwise always replay. On a hit this costs no extra read, because the replay
-would read the same way, and it saves one cycle on that block.
+otherwise always need a late read. On a hit this costs no extra read, because
+the late read would read the same way, and it saves one cycle on that block.
+
+A lookup reads at most one data RAM, whether it predicted right, mispredicted
+and read the hit way late, or read the data serially. A late read and a new
+lookup can fall in one cycle, so ``data_reads`` can count two in that cycle,
+but never more than one for a window.
 
 Misses and MSHRs
 ----------------
@@ -210,6 +228,10 @@ Every window carries the line its bytes came from and ``installed``:
 - a fault, an error, a no-allocate MSHR or an alias waiter: 0
 - a window still in the response queue when ``binv_o`` names its line drops to
   0, also in the cycle of the back-invalidation itself
+
+A late entry counts as waiting until its bytes arrive, so a back-invalidation
+of its line in that cycle clears its ``installed``. The RAM was read in the
+cycle before the fill, so its bytes are still those of the line it hit.
 
 So a window with ``installed`` high always leaves after the back-invalidation
 that put its line in place and before the next one. ``epoch`` is ``epoch_i`` in
@@ -331,7 +353,18 @@ Colliding requests
    * - Two complete lines in one cycle
      - The lower MSHR index fills first, the other in the next cycle.
    * - Way mispredict
-     - The right way is read in the next cycle. The predictor is corrected.
+     - The window enters the response queue as a late entry, and the hit way is
+       read in the same cycle. The predictor is corrected.
+   * - Way mispredict with the response queue full
+     - The lookup replays and reads the hit way in the next cycle.
+   * - Late read and a new lookup of the same half
+     - The new lookup waits one cycle.
+   * - Flush or redirect in the cycle after a late read
+     - The late entry is cleared with the response queue, and its bytes are
+       dropped.
+   * - Fill in the cycle after a late read that replaces the late entry's line
+     - The entry takes the bytes read before the fill and leaves with
+       ``installed`` low.
 
 Events
 ------
@@ -342,7 +375,7 @@ Events
    * - Field
      - Counts
    * - ``data_reads``
-     - data RAM half reads by lookups (0 or 1 per cycle)
+     - data RAM half reads by lookups and late reads (0 to 2 per cycle)
    * - ``demand_miss``
      - demand misses that allocated an MSHR
    * - ``prefetch``
@@ -360,7 +393,8 @@ high, ``last`` on the second beat, no two allocating MSHRs for one line, window
 fields other than ``installed`` and ``epoch`` stable while ``win_valid_o`` waits
 (``installed`` may only fall), at most one walk in flight and no response
 without one, at most one ITLB entry hit, a single user of the array port per
-cycle, and a replay in the cycle of every way mispredict.
+cycle, a late read or a replay in the cycle of every way mispredict, no late
+read in a fill cycle, and never two reads of one data RAM in a cycle.
 
 Verification
 ------------
@@ -391,8 +425,9 @@ checked in order against the expected block, its translation, fault, bytes and
 epoch. The installed-line model follows ``binv_o``: a (set, way) holds one
 physical line from its back-invalidation to the next, holds nothing after
 fence.i or reset, and must match the set of the window's address. Directed
-phases check that hits stream at one window per cycle and that a way mispredict
-costs one cycle.
+phases check that hits stream at one window per cycle, that a way mispredict
+costs one cycle, and that two windows in two sets that both mispredict cost one
+cycle together.
 
 .. list-table::
    :header-rows: 1
