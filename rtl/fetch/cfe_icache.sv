@@ -232,6 +232,7 @@ module cfe_icache
   logic                              l_miss;
   logic                              l_merge;
   logic                              l_alloc;
+  logic                              l_late;  // hit way read now, bytes next cycle
   logic                              l_push;
   logic                              l_replay;
   logic                              l_free;
@@ -251,6 +252,11 @@ module cfe_icache
   logic                              issue_half;
   way_t                              issue_way;
   logic                              issue_data;
+  logic                              late_block;  // new lookup needs the late read's RAM
+  logic [DataRams-1:0]               late_ram_read;
+  logic [DataRams-1:0]               issue_ram_read;
+  way_t                              late_way_q;
+  logic                              late_half_q;
   set_t                              probe_set_q;
   logic [    Ways-1:0][    TagW-1:0] tag_rdata;
   logic [DataRams-1:0][AxiDataW-1:0] data_rdata;
@@ -302,9 +308,9 @@ module cfe_icache
     localparam int unsigned RamWay = r / Halves;
     localparam int unsigned RamHalf = r % Halves;
     logic data_write;
-    logic data_read;
     assign data_write = fill_write && (victim == way_t'(RamWay));
-    assign data_read = lookup_issue && issue_data && (issue_way == way_t'(RamWay)) &&
+    assign late_ram_read[r] = l_late && (l_hit_way == way_t'(RamWay)) && (l_half == 1'(RamHalf));
+    assign issue_ram_read[r] = lookup_issue && issue_data && (issue_way == way_t'(RamWay)) &&
         (issue_half == 1'(RamHalf));
 
     cfe_ram_1p #(
@@ -312,9 +318,9 @@ module cfe_icache
         .Width(AxiDataW)
     ) u_data_ram (
         .clk_i  (clk_i),
-        .en_i   (data_write || data_read),
+        .en_i   (data_write || late_ram_read[r] || issue_ram_read[r]),
         .we_i   (data_write),
-        .addr_i (data_write ? fill_set : issue_set),
+        .addr_i (data_write ? fill_set : (late_ram_read[r] ? l_set : issue_set)),
         .wdata_i(fill_data[RamHalf]),
         .rdata_o(data_rdata[r])
     );
@@ -379,20 +385,31 @@ module cfe_icache
   assign l_miss = l_active && (l_fault_q == FaultNone) && !l_hit;
   assign l_merge = l_miss && mshr_query_hit && resp_space;
   assign l_alloc = l_miss && !mshr_query_hit && mshr_free_valid && resp_space;
-  assign l_push = (l_fault_push || l_hit_push) && resp_space || l_merge || l_alloc;
-  assign l_replay = l_valid_q && !l_walk_q && (l_stale_q || l_mispredict);
+  assign l_late = l_mispredict && resp_space;
+  assign l_push = (l_fault_push || l_hit_push) && resp_space || l_merge || l_alloc || l_late;
+  assign l_replay = l_valid_q && !l_walk_q && (l_stale_q || l_mispredict && !resp_space);
   assign l_free = !l_valid_q || l_push;
 
   // PORT ARBITRATION
   // Fills own the arrays in their cycle, then replays, prefetch probes and new requests.
+  // A late read takes one data RAM beside them. A new lookup of the same half waits,
+  // which keeps the hit way out of the issue path.
   logic port_free;
   logic probe_pend_q;
   logic probe_look_q;
 
-  assign port_free    = !fill_now && !kill;
+  assign port_free = !fill_now && !kill;
+  assign late_block = l_late && (head_va[WinOffW] == l_half);
   assign replay_issue = port_free && l_replay;
-  assign probe_issue  = port_free && !l_replay && probe_pend_q && l_free;
-  assign new_issue    = port_free && !l_replay && !probe_pend_q && head_valid && l_free;
+  assign probe_issue = port_free && !l_replay && probe_pend_q && l_free;
+  assign new_issue = port_free && !l_replay && !probe_pend_q && head_valid && l_free && !late_block;
+
+  always_ff @(posedge clk_i) begin
+    if (l_late) begin
+      late_way_q  <= l_hit_way;
+      late_half_q <= l_half;
+    end
+  end
 
   // LOOKUP STAGE UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -604,13 +621,15 @@ module cfe_icache
       .push_blk_i      (l_blk_q),
       .push_extra_i    (l_extra_q),
       .push_ready_i    (l_fault_push || l_hit_push),
+      .push_late_i     (l_late),
       .push_mshr_i     (l_merge ? mshr_query_idx : mshr_free_idx),
       .push_half_i     (l_half),
       .push_set_i      (l_set),
       .push_data_i     (data_rdata[{l_way_q, l_half}]),
       .push_fault_i    (l_fault_q),
-      .push_line_i     (l_hit_push ? hit_line : '0),
-      .push_installed_i(l_hit_push),
+      .push_line_i     ((l_hit_push || l_late) ? hit_line : '0),
+      .push_installed_i(l_hit_push || l_late),
+      .late_data_i     (data_rdata[{late_way_q, late_half_q}]),
       .space_o         (resp_space),
       .fill_valid_i    (fill_now),
       .fill_idx_i      (fill_idx),
@@ -628,7 +647,7 @@ module cfe_icache
   // EVENTS
   always_comb begin
     events_o                = '0;
-    events_o.data_reads     = 2'(lookup_issue && issue_data);
+    events_o.data_reads     = 2'(lookup_issue && issue_data) + 2'(l_late);
     events_o.demand_miss    = l_alloc;
     events_o.prefetch       = probe_alloc;
     events_o.itlb_miss      = walk_start;
@@ -645,8 +664,12 @@ module cfe_icache
   ));
   a_no_push_in_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) l_push |-> !fill_now);
-  a_mispredict_replays :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) l_mispredict |-> replay_issue);
+  a_mispredict_reads_hit_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l_mispredict |-> replay_issue || l_late);
+  a_no_late_in_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l_late |-> !fill_now && !replay_issue);
+  a_one_read_per_ram :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (late_ram_read & issue_ram_read) == '0);
 `endif
 
 endmodule

@@ -15,6 +15,7 @@ module cfe_icache_resp
     input cfe_fetch_block_t push_blk_i,
     input logic push_extra_i,
     input logic push_ready_i,  // bytes or fault known now
+    input logic push_late_i,  // bytes from the data RAM in the next cycle
     input logic [MshrW-1:0] push_mshr_i,
     input logic push_half_i,
     input logic [SetBits-1:0] push_set_i,
@@ -22,6 +23,7 @@ module cfe_icache_resp
     input cfe_fault_e push_fault_i,
     input cfe_line_id_t push_line_i,
     input logic push_installed_i,
+    input logic [AxiDataW-1:0] late_data_i,
     output logic space_o,
     // completed line
     input logic fill_valid_i,
@@ -62,6 +64,8 @@ module cfe_icache_resp
   entry_t             head;  // wait fields are not read at the head
   // verilator lint_on UNUSEDSIGNAL
   logic               pop;
+  logic               late_q;
+  logic   [ PtrW-1:0] late_idx_q;
 
   assign space_o = !valid_q[wr_q];
   assign head    = entry_q[rd_q];
@@ -103,13 +107,37 @@ module cfe_icache_resp
     end
   end
 
+  // LATE ENTRY
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= 1'b0;
+    end else begin
+      late_q <= push_i && push_late_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      late_idx_q <= wr_q;
+    end
+  end
+
   // ENTRIES
   // A waiter takes its half from the line buffer in the cycle the line completes.
   // One whose address indexes another set than the line (a virtual alias) gets
   // installed low, because the micro-op cache finds its sources from the set.
+  // The late entry waits on no MSHR. It takes the RAM output one cycle after its
+  // push, and a back-invalidation of its line in that cycle clears its installed.
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      if (fill_valid_i && valid_q[i] && !entry_q[i].ready && (entry_q[i].mshr == fill_idx_i)) begin
+      if (late_q && (late_idx_q == PtrW'(i))) begin
+        entry_q[i].ready <= 1'b1;
+        entry_q[i].data  <= late_data_i;
+        if (binv_i.valid && (entry_q[i].line == binv_i.line)) begin
+          entry_q[i].installed <= 1'b0;
+        end
+      end else if (fill_valid_i && valid_q[i] && !entry_q[i].ready &&
+                   (entry_q[i].mshr == fill_idx_i)) begin
         entry_q[i].ready     <= 1'b1;
         entry_q[i].data      <= fill_data_i[entry_q[i].half];
         entry_q[i].fault     <= fill_error_i ? FaultInstAccess : FaultNone;
@@ -163,6 +191,11 @@ module cfe_icache_resp
   a_fill_for_waiter :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_i && !push_ready_i |-> !fill_valid_i);
+  a_late_not_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i && push_late_i |-> !push_ready_i);
+  a_late_not_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      late_q && valid_q[late_idx_q] |-> !(win_valid_o && (rd_q == late_idx_q)));
 `endif
 
 endmodule
