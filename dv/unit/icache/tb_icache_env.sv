@@ -554,6 +554,8 @@ module tb_icache_env
   logic            [VaW-1:0] replay_pc;
   int unsigned               req_rate;
 
+  // Bit 0 of a directed address asks for the extra window, because block
+  // addresses are halfword aligned.
   task automatic next_request();
     logic [VaW-1:0] pc;
     if (directed) begin
@@ -561,9 +563,10 @@ module tb_icache_env
         req_valid <= 1'b0;
         return;
       end
+      pc = directed_va.pop_front();
       req_valid <= 1'b1;
-      req_blk   <= make_block({directed_va.pop_front()});
-      req_extra <= 1'b0;
+      req_blk   <= make_block(pc);
+      req_extra <= pc[0];
       return;
     end
     if (($urandom % 100) >= req_rate) begin
@@ -698,9 +701,13 @@ module tb_icache_env
     repeat (5) @(posedge clk);
   endtask
 
-  logic        [VaW-1:0] alias_va           [2];
-  bit                    alias_found;
-  int unsigned           uninstalled_before;
+  logic            [VaW-1:0] straddle_va        [2];
+  bit                        straddle_found;
+  longint unsigned           straddle_cycles    [2];
+  int unsigned               straddle_misses    [2];
+  logic            [VaW-1:0] alias_va           [2];
+  bit                        alias_found;
+  int unsigned               uninstalled_before;
 
   // Two user pages of one ASID with the same frame, whose VA[13:12] differ and
   // whose lines are not bus errors.
@@ -726,6 +733,28 @@ module tb_icache_env
           alias_va[1] = VaW'(vpn[j] << 12);
           alias_found = 1;
         end
+      end
+    end
+  endtask
+
+  // Two lines of one set whose next lines (in the next set) are no error lines
+  task automatic find_straddle();
+    longint unsigned first;
+    straddle_found = 0;
+    for (int k = 0; k < SetN - 1 && !straddle_found; k++) begin
+      first = (longint'(48'h0000_3200_0000) >> 6) + longint'(k);
+      if (!err_line(
+              first
+          ) && !err_line(
+              first + 1
+          ) && !err_line(
+              first + SetN
+          ) && !err_line(
+              first + SetN + 1
+          )) begin
+        straddle_va[0] = VaW'(first << 6) + 62;
+        straddle_va[1] = VaW'((first + SetN) << 6) + 62;
+        straddle_found = 1;
       end
     end
   endtask
@@ -784,6 +813,38 @@ module tb_icache_env
              stream_end - stream_start);
     if (n_waymiss - mispredicts_before < WayN - 1) fail("way mispredicts not seen");
     if (stream_end - stream_start > 2 * WayN + 4) fail("way mispredict replay too slow");
+
+    // Directed: a block at the last halfword of a line with its extra window in
+    // the next set, like a straddling redirect target. The second line of each
+    // set turns the predictor of both sets away from the block's lines, so both
+    // windows mispredict, and the next pass predicts both. The two mispredicts
+    // together must cost one cycle.
+    find_straddle();
+    if (straddle_found) begin
+      directed_csr  = csr;
+      fence_request = 1;
+      repeat (3) @(posedge clk);
+      directed_va.push_back(straddle_va[0] | 1);
+      run_directed(1'b0);
+      directed_va.push_back(straddle_va[1] | 1);
+      run_directed(1'b0);
+      for (int pass = 0; pass < 2; pass++) begin
+        mispredicts_before = n_waymiss;
+        directed_va.push_back(straddle_va[0] | 1);
+        run_directed(1'b1);
+        straddle_cycles[pass] = stream_end - stream_start;
+        straddle_misses[pass] = n_waymiss - mispredicts_before;
+      end
+      $display("%s: straddling block with %0d way mispredicts took %0d cycles, with %0d took %0d",
+               Name, straddle_misses[0], straddle_cycles[0], straddle_misses[1],
+               straddle_cycles[1]);
+      if (straddle_misses[0] != 2 || straddle_misses[1] != 0)
+        fail("straddling block did not mispredict both windows and then neither");
+      else if (straddle_cycles[0] > straddle_cycles[1] + 1)
+        fail("two way mispredicts of a straddling block cost more than one cycle");
+    end else begin
+      fail("no straddling line pair without bus errors");
+    end
 
     // Directed: two virtual pages that map to one physical page and index
     // different sets. Both translations are loaded first, then one line is
