@@ -436,49 +436,51 @@ cycle together.
      - Full size
      - Small
    * - Windows checked
-     - 28,536
-     - 25,115
+     - 27,817
+     - 24,654
    * - Windows with ``installed`` high
-     - 17,395
-     - 15,698
+     - 18,013
+     - 15,150
    * - Good windows with ``installed`` low (alias waiter, line replaced while waiting)
      - 1
-     - 24
+     - 17
    * - Extra windows (of them translated across a page)
-     - 2,984 (10)
-     - 2,749 (10)
+     - 2,986 (23)
+     - 2,602 (11)
    * - Access faults, page faults
-     - 1,316, 9,824
-     - 1,087, 8,306
+     - 1,129, 8,674
+     - 958, 8,529
    * - Bursts, of them with an error
-     - 13,620, 655
-     - 10,807, 541
+     - 13,785, 676
+     - 10,655, 491
    * - Back-invalidations
-     - 12,461
-     - 9,944
+     - 12,707
+     - 9,801
    * - Demand misses, prefetches
-     - 8,710, 4,910
-     - 8,717, 2,090
+     - 8,793, 4,992
+     - 8,644, 2,011
    * - Demand misses joining a prefetch that fails
-     - 119
-     - 71
+     - 102
+     - 53
    * - Way mispredicts
-     - 324
-     - 336
+     - 388
+     - 305
    * - Walks
-     - 2,419
-     - 2,732
+     - 2,169
+     - 2,757
    * - fence.i (bursts in flight at the fence)
-     - 294 (468)
-     - 250 (299)
+     - 244 (390)
+     - 287 (341)
    * - sfence.vma, flushes, resets
-     - 384, 414, 1
-     - 408, 394, 1
+     - 379, 386, 1
+     - 401, 446, 1
 
 The run fails when one of these classes is never reached (the good windows with
 ``installed`` low are required at the small size only). Seeds 1 to 9 pass. In
 both sizes a stream of 32 hitting windows takes 34 cycles from the first
-request, and a way mispredict costs one cycle. The directed alias case (two
+request, and a way mispredict costs one cycle. A block at the last halfword of a
+line with its extra window in the next set takes 5 cycles when both windows
+mispredict and 4 when both are predicted. The directed alias case (two
 virtual pages on one frame, indexing different sets) returns the waiter's
 window with ``installed`` low.
 
