@@ -155,10 +155,21 @@ not replay. It leaves the lookup stage for the response queue as a late entry,
 and the data RAM of the hit way is read in the same cycle, outside the port
 priority above, because the tags are already known. The late read uses one data
 RAM only, so a new lookup or a probe can issue beside it. A new lookup is held
-for a cycle when its window lies in the same half as the late read, because
-both would need the same data RAM. The late entry takes its bytes from the RAM
-in the next cycle and leaves as a window one cycle after that, as a replayed hit
-did. When the response queue is full, the hit replays instead.
+for a cycle in two cases:
+
+- it reads data in the same half as the late read, because both would need the
+  same data RAM (a serial lookup reads no data and is not held)
+- it indexes the same set, so that it issues with the corrected way prediction
+  instead of repeating the mispredict
+
+The late entry takes its bytes from the RAM in the next cycle and leaves as a
+window one cycle after that, as a replayed hit did.
+
+Space in the response queue is taken from its state at the start of the cycle,
+so a window leaving in that cycle does not free a slot for the lookup. A lookup
+that finds the queue full waits in the lookup stage. A hit, fault or miss then
+simply waits. A mispredict replays once, which reads the hit way, and then
+waits as a hit without further reads.
 
 Way prediction and data enable
 ------------------------------
@@ -167,10 +178,11 @@ The predictor holds the way of the last fill or the last hit that mispredicted,
 per set. It is read when a request is queued, and an update in the same cycle
 is forwarded to the queued requests, so that the second window of a line does
 not repeat the first one's mispredict. The ``way_mispredict`` event counts each
-mispredict. A mispredict delays its own window by one cycle. The next lookup
-issues beside the late read, so two windows that both mispredict (such as the
-two windows of a straddling redirect target that runs into the next line) cost
-one cycle together, not two.
+mispredict. A mispredict delays its own window by one cycle. A next lookup in
+another set and the other half issues beside the late read, so two such windows
+that both mispredict (the two windows of a straddling redirect target that runs
+into the next line) cost one cycle together. Two windows in the same half still
+cost one cycle each.
 
 ``data_en_i`` low turns the lookup of a queued request into a serial one: the
 tags are read first, and the data RAM of the hit way only in the next cycle,
@@ -185,10 +197,10 @@ switched to build, so the first block after a redirect to the build path would
 otherwise always need a late read. On a hit this costs no extra read, because
 the late read would read the same way, and it saves one cycle on that block.
 
-A lookup reads at most one data RAM, whether it predicted right, mispredicted
-and read the hit way late, or read the data serially. A late read and a new
-lookup can fall in one cycle, so ``data_reads`` can count two in that cycle,
-but never more than one for a window.
+A window costs one data read when its way was predicted right or its lookup was
+serial, and two on a mispredict (the wrong way at issue and the hit way late),
+as with the replay. A late read and a new lookup can fall in one cycle, so the
+2-bit ``data_reads`` event can count two in that cycle.
 
 Misses and MSHRs
 ----------------
@@ -316,8 +328,8 @@ no-allocate in the same cycle.
 Reset
 -----
 
-Reset clears the request and response queues, the lookup stage, line valid
-bits, way predictor, MSHRs, ITLB valid and used bits, the walk state and the
+Reset clears the request and response queues, the late-entry flag, the lookup
+stage, line valid bits, way predictor, MSHRs, ITLB valid and used bits, the walk state and the
 LFSR (to 1). RAM contents, line buffers and ITLB entry fields are not reset.
 During reset ``req_ready_o``, ``win_valid_o``, ``binv_o.valid``,
 ``axi_req_o.ar_valid`` and ``ptw_req_o.req_valid`` are low. ``req_ready_o``
@@ -357,8 +369,12 @@ Colliding requests
        read in the same cycle. The predictor is corrected.
    * - Way mispredict with the response queue full
      - The lookup replays and reads the hit way in the next cycle.
-   * - Late read and a new lookup of the same half
+   * - Late read and a new lookup that reads data in the same half, or
+       indexes the same set
      - The new lookup waits one cycle.
+   * - Flush or redirect in the cycle of a mispredict
+     - The lookup stage does nothing, so there is no late read and no late
+       entry.
    * - Flush or redirect in the cycle after a late read
      - The late entry is cleared with the response queue, and its bytes are
        dropped.

@@ -569,7 +569,7 @@ Events
 
 ``events_o`` gives the counts of the previous cycle, from flops. ``uops_out`` and ``insts_out``
 count what rename took. ``pred`` counts P2 overrides, FTQ-full cycles, pre-decode
-redirects and back-end mispredicts; ``ic`` data-way reads, demand misses,
+redirects and back-end mispredicts; ``ic`` data-way reads (0 to 2 per cycle), demand misses,
 prefetches, ITLB misses and way mispredicts; ``uc`` micro-op cache hits, misses,
 fills and back-invalidations; ``uq`` the micro-ops written from each source and the
 stream mode; ``seq`` patch hits and patch swaps. A swap is counted in the cycle the

@@ -392,14 +392,16 @@ module cfe_icache
 
   // PORT ARBITRATION
   // Fills own the arrays in their cycle, then replays, prefetch probes and new requests.
-  // A late read takes one data RAM beside them. A new lookup of the same half waits,
-  // which keeps the hit way out of the issue path.
+  // A late read takes one data RAM beside them. A new lookup that reads data in the
+  // same half waits, which keeps the hit way out of the issue path. One in the same
+  // set waits too, so that it takes the corrected way prediction.
   logic port_free;
   logic probe_pend_q;
   logic probe_look_q;
 
   assign port_free = !fill_now && !kill;
-  assign late_block = l_late && (head_va[WinOffW] == l_half);
+  assign late_block = l_late && ((head_va[LineOffW+:SetBits] == l_set) ||
+                                 ((data_en_i || head_is_input) && (head_va[WinOffW] == l_half)));
   assign replay_issue = port_free && l_replay;
   assign probe_issue = port_free && !l_replay && probe_pend_q && l_free;
   assign new_issue = port_free && !l_replay && !probe_pend_q && head_valid && l_free && !late_block;
@@ -667,7 +669,7 @@ module cfe_icache
   a_mispredict_reads_hit_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni) l_mispredict |-> replay_issue || l_late);
   a_no_late_in_fill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) l_late |-> !fill_now && !replay_issue);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l_late |-> !fill_now && !kill && !replay_issue);
   a_one_read_per_ram :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (late_ram_read & issue_ram_read) == '0);
 `endif
