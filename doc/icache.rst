@@ -452,44 +452,44 @@ cycle together.
      - Full size
      - Small
    * - Windows checked
-     - 27,817
-     - 24,654
+     - 27,830
+     - 23,190
    * - Windows with ``installed`` high
-     - 18,013
-     - 15,150
+     - 18,559
+     - 15,205
    * - Good windows with ``installed`` low (alias waiter, line replaced while waiting)
      - 1
-     - 17
+     - 28
    * - Extra windows (of them translated across a page)
-     - 2,986 (23)
-     - 2,602 (11)
+     - 3,042 (14)
+     - 2,494 (13)
    * - Access faults, page faults
-     - 1,129, 8,674
-     - 958, 8,529
+     - 1,235, 8,035
+     - 1,027, 6,930
    * - Bursts, of them with an error
-     - 13,785, 676
-     - 10,655, 491
+     - 14,306, 686
+     - 10,696, 526
    * - Back-invalidations
-     - 12,707
-     - 9,801
+     - 13,078
+     - 9,802
    * - Demand misses, prefetches
-     - 8,793, 4,992
-     - 8,644, 2,011
+     - 9,180, 5,126
+     - 8,714, 1,982
    * - Demand misses joining a prefetch that fails
-     - 102
-     - 53
+     - 114
+     - 62
    * - Way mispredicts
-     - 388
-     - 305
+     - 336
+     - 278
    * - Walks
-     - 2,169
-     - 2,757
+     - 2,413
+     - 2,272
    * - fence.i (bursts in flight at the fence)
-     - 244 (390)
-     - 287 (341)
+     - 303 (515)
+     - 288 (359)
    * - sfence.vma, flushes, resets
-     - 379, 386, 1
-     - 401, 446, 1
+     - 401, 367, 1
+     - 370, 431, 1
 
 The run fails when one of these classes is never reached (the good windows with
 ``installed`` low are required at the small size only). Seeds 1 to 9 pass. In
