@@ -125,7 +125,7 @@ A hit takes two cycles from the request handshake to the window.
    * - Lookup
      - Tag compare against the registered physical page, way check, MSHR
        search on a miss. The window enters the response queue as a hit (bytes
-       known), a fault, or a waiter on an MSHR.
+       known), a late hit (hit way read now), a fault, or a waiter on an MSHR.
    * - Window
      - The oldest entry leaves on ``win_valid_o``/``win_o`` once its bytes or
        its fault are known.
@@ -144,11 +144,32 @@ The array port is shared, with this priority per cycle:
 3. a prefetch probe reads the tags
 4. the request queue issues a new lookup
 
-A replay happens after a way mispredict (the right way is read in the next
-cycle), after a walk installed the missing translation, and when a fill wrote
-the set of the entry waiting in the lookup stage. The lookup stage does nothing
-in a fill cycle. So it never compares against a tag that is being replaced, and
-it never becomes a waiter on an MSHR that completes in the same cycle.
+A replay happens after a walk installed the missing translation, and when a
+fill wrote the set of the entry waiting in the lookup stage. The lookup stage
+does nothing in a fill cycle. So it never compares against a tag that is being
+replaced, and it never becomes a waiter on an MSHR that completes in the same
+cycle.
+
+A hit whose data way was not read (a way mispredict, or a serial lookup) does
+not replay. It leaves the lookup stage for the response queue as a late entry,
+and the data RAM of the hit way is read in the same cycle, outside the port
+priority above, because the tags are already known. The late read uses one data
+RAM only, so a new lookup or a probe can issue beside it. A new lookup is held
+for a cycle in two cases:
+
+- it reads data in the same half as the late read, because both would need the
+  same data RAM (a serial lookup reads no data and is not held)
+- it indexes the same set, so that it issues with the corrected way prediction
+  instead of repeating the mispredict
+
+The late entry takes its bytes from the RAM in the next cycle and leaves as a
+window one cycle after that, as a replayed hit did.
+
+Space in the response queue is taken from its state at the start of the cycle,
+so a window leaving in that cycle does not free a slot for the lookup. A lookup
+that finds the queue full waits in the lookup stage. A hit, fault or miss then
+simply waits. A mispredict replays once, which reads the hit way, and then
+waits as a hit without further reads.
 
 Way prediction and data enable
 ------------------------------
@@ -157,11 +178,15 @@ The predictor holds the way of the last fill or the last hit that mispredicted,
 per set. It is read when a request is queued, and an update in the same cycle
 is forwarded to the queued requests, so that the second window of a line does
 not repeat the first one's mispredict. The ``way_mispredict`` event counts each
-mispredict, and each costs one cycle.
+mispredict. A mispredict delays its own window by one cycle. A next lookup in
+another set and the other half issues beside the late read, so two such windows
+that both mispredict (the two windows of a straddling redirect target that runs
+into the next line) cost one cycle together. Two windows in the same half still
+cost one cycle each.
 
 ``data_en_i`` low turns the lookup of a queued request into a serial one: the
 tags are read first, and the data RAM of the hit way only in the next cycle,
-through a replay. A miss or a fault then reads no data at all. The micro-op
+through a late read. A miss or a fault then reads no data at all. The micro-op
 queue holds the enable low while the micro-op cache streams, when a lookup is
 rare. A request is never refused because of ``data_en_i``.
 
@@ -169,8 +194,13 @@ A request that issues in the cycle of its handshake (the request queue is
 empty) reads its predicted data way whatever ``data_en_i`` says. Only the build
 path sends requests, and the enable rises one cycle after the front end has
 switched to build, so the first block after a redirect to the build path would
-otherwise always replay. On a hit this costs no extra read, because the replay
-would read the same way, and it saves one cycle on that block.
+otherwise always need a late read. On a hit this costs no extra read, because
+the late read would read the same way, and it saves one cycle on that block.
+
+A window costs one data read when its way was predicted right or its lookup was
+serial, and two on a mispredict (the wrong way at issue and the hit way late),
+as with the replay. A late read and a new lookup can fall in one cycle, so the
+2-bit ``data_reads`` event can count two in that cycle.
 
 Misses and MSHRs
 ----------------
@@ -210,6 +240,10 @@ Every window carries the line its bytes came from and ``installed``:
 - a fault, an error, a no-allocate MSHR or an alias waiter: 0
 - a window still in the response queue when ``binv_o`` names its line drops to
   0, also in the cycle of the back-invalidation itself
+
+A late entry counts as waiting until its bytes arrive, so a back-invalidation
+of its line in that cycle clears its ``installed``. The RAM was read in the
+cycle before the fill, so its bytes are still those of the line it hit.
 
 So a window with ``installed`` high always leaves after the back-invalidation
 that put its line in place and before the next one. ``epoch`` is ``epoch_i`` in
@@ -294,8 +328,8 @@ no-allocate in the same cycle.
 Reset
 -----
 
-Reset clears the request and response queues, the lookup stage, line valid
-bits, way predictor, MSHRs, ITLB valid and used bits, the walk state and the
+Reset clears the request and response queues, the late-entry flag, the lookup
+stage, line valid bits, way predictor, MSHRs, ITLB valid and used bits, the walk state and the
 LFSR (to 1). RAM contents, line buffers and ITLB entry fields are not reset.
 During reset ``req_ready_o``, ``win_valid_o``, ``binv_o.valid``,
 ``axi_req_o.ar_valid`` and ``ptw_req_o.req_valid`` are low. ``req_ready_o``
@@ -331,7 +365,22 @@ Colliding requests
    * - Two complete lines in one cycle
      - The lower MSHR index fills first, the other in the next cycle.
    * - Way mispredict
-     - The right way is read in the next cycle. The predictor is corrected.
+     - The window enters the response queue as a late entry, and the hit way is
+       read in the same cycle. The predictor is corrected.
+   * - Way mispredict with the response queue full
+     - The lookup replays and reads the hit way in the next cycle.
+   * - Late read and a new lookup that reads data in the same half, or
+       indexes the same set
+     - The new lookup waits one cycle.
+   * - Flush or redirect in the cycle of a mispredict
+     - The lookup stage does nothing, so there is no late read and no late
+       entry.
+   * - Flush or redirect in the cycle after a late read
+     - The late entry is cleared with the response queue, and its bytes are
+       dropped.
+   * - Fill in the cycle after a late read that replaces the late entry's line
+     - The entry takes the bytes read before the fill and leaves with
+       ``installed`` low.
 
 Events
 ------
@@ -342,7 +391,7 @@ Events
    * - Field
      - Counts
    * - ``data_reads``
-     - data RAM half reads by lookups (0 or 1 per cycle)
+     - data RAM half reads by lookups and late reads (0 to 2 per cycle)
    * - ``demand_miss``
      - demand misses that allocated an MSHR
    * - ``prefetch``
@@ -360,7 +409,8 @@ high, ``last`` on the second beat, no two allocating MSHRs for one line, window
 fields other than ``installed`` and ``epoch`` stable while ``win_valid_o`` waits
 (``installed`` may only fall), at most one walk in flight and no response
 without one, at most one ITLB entry hit, a single user of the array port per
-cycle, and a replay in the cycle of every way mispredict.
+cycle, a late read or a replay in the cycle of every way mispredict, no late
+read in a fill cycle, and never two reads of one data RAM in a cycle.
 
 Verification
 ------------
@@ -391,8 +441,9 @@ checked in order against the expected block, its translation, fault, bytes and
 epoch. The installed-line model follows ``binv_o``: a (set, way) holds one
 physical line from its back-invalidation to the next, holds nothing after
 fence.i or reset, and must match the set of the window's address. Directed
-phases check that hits stream at one window per cycle and that a way mispredict
-costs one cycle.
+phases check that hits stream at one window per cycle, that a way mispredict
+costs one cycle, and that two windows in two sets that both mispredict cost one
+cycle together.
 
 .. list-table::
    :header-rows: 1
@@ -401,49 +452,51 @@ costs one cycle.
      - Full size
      - Small
    * - Windows checked
-     - 28,536
-     - 25,115
+     - 27,830
+     - 23,190
    * - Windows with ``installed`` high
-     - 17,395
-     - 15,698
+     - 18,559
+     - 15,205
    * - Good windows with ``installed`` low (alias waiter, line replaced while waiting)
      - 1
-     - 24
+     - 28
    * - Extra windows (of them translated across a page)
-     - 2,984 (10)
-     - 2,749 (10)
+     - 3,042 (14)
+     - 2,494 (13)
    * - Access faults, page faults
-     - 1,316, 9,824
-     - 1,087, 8,306
+     - 1,235, 8,035
+     - 1,027, 6,930
    * - Bursts, of them with an error
-     - 13,620, 655
-     - 10,807, 541
+     - 14,306, 686
+     - 10,696, 526
    * - Back-invalidations
-     - 12,461
-     - 9,944
+     - 13,078
+     - 9,802
    * - Demand misses, prefetches
-     - 8,710, 4,910
-     - 8,717, 2,090
+     - 9,180, 5,126
+     - 8,714, 1,982
    * - Demand misses joining a prefetch that fails
-     - 119
-     - 71
+     - 114
+     - 62
    * - Way mispredicts
-     - 324
      - 336
+     - 278
    * - Walks
-     - 2,419
-     - 2,732
+     - 2,413
+     - 2,272
    * - fence.i (bursts in flight at the fence)
-     - 294 (468)
-     - 250 (299)
+     - 303 (515)
+     - 288 (359)
    * - sfence.vma, flushes, resets
-     - 384, 414, 1
-     - 408, 394, 1
+     - 401, 367, 1
+     - 370, 431, 1
 
 The run fails when one of these classes is never reached (the good windows with
 ``installed`` low are required at the small size only). Seeds 1 to 9 pass. In
 both sizes a stream of 32 hitting windows takes 34 cycles from the first
-request, and a way mispredict costs one cycle. The directed alias case (two
+request, and a way mispredict costs one cycle. A block at the last halfword of a
+line with its extra window in the next set takes 5 cycles when both windows
+mispredict and 4 when both are predicted. The directed alias case (two
 virtual pages on one frame, indexing different sets) returns the waiter's
 window with ``installed`` low.
 
