@@ -659,9 +659,6 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+wrong_path=N``
      - percent chance of a resume on a dropped wrong-path branch (``wrong_path_pct``);
        the run fails when none was sent
-   * - ``+early_commit``
-     - report each block as early as the interface allows (see Back-end model); the
-       run fails when no block was reported before a younger one started
    * - ``+swaps=N``, ``+commit_bursts=N``, ``+drop_random``
      - in the ``drop_sweep`` test, N empty patch commits from the first pre-decode
        redirect on, commits held for 1 to N cycles every 20 to 220 cycles, and the
@@ -787,13 +784,6 @@ block, or a redirect, has been taken. The model fails the run when an instructio
 after a younger block has started with no redirect in between, because the commit
 rule depends on that order. Stores recorded in the trace go to the L2 model
 and new ``satp`` values to the walker model when their instruction retires.
-
-With ``+early_commit`` a block is reported in the cycle after the port shows its last
-delivered instruction, which is the earliest the interface allows. That is a correctly
-predicted taken transfer (``pred_taken``), an instruction that reaches the end of its
-32-byte window, or else the first micro-op of a younger block. A block with a pending
-redirect is reported when the redirect leaves, as before. A later correct-path
-micro-op that names the reported entry fails the run, because that entry is free.
 
 The model also checks:
 
@@ -1451,12 +1441,12 @@ a return cut from its block arrives after the block could have been reported.
    * - ``early_commit_NAME``
      - ``straddle``, ``uc_one_window``, ``ras_wrong_path``, ``ras_nested_leaf``,
        ``ras_overflow``, ``drop_mix``
-     - ``+early_commit`` under ``smoke``, ``random``, ``stall_bursts``, ``redirects``
+     - ``+commit_asap`` under ``smoke``, ``random``, ``stall_bursts``, ``redirects``
        (``straddle``) and the swaps of ``drop_sweep``
    * - ``early_commit_straddle_swaps``, ``early_commit_straddle_swaps_random``,
        ``drop_straddle_swaps``
      - ``straddle``
-     - ``drop_sweep`` with 200 empty patch commits, with ``+early_commit`` under the
+     - ``drop_sweep`` with 200 empty patch commits, with ``+commit_asap`` under the
        ``smoke`` and ``random`` stimulus, and without it, so that swaps meet the
        restart behind a reported block
 
@@ -1472,12 +1462,14 @@ if any seed fails. Its logs are in ``build/tb/seeds``.
 Every ``drop_*`` test passed on 20 seeds (``make seeds-NAME``), and none showed a
 dropped redirect. In the tests with swaps, 9 to 26 of the 200 swaps of each run came
 within two cycles after a pre-decode redirect, and no override did in any test.
-Under ``+early_commit`` with the ``smoke`` stimulus the seeds change little, because
-the commit lag is then fixed at zero. The early-commit tests without swaps passed on
-20 seeds, and no micro-op named a reported entry, so the cut return was not reached.
-With swaps, the report of a block that ends at a straddler or at a taken end is
-followed by a restart 2 bytes early (at the straddler's upper half) or by a fetch
-that delivers nothing more. The same runs without ``+early_commit`` pass.
+These tests first ran with a back end that reported a block as soon as the port
+showed its last instruction (a predicted-taken end or the end of its window), which the
+earlier wording of the commit rule allowed. With patch swaps, such a report of a block
+that ends at a straddler or a taken end was followed by a restart 2 bytes early (at
+the straddler's upper half) or by a fetch that delivered nothing more. The commit rule
+now forbids that report, because the block may still go on under the same index, and
+the FTQ checks the rule (``a_commit_behind_delivery``). The ``early_commit_*`` tests
+therefore run with ``+commit_asap``, the earliest report the rule allows, and pass.
 
 Requirements trace
 ------------------
