@@ -932,8 +932,9 @@ Review of missed jumps in the micro-op cache
 S2 of the micro-op cache was to find a direct jump, call or return in the
 streamed range that is not the block's predicted-taken end, raise a missed-jump
 redirect and cut the block there. This was reviewed from the notes before its
-RTL, built, and taken out again after ``queue_fill_chain`` failed on it. The
-review found the jump classification, the target sum, the history, loop and
+RTL and built. It was taken out once after ``queue_fill_chain`` failed on it, and
+put back when that failure was traced to the test's bound, which assumed a trained
+path for a stall that met the first lap of new code. The review found the jump classification, the target sum, the history, loop and
 return stack repair, the rewind for each cut, part writes that split a jump from
 its link and the placeholders behind the cut correct.
 
@@ -951,14 +952,12 @@ its link and the placeholders behind the cut correct.
        a kept head), the rewind starts after it and the redirect is not raised
        again, so a wrong path reaches the back end.
      - high
-     - Open. Holding the jump back in the micro-op cache avoided it for the new
-       redirect but made ``latency_straddler`` miss (11 against 9), so it was
-       not kept. A change that keeps a stored redirect across such flushes was
-       reviewed, which found two further faults (a stored redirect acting on a
-       reused entry, and an older redirect arriving in a younger one's act
-       cycle), and built with both fixed, but it is not in the design, because
-       the whole test list has not run on it. Not seen in any test.
-     - none
+     - The FTQ keeps a stored redirect through a patch restart and through an
+       override of its own or a younger block (reviewed below). Holding the
+       jump back in the micro-op cache was tried first and made
+       ``latency_straddler`` miss (11 against 9).
+     - ``missed_jump_patch``, ``drop_*``; the FTQ assertion on instructions
+       delivered past a stored redirect
    * - The notes did not say when a split block's rest goes to the instruction
        cache.
      - low (notes)
@@ -968,11 +967,165 @@ its link and the placeholders behind the cut correct.
    * - The interface lets the back end commit a block once its last delivered
        instruction arrives, and a return cut from the block is delivered later
        with the same FTQ index.
-     - low (notes)
-     - Open, as for pre-decode's kept head. Not seen in any test.
-     - none
+     - high
+     - The commit rule now completes a block only once a younger block's
+       micro-op was taken or a redirect named the block (reviewed below).
+     - ``commit_asap_*``, ``early_commit_*``; ``a_commit_behind_delivery``
    * - No directed cases for a jump at halfword 15, two missed jumps in one
        block, or a missed jump ahead of a taken end that is not a branch.
      - low (verification)
      - Added.
      - ``unit-uop_cache``
+
+
+Review of stored redirects kept through flushes
+-----------------------------------------------
+
+A picked or waiting pre-decode or micro-op cache redirect now survives a patch
+restart and an override of its own or a younger block, and acts in the cycle of
+that flush or the next. This was reviewed from the notes before its RTL. The
+review found the override of the redirect's own block, an override of a younger
+block in the pick cycle, a patch restart in the act cycle with a kept head, and a
+back-end redirect in the pick and act cycles correct.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An override of an older block drops the stored redirect's entry, and P1
+       writes a new block into the same index before the pick, so the stale
+       redirect rewrites an unrelated block.
+     - high
+     - A waiting candidate is dropped in the cycle after the write pointer
+       moved, before P1 can write its entry again, and a picked one in its act
+       cycle.
+     - FTQ proof, ``drop_mix_*``
+   * - An older redirect arriving in a younger one's act cycle was dropped, and
+       the refetch started past a delivered instruction of the older block.
+     - high
+     - Only an arrival that is not older than the acting redirect is dropped.
+       An older one waits and acts next with a full flush.
+     - FTQ proof, ``missed_jump_patch``
+   * - A missed-return candidate lost its target read to a repair on the same
+       port and was dropped.
+     - medium
+     - The candidate waits and the read is issued again in the next cycle.
+     - ``missed_return_*``, ``commit_asap_ras_redirects``
+   * - No bound on how long a stored redirect waits after the flush it
+       survives, so the refetch could hand over instructions past it.
+     - low (notes)
+     - It acts in the flush cycle or the next, once its entry has passed P2,
+       and an assertion checks that nothing past it is delivered in between.
+     - FTQ assertion, ``drop_*``
+   * - The interface and the prediction notes named different removal cases.
+     - low (notes)
+     - Every removal case is listed once in the interface notes.
+     - none
+
+Review of the commit rule
+-------------------------
+
+A block is now complete, and may be reported on ``commit_i``, only once the back
+end has taken a micro-op of a younger block or sent a redirect that names the
+block itself. The earlier wording allowed a report while a missed return cut from
+the block, or the rest of a block after a patch swap, was still to come under the
+same index. A testbench back end that reported at each instruction end showed a
+skipped return and a fetch hang. This was reviewed from the notes before the
+FTQ assertion was written. The review found no deadlock: at most the youngest
+delivered block cannot be reported, and fence, trap and serializing redirects
+name their own block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A redirect on an older block made younger blocks complete, although their
+       indices are reused by the new path, so a report freed an entry of the
+       new path.
+     - high
+     - Only a redirect that names the block itself completes it. Dropped blocks
+       are never reported.
+     - ``a_commit_behind_delivery``, FTQ proof
+   * - A report and the redirect that completes its block in the same cycle had
+       no stated order.
+     - low (notes)
+     - Allowed, with a row in the table of requests that meet.
+     - ``commit_asap_*``
+   * - The trap-entry routine's index and a repeated report were not described.
+     - low (notes)
+     - It carries the trapping block's index and does not move the delivery
+       point. Repeated reports are allowed until a younger micro-op arrives, and
+       a report of a block the FTQ does not hold is ignored.
+     - ``redirects_trap_mret``, ``commit_asap_ras_redirects``
+   * - An interrupt taken with no next instruction delivered had no stated
+       index.
+     - low (notes)
+     - It names the youngest delivered instruction with the next address as
+       target, which completes that block.
+     - ``redirects_*``
+   * - A micro-op cache group waiting at a kept head could seem to overtake the
+       head.
+     - low (notes)
+     - It is older by design, stated in the micro-op cache notes and checked by
+       its assertions.
+     - testbench stream-order check
+   * - The notes promised that the rest of a cut block is the return with
+       ``pred_taken`` set, which a refill error or changed code breaks.
+     - low (notes)
+     - They now say only that the rest of the block comes before any younger
+       block.
+     - none
+
+Review of the late data read
+----------------------------
+
+A hit of the instruction cache whose data way was not read (a way mispredict or
+a serial lookup) no longer replays. Its window enters the response queue as a
+late entry, and the data RAM of the hit way is read in the same cycle, beside the
+next lookup. This was reviewed from the notes after its RTL was built. The review
+found no wrong data, lost or repeated window or hang in fills, probes, tag writes,
+redirects, MSHR waiters, faults or a reset in mid-operation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A second lookup in the same set issues beside the late read with the
+       stale way and mispredicts again (4 data reads for 2 windows).
+     - medium
+     - A lookup in the late read's set waits one cycle and takes the corrected
+       way, at no cycle cost.
+     - ``unit-icache``, ``latency_targets_ic``
+   * - The notes claimed at most one data read per window.
+     - low (notes)
+     - One when predicted or serial, two on a mispredict, and up to two in a
+       cycle.
+     - none
+   * - The behaviour with the response queue full was not defined.
+     - low (notes)
+     - Free space is taken from the start of the cycle. A hit, fault or miss
+       waits, and a mispredict replays once and then waits as a hit.
+     - ``unit-icache`` random backpressure
+   * - A redirect in the cycle of the mispredict was missing from the table of
+       requests that meet.
+     - low (notes)
+     - No late read happens in that cycle. Added to the table, with an
+       assertion and the late-entry flag in the reset list.
+     - ``unit-icache`` random redirects
+   * - Two windows in the same half still cost a cycle each, and a serial
+       lookup was held although it reads no data.
+     - low (notes)
+     - The notes say so, and only a lookup that reads data in that half is held.
+     - ``unit-icache``
