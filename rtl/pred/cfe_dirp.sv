@@ -303,27 +303,13 @@ module cfe_dirp
       p1_idx_q     <= p0_idx;
       p1_tag_q     <= p0_tag;
     end
-  end
-
-  // The P2 metadata loads on a gated clock. p1_go_i arrives late in the
-  // cycle, and as the enable of every metadata flop its buffer tree and load
-  // muxes did not fit behind it in layout. The gate has no scan enable of its
-  // own, so it is tied low.
-  logic p2_clk;
-
-  cfe_clock_gate u_p2_clk_gate (
-      .clk_i    (clk_i),
-      .en_i     (p1_go_i),
-      .test_en_i(1'b0),
-      .clk_o    (p2_clk)
-  );
-
-  always_ff @(posedge p2_clk) begin
-    p2_meta_q.bim_idx <= p1_bim_idx_q;
-    p2_meta_q.bim_row <= bim_rdata;
-    p2_meta_q.idx     <= p1_idx_q;
-    p2_meta_q.tag     <= p1_tag_q;
-    p2_meta_q.row     <= tage_rdata;
+    if (p1_go_i) begin
+      p2_meta_q.bim_idx <= p1_bim_idx_q;
+      p2_meta_q.bim_row <= bim_rdata;
+      p2_meta_q.idx     <= p1_idx_q;
+      p2_meta_q.tag     <= p1_tag_q;
+      p2_meta_q.row     <= tage_rdata;
+    end
   end
 
   // P2 DIRECTIONS
