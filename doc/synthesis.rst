@@ -1102,6 +1102,22 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
      - -232.9 / -6,228.9
      - -32.8 / -32.8
      - -112.4 / -2,181.9
+   * - ``cfe_dirp``, third run, ``make pnr PNR_DESIGNS=cfe_dirp PNR_CORES=3``
+     - 27,980 / 36,425
+     - 26
+     - CTS, stopped in hold repair
+     - -21.9 / -2,177.3
+     - -
+     - -
+     - -105.2 / -5,213.9
+   * - ``cfe_dirp``, fourth run, P2 clock gate, ``PNR_TARGET=cts PNR_CORES=2``
+     - 27,391 / -
+     - 26
+     - CTS, stopped in setup repair
+     - -122.7 / -
+     - -
+     - -
+     - -
    * - ``cfe_icache``, ``make pnr PNR_DESIGNS=cfe_icache PNR_TARGET=synth``
      - 31,494 / -
      - 8
@@ -1174,6 +1190,54 @@ delay.
 After the patch unit was stopped, the I-cache started a run to CTS at the layout
 size (``make pnr PNR_DESIGNS=cfe_icache PNR_TARGET=cts SKIP_CTS_REPAIR_TIMING=1``)
 to give its clock tree figure for the SDC. Its figure is now in the SDC.
+
+The third run of the direction predictor (27,980 cells after the flow's
+synthesis, 36,425 after CTS) had the boundary times from before the registered
+indirect table stall. Its reports show these causes for the three failing paths.
+
+- After detailed placement the clock is still ideal, while every input delay
+  already holds the 338 ps insertion delay of the tree to come. The -424.6 ps
+  on ``p1_go_i`` therefore contains 338 ps that the propagated clock gives back
+  at the capturing flop. After CTS the same path missed by 21.9 ps (TNS
+  -2,177.3 ps), and it was the worst end point when setup repair stopped.
+- ``p1_go_i`` arrives at 3,065 ps, and the 398 ps left by its budget must carry
+  the enable of all 284 P2 metadata flops. Its buffer tree took 232 ps and the
+  load mux in front of each flop 110 ps. The budget adds up with the next-fetch
+  predictor's ``p1_go_o`` (2,727 ps on both sides).
+- ``itt_fold_o`` (-73.6 ps partway through setup repair, better than -21.9 ps at
+  its end) had a boundary time of 1,351 ps in that run. The committed budgets
+  give it 1,914 ps, the time of the return stack's ``itt_fold_i``, so its
+  output delay is now 563 ps smaller.
+- The hold misses at the metadata RAM write pins (-105.2 ps at BC, TNS
+  -5,213.9 ps) start at the clock tree. CTS builds one tree for the macros and
+  one for the flops, and at the fast corner the macro tree reached the write
+  clock at 290 ps while the register tree reached the metadata flop at 236 ps.
+  With the 60 ps uncertainty, the 50 ps macro hold time and the 15 ps margin
+  the path needs 164 ps and has 59 ps. Hold repair left the worst pin at
+  -105.2 ps through all 3,220 iterations. Each metadata flop also drives its
+  own load mux, whose hold slack is under the margin, and the resizer backs out
+  a hold buffer that lowers the worst setup slack, which these flops held. This
+  reading of the resizer was not checked with a run.
+
+A fourth run tried the metadata flops on a clock gate (``cfe_clock_gate``)
+enabled by ``p1_go_i``, which removes the load muxes and ends the port at one
+latch. The RTL passed ``unit-dirp`` and ten top-level tests with logs equal to
+those of the unchanged RTL. The flow's synthesis gave 27,391 cells. After
+detailed placement the worst setup path moved to ``p0_go_i`` into the P1
+index flops (-282.7 ps with the ideal clock, TNS -188,807.8 ps), and the gate
+added a clock gating check on its AND gate (-28.2 ps setup at WC and -42.7 ps
+hold at BC with the ideal clock). CTS built the gated tree (284 sinks, 3
+buffer levels) below a leaf of the 5-level register tree. CTS run again with
+``-balance_levels`` built the same tree and reported the option as obsolete.
+The metadata flops were therefore clocked late, and ``p2_slot_taken_o``
+missed by 320.2 ps before setup repair and by 122.7 ps when the run was
+stopped. The gate was taken out again, so the unit is as in
+the third run.
+
+The I-cache run to placement with the wider macro spacing has no result yet.
+Its first start was stopped in macro placement when the machine's available
+memory fell under 4 GB, and its second start did not reach detailed placement
+in the time. The next-fetch predictor was not run.
 
 Earlier runs
 ~~~~~~~~~~~~
