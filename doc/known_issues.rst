@@ -33,16 +33,14 @@ Missed targets
        taken at its loop branch. P2 predicts it not taken, moves the end later
        and flushes the block after its routine has started. Both overrides
        were wrong (the back end redirects 11 cycles later), and neither way
-       above covers an override that moves the end later.
-   * - Target 2, instruction cache hit, straddler targets
-     - worst 14 cycles against 13, mean 12.9, over 348 samples
-       (``make test``, ``latency_targets_ic``)
-     - One sample takes 14 and the others 12 or 13. That straddler runs into
-       the next line, so it needs two windows, and the way predictor misses on
-       both lines, which adds a replay cycle to each lookup. The drop of a
-       straddler whose completing window redirects its own block (22 to 24
-       cycles) is fixed. Plain, microcoded and patched targets on this path
-       stay within 13 (worst 11, 13 and 13).
+       above covers an override that moves the end later. A third way was built
+       and measured: S2 keeps a first block that it holds behind an unstarted
+       placeholder and takes the P2 end a cycle later instead of a flush. It
+       gave worst 7 cycles on ``latency_targets_uc`` and 9 on
+       ``latency_patched``. It was reviewed after it was built, and the review
+       found two high faults (the kept path is not tied to the FTQ entry that
+       S2 holds, and S2 can offer a younger placeholder's start past the new
+       end), so it is not in the design.
    * - Count loops at 4 micro-ops per cycle
      - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
        4.9 in 1.9 cycles after the previous instruction, against 2.5 and 1.5
@@ -140,11 +138,8 @@ input delay from the unit's own clock tree.
 Failing tests
 -------------
 
-- ``latency_targets_uc``, ``latency_targets_ic`` and ``latency_patched``
-  (``make test``): the target 2 misses above.
-- ``missed_jump_fast``, ``missed_jump_random``, ``missed_jump_stalls``,
-  ``missed_return_straddle`` and ``missed_return_one_window``: jumps and returns
-  that the micro-op cache streams past (see Weaknesses found).
+- ``latency_targets_uc`` and ``latency_patched`` (``make test``): the target 2
+  misses above.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.
@@ -193,33 +188,37 @@ Weaknesses found
   wait, so target 4 cannot hold while the back end runs such a routine. Up to
   112 cycles from the COMMIT write to the swap were measured
   (``endless_commit_before``).
-- The micro-op cache streams past a direct jump, call or return that the BTB
-  does not hold (the fifth branch of a window, a return after a straddler),
-  so the back end takes a mispredict on every lap (``missed_jump_fast``, 299
-  of 300 laps), although the prediction notes give such a jump a pre-decode
-  redirect. A missed-jump redirect from the micro-op cache's S2 was built,
-  reviewed and passed those tests, but ``queue_fill_chain`` then held 56
-  micro-ops against 60 behind one of its 26 stalls, so it was taken out again.
-  Only tests with ``+max_missed_jumps=0`` fail on it, and 36 of 64 other tests
-  run meet such jumps.
-- A pre-decode or micro-op cache redirect that the FTQ has picked is dropped
-  by a P2 override of a younger entry or by a patch restart in its pick or act
-  cycle. If its instruction is already in the queue (a streamed missed jump or
-  call, the instruction at a wrong end, a kept head), the rewind starts behind
-  it and the redirect is not raised again, so the back end can receive a wrong
-  path without a mispredict. This was found by reading the notes and has not
-  been seen in any test. A trace of ``missed_jump_patch`` (160 patch commits
-  around micro-op cache redirects) found the queue writing nothing in the
-  cycle before a swap, so the patch restart case did not reach rename, and the
-  override case needs the redirect's own block held before its P2 by a
-  prediction stall. A change that keeps a stored redirect across such flushes
-  was reviewed, with the review's two further faults taken in, and passes the
-  FTQ proof and 22 tests, but it is not in the design, because the whole test
-  list has not run on it.
-- The interface lets the back end commit a block once its last delivered
-  instruction arrives. A return that the micro-op cache or pre-decode cuts
-  from a block is delivered later with the same FTQ index, so the entry may be
-  free by then. Not seen in any test.
+- The micro-op cache's S2 now raises a missed-jump redirect for a direct jump,
+  call or return in a streamed block that the BTB does not hold. It was taken out
+  once, because ``queue_fill_chain`` then held 56 micro-ops against 60 behind one
+  of its 26 stalls. The trace found the cause outside the design: the redirect
+  removed 111 back-end mispredicts, so the first, untrained lap of new code fell
+  inside that stall, where each block costs a pre-decode missed-jump redirect
+  (8 cycles) because training waits for commit. The test's bound assumed a
+  trained path, and now stops at the first taken transfer that has not run
+  before. No other ``queue_fill_*`` figure changed.
+- A jump that never commits (a ``j .`` at a program's end reached on a wrong
+  path) is redirected by S2 on every lap, 6 cycles apart, until the back end
+  redirects. Pre-decode does the same at 8 cycles.
+- A picked or waiting pre-decode or micro-op cache redirect now survives a patch
+  restart and a P2 override of its own or a younger block. Before, such a
+  redirect could be dropped after its instruction was delivered, so the back end
+  could receive a wrong path without a mispredict. That case was found by
+  reading the notes and never seen in a test. The ``drop_*`` tests met swaps
+  within two cycles after a pre-decode redirect 9 to 26 times per run (on the
+  RTL before the change) and no override that close, so the override case is
+  reached only by the FTQ proof and the assertions.
+- A back end may report a block on ``commit_i`` only once it has taken a
+  micro-op of a younger block or sent a redirect that names the block. The
+  earlier wording of the interface let a back end report a block whose missed
+  return, or whose rest after a patch swap, was still to come under the same
+  index. In testbench runs that reported that early, this freed the entry and
+  skipped the return, restarted fetch 2 bytes early, or hung fetch. The FTQ
+  checks the rule (``a_commit_behind_delivery``). A back end built to the
+  earlier wording must change.
+- The instruction cache's late data read has no directed unit case for a
+  redirect in the late-read cycle or for a serial lookup beside a late read;
+  only the unit's random traffic reaches them.
 - A P0 read waits a cycle when the indirect table's training buffer is full,
   even when it reads the other bank. On the return stack and call tests this
   changes the run length by at most 0.4 % (``redirects_ras_wrong_path`` runs
