@@ -174,9 +174,11 @@ module cfe_tb_top;
       ev_uc_hits += events.uc.hit;
       ev_uc_misses += events.uc.miss;
       ev_pd_redirects += events.pred.pd_redirect;
+`ifndef CFE_GATE
       if (u_dut.u_ftq.keep_act && !u_dut.u_ftq.rewrite.straddler
           && u_dut.u_ftq.rewrite.kind == BrRet)
         ev_cut_returns++;
+`endif
     end
   end
 
@@ -945,6 +947,7 @@ module cfe_tb_top;
   int unsigned swap_meets_act;
   int unsigned uc_redirects_seen;
 
+`ifndef CFE_GATE
   always @(posedge clk)
     if (rst_n) begin
       if (u_dut.u_ftq.uc_redirect_i.valid) uc_redirects_seen++;
@@ -953,6 +956,7 @@ module cfe_tb_top;
         else if (u_dut.u_ftq.u_redirect.pd_cand.valid) swap_meets_pick++;
       end
     end
+`endif
 
   task automatic test_patch_drop();
     int unsigned rounds = 160;
