@@ -1086,6 +1086,22 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
      - +25.2 / 0
      - +106.6 / 0
      - +15.0 / 0
+   * - ``cfe_patch``, third run, ``make pnr PNR_DESIGNS=cfe_patch PNR_CORES=3``
+     - 11,245 / 20,315
+     - 8
+     - routed, 20,858 of 20,858 nets, 0 DRC
+     - -4.1 / -4.1
+     - +90.2 / 0
+     - +128.5 / 0
+     - +8.8 / 0
+   * - ``cfe_rasind``, second run, ``make pnr PNR_DESIGNS=cfe_rasind PNR_CORES=3``
+     - 18,405 / -
+     - 8
+     - global routing, detailed routing killed for memory
+     - -3.3 / -4.7
+     - -
+     - -
+     - +15.1 / 0
    * - ``cfe_dirp``, ``make pnr PNR_DESIGNS=cfe_dirp PNR_CORES=3``
      - 28,142 / 47,992
      - 26
@@ -1127,8 +1143,8 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
      - -
      - -
 
-None of these layouts has complete detailed routes, so there is no routed net or
-DRC count. For the first patch run and the direction predictor the slack
+The third patch run is the only complete layout of current RTL. The others have
+no complete detailed routes, so there is no routed net or DRC count for them. For the first patch run and the direction predictor the slack
 figures are those of ``syn/pnr_report.tcl`` and of the same commands on the
 global routing databases, with parasitics estimated from placement. The flow's
 own report after global routing, with parasitics from the global routes, gives
@@ -1162,6 +1178,25 @@ hold buffers. On the worst bit the eight buffers take 269 ps at the slow corner,
 of the 361 ps between the input delay and the macro's setup time. A minimum input
 delay from the shortest path to the port in the full design, rather than from
 the launching clock alone, would remove most of the chain.
+
+The third run of the patch unit, with the RAM rows formed in the unit and its
+macros in two columns facing the core, routed every net with no DRC violation.
+Its detailed routing took 1 h 53 min from the global routing database, in four
+passes after the first, at a peak of 7.6 GB. It misses WC setup at one end point
+by 4.1 ps: ``pram_en_i`` to the chip enable of one patch RAM macro. The port's
+boundary time is 2,784 ps, so 341 ps remain for the path, and hold repair put
+six buffers on it (6,257 hold buffers at CTS and 83 after global routing in all),
+because the minimum input delay is the launching clock's insertion delay while
+the macro needs 50 ps of hold. The enable comes from the sequencer late in its
+cycle; a register on it in the sequencer, or a minimum input delay from the
+shortest path in the full design, would close it. Hold is met at both corners.
+
+The second run of the return stack, with its stall from registers, ended after
+global routing at -3.3 ps WC setup (TNS -4.7 ps) on ``p2_blk_i`` into a
+checkpoint write flop, with hold met (+15.1 ps at BC, 109 hold buffers). After
+CTS it had stood at -21.8 ps on ``ckpt_top_o``. Its detailed routing ran beside
+the patch unit's router, and the kernel's out-of-memory handler stopped it at
+7.7 GB in the second pass with 2,289 violations.
 
 The direction predictor ran on the RTL with the new stall and with the port
 budgets and clock tree figures of this change. The budgets were computed before
@@ -1331,16 +1366,12 @@ loaded.
 Units without a complete layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``cfe_patch`` and ``cfe_dirp``, see Results above.
+* ``cfe_dirp`` and ``cfe_rasind``, see Results above.
 * ``cfe_icache`` at the layout size, after the flow's synthesis (31,494 cells).
 * The pieces of ``cfe_decode``, ``cfe_uop_queue`` and ``cfe_uop_cache`` have
   the flow's synthesis only, see Layout pieces above.
-* ``cfe_rasind`` (18,500 cells at the layout size) and ``cfe_nfp`` (35,437) were
-  synthesized in the flow only. An earlier run of the return stack at the
-  reduced size (20,514 cells) met setup with +597.0 ps and hold with +15.0 ps
-  after global routing with the flat budgets. Its detailed routing reached
-  7.9 GB with 5,322 violations after the first pass and was stopped to free the
-  machine.
+* ``cfe_nfp`` (35,437 cells at the layout size) was synthesized in the flow
+  only.
 * The whole wrapper ``cfe_ifu_small`` (589,294 cells). Its synthesis in the flow
   took 113 min, most of it in ABC.
 
