@@ -1182,7 +1182,7 @@ the launching clock alone, would remove most of the chain.
 The third run of the patch unit, with the RAM rows formed in the unit and its
 macros in two columns facing the core, routed every net with no DRC violation.
 Its detailed routing took 1 h 53 min from the global routing database, from
-2,689 violations after the first pass to none after the fifth, at a peak of
+2,689 violations after the first pass to none, at a peak of
 7.6 GB. It misses WC setup at one end point
 by 4.1 ps: ``pram_en_i`` to the chip enable of one patch RAM macro. The port's
 boundary time is 2,784 ps, so 341 ps remain for the path, and hold repair put
