@@ -62,9 +62,10 @@ Missed targets
        against 5), and a wrong return address 2. The limit holds only for
        patches that describe their added words in the CAM entry.
    * - Layout at the slow and fast corners
-     - ``cfe_predecode``, ``cfe_ftq`` and ``cfe_useq`` passed on older RTL (every
-       net routed, no DRC, no negative setup or hold slack at WC and BC). No
-       unit has a complete layout of the current RTL (``make pnr``, see below).
+     - ``cfe_patch`` routed with every net and no DRC, and misses WC setup by
+       4.1 ps on one end point (``make pnr``). ``cfe_predecode``, ``cfe_ftq``
+       and ``cfe_useq`` passed on older RTL. No unit passes on the current RTL
+       (see below).
      - See Layout below.
 
 Layout
@@ -84,36 +85,35 @@ input delay from the unit's own clock tree.
   the current pre-decoder and FTQ. They were not laid out again.
 - ``cfe_dirp`` at full size, third run, with the stall from registers and the
   flush registered in the top (27,980 cells after the flow's synthesis, 26
-  macros): after detailed placement, with an ideal clock, WC setup is -424.6 ps
-  on ``p1_go_i`` to the P2 metadata enables. In CTS, setup repair reached
-  -73.6 ps on ``itt_fold_o`` and hold repair ended at -105.2 ps on the metadata
-  RAM write pins. The run ended there, with the job that had started it, so
-  there are no figures after CTS.
-  The second run, with the per-slot P2 directions, missed after global
-  routing by 73.4 ps WC setup on ``p0_req_i`` to ``stall_o`` and by 143.4 ps
-  WC hold on ``flush_i`` to the loop predictor's flush register, the two paths
-  that the third run removes.
-- ``cfe_patch``, third run (11,245 cells after synthesis, 8 macros in two
-  columns on the side edges facing the core, I/O pins on the top and bottom
-  edges, 6,340 hold buffers): the patch unit now forms its RAM rows from its
-  own CAM lookup, so ``pram_row_i`` is gone. After global routing WC setup is
-  +10.35 ps (on ``pram_en_i`` to a macro enable pin) and hold +15.16 ps, with
-  no overflow. Detailed routing was running when these notes were written, so
-  there are no routed-net or DRC figures. The second run missed WC setup by 15.6 ps on
-  ``pram_row_i``, and its detailed routing was stopped for memory in its third
-  pass with 650 violations, after the macro placer had faced the signal pins
-  of its 8 macros into 4 um channels.
-- ``cfe_rasind`` at the layout size, first run (28,324 cells after global
-  routing, 70 hold buffers): WC setup -564.6 ps (total -309,950 ps) on
-  ``itt_fold_i`` to ``stall_o``, which was combinational from the indirect
-  table's read address. Hold met. The run was stopped in detailed routing to
-  free its slot. The stall now comes from registers (boundary time of
-  ``stall_o`` 589 ps against 1,076 before, ``make synth-units``), and the unit
-  has not been laid out again.
+  macros): after CTS, WC setup -21.9 ps (TNS -2,177.3 ps) on ``p1_go_i``, whose
+  398 ps must carry the load enable of the 284 P2 metadata flops, and hold
+  -105.2 ps at BC on the metadata RAM write pins, which hold repair never
+  mended. The -424.6 ps after placement included the 338 ps insertion delay
+  against an ideal clock. ``itt_fold_o`` missed on an older budget. The run
+  ended in CTS. A fourth run, to CTS, put the metadata flops on a clock gate
+  enabled by ``p1_go_i``; CTS clocked them late and ``p2_slot_taken_o`` missed
+  by 122.7 ps, so the gate was taken out. The second run missed after global
+  routing by 73.4 ps WC setup on ``p0_req_i`` to ``stall_o`` and by 143.4 ps WC
+  hold on ``flush_i``, the two paths that the third run removes.
+- ``cfe_patch``, third run (11,245 cells after synthesis, 20,315 after layout,
+  8 macros in two columns on the side edges facing the core): every one of
+  20,858 nets routed, no DRC violation, hold met at both corners (+90.2 ps WC,
+  +8.8 ps BC), BC setup +128.5 ps, and WC setup -4.1 ps (TNS -4.1 ps) on
+  ``pram_en_i`` to the chip enable of one patch RAM macro. The port arrives at
+  2,784 ps, and hold repair put six buffers on the 341 ps left. The second run
+  missed WC setup by 15.6 ps on ``pram_row_i``, which the third run removes.
+- ``cfe_rasind`` at the layout size, second run, with the stall from registers
+  (18,405 cells): after global routing WC setup -3.3 ps (TNS -4.7 ps) on
+  ``p2_blk_i`` into a checkpoint write flop, hold met (+15.1 ps at BC). Its
+  detailed routing was killed by the kernel's out-of-memory handler at 7.7 GB
+  beside the patch unit's router. The first run missed by 564.6 ps on
+  ``itt_fold_i`` to ``stall_o``, which the second removes.
 - ``cfe_icache`` at the layout size, second run: detailed placement failed, with
   68 of 32,043 cells finding no site between the tag macros. The first run had
   also ended in placement. ``syn/config.mk`` now spaces its macros as the
-  direction predictor's (4 um halo, 1 um blockage), which has not run.
+  direction predictor's (4 um halo, 1 um blockage). Two runs to placement with
+  that spacing were stopped, for memory and for time, before detailed
+  placement.
 - ``cfe_nfp`` (35,437 cells at the layout size) has only the flow's synthesis.
 - ``cfe_decode``, ``cfe_uop_queue`` and ``cfe_uop_cache`` are over 40,000 cells
   at every size, so ``make pnr`` runs them as nine pieces along their
