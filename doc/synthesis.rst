@@ -230,19 +230,16 @@ Results
 
 Figures are from a complete ``make synth`` at full size of an earlier RTL,
 with ``make synth-units`` then mapping every unit changed since, and the logic
-of the top, again into the same run. Every row is of the current RTL except the
-micro-op queue, whose one-line trap-mode fix came after its last mapping, and
-the micro-op cache, which was mapped with a missed-jump redirect in S2 that was
-taken out afterwards (without it the unit was last mapped at 141,953 cells and
-+91.1 ps, before its packet view became a module of its own). The
-design meets the clock with no failing end point, 648,984 cells, 73,248 flops
-and 155 macros. The worst end point is the decode clock gate's latch (+54.2 ps,
-see Closest paths), and the worst flop end point is the FTQ's ``first_pc_o``
-(+107.3 ps), on the path from the micro-op cache's data RAM outputs through the
-missed-jump target sum into the FTQ, which is gone with that change. The micro-op cache's own worst is +124.8 ps
-at its data RAM address, on a path from ``redirect_i`` through the instruction
-cache. These figures move by tens to hundreds of picoseconds between mappings
-of the same RTL.
+of the top, again into the same run. The last such run (``make synth-units
+SYNTH_UNITS="u_uop_cache u_icache u_ftq u_uop_queue"``) mapped the units whose
+RTL had changed since the one before, so every row is of the current RTL. The design meets the clock with no failing end point, 654,481
+cells, 73,254 flops and 155 macros. The worst end point is the decode clock
+gate's latch (+54.3 ps, see Closest paths), and the worst flop end point is the
+FTQ's ``first_pc_o`` (+77.8 ps), on the path from the micro-op cache's data RAM
+outputs through the missed-jump target sum into the FTQ. The micro-op cache's
+own worst is +106.4 ps at its data RAM address, on a path from ``redirect_i``
+through the instruction cache. These figures move by tens to hundreds of
+picoseconds between mappings of the same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -258,42 +255,42 @@ of the same RTL.
      - 149,276
      - 14,425
      - 48
-     - +124.8
+     - +106.4
      - 0
      - 0
    * - ``u_ftq``
-     - 84,975
+     - 84,742
      - 8,839
      - 0
-     - +107.3
+     - +77.8
      - 0
      - 0
    * - ``u_rasind``
      - 96,382
      - 15,592
      - 4
-     - +262.4
+     - +293.4
      - 0
      - 0
    * - ``u_icache``
-     - 82,214
-     - 13,021
+     - 88,147
+     - 13,027
      - 16
-     - +672.7
+     - +652.8
      - 0
      - 0
    * - ``u_nfp``
      - 57,799
      - 5,994
      - 21
-     - +374.7
+     - +405.7
      - 0
      - 0
    * - ``u_uop_queue``
-     - 46,658
+     - 46,455
      - 1,846
      - 32
-     - +659.0
+     - +771.7
      - 0
      - 0
    * - ``u_decode``
@@ -307,14 +304,14 @@ of the same RTL.
      - 31,506
      - 4,344
      - 8
-     - +1245.1
+     - +1285.9
      - 0
      - 0
    * - ``u_dirp``
      - 27,770
      - 2,073
      - 26
-     - +161.8
+     - +192.8
      - 0
      - 0
    * - ``u_useq``
@@ -335,7 +332,7 @@ of the same RTL.
      - 3
      - 0
      - 0
-     - +54.2
+     - +54.3
      - 0
      - 0
    * - ``cfe_ifu_top``
