@@ -104,6 +104,12 @@ RISC-V cross compiler and QEMU come from Debian's packages
 stream comes from QEMU, which replaces Spike because no registry reachable here
 serves Spike.
 
+A back end that integrates the block must report a fetch block on `commit_i` only
+after it has taken a micro-op of a younger block or sent a redirect that names
+the block itself, because delivery can pause inside a block and go on under the
+same FTQ index (a cut return, a patch swap). The FTQ checks this with
+`a_commit_behind_delivery`; `doc/interface.rst` gives the rule.
+
 ## Measured results
 
 The target figures come from the whole test list, run on the current RTL, on the
