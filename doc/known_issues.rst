@@ -16,9 +16,9 @@ Missed targets
      - Best figure
      - Reason
    * - Target 2, micro-op cache hit, microcoded and patched targets
-     - worst 10 cycles against 9, mean 7.5, over 559 and 519 samples
-       (``make test``, ``latency_targets_uc``), and 11 on two of 174
-       microcoded samples of ``latency_patched``
+     - worst 10 cycles against 9, mean 7.4 and 7.5, over 566 and 521 samples
+       (``make coverage``, ``latency_targets_uc``), and on ``latency_patched``
+       15 on one and 11 on two of 175 microcoded samples
      - The micro-BTB misses the first block after the redirect, so P1 ends it
        at the window end, and P2 then moves the end to the return. The override
        flushes the block after fetch has taken it and fetches it again (3
@@ -33,7 +33,13 @@ Missed targets
        taken at its loop branch. P2 predicts it not taken, moves the end later
        and flushes the block after its routine has started. Both overrides
        were wrong (the back end redirects 11 cycles later), and neither way
-       above covers an override that moves the end later. A third way was built
+       above covers an override that moves the end later. The 15-cycle sample
+       (cycle 1,603, in the start-up loop) has a P2 override and a pre-decode
+       redirect between the mispredict and its first micro-op. It appeared in
+       the coverage run of this tree. The coverage build of the tree with only
+       the kept stored redirects added, and the plain build with only the
+       micro-op cache's missed-jump redirect added, gave 11. The sample was not
+       traced. A third way was built
        and measured: S2 keeps a first block that it holds behind an unstarted
        placeholder and takes the P2 end a cycle later instead of a flush. It
        gave worst 7 cycles on ``latency_targets_uc`` and 9 on
@@ -144,7 +150,7 @@ Failing tests
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.
 
-No other test in ``make test`` fails (266 of 274 pass).
+No other test in ``make test`` fails (320 of 322 pass in ``make coverage``).
 
 Features not complete
 ---------------------

@@ -114,65 +114,60 @@ same FTQ index (a cut return, a patch swap). The FTQ checks this with
 
 The target figures come from the whole test list, run on the current RTL, on the
 programs in `dv/tests/cases`, with the figures of the requirements beside them.
-The list holds 274 tests. In its coverage build (`make coverage`) 266
-passed, and the failures are the three target 2 sample tests below and five
-tests of jumps that the prediction missed, as listed in `doc/known_issues.rst`.
+The list holds 322 tests. In its coverage build (`make coverage`, in the local
+`.ci/run`) 320 passed, and the two failures are the target 2 sample tests below,
+as listed in `doc/known_issues.rst`.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
 | 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.33 (`loop_alu`), 7.30 (`loop_hash`), 6.32 (`loop_matrix`) | met |
 | 1. Share from the micro-op cache | at least 85% | 99.8%, 99.4%, 99.2% | met |
 | 1. Data-way reads per delivered instruction | below 0.2 | 0.002 to 0.006 | met |
-| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 519 samples a class): plain 8, straddler 5, microcoded and patched 10; `latency_patched`: microcoded 11 | missed |
-| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 340 samples a class): plain 11, microcoded and patched 13, straddler 14 | missed |
+| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 521 samples a class): plain 8, straddler 5, microcoded and patched 10; `latency_patched`: microcoded 15 on one of 175 samples, 11 on two | missed |
+| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 340 samples a class): plain 11, microcoded, patched and straddler 13 | met |
 | 3. Patched entry cost over unpatched | at most 2 cycles | in place -0.4 and 0.0, jump patch with detour fields 0.7 and 1.0 (`patch_cost`); 3 for a patch that adds a word without detour fields (`make unit-useq`) | met with detour fields |
 | 4. Patch commit to first patched micro-op | at most 64 cycles | 25 (`patch_latency`); a commit waits for the next back-end redirect while a shown routine with no end word runs (up to 112 cycles, `endless_commit_before`) | met but for that case |
 
 On a micro-op cache hit, target 2 misses where a P2 override moves the end of
 the first block after the redirect, so the block is flushed after fetch has
-taken it and fetched again. On an instruction cache hit, one straddler sample
-of 348 takes 14 cycles, because it runs into the next line and the way
-predictor misses on both lines. Every `latency_*` test now fails on a sample
-over its limit. Overrides and mispredicts per 1,000 instructions on the loop
-programs are 0.0 to 0.1 and 0.3 to 0.8. Microcode count loops deliver a segment
-load routine in 3.0 cycles and a whole-register move in 1.9 after the previous
-instruction, against 2.5 and 1.5 at 4 micro-ops per cycle (`routine_rate_*`,
-missed). Behind 300-cycle rename stalls the queue holds 64 of 64 micro-ops in
-every stall of every `queue_fill_*` test but `queue_fill_one`, whose
-one-micro-op windows the 48-entry FTQ bounds. On every `redirects_*` and `ras_*`
-test the return stack predicts no more returns to a wrong target than a plain
-32-entry stack on the correct path. Patched routines of 61 to 4,096 micro-ops,
-shown to rename before their end, are delivered once across pre-decode
-redirects and P2 overrides (`long_routine_*`), and a patch commit around an
-interrupt or a routine with no end word swaps without losing the trap entry
-(`endless_commit_*`). A direct jump, call or return that the BTB does not hold
-reaches the back end as a mispredict when the micro-op cache streams it
-(`missed_jump_*`, `missed_return_*`, failing). The verification notes trace
-every item of the requirements to the top-level tests that check it.
+taken it and fetched again. On an instruction cache hit, the straddler that runs
+into the next line now takes 13 cycles, because the next lookup issues beside
+the late data read of a way mispredict instead of after a replay. Every
+`latency_*` test fails on a sample over its limit. Overrides and mispredicts per
+1,000 instructions on the loop programs are 0.0 to 0.1 and 0.2 to 0.3.
+Microcode count loops deliver a segment load routine in 3.0 cycles and a
+whole-register move in 1.9 after the previous instruction, against 2.5 and 1.5 at
+4 micro-ops per cycle (`routine_rate_*`, missed). Behind 300-cycle rename stalls
+the queue holds 64 of 64 micro-ops in every stall of every `queue_fill_*` test
+but `queue_fill_one`, whose one-micro-op windows the 48-entry FTQ bounds. On
+every `redirects_*` and `ras_*` test the return stack predicts no more returns to
+a wrong target than a plain 32-entry stack on the correct path. Patched routines
+of 61 to 4,096 micro-ops, shown to rename before their end, are delivered once
+across pre-decode redirects and P2 overrides (`long_routine_*`). A direct jump,
+call or return that the BTB does not hold gets a missed-jump redirect from
+pre-decode or from the micro-op cache, so no correct-path jump reaches the back
+end unpredicted in the `missed_jump_*` and `missed_return_*` tests. A back end
+that reports each block as early as the commit rule allows passes the return,
+straddler and patch tests (`commit_asap_*`, `early_commit_*`). The verification
+notes trace every item of the requirements to the top-level tests that check it.
 
 | Check | Make target | Result |
 | --- | --- | --- |
-| Full-size timing at 3,125 ps, slow corner | `make synth`, then `make synth-units` for the changed units and the top's own logic | met, no failing end point, worst end point +54.2 ps (decoder clock gate latch), worst flop end point +107.3 ps (FTQ `first_pc_o`), 648,984 cells; this run had the micro-op cache's missed-jump redirect, which was taken out afterwards, and the queue's one-line trap-mode fix was not mapped |
+| Lint and elaboration | `make lint elab` | pass |
+| Full-size timing at 3,125 ps, slow corner | `make synth`, then `make synth-units` for the units changed since | met, no failing end point, worst end point +54.3 ps (decoder clock gate latch), worst flop end point +77.8 ps (FTQ `first_pc_o`), 654,481 cells |
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 12 and 20 cycles |
 | Mutants | `make mutants` | 41 rows: 37 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
-| Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.3% of branches (at least 90%), 51 of 51 cover points hit |
-| Layout, slow and fast corners | `make pnr` | fails: no unit has a complete layout of the current RTL; see the known issues for each unit's best figures |
-| Reset from unknown state, reduced-size netlist | `make gate-xstart` | pass, on the RTL before this round of changes: no unknown control output in 8 reset and 200 following cycles |
-| Smoke test on each unit netlist in the RTL top | `make gate-test` | pass in all eleven unit runs, 3,413 cycles each as the RTL, with every testbench summary line the same, on netlists of the RTL before this round of changes |
+| Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.2% of branches (at least 90%), 51 of 51 cover points hit |
+| Layout, slow and fast corners | `make pnr` | fails: the patch unit is routed (every net, no DRC, hold met) and misses WC setup by 4.1 ps on one end point; no unit passes on the current RTL; see the known issues for each unit's best figures |
+| Reset from unknown state, reduced-size netlist | `make gate-xstart` | GATEXSTART |
+| Smoke test on each unit netlist in the RTL top | `make gate-test` | GATETEST |
 
-The gate-level runs used netlists of the RTL before this round's changes to the
-predictors, the patch unit, the sequencer, the micro-op cache and the queue,
-and were not repeated after them. The local CI run (`.ci/run`) stopped at `make
-mutants`, because a move of two operation codes had shifted three drawn lines.
-The rows were moved and `make mutants` on those rows kills all three, and `make
-formal` then passed. Both ran with a missed-jump redirect in the micro-op
-cache's stream stage, which was taken out afterwards because `queue_fill_chain`
-failed on it; no proof covers that stage, and rows 39 and 40 are back on the
-lines they were killed on before. `make lint elab` and `make coverage` ran on the
-final RTL. Because `make pnr` does not pass, target 2 is missed and a dropped
-redirect can still reach rename as a wrong path in a case no test reaches, the
-block is not released yet.
+The local `.ci/run` passed on the RTL and tests of this tree in 82 minutes, with
+layouts and a gate-level run sharing the machine. The commits after it change
+documents and keep two testbench reads of FTQ signals out of the gate-level
+build. Because `make pnr` does not pass and target 2 is missed on a micro-op
+cache hit, the block is not released yet.
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
 timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
