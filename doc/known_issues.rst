@@ -88,7 +88,12 @@ input delay from the unit's own clock tree.
   hold +13.5 ps), ``cfe_ftq`` (22,147 cells, WC +20.9 and +62.6 ps, BC +534.4
   and +12.2 ps) and ``cfe_useq`` (26,225 cells, WC +35.1 and +20.0 ps, BC
   +563.2 and +10.4 ps) passed with the earlier flat budgets, on RTL older than
-  the current pre-decoder and FTQ. They were not laid out again.
+  the current pre-decoder, FTQ and sequencer. The pre-decoder was not laid out
+  again. The sequencer's second run on the current RTL (17,565 cells) met setup
+  by 0.8 ps and hold by 15.2 ps after global routing, and the FTQ's (16,329
+  cells) missed setup by 37.9 ps (TNS -132.6 ps) on ``patch_restart_i`` to
+  ``adv_o``, a path through the unit from input to output. Both were in
+  detailed routing when these notes were written.
 - ``cfe_dirp`` at full size, third run, with the stall from registers and the
   flush registered in the top (27,980 cells after the flow's synthesis, 26
   macros): after CTS, WC setup -21.9 ps (TNS -2,177.3 ps) on ``p1_go_i``, whose
