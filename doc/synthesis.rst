@@ -1099,6 +1099,22 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
      - -
      - -
      - +15.1 / 0
+   * - ``cfe_useq``, ``make pnr PNR_DESIGNS=cfe_useq PNR_CORES=3``
+     - 17,565 / -
+     - 0
+     - global routing, detailed routing running
+     - +0.8 / 0
+     - -
+     - -
+     - +15.2 / 0
+   * - ``cfe_ftq``, ``make pnr PNR_DESIGNS=cfe_ftq PNR_CORES=2``
+     - 16,329 / -
+     - 0
+     - global routing, detailed routing running
+     - -37.9 / -132.6
+     - -
+     - -
+     - +15.5 / 0
    * - ``cfe_dirp``, ``make pnr PNR_DESIGNS=cfe_dirp PNR_CORES=3``
      - 28,142 / 47,992
      - 26
@@ -1175,6 +1191,13 @@ hold buffers. On the worst bit the eight buffers take 269 ps at the slow corner,
 of the 361 ps between the input delay and the macro's setup time. A minimum input
 delay from the shortest path to the port in the full design, rather than from
 the launching clock alone, would remove most of the chain.
+
+The sequencer and the FTQ were laid out again on the current RTL with the
+budgets of the full-size synthesis. After global routing the sequencer meets
+setup by 0.8 ps, and the FTQ misses by 37.9 ps on ``patch_restart_i`` to
+``adv_o``, which runs from an input to an output through the unit and so gets
+the budget of the whole path. Their detailed routing was running when these
+notes were written.
 
 The third run of the patch unit, with the RAM rows formed in the unit and its
 macros in two columns facing the core, routed every net with no DRC violation.
