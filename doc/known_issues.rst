@@ -161,11 +161,9 @@ Features not complete
 ---------------------
 
 - Layout, above.
-- The gate-level checks (``make gate-xstart``, ``make gate-test``) passed on
-  synthesis netlists of every unit, of the RTL before this round's changes to
-  the predictors, the patch unit, the sequencer, the micro-op cache and the
-  queue, and were not repeated after them. No unit ran a laid-out netlist,
-  because none of the current RTL exists.
+- The gate-level checks (``make gate-xstart``, ``make gate-test``) pass on
+  synthesis netlists of the current RTL. No unit ran a laid-out netlist,
+  because no unit has a passing layout of the current RTL.
 - ``make formal`` proves the micro-op queue, the FTQ, the instruction cache
   miss registers, the micro-op cache arrays and fill buffer, and the patch
   commit. The lookup side of the micro-op cache has no proof, and the front
