@@ -2973,10 +2973,9 @@ the whole netlist took 5.2 GB at its peak.
 Results
 ~~~~~~~
 
-The results below were taken on netlists of the final RTL, with the long-routine
-keep in the queue and sequencer and the not-installed straddler in pre-decode,
-from one synthesis of the wrapper. Every unit ran its own netlist of that
-synthesis.
+The results below were taken on netlists of the current RTL, from one synthesis
+of the wrapper (541,046 cells, worst slack +21.8 ps). Every unit ran its own
+netlist of that synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -3014,11 +3013,10 @@ A laid-out netlist of an earlier FTQ passed the same test, in a build with
 complete layout, so every run below takes the synthesis netlist.
 
 The times below are the wall-clock times of one run on a shared machine with a load
-of 10 to 30 on eight cores, and they are only a guide for planning a run. Synthesis
-of the wrapper with ``SYNTH_JOBS=2`` took 20 minutes, and 42 minutes for the same
-design under a heavier load. ``make gate-xstart`` took 9 minutes (3 to compile and 5
-to run). The unit builds ran two at a time (``GATE_JOBS=2``), and each test run took
-6 to 18 seconds after its build. The whole ``make gate-test`` took 84 minutes.
+of 10 to 30 on eight cores, beside a CI run and two layouts, and they are only a
+guide for planning a run. Synthesis of the wrapper with ``SYNTH_JOBS=2`` took 18
+minutes. The unit builds ran two at a time (``GATE_JOBS=2``), mostly on three
+cores, and each test run took 5 to 11 seconds after its build.
 
 .. list-table:: ``make gate-test``, one run per unit synthesis netlist
    :header-rows: 1
@@ -3029,60 +3027,60 @@ to run). The unit builds ran two at a time (``GATE_JOBS=2``), and each test run 
      - Cycles
      - Build (minutes)
    * - Patch unit (``cfe_patch``)
-     - 13,214
+     - 13,418
      - pass
      - 3,413
-     - 5
+     - 3
    * - Sequencer (``cfe_useq``)
-     - 16,124
+     - 16,023
      - pass
      - 3,413
-     - 5
+     - 3
    * - Decoder and its clock gate (``cfe_decode``)
-     - 42,767 and 3
-     - pass
-     - 3,413
-     - 6
-   * - Pre-decode (``cfe_predecode``)
-     - 13,145
-     - pass
-     - 3,413
-     - 5
-   * - Instruction cache (``cfe_icache``)
-     - 113,813
-     - pass
-     - 3,413
-     - 54
-   * - Micro-op queue (``cfe_uop_queue``)
-     - 65,425
-     - pass
-     - 3,413
-     - 11
-   * - Micro-op cache (``cfe_uop_cache``)
-     - 107,972
-     - pass
-     - 3,413
-     - 40
-   * - Return stack and indirect predictor (``cfe_rasind``)
-     - 28,247
-     - pass
-     - 3,413
-     - 4
-   * - Direction predictor (``cfe_dirp``)
-     - 79,712
+     - 41,900 and 3
      - pass
      - 3,413
      - 17
+   * - Pre-decode (``cfe_predecode``)
+     - 12,908
+     - pass
+     - 3,413
+     - 2
+   * - Instruction cache (``cfe_icache``)
+     - 119,745
+     - pass
+     - 3,413
+     - 23
+   * - Micro-op queue (``cfe_uop_queue``)
+     - 65,244
+     - pass
+     - 3,413
+     - 20
+   * - Micro-op cache (``cfe_uop_cache``)
+     - 112,912
+     - pass
+     - 3,413
+     - 12
+   * - Return stack and indirect predictor (``cfe_rasind``)
+     - 28,154
+     - pass
+     - 3,413
+     - 10
+   * - Direction predictor (``cfe_dirp``)
+     - 79,731
+     - pass
+     - 3,413
+     - 13
    * - Next fetch predictor (``cfe_nfp``)
      - 34,216
      - pass
      - 3,413
-     - 5
+     - 11
    * - FTQ (``cfe_ftq``)
-     - 16,691
+     - 16,708
      - pass
      - 3,413
-     - 10
+     - 5
 
 Library build failure
 ~~~~~~~~~~~~~~~~~~~~~
