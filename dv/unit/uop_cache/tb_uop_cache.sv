@@ -1015,6 +1015,20 @@ module tb_uop_cache;
 
   cfe_pd_redirect_t dir_last_redirect;  // latest stream redirect
 
+  function automatic string redirect_text(string name, cfe_pd_redirect_t seen);
+    return $sformatf(
+        "%s: redirect kind %s ftq %0d slot %0d rvc %b br_kind %s taken %b target %h",
+        name,
+        seen.kind.name(),
+        seen.ftq_idx,
+        seen.slot,
+        seen.rvc,
+        seen.br_kind.name(),
+        seen.taken,
+        seen.target
+    );
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && dir_active && uc_redirect.valid) begin
       dir_last_redirect <= uc_redirect;
@@ -1497,17 +1511,7 @@ module tb_uop_cache;
       seen = dir_last_redirect;
       if (seen.kind != PdWrongEnd || seen.ftq_idx != blk.ftq_idx || seen.slot != SlotW'(2) ||
           !seen.rvc || seen.br_kind != kind || seen.taken != taken || seen.target != target) begin
-        fail($sformatf(
-             "%s: redirect kind %s ftq %0d slot %0d rvc %b br_kind %s taken %b target %h",
-             name,
-             seen.kind.name(),
-             seen.ftq_idx,
-             seen.slot,
-             seen.rvc,
-             seen.br_kind.name(),
-             seen.taken,
-             seen.target
-             ));
+        fail(redirect_text(name, seen));
       end
     end
     dir_flush();
@@ -1744,17 +1748,7 @@ module tb_uop_cache;
       if (seen.kind != PdMissedJump || seen.ftq_idx != blk.ftq_idx
           || seen.slot != SlotW'(jump_slot) || seen.rvc != !(wide || high)
           || seen.br_kind != kind || !seen.taken || seen.target != target) begin
-        fail($sformatf(
-             "%s: redirect kind %s ftq %0d slot %0d rvc %b br_kind %s taken %b target %h",
-             name,
-             seen.kind.name(),
-             seen.ftq_idx,
-             seen.slot,
-             seen.rvc,
-             seen.br_kind.name(),
-             seen.taken,
-             seen.target
-             ));
+        fail(redirect_text(name, seen));
       end
     end
     if (split && (dir_ic_reqs != ic_reqs)) begin
