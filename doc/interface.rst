@@ -34,42 +34,58 @@ Parameters
      - ``cfe_apb_req_t``, ``cfe_apb_resp_t``
      - APB4 request and response structs.
 
-The default configuration holds the sizes below.
+The two configurations hold the sizes below.
 
 .. list-table::
    :header-rows: 1
 
    * - Field
-     - Default
-     - Field
-     - Default
+     - ``CfeDefaultCfg``
+     - ``CfeSmallCfg``
    * - ``ubtb_entries``
      - 64
-     - ``ic_sets`` x ``ic_ways``
-     - 256 x 4 (64 KiB, 64-byte lines)
+     - 8
    * - ``btb_sets`` x ``btb_ways``
      - 1024 x 4
-     - ``mshr_entries``
-     - 8
+     - 64 x 2
    * - ``bimodal_entries``
      - 8192
-     - ``itlb_entries``
-     - 48
+     - 512
    * - ``tage_tables`` x ``tage_entries``
      - 6 x 1024, histories up to 256 bits
-     - ``uc_sets`` x ``uc_ways`` x ``uc_slots``
-     - 64 x 8 x 8, 3 ways per window
+     - 6 x 64, histories up to 256 bits
    * - ``ras_entries``
      - 32
-     - ``rom_words``, ``patch_words``
-     - 2048, 512
+     - 8
    * - ``itt_entries``
      - 512
-     - ``patch_cam_entries``
      - 32
    * - ``ftq_entries``
      - 48
-     - ``uop_queue_entries``
+     - 8
+   * - ``ic_sets`` x ``ic_ways``
+     - 256 x 4 (64 KiB, 64-byte lines)
+     - 16 x 2 (2 KiB, 64-byte lines)
+   * - ``mshr_entries``
+     - 8
+     - 2
+   * - ``itlb_entries``
+     - 48
+     - 4
+   * - ``uc_sets`` x ``uc_ways`` x ``uc_slots``
+     - 64 x 8 x 8, 3 ways per window
+     - 64 x 4 x 8, 3 ways per window
+   * - ``rom_words``, ``patch_words``
+     - 2048, 512
+     - 2048, 512
+   * - ``patch_cam_entries``
+     - 32
+     - 4
+   * - ``uop_queue_entries``
+     - 64
+     - 16
+   * - ``sweep_cycles``
+     - 1024
      - 64
 
 Ports
@@ -98,8 +114,8 @@ Ports
    * - ``boot_addr_i``
      - in
      - ``logic [47:0]``
-     - First fetch address after reset. Sampled while ``rst_ni`` is low and in
-       the first cycle after it rises. Must be halfword aligned.
+     - First fetch address after reset. The block uses its value in the first
+       cycle after ``rst_ni`` rises. Must be halfword aligned.
    * - ``csr_i``
      - in
      - ``cfe_csr_t``
@@ -337,11 +353,21 @@ redirecting instruction as delivered, and ``rvc`` its length. The kinds are:
      - As a mispredict to ``target``. Used after a serializing routine and after
        trap entry.
 
+For ``RedirResume``, ``RedirFenceI`` and ``RedirSfenceVma`` fetch restarts at
+``target`` whatever ``taken`` is, and ``taken`` and ``br_kind`` give the named
+instruction's outcome to the predictors' repair, as for a mispredict.
+``br_kind`` is ``BrCall`` for a ``jal``, ``jalr`` or ``c.jalr`` that writes x1
+or x5, ``BrRet`` for a ``jalr`` or ``c.jr`` that reads x1 or x5 and writes
+neither, and ``BrCond``, ``BrJump`` or ``BrIndir`` for every other branch, direct
+jump and indirect jump.
+
 The first micro-op after a redirect is the first micro-op of the instruction at
 the new fetch address. A redirect whose ``ftq_idx`` names no block the FTQ holds
 (any redirect before the first block is delivered after reset, or a resume after
 trap entry whose block was freed) restarts fetch at ``target`` and changes no FTQ
-entry. A mispredict must name a block the FTQ holds. The back end may send a redirect in any cycle, also while
+entry. A redirect may name a block that has been reported only while no
+younger block is held (as after trap entry). A mispredict must name a block the
+FTQ holds. The back end may send a redirect in any cycle, also while
 an earlier one is still taking effect. The younger one wins.
 
 Exception redirect
@@ -445,8 +471,10 @@ CSR inputs
 
 ``csr_i`` gives the privilege mode (U, S or M), the ``satp`` mode (bare, Sv39,
 Sv48) and the ASID. Fetch in M mode or with ``satp`` bare is untranslated. The
-back end must change these only while fetch is stopped behind a serializing
-micro-op, an exception or a fault, and must follow the change with a redirect.
+back end may change them only from the cycle after rename takes a serializing
+or fault micro-op (or from the cycle of an exception redirect) up to and
+including the cycle of the redirect that follows, and must follow the change
+with that redirect.
 The fetch unit registers ``csr_i`` and acts on it a cycle later, so the change
 must be on ``csr_i`` no later than the cycle of that redirect.
 
@@ -479,6 +507,10 @@ error on a prefetch is dropped, and a later demand for that line issues a new
 request. fence.i marks every request in flight as no-allocate: its data can feed
 the fetch that waits for it but is never installed.
 
+An L2 that outlives a reset of the block must answer or drop every burst it
+accepted before the reset before it accepts the first AR after it, because the
+block reuses the IDs from reset on.
+
 Page-walker port
 ----------------
 
@@ -493,12 +525,16 @@ must answer or drop a request made before a reset before it accepts the first
 request made after it. The ITLB checks execute permission, the U bit against the privilege
 mode and the A bit, and raises an instruction page fault on a failure.
 
+The block sends the whole VPN with the mode. The walker answers with a page
+fault a request whose VPN bits above the mode's top bit (bits 47:39 in Sv39) are
+not copies of that bit. The back end takes the page fault itself for a redirect
+target whose bits 63:48 are not the sign extension for the mode.
+
 APB4 register port
 ------------------
 
 The registers are 32 bits wide at the byte offsets below. A transfer completes
-with ``pready`` high in its access phase, except a read of ``RAM_DATA_LO`` or
-``RAM_DATA_HI``, which may add one wait state. Every access is accepted from the
+with ``pready`` high in its access phase, with no wait state. Every access is accepted from the
 first cycle after reset. The request is held from its setup phase and the response
 leaves from flops, so no APB input reaches ``apb_resp_o`` in the same cycle.
 
@@ -593,6 +629,8 @@ cycle the images swap, the generation steps, the micro-op cache is invalidated,
 and fetch restarts at the boundary. Micro-ops already delivered or queued are
 older than the boundary. Every instruction delivered after the swap is
 translated under the new image, and no instruction ever has micro-ops from both.
+The swap waits for rename to take a routine that the micro-op queue holds in
+part, so ``PENDING`` stays set while rename holds such a routine.
 
 A back-end redirect while a commit is pending makes the swap happen in the
 redirect's own cycle. A trap-entry routine started by that redirect runs on the
@@ -605,8 +643,8 @@ Events
 count what rename took. ``pred`` counts P2 overrides, FTQ-full cycles, pre-decode
 redirects and back-end mispredicts; ``ic`` data-way reads (0 to 2 per cycle), demand misses,
 prefetches, ITLB misses and way mispredicts; ``uc`` micro-op cache hits, misses,
-fills and back-invalidations; ``uq`` the micro-ops written from each source and the
-stream mode; ``seq`` patch hits and patch swaps. A swap is counted in the cycle the
+fills and back-invalidations; ``uq`` the micro-ops written into the queue from each source (also those that a
+later flush drops) and the stream mode; ``seq`` patch hits and patch swaps. A swap is counted in the cycle the
 images swap, not in the cycle of the ``COMMIT`` write.
 
 Reset
@@ -616,8 +654,9 @@ While ``rst_ni`` is low every valid bit, pointer and state is cleared,
 ``uop_o.valid`` is zero, ``axi_req_o.ar_valid`` and ``ptw_req_o.req_valid`` are low,
 and ``apb_resp_o.pready`` is low. RAM contents are not reset. After reset:
 
-- the predictor sweeps its valid state for about 1,024 cycles and predicts every
-  block fall-through meanwhile, so fetch starts at ``boot_addr_i`` at once
+- the predictor sweeps its valid state for ``sweep_cycles`` cycles (1,024 in the
+  default build, 64 in the reduced one) and predicts every block fall-through
+  meanwhile, so fetch starts at ``boot_addr_i`` at once
 - ``r_ready`` is high in the first cycle and any R beat is ignored as stale
   unless it matches a request issued after reset
 - a walker response is ignored unless it answers a request issued after reset

@@ -89,6 +89,8 @@ Units
 
 Shared pieces are the package ``cfe_pkg``, the RAM wrappers ``cfe_ram_1p`` and
 ``cfe_ram_1r1w``, the clock gate ``cfe_clock_gate`` and the FIFO ``cfe_fifo``.
+No unit instantiates the FIFO at present. It drives its output from its flops,
+lowers ``in_ready_o`` when full and drops a push in a flush cycle.
 Every table size is a field of the configuration struct, and ``CfeSmallCfg``
 elaborates the same RTL at reduced sizes.
 

@@ -234,7 +234,8 @@ Commit
    queue signals the boundary, and in the next cycle the images swap, ``GEN``
    steps and ``PENDING`` clears (``patch_swap_o`` is high in that cycle). A
    back-end redirect while ``PENDING`` is set swaps in the redirect's own cycle
-   instead.
+   instead. A routine that the micro-op queue holds in part must first be taken
+   by rename, so ``PENDING`` stays set while rename holds it.
 4. Software polls ``STATUS`` until ``PENDING`` is clear.
 
 After the swap the staging image holds the previous active image, so the next
@@ -248,4 +249,5 @@ Events
 ------
 
 The sequencer counts a patch hit in every cycle in which a word it fetches
-hits the CAM, and a commit in the cycle after a swap.
+hits the CAM, and a swap in the cycle the images swap (``events_o`` shows it a
+cycle later).
