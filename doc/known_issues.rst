@@ -151,6 +151,10 @@ Failing tests
 
 - ``latency_targets_uc`` and ``latency_patched`` (``make test``): the target 2
   misses above.
+- ``reset_l2_stale_burst`` and ``reset_l2_half_burst``: ``r_ready`` is high in
+  every cycle of reset. After the reset the block takes the R beats of a burst from
+  before it as the data of its first miss, which waits on ID 0 for its AR, and it
+  later issues a second AR on ID 0 while the L2 still owes the first.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

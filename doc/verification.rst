@@ -98,13 +98,23 @@ self-modifying code is reached. ``RVALID`` and the beat are held until ``RREADY`
      - 0
      - in the first cycle after a reset, show the next beat of the oldest burst that
        the reset dropped, with its data inverted (counted in ``stale_beats``)
+   * - ``set_outlive_reset(on)``
+     -
+     - 0
+     - keep every burst through a reset of the fetch unit (see below)
 
 The model checks that the AR channel stays stable while ``ARREADY`` is low, that the burst
 type is INCR or WRAP, that a WRAP burst has 2, 4, 8 or 16 beats and an address aligned to
 the beat size, that the beat size is at most the bus width, and that an INCR burst stays in
 one 4 KiB page. It counts AR handshakes (``ar_count``), beats (``beat_count``) and error
-beats (``error_count``). Its own reset drops every burst. To model an L2 that runs through
-a reset of the fetch unit alone, its ``rst_ni`` is tied high.
+beats (``error_count``). The model shares the fetch unit's reset, which drops every burst.
+
+With ``set_outlive_reset(1)`` the model is an L2 that runs on through a reset of the fetch
+unit. It keeps its bursts, shows no new beat and takes no AR while ``rst_ni`` is low, and a
+beat already shown waits for its handshake. ``RREADY`` high in a reset cycle is a protocol
+error. After the reset, ``ARREADY`` stays low until every burst from before the reset has
+been returned, and those beats go out once the first AR is offered, so they meet a miss
+that waits on its AR. They are counted in ``stale_beats``.
 
 Every test sets its own latency and stall figures in the L2 and walker models when it
 starts. The plusargs of both models are applied again after that, so they override the
@@ -634,6 +644,9 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        reset
    * - ``+stale_walk``
      - in the ``reset`` test, the walker model answers the walk that the reset dropped
+   * - ``+reset_half_burst``
+     - in the ``reset_l2`` test, reset once the first beat of the read has been taken
+       and before the second is shown
    * - ``+fence_in_walk``, ``+fence_gap=N``
      - in the ``sfence`` test, force an ``sfence.vma`` on the page of a walk in flight,
        in the three selective forms in turn, at most once every N cycles (300)
@@ -894,6 +907,12 @@ A failed testbench build fails every top-level test.
        to the boot address, rename ready, ``ARREADY`` high and an R beat of a burst
        from before the reset (inverted data, which the interface says is ignored);
        the trace is then checked from its start
+   * - ``reset_l2_stale_burst``, ``reset_l2_half_burst``
+     - first loop program
+     - as ``smoke``, with one reset of two cycles while a read on ID 0 of a line other
+       than the boot line is in flight, with none or one of its beats sent, and the L2
+       model running on through the reset (``set_outlive_reset``); the old beats arrive
+       while the first AR after the reset waits, and the trace is checked from its start
    * - ``patch_mid``, ``patch_jump``
      - patch program (a loop of microcoded instructions)
      - an in-place or jump patch of the most frequent routine committed while it runs,

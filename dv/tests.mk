@@ -546,6 +546,14 @@ TEST_ARGS_early_commit_ras_wrong_path += +max_insts=100000
 TEST_ARGS_early_commit_drop_mix += +swaps=200 +drop_random
 $(foreach t,$(filter early_commit_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +commit_asap))
 
+# RESETS BESIDE AN L2 THAT RUNS ON
+# One reset while a read on ID 0 is in flight, the L2 keeping its bursts and returning
+# them before it takes the first AR after the reset; the second test has the first
+# beat sent before the reset.
+$(eval $(call top_test,reset_l2_stale_burst,reset_l2,$(firstword $(LOOP_PROGS)),811))
+$(eval $(call top_test,reset_l2_half_burst,reset_l2,$(firstword $(LOOP_PROGS)),821))
+TEST_ARGS_reset_l2_half_burst += +reset_half_burst
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails

@@ -29,6 +29,7 @@ module cfe_axi_l2_bfm
   bit          unique_ids = 1'b1;  // a second burst on an ID with one outstanding is an error
   bit          rready_high = 1'b1;  // RREADY low out of reset is an error
   bit          stale_after_reset = 1'b0;  // show a beat of a dropped burst after reset
+  bit          outlive_reset = 1'b0;  // bursts run on through a reset of the fetch unit
   int          error_beat = -1;  // beat of an error burst that carries the error, -1 for all
 
   // COUNTERS
@@ -48,6 +49,7 @@ module cfe_axi_l2_bfm
     int unsigned sent;
     logic [1:0] resp;
     longint unsigned ready_cycle;
+    bit before_reset;  // accepted before the last reset of the fetch unit
     logic [AxiDataW-1:0] data[$];
 
     function automatic logic [63:0] beat_addr(input int unsigned beat);
@@ -68,6 +70,9 @@ module cfe_axi_l2_bfm
   // Burst whose beat is on the R channel
   burst_c active;
   longint unsigned cycle = 0;
+
+  // First AR seen since the last reset, which lets the owed bursts go
+  bit ar_seen = 1'b0;
 
   // Beat of a burst that the reset dropped
   bit stale_armed = 1'b0;
@@ -120,6 +125,10 @@ module cfe_axi_l2_bfm
     stale_after_reset = on;
   endtask
 
+  task automatic set_outlive_reset(input bit on);
+    outlive_reset = on;
+  endtask
+
   task automatic set_error_beat(input int beat);
     error_beat = beat;
   endtask
@@ -161,6 +170,20 @@ module cfe_axi_l2_bfm
 
   function automatic int unsigned outstanding();
     return bursts.size();
+  endfunction
+
+  // Address of the oldest burst on an ID with the given beats sent, or all ones
+  function automatic logic [63:0] burst_at(input logic [AxiIdW-1:0] id, input int unsigned sent);
+    foreach (bursts[i]) begin
+      if (bursts[i].id == id) return (bursts[i].sent == sent) ? bursts[i].addr : '1;
+    end
+    return '1;
+  endfunction
+
+  function automatic int unsigned owed_from_reset();
+    int unsigned owed = 0;
+    foreach (bursts[i]) owed += bursts[i].before_reset;
+    return owed;
   endfunction
 
   initial begin
@@ -230,6 +253,7 @@ module cfe_axi_l2_bfm
         if (bursts[j].id == bursts[i].id) older_same_id = 1'b1;
       end
       if (older_same_id || bursts[i].ready_cycle > cycle) continue;
+      if (bursts[i].before_reset && !ar_seen) continue;
       if (!reorder && i != 0) continue;
       if (!interleave && active != null && bursts[i] != active) continue;
       candidates.push_back(i);
@@ -238,12 +262,33 @@ module cfe_axi_l2_bfm
     return candidates[$urandom_range(candidates.size()-1, 0)];
   endfunction
 
+  // Handshake of the beat on the R channel
+  function automatic void take_beat();
+    beat_count++;
+    if (resp_o.r.resp != AxiRespOkay) error_count++;
+    if (active.before_reset) stale_beats++;
+    active.sent++;
+    if (active.sent == active.beats) begin
+      for (int i = 0; i < bursts.size(); i++) begin
+        if (bursts[i] == active) begin
+          bursts.delete(i);
+          break;
+        end
+      end
+      active = null;
+    end
+  endfunction
+
   // CHANNELS
   // Burst state is updated with blocking assignments because it is only read here
   always @(posedge clk_i or negedge rst_ni) begin
     burst_c b;
     int     index;
-    if (!rst_ni) begin
+    if (!rst_ni && outlive_reset) begin
+      // Every burst is kept and owed, and the cycles are run by the block below
+      foreach (bursts[i]) bursts[i].before_reset = 1'b1;
+      ar_seen = 1'b0;
+    end else if (!rst_ni) begin
       // The next beat of the oldest unfinished burst is kept with its data inverted, so
       // that a design which takes it delivers wrong instructions
       if (stale_after_reset && !stale_armed && bursts.size() != 0) begin
@@ -265,6 +310,8 @@ module cfe_axi_l2_bfm
         protocol_errors++;
         $error("cfe_axi_l2_bfm: RREADY low out of reset");
       end
+
+      if (req_i.ar_valid) ar_seen = 1'b1;
 
       if (req_i.ar_valid && resp_o.ar_ready) begin
         b = new();
@@ -304,21 +351,11 @@ module cfe_axi_l2_bfm
         stale_shown = 1'b0;
         stale_beats++;
       end else if (resp_o.r_valid && req_i.r_ready) begin
-        beat_count++;
-        if (resp_o.r.resp != AxiRespOkay) error_count++;
-        active.sent++;
-        if (active.sent == active.beats) begin
-          for (int i = 0; i < bursts.size(); i++) begin
-            if (bursts[i] == active) begin
-              bursts.delete(i);
-              break;
-            end
-          end
-          active = null;
-        end
+        take_beat();
       end
 
-      resp_o.ar_ready <= !chance(ar_stall_pct);
+      // An L2 that outlives the reset settles every older burst before the next AR
+      resp_o.ar_ready <= !chance(ar_stall_pct) && !(outlive_reset && owed_from_reset() != 0);
 
       if (!(resp_o.r_valid && !req_i.r_ready)) begin
         index = chance(r_stall_pct) ? -1 : pick_burst();
@@ -338,9 +375,27 @@ module cfe_axi_l2_bfm
     end
   end
 
+  // Cycles in a reset of the fetch unit that the L2 outlives. The channels stay idle,
+  // and a beat already shown waits for its handshake.
+  always @(posedge clk_i) begin
+    if (!rst_ni && outlive_reset) begin
+      cycle++;
+      if (req_i.r_ready) begin
+        protocol_errors++;
+        $error("cfe_axi_l2_bfm: RREADY high while the fetch unit is in reset");
+      end
+      if (resp_o.r_valid && req_i.r_ready) take_beat();
+      resp_o.ar_ready <= 1'b0;
+      if (!(resp_o.r_valid && !req_i.r_ready)) begin
+        resp_o.r_valid <= 1'b0;
+        resp_o.r <= '0;
+      end
+    end
+  end
+
   // First cycle after reset: the stale beat and ARREADY
   always @(posedge rst_ni) begin
-    resp_o.ar_ready <= 1'b1;
+    if (!outlive_reset) resp_o.ar_ready <= 1'b1;
     if (stale_armed) begin
       resp_o.r_valid <= 1'b1;
       resp_o.r <= stale_beat;

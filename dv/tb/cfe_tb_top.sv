@@ -748,6 +748,53 @@ module cfe_tb_top;
     if (in_walk && walk_resets == 0) fail("no walk was in flight at any reset");
   endtask
 
+  // One reset of two cycles while a read on ID 0 is in flight, with an L2 that runs on
+  // through it. The L2 keeps ARREADY low after the reset and returns the old burst (the
+  // bytes of another line) once the first AR is up, then takes the AR. With
+  // +reset_half_burst the first beat goes out before the reset and the second after.
+  task automatic test_reset_l2();
+    bit half = $test$plusargs("reset_half_burst");
+    logic [63:0] addr = '1;
+    longint unsigned deadline;
+    configure_fast();
+    limit_insts();
+    u_l2.set_outlive_reset(1);
+    start_backend();
+
+    deadline = u_backend.cycle + 2000;
+    while (!u_backend.failed && !u_backend.done && u_backend.cycle < deadline) begin
+      @(negedge clk);
+      addr = u_l2.burst_at('0, 0);
+      if (addr != '1 && (addr & ~64'h3f) != 64'(BootAddr)) begin
+        if (!half) break;
+        if (axi_resp.r_valid && axi_resp.r.id == '0) begin
+          // No beat follows the first one before the reset
+          u_l2.set_r_stall(100);
+          @(negedge clk);
+          addr = u_l2.burst_at('0, 1);
+          if (addr != '1) break;
+          u_l2.set_r_stall(0);
+        end
+      end
+      addr = '1;
+    end
+    if (addr == '1) begin
+      fail("no read on ID 0 of a line other than the boot line was in flight");
+      return;
+    end
+
+    $display("[tb] reset at cycle %0d with the read of %0h on ID 0 in flight, %0d of its beats sent",
+             u_backend.cycle, addr, half);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    u_l2.set_r_stall(0);
+
+    run_to_end();
+    $display("[tb] %0d beats of bursts from before the reset returned after it", u_l2.stale_beats);
+    if (u_l2.stale_beats == 0) fail("no beat of a burst from before the reset was returned");
+  endtask
+
   task automatic test_patch_mid(bit jump);
     int entry = hot_routine();
     int unsigned polls;
@@ -3149,6 +3196,7 @@ module cfe_tb_top;
           run_to_end();
         end
         "reset": test_reset_mid();
+        "reset_l2": test_reset_l2();
         "patch_mid": test_patch_mid(0);
         "patch_jump": test_patch_mid(1);
         "enc_match": test_enc_match();
