@@ -155,6 +155,10 @@ Failing tests
   every cycle of reset. After the reset the block takes the R beats of a burst from
   before it as the data of its first miss, which waits on ID 0 for its AR, and it
   later issues a second AR on ID 0 while the L2 still owes the first.
+- ``satp_detour_slow_walk`` and ``satp_detour_random``: a walk for a lookup made
+  under Sv39 and ASID 0xa1 is requested after ``csr_i`` has changed behind a
+  serializing ``satp`` write, with the new state (``satp`` bare, ASID 0), before the
+  redirect that follows the change.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

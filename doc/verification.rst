@@ -136,8 +136,8 @@ bits 63:54, a pointer at level 0, a misaligned superpage, a leaf at level 3 (Sv4
 VPN that is not sign-extended in Sv39. It raises an access fault when a table read falls
 in a range set with ``add_access_fault_range``, or when the leaf's PPN does not fit in the
 physical address. The A, U and X bits are left to the ITLB. A second request while a walk
-is outstanding, and a request that changes or drops before ``req_ready``, are protocol
-errors.
+is outstanding, a request that changes or drops before ``req_ready``, and a request with a
+``satp`` mode other than Sv39 or Sv48 are protocol errors.
 
 With ``set_stale_after_reset(1)``, a walk that was outstanding when a reset came is
 answered in the first cycle after the reset, with the PPN moved to the next page of the
@@ -326,6 +326,12 @@ Directed programs
        with the next page following, and a 32-bit instruction crossing into an invalid
        range, which takes an instruction page fault on its upper half; the next page is
        dropped from the TLB before each crossing, 30 rounds, self-checking
+   * - ``satp_chain``
+     - Sv39, S mode under ASID 0xa1 runs a chain of 8 pages, each starting with
+       ``sfence.vma`` of that ASID alone and ending with a ``csrrw`` of ``satp`` with
+       the value it holds, so fetch runs on into the next page while the write
+       serializes; M mode then switches ``satp`` to ASID 0 with no fence, where the same
+       VAs map other code, 16 rounds each with a full fence first, self-checking
    * - ``itlb_capacity``
      - Sv39, S mode calls a leaf on each of 40 consecutive 4 KiB pages, 20 rounds with
        no ``sfence.vma``; each page has a physical page of its own, because QEMU shares
@@ -644,6 +650,11 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        reset
    * - ``+stale_walk``
      - in the ``reset`` test, the walker model answers the walk that the reset dropped
+   * - ``+satp_detour``
+     - set ``satp_detour`` in the back-end model (see `Back-end model`_)
+   * - ``+check_walk_state``
+     - the run fails when a new walk request carries a ``satp`` mode or ASID other
+       than those of ``csr_i`` in the cycle of one of the last two redirects
    * - ``+reset_half_burst``
      - in the ``reset_l2`` test, reset once the first beat of the read has been taken
        and before the second is shown
@@ -785,6 +796,11 @@ The model redirects as the core's back end would:
   an end word is expected for a random 1 to ``endless_take_max`` micro-ops, none with
   ``last``, and the model then redirects after the instruction, with a resume or an
   interrupt (``endless_trap_pct``). Without it such a routine fails the test.
+- With ``satp_detour`` set, a ``satp`` write in S or U mode puts M mode, ``satp`` bare
+  and ASID 0 on ``csr_i`` from the cycle after rename takes its serializing micro-op,
+  and the resume follows 4 to 20 cycles later with the state of the trace. The
+  interface allows this, because fetch is stopped and the redirect carries the final
+  state.
 - With ``wrong_path_pct`` set, a branch micro-op that arrives behind a pending
   redirect (and so is dropped) gets, with that chance, a ``RedirResume`` of its own to
   its fall-through address, as a back end that resolves a younger wrong-path branch
@@ -913,6 +929,11 @@ A failed testbench build fails every top-level test.
        than the boot line is in flight, with none or one of its beats sent, and the L2
        model running on through the reset (``set_outlive_reset``); the old beats arrive
        while the first AR after the reset waits, and the trace is checked from its start
+   * - ``satp_detour_slow_walk``, ``satp_detour_random``
+     - ``satp_chain``
+     - as ``smoke`` with walker latency 20 to 40 cycles, and as ``random``, with
+       ``+satp_detour`` and ``+check_walk_state``; the ASID 0 run of the same VAs shows
+       a translation installed under the wrong ASID
    * - ``patch_mid``, ``patch_jump``
      - patch program (a loop of microcoded instructions)
      - an in-place or jump patch of the most frequent routine committed while it runs,

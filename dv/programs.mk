@@ -26,7 +26,7 @@ RANDOM_PROGS  := $(addprefix rand_s,$(RANDOM_SEEDS))
 # Programs that store to code or page tables, or write satp, need the register dumps
 FULL_TRACE    := smc_fencei page_split_sv39 page_split_sv48 user_kernel_window asid_stale_btb \
                  sfence_select walk_access_fault walk_faults page_split_mega itlb_capacity \
-                 end_length_swap asid_call_length
+                 end_length_swap asid_call_length satp_chain
 
 CASE_PROGS    := $(sort $(basename $(notdir $(wildcard $(PROG_SRC)/*.c $(PROG_SRC)/*.S))))
 PROGRAMS      := $(CASE_PROGS) $(RANDOM_PROGS)

@@ -554,6 +554,18 @@ $(eval $(call top_test,reset_l2_stale_burst,reset_l2,$(firstword $(LOOP_PROGS)),
 $(eval $(call top_test,reset_l2_half_burst,reset_l2,$(firstword $(LOOP_PROGS)),821))
 TEST_ARGS_reset_l2_half_burst += +reset_half_burst
 
+# WALKS ACROSS A SATP WRITE
+# The back end shows M mode and satp bare on csr_i while each satp write of the chain
+# program serializes, and fetch has run on into the next page, which misses the TLB.
+# Every walk must carry the state of the lookup, and the second run of the VAs, under
+# ASID 0, must walk for its own pages. The first test has a walker latency of 20 to 40
+# cycles.
+$(eval $(call top_test,satp_detour_slow_walk,smoke,$(call REVIEW_PROG,satp_chain),823))
+$(eval $(call top_test,satp_detour_random,random,$(call REVIEW_PROG,satp_chain),827))
+TEST_ARGS_satp_detour_slow_walk += +ptw_lat_min=20 +ptw_lat_max=40
+$(foreach t,satp_detour_slow_walk satp_detour_random,\
+  $(eval TEST_ARGS_$(t) += +satp_detour +check_walk_state))
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails

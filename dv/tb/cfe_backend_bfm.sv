@@ -59,6 +59,7 @@ module cfe_backend_bfm
   int unsigned wrong_path_pct = 0;  // resume on a dropped branch ahead of the pending redirect
   cfe_redirect_t force_sfence;  // fence fields of a forced sfence.vma
   bit record_starts = 0;  // keep the trace line of every instruction start in start_q
+  bit satp_detour = 0;  // csr_o shows M mode and satp bare while a satp write serializes
   longint unsigned max_insts = 0;  // stop after this many instructions, 0 for the whole trace
   bit enabled = 0;
   bit verbose = 0;
@@ -162,6 +163,7 @@ module cfe_backend_bfm
   longint unsigned n_ret_exact_missed;  // of those, not found by the BTB
   longint unsigned n_jumps_checked;  // correct-path direct jumps and returns
   longint unsigned n_missed_jumps;  // of those, delivered without pred_taken
+  longint unsigned n_satp_detours;
 
   // Redirect-to-first-micro-op samples
   bit lat_open;
@@ -401,6 +403,13 @@ module cfe_backend_bfm
     pend.redir.trap_value = '0;
   endfunction
 
+  // csrrw, csrrs, csrrc and their immediate forms on satp
+  function automatic bit writes_satp(int unsigned idx);
+    logic [31:0] insn = model.trace[idx].insn;
+    return model.trace[idx].len == 4 && insn[6:0] == 7'h73 && insn[13:12] != 2'b00 &&
+        insn[31:20] == 12'h180;
+  endfunction
+
   // jalr, c.jr and c.jalr
   function automatic bit is_indirect(int unsigned idx);
     logic [31:0] insn = model.trace[idx].insn;
@@ -495,6 +504,14 @@ module cfe_backend_bfm
       if (next_ptr < model.trace.size()) begin
         pend.csr_update = 1;
         pend.csr = csr_of(next_ptr, t.satp);
+      end
+
+      // A detour through a state where fetch is untranslated, while fetch is stopped.
+      // The trace's own state is back on csr_o with the resume.
+      if (satp_detour && writes_satp(idx) && t.priv != PrivM) begin
+        csr_o <= '{priv: PrivM, satp_mode: SatpBare, asid: '0};
+        pend.delay = rand_range(4, 20);
+        n_satp_detours++;
       end
       return;
     end

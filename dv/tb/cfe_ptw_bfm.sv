@@ -200,6 +200,13 @@ module cfe_ptw_bfm
       walk_result_t result;
       cycle++;
 
+      // Fetch under a bare satp is untranslated, so such a state never walks
+      if (req_i.req_valid && req_i.mode != SatpSv39 && req_i.mode != SatpSv48) begin
+        protocol_errors++;
+        $error("cfe_ptw_bfm: walk request for VPN %h with satp mode %0d and ASID %h at cycle %0d",
+               req_i.vpn, req_i.mode, req_i.asid, cycle);
+      end
+
       if (req_i.req_valid && resp_o.req_ready) begin
         if (walks.size() != 0) begin
           protocol_errors++;

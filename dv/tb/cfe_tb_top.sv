@@ -660,6 +660,7 @@ module cfe_tb_top;
     if ($value$plusargs("inject_sfence=%d", rate)) u_backend.inject_sfence_pm = rate;
     if ($value$plusargs("inject_resume=%d", rate)) u_backend.inject_resume_pm = rate;
     if ($value$plusargs("wrong_path=%d", rate)) u_backend.wrong_path_pct = rate;
+    if ($test$plusargs("satp_detour")) u_backend.satp_detour = 1;
     apply_stress_args();
     u_backend.start_test();
   endtask
@@ -1519,6 +1520,41 @@ module cfe_tb_top;
         fail($sformatf("walk request with ASID %0d and mode %0d, csr_i holds %0d and %0d",
                        ptw_req.asid, ptw_req.mode, csr.asid, csr.satp_mode));
     end
+  end
+
+  // TRANSLATION STATE OF WALKS
+  // Fetch takes csr_i as it is in the cycle of a redirect, so a new walk request carries
+  // the satp mode and ASID of one of the last two redirects. The older one covers a
+  // lookup made just before the last redirect.
+  bit check_walk_state = 0;
+  cfe_csr_t redirect_csr[2];
+  bit walk_waiting = 0;  // a request was offered and not taken in the cycle before
+  longint unsigned walk_state_checked = 0;
+  initial check_walk_state = $test$plusargs("check_walk_state");
+
+  function automatic bit walk_state_of(cfe_csr_t c);
+    return ptw_req.mode == c.satp_mode && ptw_req.asid == c.asid;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      redirect_csr[0] = csr;
+      redirect_csr[1] = csr;
+    end else if (check_walk_state) begin
+      if (ptw_req.req_valid && !walk_waiting) begin
+        walk_state_checked++;
+        if (!walk_state_of(redirect_csr[0]) && !walk_state_of(redirect_csr[1]))
+          fail($sformatf(
+               "cycle %0d: walk request for VPN %0h with ASID %0h and mode %0d, fetch runs under ASID %0h and mode %0d",
+               u_backend.cycle, ptw_req.vpn, ptw_req.asid, ptw_req.mode, redirect_csr[0].asid,
+               redirect_csr[0].satp_mode));
+      end
+      if (redirect.valid) begin
+        redirect_csr[1] = redirect_csr[0];
+        redirect_csr[0] = csr;
+      end
+    end
+    walk_waiting = rst_n && ptw_req.req_valid && !ptw_resp.req_ready;
   end
 
   // FTQ WITHOUT COMMITS
@@ -3288,6 +3324,11 @@ module cfe_tb_top;
                        bound));
       if ($test$plusargs("expect_bus_error") && u_l2.error_count == 0)
         fail("no read got an error response");
+      if (u_backend.satp_detour) begin
+        $display("[tb] %0d satp writes serialized with csr_i in M mode and bare, %0d walk requests checked",
+                 u_backend.n_satp_detours, walk_state_checked);
+        if (u_backend.n_satp_detours == 0) fail("no satp write in S or U mode was delivered");
+      end
       if ($value$plusargs("max_walks=%d", bound) && walks_accepted > bound)
         fail($sformatf("%0d walk requests, expected at most %0d", walks_accepted, bound));
       if (u_backend.wrong_path_pct != 0) begin
