@@ -660,6 +660,7 @@ module cfe_tb_top;
     if ($value$plusargs("inject_sfence=%d", rate)) u_backend.inject_sfence_pm = rate;
     if ($value$plusargs("inject_resume=%d", rate)) u_backend.inject_resume_pm = rate;
     if ($value$plusargs("wrong_path=%d", rate)) u_backend.wrong_path_pct = rate;
+    if ($test$plusargs("satp_detour")) u_backend.satp_detour = 1;
     apply_stress_args();
     u_backend.start_test();
   endtask
@@ -746,6 +747,53 @@ module cfe_tb_top;
              u_l2.stale_beats, u_ptw.stale_responses, resets);
     if (!in_walk && u_l2.stale_beats == 0) fail("no read was in flight at any reset");
     if (in_walk && walk_resets == 0) fail("no walk was in flight at any reset");
+  endtask
+
+  // One reset of two cycles while a read on ID 0 is in flight, with an L2 that runs on
+  // through it. The L2 keeps ARREADY low after the reset and returns the old burst (the
+  // bytes of another line) once the first AR is up, then takes the AR. With
+  // +reset_half_burst the first beat goes out before the reset and the second after.
+  task automatic test_reset_l2();
+    bit half = $test$plusargs("reset_half_burst");
+    logic [63:0] addr = '1;
+    longint unsigned deadline;
+    configure_fast();
+    limit_insts();
+    u_l2.set_outlive_reset(1);
+    start_backend();
+
+    deadline = u_backend.cycle + 2000;
+    while (!u_backend.failed && !u_backend.done && u_backend.cycle < deadline) begin
+      @(negedge clk);
+      addr = u_l2.burst_at('0, 0);
+      if (addr != '1 && (addr & ~64'h3f) != 64'(BootAddr)) begin
+        if (!half) break;
+        if (axi_resp.r_valid && axi_resp.r.id == '0) begin
+          // No beat follows the first one before the reset
+          u_l2.set_r_stall(100);
+          @(negedge clk);
+          addr = u_l2.burst_at('0, 1);
+          if (addr != '1) break;
+          u_l2.set_r_stall(0);
+        end
+      end
+      addr = '1;
+    end
+    if (addr == '1) begin
+      fail("no read on ID 0 of a line other than the boot line was in flight");
+      return;
+    end
+
+    $display("[tb] reset at cycle %0d with the read of %0h on ID 0 in flight, %0d of its beats sent",
+             u_backend.cycle, addr, half);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    u_l2.set_r_stall(0);
+
+    run_to_end();
+    $display("[tb] %0d beats of bursts from before the reset returned after it", u_l2.stale_beats);
+    if (u_l2.stale_beats == 0) fail("no beat of a burst from before the reset was returned");
   endtask
 
   task automatic test_patch_mid(bit jump);
@@ -1472,6 +1520,41 @@ module cfe_tb_top;
         fail($sformatf("walk request with ASID %0d and mode %0d, csr_i holds %0d and %0d",
                        ptw_req.asid, ptw_req.mode, csr.asid, csr.satp_mode));
     end
+  end
+
+  // TRANSLATION STATE OF WALKS
+  // Fetch takes csr_i as it is in the cycle of a redirect, so a new walk request carries
+  // the satp mode and ASID of one of the last two redirects. The older one covers a
+  // lookup made just before the last redirect.
+  bit check_walk_state = 0;
+  cfe_csr_t redirect_csr[2];
+  bit walk_waiting = 0;  // a request was offered and not taken in the cycle before
+  longint unsigned walk_state_checked = 0;
+  initial check_walk_state = $test$plusargs("check_walk_state");
+
+  function automatic bit walk_state_of(cfe_csr_t c);
+    return ptw_req.mode == c.satp_mode && ptw_req.asid == c.asid;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      redirect_csr[0] = csr;
+      redirect_csr[1] = csr;
+    end else if (check_walk_state) begin
+      if (ptw_req.req_valid && !walk_waiting) begin
+        walk_state_checked++;
+        if (!walk_state_of(redirect_csr[0]) && !walk_state_of(redirect_csr[1]))
+          fail($sformatf(
+               "cycle %0d: walk request for VPN %0h with ASID %0h and mode %0d, fetch runs under ASID %0h and mode %0d",
+               u_backend.cycle, ptw_req.vpn, ptw_req.asid, ptw_req.mode, redirect_csr[0].asid,
+               redirect_csr[0].satp_mode));
+      end
+      if (redirect.valid) begin
+        redirect_csr[1] = redirect_csr[0];
+        redirect_csr[0] = csr;
+      end
+    end
+    walk_waiting = rst_n && ptw_req.req_valid && !ptw_resp.req_ready;
   end
 
   // FTQ WITHOUT COMMITS
@@ -3149,6 +3232,7 @@ module cfe_tb_top;
           run_to_end();
         end
         "reset": test_reset_mid();
+        "reset_l2": test_reset_l2();
         "patch_mid": test_patch_mid(0);
         "patch_jump": test_patch_mid(1);
         "enc_match": test_enc_match();
@@ -3240,6 +3324,11 @@ module cfe_tb_top;
                        bound));
       if ($test$plusargs("expect_bus_error") && u_l2.error_count == 0)
         fail("no read got an error response");
+      if (u_backend.satp_detour) begin
+        $display("[tb] %0d satp writes serialized with csr_i in M mode and bare, %0d walk requests checked",
+                 u_backend.n_satp_detours, walk_state_checked);
+        if (u_backend.n_satp_detours == 0) fail("no satp write in S or U mode was delivered");
+      end
       if ($value$plusargs("max_walks=%d", bound) && walks_accepted > bound)
         fail($sformatf("%0d walk requests, expected at most %0d", walks_accepted, bound));
       if (u_backend.wrong_path_pct != 0) begin
