@@ -151,6 +151,9 @@ Failing tests
 
 - ``latency_targets_uc`` and ``latency_patched`` (``make test``): the target 2
   misses above.
+- ``report_again_reuse``: a block reported again while delivery waits for a slow
+  line frees the blocks that the predictor allocated behind the resume, because its
+  index has been reused by then, and an FTQ assertion fires.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

@@ -389,6 +389,9 @@ Directed programs
    * - ``itlb_full``
      - ``itlb_capacity`` built with 47 leaf pages, so that with the loop's own page 48
        translations are in use
+   * - ``straight_code``
+     - 600 32-bit ``addi`` from a line start, 75 windows with no control transfer,
+       self-checking
 
 The two ASID programs take their page tables and the M-mode code that switches
 ``satp`` between runs from ``lib/asid_switch.inc``, and each adds its own code for
@@ -1470,6 +1473,26 @@ the straddler's upper half) or by a fetch that delivered nothing more. The commi
 now forbids that report, because the block may still go on under the same index, and
 the FTQ checks the rule (``a_commit_behind_delivery``). The ``early_commit_*`` tests
 therefore run with ``+commit_asap``, the earliest report the rule allows, and pass.
+
+Repeated reports
+~~~~~~~~~~~~~~~~
+
+This test holds the FTQ to a rule of the interface: a repeated report of a freed
+block is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program
+     - Stimulus and check
+   * - ``report_again_reuse``
+     - ``straight_code``
+     - ``report_again``: the line at the first line start past the middle of the
+       straight run answers after 600 cycles. A resume names the instruction before it
+       with that line's first instruction as target, and its block is reported in the
+       resume's cycle and again 120 cycles later, with nothing taken in between. The
+       run must finish on the trace, and it fails if the repeat was never sent.
 
 Requirements trace
 ------------------

@@ -546,6 +546,12 @@ TEST_ARGS_early_commit_ras_wrong_path += +max_insts=100000
 TEST_ARGS_early_commit_drop_mix += +swaps=200 +drop_random
 $(foreach t,$(filter early_commit_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +commit_asap))
 
+# REPEATED REPORTS
+# A block reported in the cycle of the resume that names it and again 120 cycles later,
+# while delivery waits 600 cycles for the target's line.
+STRAIGHT_PROG  = $(call REVIEW_PROG,straight_code)
+$(eval $(call top_test,report_again_reuse,report_again,$(STRAIGHT_PROG),701))
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails

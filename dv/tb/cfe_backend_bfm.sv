@@ -34,6 +34,7 @@ module cfe_backend_bfm
     bit            expect_trap;
     bit            csr_update;
     cfe_csr_t      csr;
+    int unsigned   again_after;
     string         why;
   } pending_t;
 
@@ -83,6 +84,17 @@ module cfe_backend_bfm
   int unsigned repeat_after = 0;  // the next redirect is sent again this many cycles later
   bit exact_returns = 0;  // +exact_returns, set by start_test
   bit check_pred_fields = 0;  // +check_pred_fields, set by start_test
+
+  // REPEATED REPORT
+  // With report_again_after set, the block named by the next forced redirect is reported in
+  // the redirect's own cycle and again this many cycles later, if nothing was taken since.
+  int unsigned report_again_after = 0;
+  int unsigned again_left;
+  logic [FtqIdxW-1:0] again_idx;
+  longint unsigned again_uops;
+  longint unsigned again_cycle;  // cycle of the last repeated report
+  longint unsigned n_reports_again;
+  longint unsigned n_again_skipped;  // repeats not sent because a micro-op was taken first
 
   // STATE
   int unsigned ptr;
@@ -222,6 +234,7 @@ module cfe_backend_bfm
     discard_prev = 0;
     lat_open = 0;
     repeat_left = 0;
+    again_left = 0;
     last_progress = cycle;
     model.reset_images();
   endfunction
@@ -314,6 +327,12 @@ module cfe_backend_bfm
     // ends the trap-entry routine, because that redirect names it too
     if (have_blk && !pend.expect_trap) begin
       want_commit(cur_blk);
+      if (pend.again_after != 0) begin
+        commit_due = 0;
+        again_idx = cur_blk;
+        again_left = pend.again_after;
+        again_uops = n_uops;
+      end
       have_blk = 0;
     end
     closed_valid = 0;
@@ -418,6 +437,8 @@ module cfe_backend_bfm
 
   // Every lane after a held redirect is dropped, as after any redirecting instruction
   function automatic void hold_forced();
+    pend.again_after = report_again_after;
+    report_again_after = 0;
     if (force_hold) begin
       pend.delay = 32'hffff_ffff;
       n_held++;
@@ -857,6 +878,7 @@ module cfe_backend_bfm
     end else if (enabled) begin
       bit discard;
       bit after_redirect;
+      bit reported;
       discard = redirect_now;
       after_redirect = discard_prev;
       discard_prev = discard;
@@ -961,13 +983,30 @@ module cfe_backend_bfm
       end
 
       // Commit
+      reported = 0;
       if (commit_want && !commit_hold) begin
         if (commit_due == 0) begin
           commit_o.valid   <= 1'b1;
           commit_o.ftq_idx <= commit_idx;
           commit_want = 0;
+          reported = 1;
           live_blocks = (have_blk && commit_idx != cur_blk) ? 1 : 0;
         end else commit_due--;
+      end
+
+      // Repeated report, allowed while no micro-op of a younger block has been taken
+      if (again_left != 0) begin
+        again_left--;
+        if (again_left == 0) begin
+          if (n_uops != again_uops || reported) n_again_skipped++;
+          else begin
+            commit_o.valid   <= 1'b1;
+            commit_o.ftq_idx <= again_idx;
+            again_cycle = cycle;
+            n_reports_again++;
+            if (verbose) $display("[backend] %0d block %0d reported again", cycle, again_idx);
+          end
+        end
       end
 
       // Rename backpressure for the next cycle

@@ -3032,6 +3032,62 @@ module cfe_tb_top;
       fail($sformatf("%0d resumes after the loop head, expected at least %0d", resumes, bound));
   endtask
 
+  // REPEATED REPORT AFTER INDEX REUSE
+  // A resume names the instruction ahead of a slow line, its block is reported in the
+  // same cycle and again while delivery waits for the line. By then the predictor has
+  // allocated a full queue behind the resume, and the repeat names a freed block.
+  bit again_full_seen = 0;
+  always @(posedge clk)
+    if (rst_n && u_backend.again_left != 0 && events.pred.ftq_full) again_full_seen = 1;
+
+  task automatic test_report_again();
+    int unsigned slow = 600;
+    int unsigned again = 120;
+    int unsigned run_start = 0;
+    int unsigned run_length = 0;
+    int unsigned at = 0;
+    logic [VaW-1:0] line;
+    void'($value$plusargs("slow_lat=%d", slow));
+    void'($value$plusargs("report_again=%d", again));
+    for (int unsigned i = 0, start = 0; i < u_backend.model.trace.size(); i++) begin
+      if (u_backend.model.is_ctrl(i)) start = i + 1;
+      else if (i + 1 - start > run_length) begin
+        run_start  = start;
+        run_length = i + 1 - start;
+      end
+    end
+    for (int unsigned i = run_start + run_length / 2; i < run_start + run_length; i++)
+    if (u_backend.model.trace[i].pc[5:0] == 0) begin
+      at = i;
+      break;
+    end
+    configure_fast();
+    start_backend();
+    if (at == 0) begin
+      fail("program has no line start in straight code");
+      return;
+    end
+    line = u_backend.model.trace[at].pc[VaW-1:0];
+    u_l2.add_slow_line(64'(line), slow);
+    u_backend.watchdog_cycles = 4000 + slow;
+    u_backend.force_pc = u_backend.model.trace[at-1].pc[VaW-1:0];
+    u_backend.force_at_pc = 1;
+    u_backend.force_next = 2;
+    u_backend.report_again_after = again;
+    $display(
+        "[tb] resume after %0h to the line at %0h (%0d cycles), block reported again %0d cycles later",
+        u_backend.force_pc, line, slow, again);
+    run_to_end();
+    u_backend.force_at_pc = 0;
+    $display("[tb] %0d repeated reports, %0d not sent because a micro-op was taken first",
+             u_backend.n_reports_again, u_backend.n_again_skipped);
+    $display(
+        "[tb] block %0d reported at cycle %0d and again at cycle %0d, FTQ full in between: %0d",
+        u_backend.again_idx, u_backend.last_redirect_cycle, u_backend.again_cycle, again_full_seen);
+    if (u_backend.n_reports_again == 0)
+      fail("no block was reported again with nothing taken since its redirect");
+  endtask
+
   // LAST PATCH TABLE ENTRIES
   // The hot routine is patched in place through CAM entry 31 alone, then the hot plain
   // instruction is diverted through encoding entry 7 alone. Each phase must deliver
@@ -3197,6 +3253,7 @@ module cfe_tb_top;
         "endless_routine": test_endless_routine();
         "last_entries": test_last_entries();
         "repair_resume": test_repair_resume();
+        "report_again": test_report_again();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
