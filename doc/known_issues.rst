@@ -154,6 +154,9 @@ Failing tests
 - ``report_again_reuse``: a block reported again while delivery waits for a slow
   line frees the blocks that the predictor allocated behind the resume, because its
   index has been reused by then, and an FTQ assertion fires.
+- ``ftq_capacity``, ``ftq_capacity_mispredict``, ``ftq_capacity_resume``: with no
+  commit, 47 blocks are delivered and the 48th never is, while
+  ``events_o.pred.ftq_full`` stays set.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

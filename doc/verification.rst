@@ -1474,11 +1474,11 @@ now forbids that report, because the block may still go on under the same index,
 the FTQ checks the rule (``a_commit_behind_delivery``). The ``early_commit_*`` tests
 therefore run with ``+commit_asap``, the earliest report the rule allows, and pass.
 
-Repeated reports
-~~~~~~~~~~~~~~~~
+Repeated reports and FTQ capacity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This test holds the FTQ to a rule of the interface: a repeated report of a freed
-block is ignored.
+These tests hold the FTQ to two rules of the interface: a repeated report of a freed
+block is ignored, and a back end that never commits gets exactly 48 blocks.
 
 .. list-table::
    :header-rows: 1
@@ -1493,6 +1493,16 @@ block is ignored.
        with that line's first instruction as target, and its block is reported in the
        resume's cycle and again 120 cycles later, with nothing taken in between. The
        run must finish on the trace, and it fails if the repeat was never sent.
+   * - ``ftq_capacity``
+     - ``straight_code``
+     - ``ftq_capacity``: no report from reset, rename always ready. Once nothing has
+       been taken for 2,000 cycles, exactly 48 blocks must have been delivered, each
+       under an index of its own. Commits then resume and the trace must finish.
+   * - ``ftq_capacity_mispredict``, ``ftq_capacity_resume``
+     - ``straight_code``
+     - as ``ftq_capacity``, then a mispredict (not taken) or a resume names the youngest
+       delivered instruction with its successor as target, and commits resume 100
+       cycles later. The trace check fails on any block delivered again.
 
 Requirements trace
 ------------------

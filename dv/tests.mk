@@ -546,11 +546,18 @@ TEST_ARGS_early_commit_ras_wrong_path += +max_insts=100000
 TEST_ARGS_early_commit_drop_mix += +swaps=200 +drop_random
 $(foreach t,$(filter early_commit_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +commit_asap))
 
-# REPEATED REPORTS
+# REPEATED REPORTS AND FTQ CAPACITY
 # A block reported in the cycle of the resume that names it and again 120 cycles later,
-# while delivery waits 600 cycles for the target's line.
+# while delivery waits 600 cycles for the target's line. Commits held from reset on
+# straight code, alone and followed by a mispredict or a resume on the youngest
+# delivered instruction.
 STRAIGHT_PROG  = $(call REVIEW_PROG,straight_code)
 $(eval $(call top_test,report_again_reuse,report_again,$(STRAIGHT_PROG),701))
+$(eval $(call top_test,ftq_capacity,ftq_capacity,$(STRAIGHT_PROG),709))
+$(eval $(call top_test,ftq_capacity_mispredict,ftq_capacity,$(STRAIGHT_PROG),709))
+$(eval $(call top_test,ftq_capacity_resume,ftq_capacity,$(STRAIGHT_PROG),711))
+TEST_ARGS_ftq_capacity_mispredict += +capacity_redirect=mispredict
+TEST_ARGS_ftq_capacity_resume += +capacity_redirect=resume
 
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,

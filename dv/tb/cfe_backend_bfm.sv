@@ -117,6 +117,8 @@ module cfe_backend_bfm
   bit have_blk;
   logic [FtqIdxW-1:0] cur_blk;
   bit closed_valid;  // a younger block has started since closed_blk, with no redirect since
+  cfe_uop_t last_end;  // last micro-op of the youngest finished instruction
+  bit last_end_rvc;
   logic [FtqIdxW-1:0] closed_blk;
   bit commit_want;
   logic [FtqIdxW-1:0] commit_idx;
@@ -366,6 +368,16 @@ module cfe_backend_bfm
     lat_open = 0;
   endfunction
 
+  // A redirect that names the youngest finished instruction and restarts at the next one,
+  // with no outcome
+  function automatic void redirect_after_last(cfe_redir_kind_e kind, string why);
+    if (!have_blk || ptr >= model.trace.size()) begin
+      fail($sformatf("%s: no finished instruction to name", why));
+      return;
+    end
+    schedule(kind, last_end, last_end_rvc, model.trace[ptr].pc[VaW-1:0], ptr, 0, why);
+  endfunction
+
   // A correct-path return predicted taken must go to the plain stack's entry. One that
   // the BTB did not find is only counted, as for +max_ret_mispredicts.
   function automatic void check_return(int unsigned idx);
@@ -484,6 +496,8 @@ module cfe_backend_bfm
     end
     have_blk = 1;
     cur_blk  = last_uop.ftq_idx;
+    last_end = last_uop;
+    last_end_rvc = rvc;
     if (commit_open) want_commit(cur_blk);
 
     // Trap taken by this instruction

@@ -3088,6 +3088,69 @@ module cfe_tb_top;
       fail("no block was reported again with nothing taken since its redirect");
   endtask
 
+  // FTQ CAPACITY
+  // With no commit, fetch must deliver exactly as many blocks as the FTQ holds and then
+  // stop. With +capacity_redirect a mispredict or resume then names the youngest
+  // delivered instruction and commits resume, so fetch goes on at its successor.
+  localparam int unsigned CapacityQuiet = 2000;
+
+  task automatic test_ftq_capacity();
+    string kind = "none";
+    string short_of = "";
+    bit seen[logic [FtqIdxW-1:0]];
+    longint unsigned blocks = 0;
+    int unsigned full_cycles = 0;
+    void'($value$plusargs("capacity_redirect=%s", kind));
+    configure_fast();
+    u_backend.commit_hold = 1;
+    u_backend.watchdog_cycles = 32'hffff_ffff;
+    start_backend();
+
+    while (!u_backend.failed && !test_failed && u_backend.cycle < max_cycles &&
+           u_backend.cycle - u_backend.last_progress < CapacityQuiet) begin
+      @(posedge clk);
+      if (events.pred.ftq_full) full_cycles++;
+      if (u_backend.n_blocks != blocks) begin
+        blocks = u_backend.n_blocks;
+        if (seen.exists(u_backend.cur_blk))
+          fail($sformatf("block index %0d delivered twice with no commit", u_backend.cur_blk));
+        seen[u_backend.cur_blk] = 1;
+      end
+    end
+    $display(
+        "[tb] commits held: %0d blocks delivered (%0d indices), the last micro-op at cycle %0d, events_o.pred.ftq_full in %0d cycles and %0d at the end",
+        u_backend.n_blocks, seen.num(), u_backend.last_progress, full_cycles,
+        events.pred.ftq_full);
+    // The redirect and the rest of the trace still run after a short count
+    if (u_backend.n_blocks != TbCfg.ftq_entries || seen.num() != TbCfg.ftq_entries)
+      short_of = $sformatf("%0d blocks (%0d indices) delivered with no commit, the FTQ holds %0d",
+                           u_backend.n_blocks, seen.num(), TbCfg.ftq_entries);
+    if (short_of != "") $display("[tb] %s", short_of);
+    if (u_backend.failed || test_failed || kind == "none") begin
+      u_backend.commit_hold = 0;
+      u_backend.watchdog_cycles = 4000;
+      u_backend.last_progress = u_backend.cycle;
+      run_to_end();
+      if (short_of != "") fail(short_of);
+      return;
+    end
+
+    if (kind == "mispredict") u_backend.redirect_after_last(RedirMispredict, "capacity mispredict");
+    else if (kind == "resume") u_backend.redirect_after_last(RedirResume, "capacity resume");
+    else begin
+      fail($sformatf("unknown +capacity_redirect=%s", kind));
+      return;
+    end
+    $display("[tb] %s at cycle %0d on block %0d slot %0d, restart at %0h", kind, u_backend.cycle,
+             u_backend.pend.redir.ftq_idx, u_backend.pend.redir.slot, u_backend.pend.redir.target);
+    wait_cycles(100);
+    u_backend.commit_hold = 0;
+    u_backend.watchdog_cycles = 4000;
+    u_backend.last_progress = u_backend.cycle;
+    run_to_end();
+    if (short_of != "") fail(short_of);
+  endtask
+
   // LAST PATCH TABLE ENTRIES
   // The hot routine is patched in place through CAM entry 31 alone, then the hot plain
   // instruction is diverted through encoding entry 7 alone. Each phase must deliver
@@ -3254,6 +3317,7 @@ module cfe_tb_top;
         "last_entries": test_last_entries();
         "repair_resume": test_repair_resume();
         "report_again": test_report_again();
+        "ftq_capacity": test_ftq_capacity();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
