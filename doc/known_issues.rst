@@ -157,6 +157,9 @@ Failing tests
 - ``ftq_capacity``, ``ftq_capacity_mispredict``, ``ftq_capacity_resume``: with no
   commit, 47 blocks are delivered and the 48th never is, while
   ``events_o.pred.ftq_full`` stays set.
+- ``repair_resume_branches``: a resume that names a conditional branch repairs the
+  history without the branch's direction, so the branches after it mispredict in
+  cascades (about 50 per 1,000 instructions against about 10 under mispredicts).
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

@@ -392,6 +392,9 @@ Directed programs
    * - ``straight_code``
      - 600 32-bit ``addi`` from a line start, 75 windows with no control transfer,
        self-checking
+   * - ``branch_periods``
+     - a loop of six conditional branches, each falling through once in a fixed period
+       of 2, 3, 4, 5, 3 and 4 passes, 4,000 passes, self-checking
 
 The two ASID programs take their page tables and the M-mode code that switches
 ``satp`` between runs from ``lib/asid_switch.inc``, and each adds its own code for
@@ -1474,11 +1477,12 @@ now forbids that report, because the block may still go on under the same index,
 the FTQ checks the rule (``a_commit_behind_delivery``). The ``early_commit_*`` tests
 therefore run with ``+commit_asap``, the earliest report the rule allows, and pass.
 
-Repeated reports and FTQ capacity
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Repeated reports, FTQ capacity and resumes on branches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests hold the FTQ to two rules of the interface: a repeated report of a freed
-block is ignored, and a back end that never commits gets exactly 48 blocks.
+These tests hold the FTQ to three rules of the interface: a repeated report of a freed
+block is ignored, a back end that never commits gets exactly 48 blocks, and a resume
+repairs the predictors as a mispredict does.
 
 .. list-table::
    :header-rows: 1
@@ -1503,6 +1507,23 @@ block is ignored, and a back end that never commits gets exactly 48 blocks.
      - as ``ftq_capacity``, then a mispredict (not taken) or a resume names the youngest
        delivered instruction with its successor as target, and commits resume 100
        cycles later. The trace check fails on any block delivered again.
+   * - ``repair_resume_branches``
+     - ``branch_periods``
+     - ``repair_kinds``: after 20,000 instructions, 4,000 cycles with no redirect, then
+       4,000 cycles of mispredicts and 4,000 cycles of resumes, each placed on a
+       correctly predicted conditional branch every 20 to 60 cycles with its own
+       outcome, target and ``BrCond``. Both kinds keep the path and repair alike, so the
+       resume phase may have at most the mispredict phase's rate times its own
+       instruction count, plus three standard deviations of that count as a Poisson
+       count.
+   * - ``repair_mispredict_branches``
+     - ``branch_periods``
+     - as ``repair_resume_branches`` with mispredicts in the second phase too, which
+       shows that the bound holds between two phases of one kind.
+
+``test_repair_resume`` (``branch_pattern_repair``) names the first instruction of the
+loop, which is no branch, so its repair has no direction to push, and it does not see
+a resume that drops the direction of a named branch.
 
 Requirements trace
 ------------------

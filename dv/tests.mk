@@ -546,18 +546,23 @@ TEST_ARGS_early_commit_ras_wrong_path += +max_insts=100000
 TEST_ARGS_early_commit_drop_mix += +swaps=200 +drop_random
 $(foreach t,$(filter early_commit_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +commit_asap))
 
-# REPEATED REPORTS AND FTQ CAPACITY
+# REPEATED REPORTS, FTQ CAPACITY AND RESUMES ON BRANCHES
 # A block reported in the cycle of the resume that names it and again 120 cycles later,
 # while delivery waits 600 cycles for the target's line. Commits held from reset on
 # straight code, alone and followed by a mispredict or a resume on the youngest
-# delivered instruction.
+# delivered instruction. Resumes on conditional branches after mispredicts on them,
+# and the same run with mispredicts in both phases.
 STRAIGHT_PROG  = $(call REVIEW_PROG,straight_code)
+PERIODS_PROG   = $(call REVIEW_PROG,branch_periods)
 $(eval $(call top_test,report_again_reuse,report_again,$(STRAIGHT_PROG),701))
 $(eval $(call top_test,ftq_capacity,ftq_capacity,$(STRAIGHT_PROG),709))
 $(eval $(call top_test,ftq_capacity_mispredict,ftq_capacity,$(STRAIGHT_PROG),709))
 $(eval $(call top_test,ftq_capacity_resume,ftq_capacity,$(STRAIGHT_PROG),711))
 TEST_ARGS_ftq_capacity_mispredict += +capacity_redirect=mispredict
 TEST_ARGS_ftq_capacity_resume += +capacity_redirect=resume
+$(eval $(call top_test,repair_resume_branches,repair_kinds,$(PERIODS_PROG),727))
+$(eval $(call top_test,repair_mispredict_branches,repair_kinds,$(PERIODS_PROG),727))
+TEST_ARGS_repair_mispredict_branches += +second_kind=mispredict
 
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,

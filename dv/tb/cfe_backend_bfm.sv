@@ -52,7 +52,8 @@ module cfe_backend_bfm
   int unsigned inject_resume_pm = 0;
   int unsigned watchdog_cycles = 4000;
   int unsigned force_next = 0;  // 1 interrupt, 2 resume, 3 sfence.vma, at the next instruction end
-  // 4 mispredict at the next control transfer, 5 fence.i at the next instruction end
+  // 4 mispredict at the next control transfer, 5 fence.i at the next instruction end,
+  // 6 resume with its outcome at the next correctly predicted conditional branch
   bit force_hold = 0;  // a forced redirect waits for release_held
   bit commit_hold = 0;  // no block is reported on commit_o
   bit commit_asap = 0;  // a complete block is reported with no lag
@@ -552,7 +553,15 @@ module cfe_backend_bfm
         if (kind == BrRet && cur_pred_taken) n_ret_mispredicts++;
         if (kind == BrRet && !cur_pred_taken) n_ret_unpredicted++;
         if (is_indirect(idx) && kind != BrRet) n_ind_mispredicts++;
-        if (force_next == 4) hold_forced();
+        if (force_next == 4 || force_next == 6) hold_forced();
+        return;
+      end
+
+      if (force_next == 6 && kind == BrCond && next_ptr < model.trace.size()) begin
+        schedule(RedirResume, last_uop, rvc, next_pc, next_ptr, 0, "forced resume on a branch");
+        pend.redir.taken   = taken;
+        pend.redir.br_kind = kind;
+        hold_forced();
         return;
       end
 

@@ -3151,6 +3151,88 @@ module cfe_tb_top;
     if (short_of != "") fail(short_of);
   endtask
 
+  // REPAIR ON RESUMES AT BRANCHES
+  // After a warm-up and a phase with no redirect, two phases of equal length place a
+  // redirect on a correctly predicted conditional branch every 20 to 60 cycles, with its
+  // own outcome and target. The first phase sends mispredicts. The second sends resumes,
+  // or mispredicts again with +second_kind=mispredict. A resume repairs as a mispredict
+  // does and both keep the path, so the second phase may miss no more often than the
+  // first, within three standard deviations of a Poisson count at the first one's rate.
+  task automatic repair_phase(int unsigned code, int unsigned cycles,
+                              output longint unsigned redirects,
+                              output longint unsigned mispredicts,
+                              output longint unsigned insts);
+    longint unsigned stop = u_backend.cycle + cycles;
+    longint unsigned m0 = u_backend.n_mispredicts;
+    longint unsigned i0 = u_backend.n_insts;
+    redirects = 0;
+    while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < stop) begin
+      wait_cycles(20 + $urandom % 40);
+      if (code == 0) continue;
+      u_backend.force_next = code;
+      while (u_backend.force_next != 0 && !u_backend.done && !u_backend.failed &&
+             u_backend.cycle < max_cycles)
+      @(posedge clk);
+      if (u_backend.force_next == 0) redirects++;
+    end
+    u_backend.force_next = 0;
+    mispredicts = u_backend.n_mispredicts - m0;
+    insts = u_backend.n_insts - i0;
+  endtask
+
+  task automatic test_repair_kinds();
+    string second = "resume";
+    int unsigned warmup = 20000;
+    int unsigned phase = 4000;
+    int unsigned code;
+    longint unsigned quiet_redirects;
+    longint unsigned quiet_mispredicts;
+    longint unsigned quiet_insts;
+    longint unsigned redirects[2];
+    longint unsigned mispredicts[2];
+    longint unsigned insts[2];
+    real rate[2];
+    real expect_count;
+    real bound;
+    void'($value$plusargs("second_kind=%s", second));
+    void'($value$plusargs("repair_warmup=%d", warmup));
+    void'($value$plusargs("repair_phase=%d", phase));
+    code = (second == "mispredict") ? 4 : 6;
+    configure_fast();
+    start_backend();
+    while (u_backend.n_insts < warmup && !u_backend.done && !u_backend.failed &&
+           u_backend.cycle < max_cycles)
+    @(posedge clk);
+    repair_phase(0, phase, quiet_redirects, quiet_mispredicts, quiet_insts);
+    repair_phase(4, phase, redirects[0], mispredicts[0], insts[0]);
+    repair_phase(code, phase, redirects[1], mispredicts[1], insts[1]);
+    for (int k = 0; k < 2; k++)
+      rate[k] = (insts[k] == 0) ? 0.0 : 1000.0 * real'(mispredicts[k]) / real'(insts[k]);
+    $display("[tb] phase with no redirect: %0d mispredicts in %0d instructions (%0.2f per 1000)",
+             quiet_mispredicts, quiet_insts,
+             (quiet_insts == 0) ? 0.0 : 1000.0 * real'(quiet_mispredicts) / real'(quiet_insts));
+    $display(
+        "[tb] mispredict phase: %0d redirects, %0d mispredicts in %0d instructions (%0.2f per 1000)",
+        redirects[0], mispredicts[0], insts[0], rate[0]);
+    $display("[tb] %s phase: %0d redirects, %0d mispredicts in %0d instructions (%0.2f per 1000)",
+             second, redirects[1], mispredicts[1], insts[1], rate[1]);
+    run_to_end();
+    if (redirects[0] < 50 || redirects[1] < 50 || insts[0] == 0 || insts[1] == 0) begin
+      fail($sformatf("phases of %0d and %0d redirects, expected at least 50 each", redirects[0],
+                     redirects[1]));
+      return;
+    end
+    expect_count = rate[0] * real'(insts[1]) / 1000.0;
+    bound = expect_count + 3.0 * $sqrt((expect_count > 1.0) ? expect_count : 1.0);
+    $display(
+        "[tb] %s phase: at most %0.1f mispredicts (%0.2f per 1000) at the mispredict phase's rate",
+        second, bound, 1000.0 * bound / real'(insts[1]));
+    if (real'(mispredicts[1]) > bound)
+      fail($sformatf(
+           "%0d mispredicts (%0.2f per 1000 instructions) under %s redirects on branches, at most %0.1f (%0.2f per 1000 under mispredicts)",
+           mispredicts[1], rate[1], second, bound, rate[0]));
+  endtask
+
   // LAST PATCH TABLE ENTRIES
   // The hot routine is patched in place through CAM entry 31 alone, then the hot plain
   // instruction is diverted through encoding entry 7 alone. Each phase must deliver
@@ -3318,6 +3400,7 @@ module cfe_tb_top;
         "repair_resume": test_repair_resume();
         "report_again": test_report_again();
         "ftq_capacity": test_ftq_capacity();
+        "repair_kinds": test_repair_kinds();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
