@@ -159,6 +159,15 @@ Failing tests
   under Sv39 and ASID 0xa1 is requested after ``csr_i`` has changed behind a
   serializing ``satp`` write, with the new state (``satp`` bare, ASID 0), before the
   redirect that follows the change.
+- ``report_again_reuse``: a block reported again while delivery waits for a slow
+  line frees the blocks that the predictor allocated behind the resume, because its
+  index has been reused by then, and an FTQ assertion fires.
+- ``ftq_capacity``, ``ftq_capacity_mispredict``, ``ftq_capacity_resume``: with no
+  commit, 47 blocks are delivered and the 48th never is, while
+  ``events_o.pred.ftq_full`` stays set.
+- ``repair_resume_branches``: a resume that names a conditional branch repairs the
+  history without the branch's direction, so the branches after it mispredict in
+  cascades (about 50 per 1,000 instructions against about 10 under mispredicts).
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

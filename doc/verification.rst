@@ -405,6 +405,12 @@ Directed programs
    * - ``itlb_full``
      - ``itlb_capacity`` built with 47 leaf pages, so that with the loop's own page 48
        translations are in use
+   * - ``straight_code``
+     - 600 32-bit ``addi`` from a line start, 75 windows with no control transfer,
+       self-checking
+   * - ``branch_periods``
+     - a loop of six conditional branches, each falling through once in a fixed period
+       of 2, 3, 4, 5, 3 and 4 passes, 4,000 passes, self-checking
 
 The two ASID programs take their page tables and the M-mode code that switches
 ``satp`` between runs from ``lib/asid_switch.inc``, and each adds its own code for
@@ -1510,6 +1516,54 @@ the straddler's upper half) or by a fetch that delivered nothing more. The commi
 now forbids that report, because the block may still go on under the same index, and
 the FTQ checks the rule (``a_commit_behind_delivery``). The ``early_commit_*`` tests
 therefore run with ``+commit_asap``, the earliest report the rule allows, and pass.
+
+Repeated reports, FTQ capacity and resumes on branches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests hold the FTQ to three rules of the interface: a repeated report of a freed
+block is ignored, a back end that never commits gets exactly 48 blocks, and a resume
+repairs the predictors as a mispredict does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program
+     - Stimulus and check
+   * - ``report_again_reuse``
+     - ``straight_code``
+     - ``report_again``: the line at the first line start past the middle of the
+       straight run answers after 600 cycles. A resume names the instruction before it
+       with that line's first instruction as target, and its block is reported in the
+       resume's cycle and again 120 cycles later, with nothing taken in between. The
+       run must finish on the trace, and it fails if the repeat was never sent.
+   * - ``ftq_capacity``
+     - ``straight_code``
+     - ``ftq_capacity``: no report from reset, rename always ready. Once nothing has
+       been taken for 2,000 cycles, exactly 48 blocks must have been delivered, each
+       under an index of its own. Commits then resume and the trace must finish.
+   * - ``ftq_capacity_mispredict``, ``ftq_capacity_resume``
+     - ``straight_code``
+     - as ``ftq_capacity``, then a mispredict (not taken) or a resume names the youngest
+       delivered instruction with its successor as target, and commits resume 100
+       cycles later. The trace check fails on any block delivered again.
+   * - ``repair_resume_branches``
+     - ``branch_periods``
+     - ``repair_kinds``: after 20,000 instructions, 4,000 cycles with no redirect, then
+       4,000 cycles of mispredicts and 4,000 cycles of resumes, each placed on a
+       correctly predicted conditional branch every 20 to 60 cycles with its own
+       outcome, target and ``BrCond``. Both kinds keep the path and repair alike, so the
+       resume phase may have at most the mispredict phase's rate times its own
+       instruction count, plus three standard deviations of that count as a Poisson
+       count.
+   * - ``repair_mispredict_branches``
+     - ``branch_periods``
+     - as ``repair_resume_branches`` with mispredicts in the second phase too, which
+       shows that the bound holds between two phases of one kind.
+
+``test_repair_resume`` (``branch_pattern_repair``) names the first instruction of the
+loop, which is no branch, so its repair has no direction to push, and it does not see
+a resume that drops the direction of a named branch.
 
 Requirements trace
 ------------------

@@ -34,6 +34,7 @@ module cfe_backend_bfm
     bit            expect_trap;
     bit            csr_update;
     cfe_csr_t      csr;
+    int unsigned   again_after;
     string         why;
   } pending_t;
 
@@ -51,7 +52,8 @@ module cfe_backend_bfm
   int unsigned inject_resume_pm = 0;
   int unsigned watchdog_cycles = 4000;
   int unsigned force_next = 0;  // 1 interrupt, 2 resume, 3 sfence.vma, at the next instruction end
-  // 4 mispredict at the next control transfer, 5 fence.i at the next instruction end
+  // 4 mispredict at the next control transfer, 5 fence.i at the next instruction end,
+  // 6 resume with its outcome at the next correctly predicted conditional branch
   bit force_hold = 0;  // a forced redirect waits for release_held
   bit commit_hold = 0;  // no block is reported on commit_o
   bit commit_asap = 0;  // a complete block is reported with no lag
@@ -85,6 +87,17 @@ module cfe_backend_bfm
   bit exact_returns = 0;  // +exact_returns, set by start_test
   bit check_pred_fields = 0;  // +check_pred_fields, set by start_test
 
+  // REPEATED REPORT
+  // With report_again_after set, the block named by the next forced redirect is reported in
+  // the redirect's own cycle and again this many cycles later, if nothing was taken since.
+  int unsigned report_again_after = 0;
+  int unsigned again_left;
+  logic [FtqIdxW-1:0] again_idx;
+  longint unsigned again_uops;
+  longint unsigned again_cycle;  // cycle of the last repeated report
+  longint unsigned n_reports_again;
+  longint unsigned n_again_skipped;  // repeats not sent because a micro-op was taken first
+
   // STATE
   int unsigned ptr;
   cur_e cur;
@@ -106,6 +119,8 @@ module cfe_backend_bfm
   bit have_blk;
   logic [FtqIdxW-1:0] cur_blk;
   bit closed_valid;  // a younger block has started since closed_blk, with no redirect since
+  cfe_uop_t last_end;  // last micro-op of the youngest finished instruction
+  bit last_end_rvc;
   logic [FtqIdxW-1:0] closed_blk;
   bit commit_want;
   logic [FtqIdxW-1:0] commit_idx;
@@ -224,6 +239,7 @@ module cfe_backend_bfm
     discard_prev = 0;
     lat_open = 0;
     repeat_left = 0;
+    again_left = 0;
     last_progress = cycle;
     model.reset_images();
   endfunction
@@ -316,6 +332,12 @@ module cfe_backend_bfm
     // ends the trap-entry routine, because that redirect names it too
     if (have_blk && !pend.expect_trap) begin
       want_commit(cur_blk);
+      if (pend.again_after != 0) begin
+        commit_due = 0;
+        again_idx = cur_blk;
+        again_left = pend.again_after;
+        again_uops = n_uops;
+      end
       have_blk = 0;
     end
     closed_valid = 0;
@@ -347,6 +369,16 @@ module cfe_backend_bfm
     cur_endless = 0;
     endless_open = 0;
     lat_open = 0;
+  endfunction
+
+  // A redirect that names the youngest finished instruction and restarts at the next one,
+  // with no outcome
+  function automatic void redirect_after_last(cfe_redir_kind_e kind, string why);
+    if (!have_blk || ptr >= model.trace.size()) begin
+      fail($sformatf("%s: no finished instruction to name", why));
+      return;
+    end
+    schedule(kind, last_end, last_end_rvc, model.trace[ptr].pc[VaW-1:0], ptr, 0, why);
   endfunction
 
   // A correct-path return predicted taken must go to the plain stack's entry. One that
@@ -427,6 +459,8 @@ module cfe_backend_bfm
 
   // Every lane after a held redirect is dropped, as after any redirecting instruction
   function automatic void hold_forced();
+    pend.again_after = report_again_after;
+    report_again_after = 0;
     if (force_hold) begin
       pend.delay = 32'hffff_ffff;
       n_held++;
@@ -472,6 +506,8 @@ module cfe_backend_bfm
     end
     have_blk = 1;
     cur_blk  = last_uop.ftq_idx;
+    last_end = last_uop;
+    last_end_rvc = rvc;
     if (commit_open) want_commit(cur_blk);
 
     // Trap taken by this instruction
@@ -534,7 +570,15 @@ module cfe_backend_bfm
         if (kind == BrRet && cur_pred_taken) n_ret_mispredicts++;
         if (kind == BrRet && !cur_pred_taken) n_ret_unpredicted++;
         if (is_indirect(idx) && kind != BrRet) n_ind_mispredicts++;
-        if (force_next == 4) hold_forced();
+        if (force_next == 4 || force_next == 6) hold_forced();
+        return;
+      end
+
+      if (force_next == 6 && kind == BrCond && next_ptr < model.trace.size()) begin
+        schedule(RedirResume, last_uop, rvc, next_pc, next_ptr, 0, "forced resume on a branch");
+        pend.redir.taken   = taken;
+        pend.redir.br_kind = kind;
+        hold_forced();
         return;
       end
 
@@ -874,6 +918,7 @@ module cfe_backend_bfm
     end else if (enabled) begin
       bit discard;
       bit after_redirect;
+      bit reported;
       discard = redirect_now;
       after_redirect = discard_prev;
       discard_prev = discard;
@@ -978,13 +1023,30 @@ module cfe_backend_bfm
       end
 
       // Commit
+      reported = 0;
       if (commit_want && !commit_hold) begin
         if (commit_due == 0) begin
           commit_o.valid   <= 1'b1;
           commit_o.ftq_idx <= commit_idx;
           commit_want = 0;
+          reported = 1;
           live_blocks = (have_blk && commit_idx != cur_blk) ? 1 : 0;
         end else commit_due--;
+      end
+
+      // Repeated report, allowed while no micro-op of a younger block has been taken
+      if (again_left != 0) begin
+        again_left--;
+        if (again_left == 0) begin
+          if (n_uops != again_uops || reported) n_again_skipped++;
+          else begin
+            commit_o.valid   <= 1'b1;
+            commit_o.ftq_idx <= again_idx;
+            again_cycle = cycle;
+            n_reports_again++;
+            if (verbose) $display("[backend] %0d block %0d reported again", cycle, again_idx);
+          end
+        end
       end
 
       // Rename backpressure for the next cycle

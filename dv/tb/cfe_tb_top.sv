@@ -3115,6 +3115,207 @@ module cfe_tb_top;
       fail($sformatf("%0d resumes after the loop head, expected at least %0d", resumes, bound));
   endtask
 
+  // REPEATED REPORT AFTER INDEX REUSE
+  // A resume names the instruction ahead of a slow line, its block is reported in the
+  // same cycle and again while delivery waits for the line. By then the predictor has
+  // allocated a full queue behind the resume, and the repeat names a freed block.
+  bit again_full_seen = 0;
+  always @(posedge clk)
+    if (rst_n && u_backend.again_left != 0 && events.pred.ftq_full) again_full_seen = 1;
+
+  task automatic test_report_again();
+    int unsigned slow = 600;
+    int unsigned again = 120;
+    int unsigned run_start = 0;
+    int unsigned run_length = 0;
+    int unsigned at = 0;
+    logic [VaW-1:0] line;
+    void'($value$plusargs("slow_lat=%d", slow));
+    void'($value$plusargs("report_again=%d", again));
+    for (int unsigned i = 0, start = 0; i < u_backend.model.trace.size(); i++) begin
+      if (u_backend.model.is_ctrl(i)) start = i + 1;
+      else if (i + 1 - start > run_length) begin
+        run_start  = start;
+        run_length = i + 1 - start;
+      end
+    end
+    for (int unsigned i = run_start + run_length / 2; i < run_start + run_length; i++)
+    if (u_backend.model.trace[i].pc[5:0] == 0) begin
+      at = i;
+      break;
+    end
+    configure_fast();
+    start_backend();
+    if (at == 0) begin
+      fail("program has no line start in straight code");
+      return;
+    end
+    line = u_backend.model.trace[at].pc[VaW-1:0];
+    u_l2.add_slow_line(64'(line), slow);
+    u_backend.watchdog_cycles = 4000 + slow;
+    u_backend.force_pc = u_backend.model.trace[at-1].pc[VaW-1:0];
+    u_backend.force_at_pc = 1;
+    u_backend.force_next = 2;
+    u_backend.report_again_after = again;
+    $display(
+        "[tb] resume after %0h to the line at %0h (%0d cycles), block reported again %0d cycles later",
+        u_backend.force_pc, line, slow, again);
+    run_to_end();
+    u_backend.force_at_pc = 0;
+    $display("[tb] %0d repeated reports, %0d not sent because a micro-op was taken first",
+             u_backend.n_reports_again, u_backend.n_again_skipped);
+    $display(
+        "[tb] block %0d reported at cycle %0d and again at cycle %0d, FTQ full in between: %0d",
+        u_backend.again_idx, u_backend.last_redirect_cycle, u_backend.again_cycle, again_full_seen);
+    if (u_backend.n_reports_again == 0)
+      fail("no block was reported again with nothing taken since its redirect");
+  endtask
+
+  // FTQ CAPACITY
+  // With no commit, fetch must deliver exactly as many blocks as the FTQ holds and then
+  // stop. With +capacity_redirect a mispredict or resume then names the youngest
+  // delivered instruction and commits resume, so fetch goes on at its successor.
+  localparam int unsigned CapacityQuiet = 2000;
+
+  task automatic test_ftq_capacity();
+    string kind = "none";
+    string short_of = "";
+    bit seen[logic [FtqIdxW-1:0]];
+    longint unsigned blocks = 0;
+    int unsigned full_cycles = 0;
+    void'($value$plusargs("capacity_redirect=%s", kind));
+    configure_fast();
+    u_backend.commit_hold = 1;
+    u_backend.watchdog_cycles = 32'hffff_ffff;
+    start_backend();
+
+    while (!u_backend.failed && !test_failed && u_backend.cycle < max_cycles &&
+           u_backend.cycle - u_backend.last_progress < CapacityQuiet) begin
+      @(posedge clk);
+      if (events.pred.ftq_full) full_cycles++;
+      if (u_backend.n_blocks != blocks) begin
+        blocks = u_backend.n_blocks;
+        if (seen.exists(u_backend.cur_blk))
+          fail($sformatf("block index %0d delivered twice with no commit", u_backend.cur_blk));
+        seen[u_backend.cur_blk] = 1;
+      end
+    end
+    $display(
+        "[tb] commits held: %0d blocks delivered (%0d indices), the last micro-op at cycle %0d, events_o.pred.ftq_full in %0d cycles and %0d at the end",
+        u_backend.n_blocks, seen.num(), u_backend.last_progress, full_cycles,
+        events.pred.ftq_full);
+    // The redirect and the rest of the trace still run after a short count
+    if (u_backend.n_blocks != TbCfg.ftq_entries || seen.num() != TbCfg.ftq_entries)
+      short_of = $sformatf("%0d blocks (%0d indices) delivered with no commit, the FTQ holds %0d",
+                           u_backend.n_blocks, seen.num(), TbCfg.ftq_entries);
+    if (short_of != "") $display("[tb] %s", short_of);
+    if (u_backend.failed || test_failed || kind == "none") begin
+      u_backend.commit_hold = 0;
+      u_backend.watchdog_cycles = 4000;
+      u_backend.last_progress = u_backend.cycle;
+      run_to_end();
+      if (short_of != "") fail(short_of);
+      return;
+    end
+
+    if (kind == "mispredict") u_backend.redirect_after_last(RedirMispredict, "capacity mispredict");
+    else if (kind == "resume") u_backend.redirect_after_last(RedirResume, "capacity resume");
+    else begin
+      fail($sformatf("unknown +capacity_redirect=%s", kind));
+      return;
+    end
+    $display("[tb] %s at cycle %0d on block %0d slot %0d, restart at %0h", kind, u_backend.cycle,
+             u_backend.pend.redir.ftq_idx, u_backend.pend.redir.slot, u_backend.pend.redir.target);
+    wait_cycles(100);
+    u_backend.commit_hold = 0;
+    u_backend.watchdog_cycles = 4000;
+    u_backend.last_progress = u_backend.cycle;
+    run_to_end();
+    if (short_of != "") fail(short_of);
+  endtask
+
+  // REPAIR ON RESUMES AT BRANCHES
+  // After a warm-up and a phase with no redirect, two phases of equal length place a
+  // redirect on a correctly predicted conditional branch every 20 to 60 cycles, with its
+  // own outcome and target. The first phase sends mispredicts. The second sends resumes,
+  // or mispredicts again with +second_kind=mispredict. A resume repairs as a mispredict
+  // does and both keep the path, so the second phase may miss no more often than the
+  // first, within three standard deviations of a Poisson count at the first one's rate.
+  task automatic repair_phase(int unsigned code, int unsigned cycles,
+                              output longint unsigned redirects,
+                              output longint unsigned mispredicts,
+                              output longint unsigned insts);
+    longint unsigned stop = u_backend.cycle + cycles;
+    longint unsigned m0 = u_backend.n_mispredicts;
+    longint unsigned i0 = u_backend.n_insts;
+    redirects = 0;
+    while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < stop) begin
+      wait_cycles(20 + $urandom % 40);
+      if (code == 0) continue;
+      u_backend.force_next = code;
+      while (u_backend.force_next != 0 && !u_backend.done && !u_backend.failed &&
+             u_backend.cycle < max_cycles)
+      @(posedge clk);
+      if (u_backend.force_next == 0) redirects++;
+    end
+    u_backend.force_next = 0;
+    mispredicts = u_backend.n_mispredicts - m0;
+    insts = u_backend.n_insts - i0;
+  endtask
+
+  task automatic test_repair_kinds();
+    string second = "resume";
+    int unsigned warmup = 20000;
+    int unsigned phase = 4000;
+    int unsigned code;
+    longint unsigned quiet_redirects;
+    longint unsigned quiet_mispredicts;
+    longint unsigned quiet_insts;
+    longint unsigned redirects[2];
+    longint unsigned mispredicts[2];
+    longint unsigned insts[2];
+    real rate[2];
+    real expect_count;
+    real bound;
+    void'($value$plusargs("second_kind=%s", second));
+    void'($value$plusargs("repair_warmup=%d", warmup));
+    void'($value$plusargs("repair_phase=%d", phase));
+    code = (second == "mispredict") ? 4 : 6;
+    configure_fast();
+    start_backend();
+    while (u_backend.n_insts < warmup && !u_backend.done && !u_backend.failed &&
+           u_backend.cycle < max_cycles)
+    @(posedge clk);
+    repair_phase(0, phase, quiet_redirects, quiet_mispredicts, quiet_insts);
+    repair_phase(4, phase, redirects[0], mispredicts[0], insts[0]);
+    repair_phase(code, phase, redirects[1], mispredicts[1], insts[1]);
+    for (int k = 0; k < 2; k++)
+      rate[k] = (insts[k] == 0) ? 0.0 : 1000.0 * real'(mispredicts[k]) / real'(insts[k]);
+    $display("[tb] phase with no redirect: %0d mispredicts in %0d instructions (%0.2f per 1000)",
+             quiet_mispredicts, quiet_insts,
+             (quiet_insts == 0) ? 0.0 : 1000.0 * real'(quiet_mispredicts) / real'(quiet_insts));
+    $display(
+        "[tb] mispredict phase: %0d redirects, %0d mispredicts in %0d instructions (%0.2f per 1000)",
+        redirects[0], mispredicts[0], insts[0], rate[0]);
+    $display("[tb] %s phase: %0d redirects, %0d mispredicts in %0d instructions (%0.2f per 1000)",
+             second, redirects[1], mispredicts[1], insts[1], rate[1]);
+    run_to_end();
+    if (redirects[0] < 50 || redirects[1] < 50 || insts[0] == 0 || insts[1] == 0) begin
+      fail($sformatf("phases of %0d and %0d redirects, expected at least 50 each", redirects[0],
+                     redirects[1]));
+      return;
+    end
+    expect_count = rate[0] * real'(insts[1]) / 1000.0;
+    bound = expect_count + 3.0 * $sqrt((expect_count > 1.0) ? expect_count : 1.0);
+    $display(
+        "[tb] %s phase: at most %0.1f mispredicts (%0.2f per 1000) at the mispredict phase's rate",
+        second, bound, 1000.0 * bound / real'(insts[1]));
+    if (real'(mispredicts[1]) > bound)
+      fail($sformatf(
+           "%0d mispredicts (%0.2f per 1000 instructions) under %s redirects on branches, at most %0.1f (%0.2f per 1000 under mispredicts)",
+           mispredicts[1], rate[1], second, bound, rate[0]));
+  endtask
+
   // LAST PATCH TABLE ENTRIES
   // The hot routine is patched in place through CAM entry 31 alone, then the hot plain
   // instruction is diverted through encoding entry 7 alone. Each phase must deliver
@@ -3281,6 +3482,9 @@ module cfe_tb_top;
         "endless_routine": test_endless_routine();
         "last_entries": test_last_entries();
         "repair_resume": test_repair_resume();
+        "report_again": test_report_again();
+        "ftq_capacity": test_ftq_capacity();
+        "repair_kinds": test_repair_kinds();
         "decode_dump": decode_dump();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
