@@ -151,6 +151,12 @@ Failing tests
 
 - ``latency_targets_uc`` and ``latency_patched`` (``make test``): the target 2
   misses above.
+- ``long_routine_commit_held``: with rename held since reset, a ``COMMIT``
+  written while the serializing CSR routine of the start-up code waits,
+  partly written, in the micro-op queue stays pending for 2,000 STATUS polls.
+  The swap waits for rename to take a routine that the queue holds in part, so
+  PENDING stays set for as long as rename holds, and the commit rules name no
+  such wait.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

@@ -1173,6 +1173,10 @@ A failed testbench build fails every top-level test.
      - ``long_routine``
      - as above with 200 added words, 40 interrupts and 30 each of ``fence.i`` and
        ``sfence.vma`` per thousand instructions, and ``+wrong_path=50``
+   * - ``long_routine_commit_held``
+     - ``long_routine``
+     - as ``long_routine_61``, with the commit written while rename has held
+       everything since reset
    * - ``endless_commit_before``, ``endless_commit_show``, ``endless_commit_end``
      - ``long_routine``
      - the routine with no end word test below, 24 commits written before the show,
@@ -1277,8 +1281,11 @@ last, which ends the routine. A move of ``nr + 1`` registers then has ``nr + 1``
 that many micro-ops, 61 to 519 with 60 to 511 added words. With ``+long_copies`` every
 added word has ``nr + 1`` copies too, up to 4,096 micro-ops. The patch is staged from
 the start of ``main`` with rename held and committed with rename running again, because
-the commit waits for the routine in progress, which waits for rename. The test then
-runs as ``random`` with rename stopped for 20 to 200 cycles after every 50 to 300.
+the commit waits for the routine in progress, which waits for rename.
+``+long_stage_at=0`` stages from reset and commits with rename still held, so a
+serializing CSR routine of the start-up code waits in the queue while the commit is
+pending. The test then runs as ``random`` with rename stopped for 20 to 200 cycles
+after every 50 to 300.
 
 The ``long_routine`` program calls a function whose move the micro-op cache streams
 from 32 call sites, each with a move of its own that the decoders build. Every move
@@ -1601,9 +1608,11 @@ general checks. The targets that a test only prints as met or missed (see
        read-back of a staging RAM word and of the staging registers
      - tested
    * - Commit drains the sequencer and invalidates the micro-op cache
-     - ``patch_redirect_sweep``, ``commit_redirect_mid``, ``commit_redirect_mix``
+     - ``patch_redirect_sweep``, ``commit_redirect_mid``, ``commit_redirect_mix``,
+       ``long_routine_commit_held``
      - swap with or after the boundary, one generation per instruction, new generation
-       first after a redirect that met a pending commit
+       first after a redirect that met a pending commit, the swap while rename holds a
+       serializing routine (failing, known issues)
      - tested
    * - Redirect while an earlier one takes effect, the younger wins
      - ``wrong_path_rand``, ``wrong_path_calls``, ``wrong_path_mix``

@@ -341,7 +341,9 @@ $(foreach t,$(filter redirects_% ras_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +m
 # The move routine patched to 61 to 519 micro-ops, and to 4,096 with copies, behind
 # mispredicting branches, in blocks that the micro-op cache streams and that the
 # decoders build, with rename stall bursts, cold return windows that pre-decode flushes
-# in full, P2 overrides, slow L2 answers and injected fences and interrupts.
+# in full, P2 overrides, slow L2 answers and injected fences and interrupts. In
+# long_routine_commit_held the patch is committed while rename has held everything
+# since reset, behind the serializing CSR writes of the start-up code.
 LONG_PROG      = $(call REVIEW_PROG,long_routine)
 
 $(eval $(call top_test,long_routine_61,long_routine,$(LONG_PROG),457))
@@ -354,7 +356,9 @@ $(eval $(call top_test,long_routine_max_slow,long_routine,$(LONG_PROG),479))
 $(eval $(call top_test,long_routine_copies,long_routine,$(LONG_PROG),487))
 $(eval $(call top_test,long_routine_copies_loop,long_routine,$(LONG_PROG),487))
 $(eval $(call top_test,long_routine_inject,long_routine,$(LONG_PROG),491))
+$(eval $(call top_test,long_routine_commit_held,long_routine,$(LONG_PROG),499))
 TEST_ARGS_long_routine_61 += +long_words=60
+TEST_ARGS_long_routine_commit_held += +long_words=60 +long_stage_at=0 +max_insts=6000
 TEST_ARGS_long_routine_61_b += +long_words=60
 TEST_ARGS_long_routine_61_c += +long_words=60
 TEST_ARGS_long_routine_120 += +long_words=120

@@ -2595,6 +2595,7 @@ module cfe_tb_top;
     int unsigned bound;
     int unsigned watchdog = u_backend.watchdog_cycles;
     int unsigned stage_at = 20;
+    bit commit_held;
     bit copies = $test$plusargs("long_copies");
     void'($value$plusargs("long_words=%d", added));
     if (added == 0 || added > TbCfg.patch_words - 1) begin
@@ -2611,16 +2612,19 @@ module cfe_tb_top;
 
     // Rename holds the program while the patch is staged, from the start of main on.
     // It runs again for the commit, because a routine that the queue cannot take in
-    // full keeps the commit pending.
+    // full keeps the commit pending. +long_stage_at stages from that many instructions
+    // and commits with rename still held.
+    commit_held = $value$plusargs("long_stage_at=%d", stage_at);
     while (u_backend.n_insts < stage_at && !u_backend.failed && u_backend.cycle < max_cycles)
       @(posedge clk);
     u_backend.stall_pct = 100;
     u_backend.watchdog_cycles = 40000;
     stage_long_routine(added, copies);
+    if (commit_held) patch_commit_and_wait(polls);
     u_backend.watchdog_cycles = watchdog;
     u_backend.stall_pct = 30;
     apply_stress_args();
-    patch_commit_and_wait(polls);
+    if (!commit_held) patch_commit_and_wait(polls);
 
     while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
     begin
