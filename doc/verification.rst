@@ -252,6 +252,9 @@ Directed programs
      - hot loop holding ``xori a5, a5, 0x5a5`` (``0x5a57c793``) and ``c.slli a4, 5``
        (expanded ``0x00571713``), the encodings that the testbench matches once the loop
        is cached
+   * - ``enc_match_jump``
+     - hot loop holding ``j`` (``0x00c0006f``) and an always-taken ``bgez a0``
+       (``0x00055663``), each skipping two adds that write registers no branch reads
    * - ``redirect_fill``
      - 9 KiB of straight-line code run 12 times, larger than the micro-op cache, with a
        branch on a random bit every 12 instructions, so mispredicts meet fills
@@ -836,6 +839,13 @@ A routine whose words lead back to an address already read never ends, because e
 word depends on its address and the image alone. The model finds such a routine by
 following its words and expands only as many micro-ops as the back-end model asks
 for.
+
+A control transfer that an encoding-match entry of its generation matches is no
+transfer, because its routine replaces it. The back-end model then expects no
+prediction and no mispredict for it, and goes on at its fall-through. The trace skips
+the code between the transfer and its target, so the model reads that code from memory
+into its trace. It must be a short forward run of plain instructions (no transfer,
+store or routine), or the test fails.
 
 It mirrors every APB write that the design accepts into a staging image and swaps
 staging and active images when ``events_o.seq.commit`` reports a swap, so it holds the
@@ -1478,6 +1488,28 @@ now forbids that report, because the block may still go on under the same index,
 the FTQ checks the rule (``a_commit_behind_delivery``). The ``early_commit_*`` tests
 therefore run with ``+commit_asap``, the earliest report the rule allows, and pass.
 
+Directed cases
+~~~~~~~~~~~~~~
+
+Each test here reproduces one case against a rule of the notes, on a fixed seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program
+     - Stimulus
+   * - ``enc_match_jump``, ``enc_match_branch``
+     - ``enc_match_jump``
+     - as ``enc_match_xori``, with the predicted-taken ``j`` or ``bgez`` matched
+       exactly once the loop is trained, and at least 100 matched transfers. The
+       skipped adds must follow the routine, first from decode and then from the
+       micro-op cache
+   * - ``enc_match_jump_cold``
+     - ``enc_match_jump``
+     - as ``enc_match_jump``, with the commit before the loop first runs
+       (``+enc_wait=0``)
+
 Requirements trace
 ------------------
 
@@ -1598,9 +1630,11 @@ general checks. The targets that a test only prints as met or missed (see
      - blocks of 4, 8 and 16 words, the lowest matching entry wins
      - tested
    * - Encoding match forcing microcode
-     - ``enc_match_xori``, ``enc_match_cslli``, ``enc_match_add_masked``
+     - ``enc_match_xori``, ``enc_match_cslli``, ``enc_match_add_masked``,
+       ``enc_match_jump``, ``enc_match_jump_cold``, ``enc_match_branch``
      - the diverted instructions run from the patch RAM, also under a mask that
-       leaves out the register fields, stream
+       leaves out the register fields, stream, a matched predicted-taken transfer
+       followed by its fall-through (failing, known issues)
      - tested
    * - Patch RAM staged over APB, one commit write
      - ``patch_mid``, ``patch_jump``, ``patch_latency``, ``apb_errors``
@@ -1978,7 +2012,8 @@ the ports never show. The detailed checks are in `Requirements trace`_ above.
      - tested
    * - Encoding match of 8 entries
      - ``enc_match_*``, ``patch_last_entries``
-     - the diverted instruction from the patch RAM, also through entry 7 alone
+     - the diverted instruction from the patch RAM, also through entry 7 alone, and a
+       matched jump or branch followed by its fall-through (failing, known issues)
      - tested
    * - Patch RAM of 512 words, APB4 staging, one commit write
      - ``long_routine_max``, ``apb_errors``, ``patch_mid``, ``patch_jump``

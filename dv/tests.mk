@@ -550,6 +550,21 @@ TEST_ARGS_early_commit_ras_wrong_path += +max_insts=100000
 TEST_ARGS_early_commit_drop_mix += +swaps=200 +drop_random
 $(foreach t,$(filter early_commit_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +commit_asap))
 
+# ENCODING MATCH ON A CONTROL TRANSFER
+# A direct jump and an always-taken conditional branch, each predicted taken, matched
+# exactly and replaced by a one-word routine, so the adds they skipped run from then
+# on. The patch is committed once the loop is trained, and for the jump also before
+# the loop first runs.
+ENC_JUMP_PROG  = $(call REVIEW_PROG,enc_match_jump)
+$(eval $(call top_test,enc_match_jump,enc_match,$(ENC_JUMP_PROG),701))
+$(eval $(call top_test,enc_match_jump_cold,enc_match,$(ENC_JUMP_PROG),703))
+$(eval $(call top_test,enc_match_branch,enc_match,$(ENC_JUMP_PROG),707))
+TEST_ARGS_enc_match_jump += +enc_value=00c0006f
+TEST_ARGS_enc_match_jump_cold += +enc_value=00c0006f +enc_wait=0
+TEST_ARGS_enc_match_branch += +enc_value=00055663
+$(foreach t,enc_match_jump enc_match_jump_cold enc_match_branch,\
+  $(eval TEST_ARGS_$(t) += +min_matched_transfers=100))
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails

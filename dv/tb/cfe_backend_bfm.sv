@@ -147,6 +147,7 @@ module cfe_backend_bfm
   longint unsigned n_fused;
   longint unsigned n_ucode;
   longint unsigned n_patched_uops;
+  longint unsigned n_matched_transfers;  // control transfers replaced by a routine
   longint unsigned n_ready_cycles;
   longint unsigned last_redirect_cycle;
   longint unsigned last_swap_cycle;
@@ -410,7 +411,7 @@ module cfe_backend_bfm
 
   // A redirect that names a transfer carries its outcome, as a mispredict would
   function automatic void set_outcome(int unsigned idx);
-    if (!model.is_ctrl(idx)) return;
+    if (!model.transfer_at(idx, cur_first.gen)) return;
     pend.redir.br_kind = model.br_kind(idx);
     pend.redir.taken = (pend.redir.br_kind != BrCond) ||
         (model.trace[idx].next != model.fallthrough(idx));
@@ -433,6 +434,18 @@ module cfe_backend_bfm
     logic [VaW-1:0] next_pc = t.next[VaW-1:0];
     bit rvc = model.is_rvc(idx);
     int unsigned forced = force_next;
+
+    // A matched transfer goes on at its fall-through
+    if (model.is_ctrl(idx) && model.enc_matched(idx, cur_first.gen) && t.cause == NoTrap) begin
+      string why;
+      if (!model.follow_fallthrough(idx, why)) begin
+        fail(why);
+        return;
+      end
+      t = model.trace[idx];
+      next_pc = t.next[VaW-1:0];
+      n_matched_transfers++;
+    end
 
     n_insts += cur_count;
     if (cur_count == 2) n_fused++;
@@ -500,7 +513,7 @@ module cfe_backend_bfm
     end
 
     // Control transfer outcome
-    if (model.is_ctrl(idx)) begin
+    if (model.transfer_at(idx, cur_first.gen)) begin
       bit taken = (next_pc != model.fallthrough(idx));
       cfe_br_e kind = model.br_kind(idx);
       if (kind == BrRet) check_return(idx);
@@ -563,7 +576,7 @@ module cfe_backend_bfm
     end else if (next_ptr < model.trace.size()) begin
       // An interrupt names an instruction that has not run, so it never follows a
       // transfer, whose push or pop the resume would otherwise drop
-      if (rand_range(0, 999) < inject_interrupt_pm && !model.is_ctrl(idx)) begin
+      if (rand_range(0, 999) < inject_interrupt_pm && !model.transfer_at(idx, cur_first.gen)) begin
         schedule(RedirException, last_uop, rvc, next_pc, next_ptr, rand_range(0, 3),
                  "injected interrupt");
         set_interrupt();

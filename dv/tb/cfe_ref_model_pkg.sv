@@ -2,12 +2,14 @@
 package cfe_ref_model_pkg;
   import cfe_pkg::*;
   import cfe_ref_decode_pkg::*;
+  import cfe_tb_mem_pkg::*;
 
   localparam int unsigned RomWords = 2048;
   localparam int unsigned PatchWords = 512;
   localparam int unsigned CamEntries = 32;
   localparam logic [7:0] NoTrap = 8'hff;
   localparam int unsigned MaxRoutineWords = 4096;
+  localparam int unsigned MaxSkipBytes = 64;  // straight-line code a matched transfer skips
 
   // TRACE
   typedef struct {
@@ -586,6 +588,69 @@ package cfe_ref_model_pkg;
 
     function logic [63:0] fallthrough(int unsigned idx);
       return trace[idx].pc + trace[idx].len;
+    endfunction
+
+    // ENCODING MATCH ON A CONTROL TRANSFER
+    // A transfer that an entry of image g matches is replaced by its routine, so it
+    // is no transfer and the program goes on at its fall-through.
+    function bit enc_matched(int unsigned idx, logic [7:0] g);
+      dec_result_t r;
+      if (trace[idx].len == 0) return 0;
+      r = decode_plain(idx);
+      if (!r.has_form32) return 0;
+      foreach (by_gen[g].enc[e])
+      if (by_gen[g].enc[e].valid &&
+          ((r.inst32 & by_gen[g].enc[e].mask) == (by_gen[g].enc[e].value & by_gen[g].enc[e].mask)))
+        return 1;
+      return 0;
+    endfunction
+
+    function bit transfer_at(int unsigned idx, logic [7:0] g);
+      return is_ctrl(idx) && !enc_matched(idx, g);
+    endfunction
+
+    // The trace skips the code between a matched transfer and its target. That code is
+    // read from memory into the trace, and must be plain straight-line instructions
+    // that change no later path (no transfer, store or routine).
+    function bit follow_fallthrough(int unsigned idx, output string why);
+      logic [63:0] pc = fallthrough(idx);
+      logic [63:0] stop = trace[idx].next;
+      int unsigned at = idx + 1;
+      cfe_enc_match_t none[EncMatchN];
+      foreach (none[e]) none[e] = '0;
+      why = "";
+      if (stop == pc) return 1;
+      if (stop < pc || stop - pc > MaxSkipBytes) begin
+        why = $sformatf("matched transfer at %0h skips from %0h to %0h, not a short forward skip",
+                        trace[idx].pc, pc, stop);
+        return 0;
+      end
+      while (pc < stop) begin
+        trace_entry_t t = trace[idx];
+        dec_result_t r;
+        logic [31:0] word = mem_read(pc, 4);
+        t.pc = pc;
+        t.len = (word[1:0] == 2'b11) ? 4 : 2;
+        t.insn = (t.len == 2) ? {16'h0, word[15:0]} : word;
+        t.cause = NoTrap;
+        t.tval = '0;
+        t.next = pc + t.len;
+        t.st_addr = '0;
+        t.st_size = 0;
+        t.st_data = '0;
+        r = decode(t.insn, t.len == 2, none);
+        if (r.kind != KindUops || br_kind_of(r.inst32) != BrNone ||
+            r.inst32[6:0] inside {7'b0100011, 7'b0100111, 7'b0101111}) begin
+          why = $sformatf("code at %0h skipped by the matched transfer at %0h is not plain", pc,
+                          trace[idx].pc);
+          return 0;
+        end
+        trace.insert(at, t);
+        at++;
+        pc = t.next;
+      end
+      trace[idx].next = fallthrough(idx);
+      return 1;
     endfunction
 
     // Plain circular stack of depth entries over the first count trace lines. A call

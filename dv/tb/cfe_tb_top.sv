@@ -771,7 +771,10 @@ module cfe_tb_top;
   task automatic test_enc_match();
     logic [31:0] inst;
     int unsigned polls;
+    int unsigned bound;
+    int unsigned wait_for = 3000;
     if (!$value$plusargs("enc_value=%h", inst)) inst = hot_instruction();
+    void'($value$plusargs("enc_wait=%d", wait_for));
     configure_random();
     start_backend();
     if (inst == 0) begin
@@ -780,12 +783,17 @@ module cfe_tb_top;
     end
     $display("[tb] diverting %08h", inst);
     limit_insts();
-    wait_cycles(3000);
+    wait_cycles(wait_for);
     stage_enc_patch(inst);
     patch_commit_and_wait(polls);
     run_to_end();
+    $display("[tb] %0d control transfers replaced by their routine", u_backend.n_matched_transfers);
     if (u_backend.n_patched_uops == 0)
       fail("the diverted instruction never ran from the patch RAM");
+    if ($value$plusargs("min_matched_transfers=%d", bound) &&
+        u_backend.n_matched_transfers < bound)
+      fail($sformatf("%0d control transfers replaced by their routine, expected at least %0d",
+                     u_backend.n_matched_transfers, bound));
   endtask
 
   task automatic test_patch_cost();
