@@ -161,6 +161,10 @@ Failing tests
   direct jump or a conditional branch that the BTB predicts taken and that an
   encoding-match entry matches delivers its routine, and then the transfer's
   target. The routine replaces the transfer, so the fall-through must follow.
+- ``fault_follow_fast`` and ``fault_follow_stalls``: the micro-op of the
+  instruction after an illegal word follows the fault micro-op in its group,
+  under the same FTQ index and before any redirect, where the interface allows
+  nothing (the lanes behind an illegal instruction, under Weaknesses found).
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

@@ -252,6 +252,9 @@ Directed programs
      - hot loop holding ``xori a5, a5, 0x5a5`` (``0x5a57c793``) and ``c.slli a4, 5``
        (expanded ``0x00571713``), the encodings that the testbench matches once the loop
        is cached
+   * - ``fault_follow``
+     - a 32-byte window of an ``addi``, the illegal word ``0xffffffff`` and six
+       ``addi``, called 400 times, with an M handler that steps over the word
    * - ``enc_match_jump``
      - hot loop holding ``j`` (``0x00c0006f``) and an always-taken ``bgez a0``
        (``0x00055663``), each skipping two adds that write registers no branch reads
@@ -651,6 +654,9 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        the back-end model without ``pred_taken``
    * - ``+check_ports``
      - check the port fields and reset outputs (see below)
+   * - ``+check_fault_quiet``, ``+min_faults=N``
+     - also fail on a lane after an illegal-instruction fault micro-op before the next
+       redirect, and fail with fewer than N fault micro-ops taken
    * - ``+rounds=N``
      - redirects of each kind that must meet a pending commit in the
        ``commit_redirect`` test, within 4N tries (8)
@@ -816,6 +822,11 @@ The order is not followed from a fault micro-op or an exception redirect to the 
 redirect. A stream that goes on past a predicted-taken jump, or stops at a jump
 predicted to fall through, therefore fails even where the model has already sent a
 mispredict.
+
+Nothing may follow a fault micro-op that rename took, in its own group or in a later
+cycle, before the next redirect. Every test checks this after a fetch fault. After an
+illegal instruction it is checked only with ``+check_fault_quiet``, because the
+decoders still deliver the lanes behind one (see the known issues).
 
 Reference model
 ---------------
@@ -1509,6 +1520,10 @@ Each test here reproduces one case against a rule of the notes, on a fixed seed.
      - ``enc_match_jump``
      - as ``enc_match_jump``, with the commit before the loop first runs
        (``+enc_wait=0``)
+   * - ``fault_follow_fast``, ``fault_follow_stalls``
+     - ``fault_follow``
+     - as ``smoke`` and ``stall_bursts``, with ``+check_fault_quiet`` and at least 100
+       fault micro-ops
 
 Requirements trace
 ------------------
@@ -1777,8 +1792,9 @@ general checks. The targets that a test only prints as met or missed (see
      - each bit on each page size from S mode, U from U mode
      - tested
    * - Illegal instruction
-     - ``trap_mret`` tests
-     - fault micro-op and trap-entry routine
+     - ``trap_mret`` tests, ``fault_follow_fast``, ``fault_follow_stalls``
+     - fault micro-op and trap-entry routine, nothing after the fault micro-op before
+       the redirect (failing, known issues)
      - tested
    * - Every PSLVERR case
      - ``apb_errors``

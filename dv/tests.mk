@@ -565,6 +565,16 @@ TEST_ARGS_enc_match_branch += +enc_value=00055663
 $(foreach t,enc_match_jump enc_match_jump_cold enc_match_branch,\
   $(eval TEST_ARGS_$(t) += +min_matched_transfers=100))
 
+# FAULT MICRO-OP FOLLOWED BY NOTHING
+# A window of an add, the illegal word 0xffffffff and six adds, called 400 times, with
+# rename always ready and under stall bursts. Any lane after the fault micro-op before
+# the next redirect fails (+check_fault_quiet).
+FAULT_PROG     = $(call REVIEW_PROG,fault_follow)
+$(eval $(call top_test,fault_follow_fast,smoke,$(FAULT_PROG),711))
+$(eval $(call top_test,fault_follow_stalls,stall_bursts,$(FAULT_PROG),713))
+$(foreach t,fault_follow_fast fault_follow_stalls,\
+  $(eval TEST_ARGS_$(t) += +check_fault_quiet +min_faults=100))
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails

@@ -2320,6 +2320,45 @@ module cfe_tb_top;
     end
   end
 
+  // FAULT MICRO-OP
+  // Nothing follows a fault micro-op that rename took, in its own group or later, until
+  // a back-end redirect. Lanes in the redirect's own cycle are dropped and not checked.
+  // Fetch faults are checked in every test, and illegal instructions with
+  // +check_fault_quiet, because the decoders still deliver lanes behind one.
+  longint unsigned faults_checked = 0;
+  bit check_fault_quiet = 0;
+  bit fault_open = 0;
+  logic [VaW-1:0] fault_pc;
+  logic [FtqIdxW-1:0] fault_ftq;
+  longint unsigned fault_cycle;
+
+  initial check_fault_quiet = $test$plusargs("check_fault_quiet");
+
+  always @(posedge clk) begin
+    if (!rst_n || redirect.valid) begin
+      fault_open = 0;
+    end else begin
+      for (int unsigned lane = 0; lane < DeliverW; lane++) begin
+        if (!uop.valid[lane]) break;
+        if (fault_open) begin
+          fail($sformatf(
+               "cycle %0d: %s after the fault micro-op at %0h (ftq %0d, taken at cycle %0d), before a redirect",
+               u_backend.cycle, uop_str(uop.uop[lane]), fault_pc, fault_ftq, fault_cycle));
+          fault_open = 0;
+          break;
+        end
+        if (uop_ready && uop.uop[lane].fault != FaultNone &&
+            (uop.uop[lane].fault != FaultIllegal || check_fault_quiet)) begin
+          fault_open = 1;
+          fault_pc = uop.uop[lane].pc;
+          fault_ftq = uop.uop[lane].ftq_idx;
+          fault_cycle = u_backend.cycle;
+          faults_checked++;
+        end
+      end
+    end
+  end
+
   // Missed jumps are counted in every test and fail only with +max_missed_jumps
   function automatic void report_stream_order();
     int unsigned bound;
@@ -3278,6 +3317,12 @@ module cfe_tb_top;
                      event_errors));
     report_port_shape();
     report_stream_order();
+    begin
+      int unsigned bound;
+      $display("[tb] fault micro-ops: %0d taken, each checked for lanes after it", faults_checked);
+      if ($value$plusargs("min_faults=%d", bound) && faults_checked < bound)
+        fail($sformatf("%0d fault micro-ops taken, expected at least %0d", faults_checked, bound));
+    end
     begin
       string why;
       why = u_feature.check();
