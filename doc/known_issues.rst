@@ -47,6 +47,13 @@ Missed targets
        found two high faults (the kept path is not tied to the FTQ entry that
        S2 holds, and S2 can offer a younger placeholder's start past the new
        end), so it is not in the design.
+   * - Target 2, instruction cache hit, microcoded targets
+     - worst 14 cycles against 13, mean 11.3, over 1,776 samples
+       (``latency_refetch_ic``)
+     - Taken targets that start with a segment load, refetched behind 50/50
+       branches with the micro-op cache emptied on every pass. The slow samples
+       have two P2 overrides between the mispredict and the first micro-op. The
+       cause is not traced yet.
    * - Count loops at 4 micro-ops per cycle
      - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
        4.9 in 1.9 cycles after the previous instruction, against 2.5 and 1.5
@@ -165,6 +172,12 @@ Failing tests
   instruction after an illegal word follows the fault micro-op in its group,
   under the same FTQ index and before any redirect, where the interface allows
   nothing (the lanes behind an illegal instruction, under Weaknesses found).
+- ``latency_refetch_ic``: a segment load at the start of a taken target that
+  the instruction cache holds and the micro-op cache does not takes 14 cycles
+  from the mispredict, with two P2 overrides in between, against 13.
+- ``latency_refetch_uc``: the same targets on micro-op cache hits take 13
+  cycles when a pre-decode redirect comes in between, against 9, in the first
+  passes before the jumps back are trained.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

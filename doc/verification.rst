@@ -252,6 +252,10 @@ Directed programs
      - hot loop holding ``xori a5, a5, 0x5a5`` (``0x5a57c793``) and ``c.slli a4, 5``
        (expanded ``0x00571713``), the encodings that the testbench matches once the loop
        is cached
+   * - ``latency_refetch``
+     - six branches on random bits, each in its own window, taken to windows that start
+       with ``vlseg2e32.v`` and jump back, and an ``sfence.vma`` on every pass
+       (``latency_refetch_hot`` is built without it)
    * - ``fault_follow``
      - a 32-byte window of an ``addi``, the illegal word ``0xffffffff`` and six
        ``addi``, called 400 times, with an M handler that steps over the word
@@ -654,6 +658,10 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        the back-end model without ``pred_taken``
    * - ``+check_ports``
      - check the port fields and reset outputs (see below)
+   * - ``+min_target_samples=N``, ``+mispredict_delay_min=N``
+     - samples that each target kind needs in the ``latency_targets`` test (200, and
+       at 0 a kind with none is left out), and the least delay of a mispredict in
+       cycles
    * - ``+check_fault_quiet``, ``+min_faults=N``
      - also fail on a lane after an illegal-instruction fault micro-op before the next
        redirect, and fail with fewer than N fault micro-ops taken
@@ -1524,6 +1532,12 @@ Each test here reproduces one case against a rule of the notes, on a fixed seed.
      - ``fault_follow``
      - as ``smoke`` and ``stall_bursts``, with ``+check_fault_quiet`` and at least 100
        fault micro-ops
+   * - ``latency_refetch_ic``, ``latency_refetch_uc``
+     - ``latency_refetch``, ``latency_refetch_hot``
+     - ``latency_targets`` without a patch, with the mispredict sent 2 cycles after
+       the branch, checking the instruction cache hit path and, without the fence,
+       the micro-op cache hit path. Kinds with no sample are left out
+       (``+min_target_samples=0``)
 
 Requirements trace
 ------------------
@@ -1703,9 +1717,11 @@ general checks. The targets that a test only prints as met or missed (see
      - tested
    * - Target 2, redirect latency
      - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
-       ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``
+       ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``,
+       ``latency_refetch_uc``, ``latency_refetch_ic``
      - worst case per path against 9 and 13 cycles, at least 200 samples of every
-       target kind on each path in the last two
+       target kind on each path in ``latency_targets_*``, and microcoded targets
+       refetched behind 50/50 branches (failing, known issues)
      - tested
    * - Target 3, patched entry cost
      - ``patch_cost``, ``patch_detour_w1``, their ``target_met_NAME`` tests

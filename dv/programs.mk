@@ -118,3 +118,10 @@ $(PROG_DIR)/itlb_full.elf: $(PROG_SRC)/itlb_capacity.S $(PROG_DEPS)
 	$(PROG_CC) $(PROG_CFLAGS) -DPAGES=47 $(PROG_LIB)/crt0.S $< -o $@
 
 programs: $(foreach p,$(DENSE_CASE_PROGS),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
+
+# latency_refetch without its fence, so that its targets hit in the micro-op cache
+$(PROG_DIR)/latency_refetch_hot.elf: $(PROG_SRC)/latency_refetch.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
+
+programs: $(PROG_DIR)/latency_refetch_hot.hex $(PROG_DIR)/latency_refetch_hot.trace

@@ -575,6 +575,18 @@ $(eval $(call top_test,fault_follow_stalls,stall_bursts,$(FAULT_PROG),713))
 $(foreach t,fault_follow_fast fault_follow_stalls,\
   $(eval TEST_ARGS_$(t) += +check_fault_quiet +min_faults=100))
 
+# TARGET 2 ON REFETCHED TARGETS
+# Six branches on random bits, each in its own window, taken to windows that start
+# with a segment load, with rename always ready and the mispredict sent 2 cycles after
+# the branch. An sfence.vma on every pass keeps the targets out of the micro-op cache
+# while the instruction cache holds them, and latency_refetch_hot leaves it out.
+$(eval $(call top_test,latency_refetch_ic,latency_targets,$(call REVIEW_PROG,latency_refetch),719))
+$(eval $(call top_test,latency_refetch_uc,latency_targets,latency_refetch_hot,719))
+TEST_ARGS_latency_refetch_ic += +target_path=ic
+TEST_ARGS_latency_refetch_uc += +target_path=uc
+$(foreach t,latency_refetch_ic latency_refetch_uc,\
+  $(eval TEST_ARGS_$(t) += +min_target_samples=0 +mispredict_delay_min=2 +max_insts=40000))
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails

@@ -676,6 +676,10 @@ module cfe_tb_top;
       u_backend.mispredict_delay_max = value;
       if (u_backend.mispredict_delay_min > value) u_backend.mispredict_delay_min = value;
     end
+    if ($value$plusargs("mispredict_delay_min=%d", value)) begin
+      u_backend.mispredict_delay_min = value;
+      if (u_backend.mispredict_delay_max < value) u_backend.mispredict_delay_max = value;
+    end
     if ($value$plusargs("serial_delay_max=%d", value)) u_backend.serial_delay_max = value;
 
     if ($value$plusargs("l2_lat_min=%d", value)) u_l2.lat_min = value;
@@ -2207,9 +2211,13 @@ module cfe_tb_top;
 
   // Indirect calls to cold and hot targets of every kind, with +patch_entry patched in
   // place before the calls start. +target_path=uc or ic checks one path only.
+  // +min_target_samples sets the samples each kind needs, and at 0 a kind with none
+  // is left out.
   task automatic test_latency_targets();
     logic [11:0] entry;
     int unsigned polls;
+    int unsigned min_samples = LatencyMinSamples;
+    void'($value$plusargs("min_target_samples=%d", min_samples));
     configure_fast();
     start_backend();
     if ($value$plusargs("patch_entry=%h", entry)) begin
@@ -2217,7 +2225,7 @@ module cfe_tb_top;
       patch_commit_and_wait(polls);
     end
     run_to_end();
-    if (!test_failed) report_target_latency(LatencyMinSamples);
+    if (!test_failed) report_target_latency(min_samples);
   endtask
 
   // STREAM ORDER
