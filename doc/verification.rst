@@ -252,6 +252,10 @@ Directed programs
      - hot loop holding ``xori a5, a5, 0x5a5`` (``0x5a57c793``) and ``c.slli a4, 5``
        (expanded ``0x00571713``), the encodings that the testbench matches once the loop
        is cached
+   * - ``carried_end``
+     - a loop over three windows, each with a branch in its first half taken forward
+       on every third pass, a straddler from the second window into the third, and a
+       jump that gives 15 blocks every three passes
    * - ``latency_refetch``
      - six branches on random bits, each in its own window, taken to windows that start
        with ``vlseg2e32.v`` and jump back, and an ``sfence.vma`` on every pass
@@ -1510,7 +1514,9 @@ therefore run with ``+commit_asap``, the earliest report the rule allows, and pa
 Directed cases
 ~~~~~~~~~~~~~~
 
-Each test here reproduces one case against a rule of the notes, on a fixed seed.
+Each test here aims at one case against a rule of the notes, on a fixed seed. The
+``carried_end_*`` tests aim at a split streamed block whose rest is lost when FTQ
+indices wrap, and pass, because no seed tried reached that alias at full size.
 
 .. list-table::
    :header-rows: 1
@@ -1532,6 +1538,13 @@ Each test here reproduces one case against a rule of the notes, on a fixed seed.
      - ``fault_follow``
      - as ``smoke`` and ``stall_bursts``, with ``+check_fault_quiet`` and at least 100
        fault micro-ops
+   * - ``carried_end_bursts``, ``carried_end_bursts_random``
+     - ``carried_end``
+     - ``drop_sweep`` with commits held for up to 300 cycles, and for up to 150 under
+       the ``random`` stimulus, over the whole trace
+   * - ``carried_end_hold``
+     - ``carried_end``
+     - ``ftq_hold`` with 30 holds, over the whole trace
    * - ``latency_refetch_ic``, ``latency_refetch_uc``
      - ``latency_refetch``, ``latency_refetch_hot``
      - ``latency_targets`` without a patch, with the mispredict sent 2 cycles after
@@ -1611,9 +1624,11 @@ general checks. The targets that a test only prints as met or missed (see
      - at most 150 wrong targets over 1,500 calls whose target follows the history
      - tested
    * - FTQ of 48 entries, restart from any entry
-     - ``ftq_hold_loop``, ``ftq_hold_calls``, every ``redirects_NAME``
+     - ``ftq_hold_loop``, ``ftq_hold_calls``, every ``redirects_NAME``,
+       ``carried_end_*``
      - at most 48 blocks without a commit, then fetch stops and resumes; the restart
-       point of every redirect through the stream
+       point of every redirect through the stream; split streamed blocks and a
+       carried halfword while the indices wrap
      - tested
    * - Instruction cache with way prediction, one data way per access
      - ``rate_NAME``
@@ -1948,9 +1963,10 @@ the ports never show. The detailed checks are in `Requirements trace`_ above.
      - at most 150 wrong targets of 1,500 history-dependent calls
      - tested
    * - FTQ of 48 entries, its full behaviour and restart from any entry
-     - ``ftq_hold_loop``, ``ftq_hold_calls``, every ``redirects_NAME``
+     - ``ftq_hold_loop``, ``ftq_hold_calls``, every ``redirects_NAME``,
+       ``carried_end_*``
      - 47 blocks delivered with commits held, then none; the stream after every
-       redirect
+       redirect; the stream while the indices wrap under streamed split blocks
      - tested
    * - Instruction cache of 64 KiB, 4 ways, 64-byte lines
      - ``ic_capacity_hold``

@@ -587,6 +587,22 @@ TEST_ARGS_latency_refetch_uc += +target_path=uc
 $(foreach t,latency_refetch_ic latency_refetch_uc,\
   $(eval TEST_ARGS_$(t) += +min_target_samples=0 +mispredict_delay_min=2 +max_insts=40000))
 
+# CARRIED ENDS UNDER FTQ WRAPS
+# A loop over three windows, each with a branch in its first half taken forward every
+# third pass and a straddler between the second and third, so that streamed heads end
+# at the branches and a carried halfword is left. Commits are held in stretches, so
+# that the FTQ fills and its indices wrap while the loop streams. The back-end model
+# fails on a lost instruction.
+CARRIED_PROG   = $(call REVIEW_PROG,carried_end)
+$(eval $(call top_test,carried_end_bursts,drop_sweep,$(CARRIED_PROG),2001))
+$(eval $(call top_test,carried_end_bursts_random,drop_sweep,$(CARRIED_PROG),2003))
+$(eval $(call top_test,carried_end_hold,ftq_hold,$(CARRIED_PROG),3001))
+TEST_ARGS_carried_end_bursts += +commit_bursts=300
+TEST_ARGS_carried_end_bursts_random += +commit_bursts=150 +drop_random
+TEST_ARGS_carried_end_hold += +holds=30
+$(foreach t,carried_end_bursts carried_end_bursts_random carried_end_hold,\
+  $(eval TEST_ARGS_$(t) += +max_insts=96000 +max_cycles=2000000))
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails
