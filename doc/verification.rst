@@ -662,6 +662,9 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        the back-end model without ``pred_taken``
    * - ``+check_ports``
      - check the port fields and reset outputs (see below)
+   * - ``+enc_wait=N``, ``+min_matched_transfers=N``
+     - in the ``enc_match`` test, commit the encoding match after N cycles (3,000), and
+       fail with fewer than N control transfers replaced by their routine
    * - ``+min_target_samples=N``, ``+mispredict_delay_min=N``
      - samples that each target kind needs in the ``latency_targets`` test (200, and
        at 0 a kind with none is left out), and the least delay of a mispredict in
