@@ -70,11 +70,15 @@ previous block when that block was not predicted taken, so a sequential block
 never starts inside an instruction that the previous block delivered. This
 covers the 32-bit instruction at halfword 15, which makes the next window's
 block start at halfword 1, and a block that ends at a conditional branch in
-the middle of a window. The carried end is dropped after a taken block, a
-faulting window and a flush. It applies only to the block of the next FTQ
-entry. Blocks streamed from the micro-op cache never reach pre-decode, and the
-micro-op cache moves the start of the first block it sends after them, so a
-carried end from an earlier pass through the same window must not apply.
+the middle of a window. It applies only to the block of the next FTQ entry and
+only when that block directly follows the carrying one. Every window of a
+block replaces it, and it is dropped after a taken block, a faulting window, a
+window with no instruction of its block, a flush and a block streamed from the
+micro-op cache (``streamed_i``, one cycle after the block enters S2). A streamed
+block never reaches pre-decode, and the micro-op cache moves the start of the
+first block it sends after it. Without the drop, a later pass through the same
+window whose FTQ index came round to the carrying entry's successor would start
+at the stale end.
 
 A 32-bit instruction at halfword 15 (a straddler) is held as its lower half
 until the next window arrives:
@@ -269,6 +273,8 @@ Port               Dir Use
                        register and drop state at the end of the cycle
 ``win_*``          in  one window per handshake, taken only when the
                        align stage is free or finishes in this cycle
+``streamed_i``     in  a block went to the micro-op cache's S2 in the cycle
+                       before, drops the carried end
 ``inst_*``         out instruction group, valid prefix, one block, held
                        while ``inst_ready_i`` is low, driven from the
                        align stage registers, ``inst_valid_o`` independent

@@ -585,7 +585,10 @@ mode, which says which source it drains (``stream_o``).
   the front end to build again.
 
 The carried end is tracked from the tags in stream mode. In build mode the
-aligner keeps it, and blocks go to the instruction cache unchanged. The front end
+aligner keeps it, and blocks go to the instruction cache unchanged. Every block
+that enters S2 drops the aligner's carried end (``streamed_o``), because a block
+streams only once the build path has delivered every older block, and the next
+block that reaches the aligner then follows the streamed one. The front end
 still needs it for the lookup that switches back, so it takes it from the
 delivery point: when ``deliver_i`` reaches the end of the last built block with
 an end byte of 34, the next sequential block is looked up from halfword 1.
@@ -974,6 +977,11 @@ Ports added between the two units
      - ``cfe_decode.idle_o``
      - ``cfe_uop_cache.dec_idle_i``
      - decode holds no work
+   * - ``uc_streamed``
+     - ``cfe_uop_cache.streamed_o``
+     - ``cfe_predecode.streamed_i``
+     - a block entered S2 in the cycle before, so pre-decode drops its carried
+       end
 
 Timing
 ------

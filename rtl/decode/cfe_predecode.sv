@@ -10,6 +10,7 @@ module cfe_predecode
     input  logic              win_valid_i,
     input  cfe_fetch_window_t win_i,
     output logic              win_ready_o,
+    input  logic              streamed_i,
     output logic              inst_valid_o,
     output cfe_inst_group_t   inst_group_o,
     input  logic              inst_ready_i,
@@ -144,9 +145,10 @@ module cfe_predecode
   assign strad_bad = ph_valid_q && !strad_seq;
 
   // Start at the later of the block start and the carried end
-  // The carry holds only for the next FTQ entry. Blocks streamed from the
-  // micro-op cache in between never pass here, and the micro-op cache already
-  // moves the start of the first block it sends after them.
+  // The carry holds only for the next FTQ entry and only while no younger block
+  // has gone past. A block streamed from the micro-op cache never passes here, so
+  // it drops the carry, and the micro-op cache moves the start of the first block
+  // it sends after it.
   logic carry_here;
 
   assign carry_here = carry_valid_q && ((win_i.blk.ftq_idx == carry_idx_q + 1'b1) ||
@@ -540,17 +542,16 @@ module cfe_predecode
         hold_q <= 1'b0;
       end
 
+      if (streamed_i) begin
+        carry_valid_q <= 1'b0;
+      end
       if (load) begin
         s1_valid_q <= 1'b1;
         s1_fresh_q <= 1'b1;
-        s1_sent_q  <= '0;
+        s1_sent_q <= '0;
         sg_valid_q <= strad_seq;
         ph_valid_q <= in_strad;
-        if (in_fault || win_i.blk.taken) begin
-          carry_valid_q <= 1'b0;
-        end else if (|in_starts) begin
-          carry_valid_q <= 1'b1;
-        end
+        carry_valid_q <= !in_fault && !win_i.blk.taken && (|in_starts);
       end
       if (drop_q && !hold_q) begin
         s1_valid_q <= 1'b0;

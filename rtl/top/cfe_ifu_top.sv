@@ -346,6 +346,7 @@ module cfe_ifu_top
 
   // MICRO-OP CACHE AND DELIVERY
   logic uc_fe_build;
+  logic uc_streamed;  // a block went to the micro-op cache's data stage
   logic uc_idle;
   logic uc_stream;
 
@@ -386,6 +387,7 @@ module cfe_ifu_top
       .dec_idle_i    (dec_idle),
       .stream_i      (uc_stream),
       .fe_build_o    (uc_fe_build),
+      .streamed_o    (uc_streamed),
       .uc_idle_o     (uc_idle),
       .events_o      (uc_events)
   );
@@ -472,6 +474,7 @@ module cfe_ifu_top
       .win_valid_i   (win_valid),
       .win_i         (win),
       .win_ready_o   (win_ready),
+      .streamed_i    (uc_streamed),
       .inst_valid_o  (pd_valid),
       .inst_group_o  (pd_group),
       .inst_ready_i  (pd_ready),

@@ -40,6 +40,7 @@ module cfe_uop_cache
     input  logic                           dec_idle_i,
     input  logic                           stream_i,
     output logic                           fe_build_o,
+    output logic                           streamed_o,
     output logic                           uc_idle_o,
     output cfe_uc_events_t                 events_o
 );
@@ -301,6 +302,23 @@ module cfe_uop_cache
     events_o.fill       = fill_write;
     events_o.back_inval = binv_hit;
   end
+
+  // STREAMED BLOCK
+  // A block that enters the data stage never passes pre-decode, which then drops
+  // the carried end of the block before it. A block streams only once the build
+  // path has delivered everything older, and no younger window reaches pre-decode
+  // in the next cycle, so the pulse can leave from a flop.
+  logic streamed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      streamed_q <= 1'b0;
+    end else begin
+      streamed_q <= lookup_hit;
+    end
+  end
+
+  assign streamed_o = streamed_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

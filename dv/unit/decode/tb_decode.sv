@@ -18,6 +18,7 @@ module tb_decode;
   logic                              win_valid;
   logic                              win_ready;
   cfe_fetch_window_t                 win;
+  logic                              streamed;
   logic                              pd_valid;
   logic                              pd_ready;
   cfe_inst_group_t                   pd_group;
@@ -44,6 +45,7 @@ module tb_decode;
       .win_valid_i   (win_valid),
       .win_i         (win),
       .win_ready_o   (win_ready),
+      .streamed_i    (streamed),
       .inst_valid_o  (pd_valid),
       .inst_group_o  (pd_group),
       .inst_ready_i  (pd_ready),
@@ -2161,10 +2163,85 @@ module tb_decode;
     flushes++;
   endtask
 
+  // CARRIED END AFTER A STREAMED BLOCK
+  // Block a ends at the not-taken branch at halfword 2 of a window and carries its
+  // end, halfword 4. The next FTQ entry starts at halfword 0 of the same window, as
+  // a later lap does when the blocks in between streamed from the micro-op cache
+  // and the FTQ has come round. With the stream pulse in between the block starts
+  // at its own first instruction, without it the carried end moves the start.
+  task automatic carry_case(bit pulse);
+    logic [VaW-1:0] base;
+    cfe_fetch_block_t b;
+    logic [VaW-1:0] seen[$];
+    base = 48'h8100_0040;
+    mem.delete();
+    mem[base>>1] = 16'h0513;  // addi a0, x0, 0
+    mem[(base>>1)+1] = 16'h0000;
+    begin
+      logic [31:0] br;
+      br = enc_b(13'd8, 5'd0, 5'd10, 3'd0);  // beq a0, x0, +8
+      mem[(base+4)>>1] = br[15:0];
+      mem[(base+6)>>1] = br[31:16];
+    end
+    for (int k = 4; k < WinSlots; k++) mem[(base>>1)+k] = 16'h0001;  // c.nop
+    @(negedge clk);
+    flush.valid = 1;
+    flush.src = FlushBackend;
+    dec_ready = 1;
+    start_ready = 1;
+    win_valid = 0;
+    @(negedge clk);
+    flush.valid = 0;
+    b = '0;
+    b.ftq_idx = 6'd20;
+    b.pc = base;
+    b.end_slot = 4'd2;
+    b.taken_kind = BrCond;
+    last_win_ftq = -1;
+    for (int n = 0; n < 2; n++) begin
+      win = make_window(base, b, 0, int'(b.ftq_idx), 0);
+      win_valid = 1;
+      do @(posedge clk); while (!win_ready);
+      @(negedge clk);
+      win_valid = 0;
+      if (n == 0) begin
+        repeat (4) @(negedge clk);
+        if (pulse) begin
+          streamed = 1;
+          @(negedge clk);
+          streamed = 0;
+        end
+        seen.delete();
+        b.ftq_idx = 6'd21;
+      end
+    end
+    for (int c = 0; c < 6; c++) begin
+      @(posedge clk);
+      if (pd_valid && pd_ready) begin
+        for (int l = 0; l < DecodeW; l++) if (pd_group.valid[l]) seen.push_back(pd_group.inst[l].pc);
+      end
+    end
+    @(negedge clk);
+    if (pulse) begin
+      hit("carry_after_stream");
+      if (seen.size() != 2 || seen[0] != base || seen[1] != base + 4)
+        fail($sformatf("block after a streamed block delivered %p, expected %x and %x", seen, base,
+                       base + 4));
+    end else if (seen.size() != 0) begin
+      fail($sformatf("next entry in the carried window delivered %p before the carried end", seen));
+    end
+    flush.valid = 1;
+    @(negedge clk);
+    flush.valid = 0;
+    dec_ready = 0;
+    start_ready = 0;
+  endtask
+
   initial begin
     flush = '0;
     win_valid = 0;
     win = '0;
+    streamed = 0;
     dec_ready = 0;
     start_ready = 0;
     gen = 8'h11;
@@ -2395,6 +2472,11 @@ module tb_decode;
                cycles, flushes);
     end
 
+    if (errors <= 20 && !stuck) begin
+      carry_case(0);
+      carry_case(1);
+    end
+
     // Reset in mid-traffic, then one more short check of idle
     @(negedge clk);
     rst_n = 0;
@@ -2451,7 +2533,8 @@ module tb_decode;
           "fill_block_last",
           "placeholder_window",
           "routine_done",
-          "start_after_group"
+          "start_after_group",
+          "carry_after_stream"
       };
       foreach (need[k])
       if (!cov.exists(need[k])) fail($sformatf("case never reached: %s", need[k]));

@@ -62,6 +62,7 @@ module tb_uop_cache;
   logic                          dec_idle;
   logic                          fe_build;
   logic                          fe_build_q;  // delivery mode of a queue that follows at once
+  logic                          streamed;
   logic                          uc_idle;
   cfe_uc_events_t                events;
 
@@ -102,6 +103,7 @@ module tb_uop_cache;
       .dec_idle_i    (dec_idle),
       .stream_i      (!fe_build_q),
       .fe_build_o    (fe_build),
+      .streamed_o    (streamed),
       .uc_idle_o     (uc_idle),
       .events_o      (events)
   );
