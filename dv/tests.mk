@@ -341,7 +341,9 @@ $(foreach t,$(filter redirects_% ras_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +m
 # The move routine patched to 61 to 519 micro-ops, and to 4,096 with copies, behind
 # mispredicting branches, in blocks that the micro-op cache streams and that the
 # decoders build, with rename stall bursts, cold return windows that pre-decode flushes
-# in full, P2 overrides, slow L2 answers and injected fences and interrupts.
+# in full, P2 overrides, slow L2 answers and injected fences and interrupts. In
+# long_routine_commit_held the patch is committed while rename has held everything
+# since reset, behind the serializing CSR writes of the start-up code.
 LONG_PROG      = $(call REVIEW_PROG,long_routine)
 
 $(eval $(call top_test,long_routine_61,long_routine,$(LONG_PROG),457))
@@ -354,7 +356,9 @@ $(eval $(call top_test,long_routine_max_slow,long_routine,$(LONG_PROG),479))
 $(eval $(call top_test,long_routine_copies,long_routine,$(LONG_PROG),487))
 $(eval $(call top_test,long_routine_copies_loop,long_routine,$(LONG_PROG),487))
 $(eval $(call top_test,long_routine_inject,long_routine,$(LONG_PROG),491))
+$(eval $(call top_test,long_routine_commit_held,long_routine,$(LONG_PROG),499))
 TEST_ARGS_long_routine_61 += +long_words=60
+TEST_ARGS_long_routine_commit_held += +long_words=60 +long_stage_at=0 +max_insts=6000
 TEST_ARGS_long_routine_61_b += +long_words=60
 TEST_ARGS_long_routine_61_c += +long_words=60
 TEST_ARGS_long_routine_120 += +long_words=120
@@ -545,6 +549,21 @@ TEST_ARGS_drop_straddle_swaps += +swaps=200
 TEST_ARGS_early_commit_ras_wrong_path += +max_insts=100000
 TEST_ARGS_early_commit_drop_mix += +swaps=200 +drop_random
 $(foreach t,$(filter early_commit_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +commit_asap))
+
+# ENCODING MATCH ON A CONTROL TRANSFER
+# A direct jump and an always-taken conditional branch, each predicted taken, matched
+# exactly and replaced by a one-word routine, so the adds they skipped run from then
+# on. The patch is committed once the loop is trained, and for the jump also before
+# the loop first runs.
+ENC_JUMP_PROG  = $(call REVIEW_PROG,enc_match_jump)
+$(eval $(call top_test,enc_match_jump,enc_match,$(ENC_JUMP_PROG),701))
+$(eval $(call top_test,enc_match_jump_cold,enc_match,$(ENC_JUMP_PROG),703))
+$(eval $(call top_test,enc_match_branch,enc_match,$(ENC_JUMP_PROG),707))
+TEST_ARGS_enc_match_jump += +enc_value=00c0006f
+TEST_ARGS_enc_match_jump_cold += +enc_value=00c0006f +enc_wait=0
+TEST_ARGS_enc_match_branch += +enc_value=00055663
+$(foreach t,enc_match_jump enc_match_jump_cold enc_match_branch,\
+  $(eval TEST_ARGS_$(t) += +min_matched_transfers=100))
 
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,

@@ -771,7 +771,10 @@ module cfe_tb_top;
   task automatic test_enc_match();
     logic [31:0] inst;
     int unsigned polls;
+    int unsigned bound;
+    int unsigned wait_for = 3000;
     if (!$value$plusargs("enc_value=%h", inst)) inst = hot_instruction();
+    void'($value$plusargs("enc_wait=%d", wait_for));
     configure_random();
     start_backend();
     if (inst == 0) begin
@@ -780,12 +783,17 @@ module cfe_tb_top;
     end
     $display("[tb] diverting %08h", inst);
     limit_insts();
-    wait_cycles(3000);
+    wait_cycles(wait_for);
     stage_enc_patch(inst);
     patch_commit_and_wait(polls);
     run_to_end();
+    $display("[tb] %0d control transfers replaced by their routine", u_backend.n_matched_transfers);
     if (u_backend.n_patched_uops == 0)
       fail("the diverted instruction never ran from the patch RAM");
+    if ($value$plusargs("min_matched_transfers=%d", bound) &&
+        u_backend.n_matched_transfers < bound)
+      fail($sformatf("%0d control transfers replaced by their routine, expected at least %0d",
+                     u_backend.n_matched_transfers, bound));
   endtask
 
   task automatic test_patch_cost();
@@ -2595,6 +2603,7 @@ module cfe_tb_top;
     int unsigned bound;
     int unsigned watchdog = u_backend.watchdog_cycles;
     int unsigned stage_at = 20;
+    bit commit_held;
     bit copies = $test$plusargs("long_copies");
     void'($value$plusargs("long_words=%d", added));
     if (added == 0 || added > TbCfg.patch_words - 1) begin
@@ -2611,16 +2620,19 @@ module cfe_tb_top;
 
     // Rename holds the program while the patch is staged, from the start of main on.
     // It runs again for the commit, because a routine that the queue cannot take in
-    // full keeps the commit pending.
+    // full keeps the commit pending. +long_stage_at stages from that many instructions
+    // and commits with rename still held.
+    commit_held = $value$plusargs("long_stage_at=%d", stage_at);
     while (u_backend.n_insts < stage_at && !u_backend.failed && u_backend.cycle < max_cycles)
       @(posedge clk);
     u_backend.stall_pct = 100;
     u_backend.watchdog_cycles = 40000;
     stage_long_routine(added, copies);
+    if (commit_held) patch_commit_and_wait(polls);
     u_backend.watchdog_cycles = watchdog;
     u_backend.stall_pct = 30;
     apply_stress_args();
-    patch_commit_and_wait(polls);
+    if (!commit_held) patch_commit_and_wait(polls);
 
     while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
     begin
