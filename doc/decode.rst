@@ -149,6 +149,19 @@ window holds no start of the block at all is the slot ``end_slot`` with
 ``rvc = 1``. The return stack supplies the target of a return,
 so its ``target`` field is 0.
 
+An instruction that an encoding-match entry turns into a placeholder counts as
+no control transfer in these checks, because its routine carries no prediction
+and the fall-through must follow it. At a predicted-taken end it raises
+``PdNoBranch``, and it is never a missed jump. The window stage matches the
+32-bit form of every start against the same entries as decode 1 (the
+expansion of a compressed transfer), so the check adds nothing to the align
+stage. A straddler is matched when its upper half arrives, unless that window
+faulted. A matched straddler predicted taken then raises ``PdNoBranch`` at
+halfword 15 with ``target`` pc + 4 (see below for its hand-over).
+A patch swap changes the entries only in a cycle followed by a flush, so
+pre-decode and decode 1 always see one image for an instruction that is
+delivered.
+
 A predicted-taken end of the wrong length keeps its prediction, so the FTQ
 restarts at the same target, the return stack repair pushes the return
 address after the real instruction for a call, and the rewritten entry trains
@@ -193,12 +206,17 @@ the back end as a mispredict on every pass. A straddler that decode does not tak
 other head, and the FTQ fetches both blocks again from the delivery point. A
 straddler that needs a redirect itself (a missed jump or return, or a window
 that does not follow) is not handed over, and the redirect names its own block.
+The matched straddler predicted taken is the exception. It is the head of its
+own ``PdNoBranch``, without a prediction, and when decode takes it in the
+redirect cycle the redirect goes out with ``pd_keep_o`` and without
+``pd_straddler_o``, so its block goes on at pc + 4 and is not fetched again.
+Its slots were written back with its window.
 
 ``slot_wb_o`` pulses once for every block whose window was checked without a
 redirect (not for extra windows or faulting windows), with the conditional
 branches (``cond_mask``), the compressed ones among them (``cond_rvc``) and
 the other control transfers (``other_mask``) among the block's instruction
-starts. It also pulses with a redirect whose head is kept (``pd_keep_o``),
+starts, leaving out matched instructions. It also pulses with a redirect whose head is kept (``pd_keep_o``),
 covering the slots up to the redirect slot, because that block is not fetched
 again. A redirect that keeps only a straddler writes nothing back, because its
 block is fetched again. A straddler at halfword 15 is classified by
@@ -271,6 +289,7 @@ Port               Dir Use
 ================== === =====================================================
 ``flush_i``        in  discards the window, held half, carried end, output
                        register and drop state at the end of the cycle
+``enc_match_i``    in  read in the window stage
 ``win_*``          in  one window per handshake, taken only when the
                        align stage is free or finishes in this cycle
 ``streamed_i``     in  a block went to the micro-op cache's S2 in the cycle
@@ -325,7 +344,14 @@ straddler). A last program puts ``c.j``,
 ``c.jalr``, ``c.jr ra``, ``jal x0``, ``jal x1``, ``jalr x1`` and ``ret`` at
 every halfword of a window, each predicted taken with the other length until
 its redirect is seen, and the run fails unless all 96 cases of halfword,
-length and kind (jump, call, return) raise their redirect. Flushes come at random, after each redirect and after each fetch
+length and kind (jump, call, return) raise their redirect. Each program after
+the first has one encoding-match entry for the exact form of a segment end
+that jumps or branches to its own fall-through (a straddler or a branch in
+turn), and no entry that matches a transfer elsewhere. Such an end is
+predicted taken until its ``PdNoBranch`` is seen and is then fetched through.
+A directed case ends a block at a not-taken branch and presents the next FTQ
+entry at the start of the same window, with and without ``streamed_i`` in
+between. Flushes come at random, after each redirect and after each fetch
 fault, restarting from the delivery point as the FTQ does.
 
 The queue side applies random backpressure on the decode port and models the
@@ -349,7 +375,8 @@ pre-decode instruction, every micro-op field, each sequencer start against
 its placeholder, every fill, every redirect and every slot write-back, and
 the group rules. It fails when a listed case (straddlers, upper-half faults,
 each redirect and fusion kind, a straddler kept with the redirect of its
-completing window, placeholders, a group of 6 placeholders, a
+completing window, matched ends of each kind and a matched transfer inside a
+block, the carry after a streamed block, placeholders, a group of 6 placeholders, a
 start accepted after its group has left the pre-decode, matches, cracks, a
 reset in mid-traffic) was never reached.
 
@@ -421,6 +448,10 @@ Known limits
 * The pre-decode does not report a held straddler half. The queue must not
   return to stream mode before the block that holds the straddler has been
   delivered (its ``block_last``).
+* A straddler is classified for the slot write-back by its lower half, before
+  its upper half is matched, so a matched straddling branch is still reported
+  in ``cond_mask`` and the BTB may hold it. A prediction of it taken costs a
+  kept ``PdNoBranch``, which removes it again.
 * A fused micro-op stands at its second instruction. The micro-op cache
   keeps, per slot, how far back the pair starts, so a lookup at the first
   instruction of a pair hits. A fill that begins with a fused pair other than

@@ -1131,3 +1131,52 @@ redirects, MSHR waiters, faults or a reset in mid-operation.
      - low (notes)
      - The notes say so, and only a lookup that reads data in that half is held.
      - ``unit-icache``
+
+Review of encoding-matched control transfers
+--------------------------------------------
+
+An encoding-matched ``jal``, ``jalr`` or branch at a predicted-taken block end
+left as a placeholder while fetch went on at the predicted target. Pre-decode
+now counts a matched instruction as no control transfer, which ends such a block
+not taken with ``PdNoBranch``. This was reviewed from the notes before its RTL.
+The review found no fault in a kept or held head, a seventh start, a matched
+``c.j``, call or return, a fused ``auipc`` and ``jalr``, a straddler completed
+for the block after it, a micro-op cache hit with a cached placeholder, or a
+patch swap between pre-decode and decode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A matched straddler whose routine jumps is trained taken again by the
+       back end's mispredict, so every pass fetches the extra window, raises
+       ``PdNoBranch``, flushes and fetches the block again from halfword 15.
+     - medium
+     - The matched straddler is the kept head of its own ``PdNoBranch``,
+       without a prediction, so its block goes on at pc + 4 with no refetch.
+     - ``unit-decode`` (matched straddlers predicted taken)
+   * - A matched straddling ``jal`` is still reported in ``other_mask``, and
+       a branch in ``cond_mask``, because the window is written back before
+       the upper half arrives.
+     - low (notes)
+     - ``other_mask`` inserts nothing in the BTB. The branch case is a known
+       limit in the pre-decode notes, and with the fix above a prediction of
+       it costs a kept redirect and no refetch.
+     - ``unit-decode`` slot write-back checks
+   * - The notes did not say that the straddler match is off when its upper
+       half faults, as decode treats a fault.
+     - low (notes)
+     - The match and the missed-jump check of a straddler are off when its
+       completing window faults, and the notes say so.
+     - ``unit-decode`` upper-half faults, not aimed at matched straddlers
+   * - A redirect held through a patch restart could be taken as keeping a
+       head that the restart's flush had already dropped.
+     - low (notes)
+     - The FTQ already ends the keeping of a redirect that waits through a
+       patch restart or an override flush (``a_held_no_keep``,
+       ``a_picked_no_keep``). The interface now states it.
+     - ``missed_jump_patch``, ``drop_mix_swaps``

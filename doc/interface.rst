@@ -400,7 +400,9 @@ a patch restart and through an override of its own or a younger block. It is
 removed by a back-end redirect, by an override or pre-decode redirect of an
 older block, or when it arrives behind a picked redirect of an older or the
 same block. Redirects that arrive in a flush cycle, while fetch is idle, or for
-a block outside the queue are ignored.
+a block outside the queue are ignored. A redirect that waits through a patch
+restart or an override flush no longer spares the head that decode took, so it
+acts with a full flush and fetch restarts from the delivery point.
 
 Commit
 ------

@@ -157,10 +157,6 @@ Failing tests
   The swap waits for rename to take a routine that the queue holds in part, so
   PENDING stays set for as long as rename holds, and the commit rules name no
   such wait.
-- ``enc_match_jump``, ``enc_match_jump_cold`` and ``enc_match_branch``: a
-  direct jump or a conditional branch that the BTB predicts taken and that an
-  encoding-match entry matches delivers its routine, and then the transfer's
-  target. The routine replaces the transfer, so the fall-through must follow.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

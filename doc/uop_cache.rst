@@ -340,6 +340,9 @@ instruction starts at ``end_slot`` it raises ``uc_redirect_o`` with
 ``PdNoBranch``. The redirect names the instruction that covers ``end_slot``
 (slot, length, fall-through target) with ``taken`` = 0. The block streams up to
 that instruction, and the front end then takes no block until ``flush_i``.
+A placeholder there has no ``UnitBranch`` micro-op, so it raises ``PdNoBranch``
+as pre-decode does for an encoding-matched instruction, and S2 never takes it
+for a missed jump.
 A not-taken block that ends at a branch (``end_slot`` below 15 or
 ``taken_kind`` not BrNone) is checked too. If the instruction covering
 ``end_slot`` does not end where ``taken_rvc`` says, S2 raises ``PdWrongEnd``

@@ -1634,7 +1634,7 @@ general checks. The targets that a test only prints as met or missed (see
        ``enc_match_jump``, ``enc_match_jump_cold``, ``enc_match_branch``
      - the diverted instructions run from the patch RAM, also under a mask that
        leaves out the register fields, stream, a matched predicted-taken transfer
-       followed by its fall-through (failing, known issues)
+       followed by its fall-through
      - tested
    * - Patch RAM staged over APB, one commit write
      - ``patch_mid``, ``patch_jump``, ``patch_latency``, ``apb_errors``
@@ -2013,7 +2013,7 @@ the ports never show. The detailed checks are in `Requirements trace`_ above.
    * - Encoding match of 8 entries
      - ``enc_match_*``, ``patch_last_entries``
      - the diverted instruction from the patch RAM, also through entry 7 alone, and a
-       matched jump or branch followed by its fall-through (failing, known issues)
+       matched jump or branch followed by its fall-through
      - tested
    * - Patch RAM of 512 words, APB4 staging, one commit write
      - ``long_routine_max``, ``apb_errors``, ``patch_mid``, ``patch_jump``

@@ -536,6 +536,14 @@ module cfe_decode
   assert property (d2_valid_q |-> (d2_sent_q & ~(d2_lane_q & d2_holder_q)) == '0);
   a_placeholder_after_start :
   assert property (d2_advance |-> (take & d2_holder_q & ~d2_sent_q) == '0);
+
+  // Pre-decode ends a predicted-taken block at a placeholder not taken, because a
+  // routine carries no prediction and its fall-through must follow it
+  for (genvar lane = 0; lane < DecodeW; lane++) begin : gen_holder_checks
+    a_placeholder_unpredicted :
+    assert property (head_valid && !flush_i.valid && head_group.valid[lane] && d1_holder[lane]
+                     |-> !head_group.inst[lane].pred_taken);
+  end
 `endif
 
 endmodule

@@ -4,20 +4,21 @@ module cfe_predecode
 #(
     parameter cfe_cfg_t Cfg = CfeDefaultCfg
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  cfe_flush_t        flush_i,
-    input  logic              win_valid_i,
-    input  cfe_fetch_window_t win_i,
-    output logic              win_ready_o,
-    input  logic              streamed_i,
-    output logic              inst_valid_o,
-    output cfe_inst_group_t   inst_group_o,
-    input  logic              inst_ready_i,
-    output cfe_pd_redirect_t  pd_redirect_o,
-    output logic              pd_keep_o,
-    output logic              pd_straddler_o,
-    output cfe_slot_wb_t      slot_wb_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  cfe_flush_t                        flush_i,
+    input  logic                              win_valid_i,
+    input  cfe_fetch_window_t                 win_i,
+    output logic                              win_ready_o,
+    input  logic                              streamed_i,
+    input  cfe_enc_match_t    [EncMatchN-1:0] enc_match_i,
+    output logic                              inst_valid_o,
+    output cfe_inst_group_t                   inst_group_o,
+    input  logic                              inst_ready_i,
+    output cfe_pd_redirect_t                  pd_redirect_o,
+    output logic                              pd_keep_o,
+    output logic                              pd_straddler_o,
+    output cfe_slot_wb_t                      slot_wb_o
 );
 
   localparam int unsigned HalfW = 16;
@@ -45,6 +46,37 @@ module cfe_predecode
     return VaW'(signed'({
       inst[12], inst[8], inst[10:9], inst[6], inst[7], inst[2], inst[11], inst[5:3], 1'b0
     }));
+  endfunction
+
+  // 32-bit form of a compressed transfer, as decode expands it
+  function automatic logic [31:0] rvc_cti_form(logic [15:0] h);
+    logic [ 4:0] form;
+    logic [ 4:0] rs1_c;
+    logic [20:1] j_imm;
+    logic [12:1] b_imm;
+    form  = {h[15:13], h[1:0]};
+    rs1_c = {2'b01, h[9:7]};
+    j_imm = {{9{h[12]}}, h[12], h[8], h[10:9], h[6], h[7], h[2], h[11], h[5:3]};
+    b_imm = {{4{h[12]}}, h[12], h[6:5], h[2], h[11:10], h[4:3]};
+    case (form)
+      5'b101_01: return {j_imm[20], j_imm[10:1], j_imm[11], j_imm[19:12], 5'd0, OpJal};
+      5'b110_01:
+      return {b_imm[12], b_imm[10:5], 5'd0, rs1_c, 3'b000, b_imm[4:1], b_imm[11], OpBranch};
+      5'b111_01:
+      return {b_imm[12], b_imm[10:5], 5'd0, rs1_c, 3'b001, b_imm[4:1], b_imm[11], OpBranch};
+      default: return {12'b0, h[11:7], 3'b000, 4'b0, h[12], OpJalr};
+    endcase
+  endfunction
+
+  function automatic logic enc_hit(cfe_enc_match_t [EncMatchN-1:0] entries, logic [31:0] inst);
+    logic found;
+    found = 1'b0;
+    for (int k = 0; k < EncMatchN; k++) begin
+      if (entries[k].valid && (((inst ^ entries[k].value) & entries[k].mask) == '0)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
   endfunction
 
   // WINDOW STAGE STATE
@@ -126,9 +158,11 @@ module cfe_predecode
   slot_mask_t             in_cond;
   slot_mask_t             in_cti;
   slot_mask_t             in_jump;
+  slot_mask_t             in_match;
   logic                   in_strad;
   logic       [ EndW-1:0] in_end;
   logic       [     31:0] sg_bits;
+  logic                   sg_match;
   logic                   load;
 
   always_comb begin
@@ -226,6 +260,14 @@ module cfe_predecode
         in_cti[k]  = cbr || cj || cjr || cjalr;
         in_jump[k] = cj || (cjr && is_link(h[11:7]));
       end
+      // A matched instruction becomes a routine, which carries no prediction, so
+      // it is no control transfer here. Only the transfers need their 32-bit form.
+      in_match[k] = enc_hit(enc_match_i, in_len32[k] ? {hw[k+1], h} : rvc_cti_form(h));
+      if (in_match[k] && !(in_len32[k] && (k == WinSlots - 1))) begin
+        in_cond[k] = 1'b0;
+        in_cti[k]  = 1'b0;
+        in_jump[k] = 1'b0;
+      end
     end
     // The straddler's jump check waits for its upper half
     if (in_len32[WinSlots-1]) begin
@@ -234,7 +276,8 @@ module cfe_predecode
   end
 
   // Straddler completion
-  assign sg_bits = {hw[0], ph_half_q};
+  assign sg_bits  = {hw[0], ph_half_q};
+  assign sg_match = enc_hit(enc_match_i, sg_bits);
 
   // EMISSION
   slot_mask_t                    remaining;
@@ -351,6 +394,7 @@ module cfe_predecode
   // redirects the whole block.
   logic keep_fits;
   logic straddler_fits;
+  logic own_fits;
   logic head_fits;
   logic keep;
   logic keep_ret;
@@ -368,7 +412,11 @@ module cfe_predecode
   // redirect, because a group holds one block. The redirected block is then
   // fetched again from its start after the straddler.
   assign straddler_fits = win_redirect_valid && sg_valid_q && !sg_redir_q;
-  assign head_fits = keep_fits || straddler_fits;
+
+  // A matched straddler that was predicted taken is the head of its own redirect,
+  // so its block goes on at the fall-through without being fetched again
+  assign own_fits = sg_valid_q && sg_redir_q && (sg_redirect_q.kind == PdNoBranch);
+  assign head_fits = keep_fits || straddler_fits || own_fits;
 
   // The head is offered whatever decode's ready is, and counts as kept only if
   // decode takes it in the redirect cycle. A head not taken then is still offered
@@ -418,8 +466,13 @@ module cfe_predecode
       // A straddler handed over with its completing window's redirect is not cached.
       // Its block would otherwise stream from the micro-op cache together with the
       // cached start of the redirected block, whose missed jumps it does not check.
-      if (redirect_now || hold_q) begin
+      if ((redirect_now || hold_q) && !sg_redir_q) begin
         group.inst[0].installed = 1'b0;
+      end
+      // Only a matched straddler goes out with its own redirect, which ends its block
+      if (sg_redir_q) begin
+        group.inst[0].pred_taken  = 1'b0;
+        group.inst[0].pred_target = '0;
       end
     end else begin
       for (int lane = 0; lane < DecodeW; lane++) begin
@@ -509,7 +562,7 @@ module cfe_predecode
         redirect_q <= sg_valid_q && sg_redir_q ? sg_redirect_q : win_redirect;
         redirect_q.valid <= 1'b1;
         redirect_keep_q <= keep;
-        redirect_straddler_q <= keep && sg_valid_q;
+        redirect_straddler_q <= keep && sg_valid_q && !sg_redir_q;
         drop_q <= 1'b1;
         hold_q <= head_wait;
         ph_valid_q <= 1'b0;
@@ -615,13 +668,20 @@ module cfe_predecode
         sg_redirect_q.br_kind <= BrNone;
         sg_redirect_q.taken <= 1'b0;
         sg_redirect_q.target <= {ph_base_q, LastSlot, 1'b0} + VaW'(4);
-      end else if (!ph_taken_q && !in_fault && (sg_bits[6:0] == OpJal)) begin
+      end else if (ph_taken_q && !in_fault && sg_match) begin
+        // A matched straddler predicted taken ends its block there, not taken
+        sg_redir_q <= 1'b1;
+        sg_redirect_q.kind <= PdNoBranch;
+        sg_redirect_q.br_kind <= BrNone;
+        sg_redirect_q.taken <= 1'b0;
+        sg_redirect_q.target <= {ph_base_q, LastSlot, 1'b0} + VaW'(4);
+      end else if (!ph_taken_q && !in_fault && !sg_match && (sg_bits[6:0] == OpJal)) begin
         sg_redir_q <= 1'b1;
         sg_redirect_q.kind <= PdMissedJump;
         sg_redirect_q.br_kind <= is_link(sg_bits[11:7]) ? BrCall : BrJump;
         sg_redirect_q.taken <= 1'b1;
         sg_redirect_q.target <= {ph_base_q, LastSlot, 1'b0} + jal_offset(sg_bits[31:12]);
-      end else if (!ph_taken_q && !in_fault && (sg_bits[6:0] == OpJalr) && is_link(
+      end else if (!ph_taken_q && !in_fault && !sg_match && (sg_bits[6:0] == OpJalr) && is_link(
               sg_bits[19:15]
           ) && !is_link(
               sg_bits[11:7]

@@ -475,6 +475,7 @@ module cfe_ifu_top
       .win_i         (win),
       .win_ready_o   (win_ready),
       .streamed_i    (uc_streamed),
+      .enc_match_i   (enc_match),
       .inst_valid_o  (pd_valid),
       .inst_group_o  (pd_group),
       .inst_ready_i  (pd_ready),

@@ -46,6 +46,7 @@ module tb_decode;
       .win_i         (win),
       .win_ready_o   (win_ready),
       .streamed_i    (streamed),
+      .enc_match_i   (enc_match),
       .inst_valid_o  (pd_valid),
       .inst_group_o  (pd_group),
       .inst_ready_i  (pd_ready),
@@ -1079,6 +1080,27 @@ module tb_decode;
     return (w[6:0] == 7'h63) || (w[6:0] == 7'h6f) || (w[6:0] == 7'h67);
   endfunction
 
+  // An instruction that an encoding-match entry turns into a placeholder
+  function automatic bit enc_matched(logic [31:0] w, bit rvc);
+    logic [31:0] w32;
+    if (rvc) begin
+      if (rvc_ref(w[15:0], w32)) return 0;
+    end else begin
+      w32 = w;
+    end
+    for (int k = 0; k < EncMatchN; k++) begin
+      if (enc_match[k].valid && ((w32 & enc_match[k].mask) == (enc_match[k].value & enc_match[k].mask)))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Pre-decode classifies a 32-bit instruction at halfword 15 by its lower half,
+  // before the upper half arrives, and a matched one elsewhere as no transfer
+  function automatic bit pd_transfer(prog_inst_t p);
+    return is_cti(p.bits, p.rvc) && !(enc_matched(p.bits, p.rvc) && (p.rvc || p.pc[4:1] != 4'hF));
+  endfunction
+
   function automatic logic [31:0] pick_table();
     int k;
     logic [31:0] w;
@@ -1346,7 +1368,17 @@ module tb_decode;
       gap  = ($urandom_range(3) == 0) ? 0 : $urandom_range(0, 300) * 2;
       next = pc + (short_jump ? 2 : 4) + gap;
       off  = 32'(next - pc);
-      if (short_jump) begin
+      if (gap == 0 && $urandom_range(2) == 0) begin
+        // A branch to its own fall-through, so a matched one keeps the trace
+        if (short_jump) begin
+          logic [15:0] h;
+          h = {2'b11, 1'($urandom), 3'b000, 3'($urandom), 2'b00, 2'b01, 1'b0, 2'b01};
+          place(pc, {16'b0, h}, 1, 1, next);
+        end else begin
+          place(pc, enc_b(13'd4, 5'($urandom), 5'($urandom), $urandom_range(1) ? 3'd0 : 3'd1), 0, 1,
+                next);
+        end
+      end else if (short_jump) begin
         logic [11:0] o;
         logic [15:0] h;
         o = off[11:0];
@@ -1452,6 +1484,8 @@ module tb_decode;
   int                          inject_pct;
   int                          fault_pct;
   bit                          slot_prog;
+  bit                          mseg         [int];  // matched segment end to its fall-through
+  bit                          mtrained     [int];  // its block end is no longer predicted
   bit                          len_done     [int];
   int                          len_bins     [int];
 
@@ -1522,7 +1556,7 @@ module tb_decode;
     i = cur_idx;
     while (i < prog.size() && prog[i].pc[VaW-1:5] == wa) begin
       last = i;
-      if (prog[i].seg_end) break;
+      if (prog[i].seg_end && !(mseg.exists(i) && mtrained.exists(i))) break;
       i++;
     end
     if (prog[first].pc[VaW-1:5] != wa) $fatal(1, "block model lost the program at %x", next_pc);
@@ -1531,16 +1565,17 @@ module tb_decode;
     for (int k = first; k <= last; k++) begin
       int s;
       s = prog[k].pc[4:1];
+      if (!pd_transfer(prog[k])) continue;
       if (is_cond(prog[k].bits, prog[k].rvc)) begin
         blk[ftq].cond_mask[s] = 1;
         blk[ftq].cond_rvc[s]  = prog[k].rvc;
-      end else if (is_cti(prog[k].bits, prog[k].rvc)) blk[ftq].other_mask[s] = 1;
+      end else blk[ftq].other_mask[s] = 1;
     end
-    if (prog[last].seg_end) begin
+    if (prog[last].seg_end && !mtrained.exists(last)) begin
       b.taken = 1;
       b.end_slot = prog[last].pc[4:1];
       b.taken_rvc = prog[last].rvc;
-      b.taken_kind = BrJump;
+      b.taken_kind = is_cond(prog[last].bits, prog[last].rvc) ? BrCond : BrJump;
       b.target = prog[last].target;
     end
 
@@ -1548,15 +1583,18 @@ module tb_decode;
     // Every end of the slot program is predicted with the other length until its
     // redirect has been seen.
     choice = 0;
-    if (slot_prog) begin
+    if (b.taken && mseg.exists(last)) begin
+      // Matched end still predicted taken
+      choice = 8;
+    end else if (slot_prog) begin
       if (b.taken && !len_done.exists(last)) begin
         choice = (b.end_slot == 4'hF && !b.taken_rvc) ? 4 : 6;
       end
     end else if (b.taken && b.end_slot == 4'hF && !b.taken_rvc && $urandom_range(3) == 0) begin
-      choice = $urandom_range(1) ? 1 : 4;
+      choice = ($urandom_range(1) && b.taken_kind != BrCond) ? 1 : 4;
     end else if ($urandom_range(99) < inject_pct) begin
       choice = $urandom_range(1, 4);
-      if (choice == 1 && !b.taken) choice = 0;
+      if (choice == 1 && (!b.taken || b.taken_kind == BrCond)) choice = 0;
       if (choice == 4 && !(b.taken && b.end_slot == 4'hF && !b.taken_rvc)) choice = 0;
       if (choice == 2 || choice == 3) begin
         for (int k = first; k <= last; k++) begin
@@ -1588,7 +1626,7 @@ module tb_decode;
     end
     // Taken end predicted with the other length
     if (choice == 0 && !slot_prog && b.taken && !(b.end_slot == 4'hF && !b.taken_rvc)
-        && $urandom_range(
+        && b.taken_kind != BrCond && $urandom_range(
             99
         ) < inject_pct) begin
       choice = 6;
@@ -1688,6 +1726,18 @@ module tb_decode;
         wrong_mode = 1;
         wrong_pc = {wa + 1'b1, 5'b0};
       end
+      8: begin
+        hit(b.taken_kind == BrCond ? "match_end_branch" : "match_end_jump");
+        if (b.end_slot == 4'hF && !b.taken_rvc) hit("match_end_straddle");
+        blk[ftq].exp_redirect.kind = PdNoBranch;
+        blk[ftq].exp_redirect.slot = b.end_slot;
+        blk[ftq].exp_redirect.rvc = prog[last].rvc;
+        blk[ftq].exp_redirect.br_kind = BrNone;
+        blk[ftq].exp_redirect.taken = 0;
+        blk[ftq].exp_redirect.target = prog[last].pc + (prog[last].rvc ? 2 : 4);
+        wrong_mode = 1;
+        wrong_pc = b.target;
+      end
       4: begin
         hit("inject_length");
         blk[ftq].exp_redirect.kind = PdWrongEnd;
@@ -1704,6 +1754,9 @@ module tb_decode;
     endcase
 
     for (int k = first; k <= last; k++) begin
+      if (mseg.exists(k) && mtrained.exists(k)) hit(k == last ? "match_end_kept" : "match_inside");
+      if (mseg.exists(k) && mtrained.exists(k) && !prog[k].rvc && prog[k].pc[4:1] == 4'hF)
+        hit("match_straddle_inside");
       exp_ftq[k] = ftq;
       exp_first[k] = (k == first);
       exp_last[k] = (k == last);
@@ -2275,7 +2328,60 @@ module tb_decode;
           enc_match[k].value = tbl_match[t] | ($urandom & ~tbl_mask[t]);
           enc_match[k].entry = 12'($urandom);
         end
+        // One entry for the exact form of a segment end that jumps or branches to its
+        // own fall-through, as a patch for one transfer would be written
+        begin
+          int ends[$];
+          ends.delete();
+          foreach (prog[i]) if (prog[i].seg_end && prog[i].target == prog[i].pc + (prog[i].rvc ? 2 : 4)) ends.push_back(i);
+          if (ends.size() > 0) begin
+            int i;
+            int pref[$];
+            logic [31:0] w32;
+            pref.delete();
+            // Straddlers and branches in turn, where the program has them
+            foreach (ends[n]) begin
+              prog_inst_t e;
+              e = prog[ends[n]];
+              if ((p % 3 == 1) && !e.rvc && e.pc[4:1] == 4'hF) pref.push_back(ends[n]);
+              if ((p % 3 == 2) && is_cond(e.bits, e.rvc)) pref.push_back(ends[n]);
+            end
+            if (pref.size() > 0) ends = pref;
+            i = ends[$urandom_range(ends.size() - 1)];
+            w32 = prog[i].bits;
+            if (prog[i].rvc) void'(rvc_ref(prog[i].bits[15:0], w32));
+            enc_match[EncMatchN-1].valid = 1;
+            enc_match[EncMatchN-1].mask = (is_cond(prog[i].bits, prog[i].rvc) && $urandom_range(1))
+                ? 32'hfe00_7fff : 32'hffff_ffff;
+            enc_match[EncMatchN-1].value = w32;
+            enc_match[EncMatchN-1].entry = 12'($urandom);
+          end
+        end
+        // An entry that matches a transfer away from its fall-through would leave the
+        // trace, so it is left out
+        for (int k = 0; k < EncMatchN; k++) begin
+          foreach (prog[i]) begin
+            logic [31:0] w32;
+            if (!enc_match[k].valid || !prog[i].seg_end
+                || prog[i].target == prog[i].pc + (prog[i].rvc ? 2 : 4)) continue;
+            w32 = prog[i].bits;
+            if (prog[i].rvc && rvc_ref(prog[i].bits[15:0], w32)) continue;
+            if ((w32 & enc_match[k].mask) == (enc_match[k].value & enc_match[k].mask))
+              enc_match[k].valid = 0;
+          end
+        end
       end
+      mseg.delete();
+      mtrained.delete();
+      foreach (prog[i]) begin
+        if (prog[i].seg_end && enc_matched(prog[i].bits, prog[i].rvc)) begin
+          mseg[i] = 1;
+          if ($urandom_range(2) == 0) mtrained[i] = 1;
+        end
+      end
+      if (mseg.size() > 0)
+        $display("program %0d: %0d matched segment ends, %0d not predicted", p, mseg.size(),
+                 mtrained.size());
       // Flush into the new program
       @(negedge clk);
       flush.valid = 1;
@@ -2402,6 +2508,7 @@ module tb_decode;
                    "pre-decode redirect\n   seen %p\n   exp  %p", pd_redirect, blk[f].exp_redirect
                    ));
             end
+            if (blk[f].inject == 8 && pd_redirect == blk[f].exp_redirect) mtrained[blk[f].last] = 1;
             if (slot_prog && pd_redirect == blk[f].exp_redirect) begin
               len_bins[blk[f].len_bin] = 1;
               len_done[blk[f].last] = 1;
@@ -2418,7 +2525,10 @@ module tb_decode;
             fail("a kept head is offered again after its redirect");
           // A kept head writes back its slots up to the redirect slot, a kept straddler
           // nothing, because its completing block is fetched again
+          // A matched straddler kept with its own redirect was written back with its
+          // window
           if (pd_redirect.valid && pd_keep && !pd_straddler
+              && !(pd_redirect.slot == 4'hF && !pd_redirect.rvc)
               && !(slot_wb.valid && slot_wb.ftq_idx == pd_redirect.ftq_idx))
             fail($sformatf("kept head of block %0d without slot write-back", pd_redirect.ftq_idx));
           if (pd_redirect.valid && pd_straddler && slot_wb.valid)
@@ -2433,7 +2543,8 @@ module tb_decode;
             upto = kept ? ~(16'hffff << pd_redirect.slot << 1) : 16'hffff;
             hit(kept ? "slot_wb_kept" : "slot_wb");
             if (!blk[f].used || blk[f].wrong || blk[f].fault
-                || !(blk[f].inject == 0 || kept || (blk[f].inject == 1 && blk[f].exp_redirect.slot == 4'hF
+                || !(blk[f].inject == 0 || kept || ((blk[f].inject == 1 || blk[f].inject == 8)
+                                           && blk[f].exp_redirect.slot == 4'hF
                                            && !blk[f].exp_redirect.rvc))) begin
               fail($sformatf("unexpected slot write-back for block %0d", f));
             end else if (slot_wb.cond_mask != (blk[f].cond_mask & upto)
@@ -2534,6 +2645,10 @@ module tb_decode;
           "placeholder_window",
           "routine_done",
           "start_after_group",
+          "match_end_jump",
+          "match_end_branch",
+          "match_end_straddle",
+          "match_inside",
           "carry_after_stream"
       };
       foreach (need[k])
