@@ -345,10 +345,11 @@ straddler). A last program puts ``c.j``,
 every halfword of a window, each predicted taken with the other length until
 its redirect is seen, and the run fails unless all 96 cases of halfword,
 length and kind (jump, call, return) raise their redirect. Each program after
-the first has one encoding-match entry for the exact form of a segment end
-that jumps or branches to its own fall-through (a straddler or a branch in
-turn), and no entry that matches a transfer elsewhere. Such an end is
-predicted taken until its ``PdNoBranch`` is seen and is then fetched through.
+the first has two encoding-match entries for the exact form of segment ends
+that jump or branch to their own fall-through (straddlers, branches and other
+jumps in turn), and no entry that matches a transfer elsewhere. Such an end is
+predicted taken until its ``PdNoBranch`` is seen, or from the start in one
+case in four, and is then fetched through.
 A directed case ends a block at a not-taken branch and presents the next FTQ
 entry at the start of the same window, with and without ``streamed_i`` in
 between. Flushes come at random, after each redirect and after each fetch
@@ -376,24 +377,28 @@ its placeholder, every fill, every redirect and every slot write-back, and
 the group rules. It fails when a listed case (straddlers, upper-half faults,
 each redirect and fusion kind, a straddler kept with the redirect of its
 completing window, matched ends of each kind and a matched transfer inside a
-block, the carry after a streamed block, placeholders, a group of 6 placeholders, a
+block, the carry after a streamed block, placeholders, a group of 6
+placeholders, a
 start accepted after its group has left the pre-decode, matches, cracks, a
 reset in mid-traffic) was never reached.
 
 ============================== ========================================
 Run                            Result
 ============================== ========================================
-``make unit-decode``           PASS, 7 programs, 11,131 cycles,
-                               470 flushes, 67 groups of 6 placeholders,
-                               96 of 96 slot program cases, 61 heads
-                               offered past their redirect cycle, 49
+``make unit-decode``           PASS, 7 programs, 10,374 cycles,
+                               534 flushes, 62 groups of 6 placeholders,
+                               96 of 96 slot program cases, 77 heads
+                               offered past their redirect cycle, 46
                                straddlers kept with the redirect of
-                               their completing window, 104 ends before
-                               the first instruction (43 of them right
-                               after a straddler)
-seeds 9, 11 and 22             PASS, 9,753, 10,465 and 10,214 cycles
+                               their completing window, 97 ends before
+                               the first instruction (40 of them right
+                               after a straddler), 42 matched ends
+                               predicted taken (16 straddlers, 6
+                               branches), 31 matched transfers inside a
+                               block
+seeds 9, 11 and 22             PASS, 10,334, 10,754 and 10,337 cycles
                                (``unit_decode_seed*`` in ``make test``)
-seeds 2 to 8 and 10            PASS, 10,243 to 12,209 cycles each
+seeds 2 to 8, 10, 12 and 13    PASS, 10,177 to 11,635 cycles each
 the same testbench with the    FAIL, first error 3,145 ns in, a block
 taken-end length check         delivered past its missing redirect
 removed from pre-decode

@@ -1319,6 +1319,7 @@ module tb_decode;
     bit rvcs[$];
     int len;
     bit short_jump;
+    bit landed;  // the end is a 32-bit jump at halfword 15
     int gap;
     logic [31:0] off;
     prog.delete();
@@ -1349,6 +1350,7 @@ module tb_decode;
         end
       end
       short_jump = $urandom_range(1);
+      landed = 0;
       if ($urandom_range(3) == 0) begin
         // Land the jump on the last halfword of its window
         logic [VaW-1:0] endpc;
@@ -1360,12 +1362,14 @@ module tb_decode;
           endpc += 2;
         end
         short_jump = 0;
+        landed = 1;
       end
       foreach (bits[k]) begin
         place(pc, bits[k], rvcs[k], 0, '0);
         pc += rvcs[k] ? 2 : 4;
       end
-      gap  = ($urandom_range(3) == 0) ? 0 : $urandom_range(0, 300) * 2;
+      // A straddling end goes to its own fall-through more often, for the matched ends
+      gap  = (($urandom_range(3) == 0) || (landed && $urandom_range(1))) ? 0 : $urandom_range(0, 300) * 2;
       next = pc + (short_jump ? 2 : 4) + gap;
       off  = 32'(next - pc);
       if (gap == 0 && $urandom_range(2) == 0) begin
@@ -1606,12 +1610,18 @@ module tb_decode;
         else pick = cands[$urandom_range(cands.size()-1)];
       end
     end
-    // Block cut at a conditional branch, not taken, with the wrong length
-    if (choice == 0 && !slot_prog && $urandom_range(99) < inject_pct) begin
+    // Block cut at a conditional branch, not taken, with the wrong length, more often
+    // when a branch sits at halfword 15
+    if (choice == 0 && !slot_prog) begin
+      int pct;
+      pct = inject_pct;
       for (int k = first; k <= last; k++) begin
-        if (is_cond(prog[k].bits, prog[k].rvc) && !prog[k].seg_end) cands.push_back(k);
+        if (is_cond(prog[k].bits, prog[k].rvc) && !prog[k].seg_end) begin
+          cands.push_back(k);
+          if (prog[k].pc[4:1] == 4'hF) pct = 30;
+        end
       end
-      if (cands.size() != 0) begin
+      if (cands.size() != 0 && $urandom_range(99) < pct) begin
         choice = 5;
         pick = cands[$urandom_range(cands.size()-1)];
         if (prog[cands[$]].pc[4:1] == 4'hF && $urandom_range(1)) pick = cands[$];
@@ -2328,42 +2338,57 @@ module tb_decode;
           enc_match[k].value = tbl_match[t] | ($urandom & ~tbl_mask[t]);
           enc_match[k].entry = 12'($urandom);
         end
-        // One entry for the exact form of a segment end that jumps or branches to its
-        // own fall-through, as a patch for one transfer would be written
-        begin
+        // Entries 7 and 6 for the exact form of a segment end that jumps or branches to
+        // its own fall-through, as a patch for one transfer would be written: entry 7
+        // for a straddler, a branch or another jump in turn, entry 6 for another jump
+        for (int slot = 0; slot < 2; slot++) begin
           int ends[$];
+          int cat;
+          cat = (slot == 0) ? p % 3 : 0;
           ends.delete();
-          foreach (prog[i]) if (prog[i].seg_end && prog[i].target == prog[i].pc + (prog[i].rvc ? 2 : 4)) ends.push_back(i);
+          foreach (prog[i]) begin
+            if (prog[i].seg_end && prog[i].target == prog[i].pc + (prog[i].rvc ? 2 : 4)
+                && i + 1 < prog.size())
+              ends.push_back(i);
+          end
           if (ends.size() > 0) begin
             int i;
             int pref[$];
             logic [31:0] w32;
             pref.delete();
-            // Straddlers and branches in turn, where the program has them
             foreach (ends[n]) begin
               prog_inst_t e;
+              bit strad;
               e = prog[ends[n]];
-              if ((p % 3 == 1) && !e.rvc && e.pc[4:1] == 4'hF) pref.push_back(ends[n]);
-              if ((p % 3 == 2) && is_cond(e.bits, e.rvc)) pref.push_back(ends[n]);
+              strad = !e.rvc && e.pc[4:1] == 4'hF;
+              if ((cat == 1) && strad) pref.push_back(ends[n]);
+              if ((cat == 2) && is_cond(e.bits, e.rvc)) pref.push_back(ends[n]);
+              if ((cat == 0) && !strad && !is_cond(e.bits, e.rvc)) pref.push_back(ends[n]);
             end
             if (pref.size() > 0) ends = pref;
             i = ends[$urandom_range(ends.size() - 1)];
             w32 = prog[i].bits;
             if (prog[i].rvc) void'(rvc_ref(prog[i].bits[15:0], w32));
-            enc_match[EncMatchN-1].valid = 1;
-            enc_match[EncMatchN-1].mask = (is_cond(prog[i].bits, prog[i].rvc) && $urandom_range(1))
-                ? 32'hfe00_7fff : 32'hffff_ffff;
-            enc_match[EncMatchN-1].value = w32;
-            enc_match[EncMatchN-1].entry = 12'($urandom);
+            enc_match[EncMatchN-1-slot].valid = 1;
+            enc_match[EncMatchN-1-slot].mask = 32'hffff_ffff;
+            if ($urandom_range(1)) begin
+              // Any registers
+              enc_match[EncMatchN-1-slot].mask = is_cond(prog[i].bits, prog[i].rvc) ?
+                  32'hfe00_7fff : 32'hffff_f07f;
+            end
+            enc_match[EncMatchN-1-slot].value = w32;
+            enc_match[EncMatchN-1-slot].entry = 12'($urandom);
           end
         end
         // An entry that matches a transfer away from its fall-through would leave the
-        // trace, so it is left out
+        // trace, and one that matches the last transfer would leave nothing after it,
+        // so it is left out
         for (int k = 0; k < EncMatchN; k++) begin
           foreach (prog[i]) begin
             logic [31:0] w32;
             if (!enc_match[k].valid || !prog[i].seg_end
-                || prog[i].target == prog[i].pc + (prog[i].rvc ? 2 : 4)) continue;
+                || (prog[i].target == prog[i].pc + (prog[i].rvc ? 2 : 4) && i + 1 < prog.size()))
+              continue;
             w32 = prog[i].bits;
             if (prog[i].rvc && rvc_ref(prog[i].bits[15:0], w32)) continue;
             if ((w32 & enc_match[k].mask) == (enc_match[k].value & enc_match[k].mask))
@@ -2376,7 +2401,7 @@ module tb_decode;
       foreach (prog[i]) begin
         if (prog[i].seg_end && enc_matched(prog[i].bits, prog[i].rvc)) begin
           mseg[i] = 1;
-          if ($urandom_range(2) == 0) mtrained[i] = 1;
+          if ($urandom_range(3) == 0) mtrained[i] = 1;
         end
       end
       if (mseg.size() > 0)
