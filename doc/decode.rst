@@ -76,9 +76,9 @@ block replaces it, and it is dropped after a taken block, a faulting window, a
 window with no instruction of its block, a flush and a block streamed from the
 micro-op cache (``streamed_i``, one cycle after the block enters S2). A streamed
 block never reaches pre-decode, and the micro-op cache moves the start of the
-first block it sends after it. Without the drop, a later pass through the same
-window whose FTQ index came round to the carrying entry's successor would start
-at the stale end.
+first block it sends after it. A later pass through the same window can come
+under the carrying entry's successor index once the FTQ has come round, and it
+must not start at the stale end.
 
 A 32-bit instruction at halfword 15 (a straddler) is held as its lower half
 until the next window arrives:
@@ -210,17 +210,18 @@ The matched straddler predicted taken is the exception. It is the head of its
 own ``PdNoBranch``, without a prediction, and when decode takes it in the
 redirect cycle the redirect goes out with ``pd_keep_o`` and without
 ``pd_straddler_o``, so its block goes on at pc + 4 and is not fetched again.
-Its slots were written back with its window.
 
 ``slot_wb_o`` pulses once for every block whose window was checked without a
 redirect (not for extra windows or faulting windows), with the conditional
 branches (``cond_mask``), the compressed ones among them (``cond_rvc``) and
 the other control transfers (``other_mask``) among the block's instruction
-starts, leaving out matched instructions. It also pulses with a redirect whose head is kept (``pd_keep_o``),
-covering the slots up to the redirect slot, because that block is not fetched
-again. A redirect that keeps only a straddler writes nothing back, because its
-block is fetched again. A straddler at halfword 15 is classified by
-its lower half, which holds the opcode.
+starts, leaving out matched instructions. It also pulses with a redirect
+whose head is kept (``pd_keep_o``), covering the slots up to the redirect
+slot, because that block is not fetched again. A redirect that keeps only the
+straddler of the block before writes nothing back, because its block is
+fetched again, and a matched straddler kept with its own redirect was written
+back with its window. A straddler at halfword 15 is classified by its lower
+half, which holds the opcode.
 
 Decode
 ------
