@@ -424,9 +424,13 @@ slow corner                    +608.2 ps into ``d2_uop0_q``, start
                                path +2,321.2 ps (15 levels, from
                                ``d2_valid_q``), against +353.1 ps
                                (57 levels) with the start from decode 1
-generic-gate synthesis of      14,100 cells, longest path 101 two-input
+generic-gate synthesis of      32,500 cells, longest path 106 two-input
 ``cfe_predecode`` (Yosys, ABC) levels, from ``end_slot`` through the
-                               redirect target adder (ripple-mapped)
+                               redirect target adder (ripple-mapped).
+                               The same run without the encoding match
+                               gives 14,900 cells and 104 levels, so
+                               the 17 matchers cost about 17,600 cells
+                               and end in the window stage registers
 generic-gate synthesis of      46,700 cells (42,900 without the skid
 ``cfe_decode`` (Yosys, ABC)    register and the start rework), longest
                                path 41 levels, from the pre-decode
