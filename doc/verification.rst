@@ -252,6 +252,17 @@ Directed programs
      - hot loop holding ``xori a5, a5, 0x5a5`` (``0x5a57c793``) and ``c.slli a4, 5``
        (expanded ``0x00571713``), the encodings that the testbench matches once the loop
        is cached
+   * - ``carried_end``
+     - a loop over three windows, each with a branch in its first half taken forward
+       on every third pass, a straddler from the second window into the third, and a
+       jump that gives 15 blocks every three passes
+   * - ``latency_refetch``
+     - six branches on random bits, each in its own window, taken to windows that start
+       with ``vlseg2e32.v`` and jump back, and an ``sfence.vma`` on every pass
+       (``latency_refetch_hot`` is built without it)
+   * - ``fault_follow``
+     - a 32-byte window of an ``addi``, the illegal word ``0xffffffff`` and six
+       ``addi``, called 400 times, with an M handler that steps over the word
    * - ``enc_match_jump``
      - hot loop holding ``j`` (``0x00c0006f``) and an always-taken ``bgez a0``
        (``0x00055663``), each skipping two adds that write registers no branch reads
@@ -651,6 +662,16 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        the back-end model without ``pred_taken``
    * - ``+check_ports``
      - check the port fields and reset outputs (see below)
+   * - ``+enc_wait=N``, ``+min_matched_transfers=N``
+     - in the ``enc_match`` test, commit the encoding match after N cycles (3,000), and
+       fail with fewer than N control transfers replaced by their routine
+   * - ``+min_target_samples=N``, ``+mispredict_delay_min=N``
+     - samples that each target kind needs in the ``latency_targets`` test (200, and
+       at 0 a kind with none is left out), and the least delay of a mispredict in
+       cycles
+   * - ``+check_fault_quiet``, ``+min_faults=N``
+     - also fail on a lane after an illegal-instruction fault micro-op before the next
+       redirect, and fail with fewer than N fault micro-ops taken
    * - ``+rounds=N``
      - redirects of each kind that must meet a pending commit in the
        ``commit_redirect`` test, within 4N tries (8)
@@ -816,6 +837,11 @@ The order is not followed from a fault micro-op or an exception redirect to the 
 redirect. A stream that goes on past a predicted-taken jump, or stops at a jump
 predicted to fall through, therefore fails even where the model has already sent a
 mispredict.
+
+Nothing may follow a fault micro-op that rename took, in its own group or in a later
+cycle, before the next redirect. Every test checks this after a fetch fault. After an
+illegal instruction it is checked only with ``+check_fault_quiet``, because the
+decoders still deliver the lanes behind one (see the known issues).
 
 Reference model
 ---------------
@@ -1491,7 +1517,9 @@ therefore run with ``+commit_asap``, the earliest report the rule allows, and pa
 Directed cases
 ~~~~~~~~~~~~~~
 
-Each test here reproduces one case against a rule of the notes, on a fixed seed.
+Each test here aims at one case against a rule of the notes, on a fixed seed. The
+``carried_end_*`` tests aim at a split streamed block whose rest is lost when FTQ
+indices wrap, and pass, because no seed tried reached that alias at full size.
 
 .. list-table::
    :header-rows: 1
@@ -1509,6 +1537,23 @@ Each test here reproduces one case against a rule of the notes, on a fixed seed.
      - ``enc_match_jump``
      - as ``enc_match_jump``, with the commit before the loop first runs
        (``+enc_wait=0``)
+   * - ``fault_follow_fast``, ``fault_follow_stalls``
+     - ``fault_follow``
+     - as ``smoke`` and ``stall_bursts``, with ``+check_fault_quiet`` and at least 100
+       fault micro-ops
+   * - ``carried_end_bursts``, ``carried_end_bursts_random``
+     - ``carried_end``
+     - ``drop_sweep`` with commits held for up to 300 cycles, and for up to 150 under
+       the ``random`` stimulus, over the whole trace
+   * - ``carried_end_hold``
+     - ``carried_end``
+     - ``ftq_hold`` with 30 holds, over the whole trace
+   * - ``latency_refetch_ic``, ``latency_refetch_uc``
+     - ``latency_refetch``, ``latency_refetch_hot``
+     - ``latency_targets`` without a patch, with the mispredict sent 2 cycles after
+       the branch, checking the instruction cache hit path and, without the fence,
+       the micro-op cache hit path. Kinds with no sample are left out
+       (``+min_target_samples=0``)
 
 Requirements trace
 ------------------
@@ -1582,9 +1627,11 @@ general checks. The targets that a test only prints as met or missed (see
      - at most 150 wrong targets over 1,500 calls whose target follows the history
      - tested
    * - FTQ of 48 entries, restart from any entry
-     - ``ftq_hold_loop``, ``ftq_hold_calls``, every ``redirects_NAME``
+     - ``ftq_hold_loop``, ``ftq_hold_calls``, every ``redirects_NAME``,
+       ``carried_end_*``
      - at most 48 blocks without a commit, then fetch stops and resumes; the restart
-       point of every redirect through the stream
+       point of every redirect through the stream; split streamed blocks and a
+       carried halfword while the indices wrap
      - tested
    * - Instruction cache with way prediction, one data way per access
      - ``rate_NAME``
@@ -1688,9 +1735,11 @@ general checks. The targets that a test only prints as met or missed (see
      - tested
    * - Target 2, redirect latency
      - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
-       ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``
+       ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``,
+       ``latency_refetch_uc``, ``latency_refetch_ic``
      - worst case per path against 9 and 13 cycles, at least 200 samples of every
-       target kind on each path in the last two
+       target kind on each path in ``latency_targets_*``, and microcoded targets
+       refetched behind 50/50 branches (failing, known issues)
      - tested
    * - Target 3, patched entry cost
      - ``patch_cost``, ``patch_detour_w1``, their ``target_met_NAME`` tests
@@ -1777,8 +1826,9 @@ general checks. The targets that a test only prints as met or missed (see
      - each bit on each page size from S mode, U from U mode
      - tested
    * - Illegal instruction
-     - ``trap_mret`` tests
-     - fault micro-op and trap-entry routine
+     - ``trap_mret`` tests, ``fault_follow_fast``, ``fault_follow_stalls``
+     - fault micro-op and trap-entry routine, nothing after the fault micro-op before
+       the redirect (failing, known issues)
      - tested
    * - Every PSLVERR case
      - ``apb_errors``
@@ -1916,9 +1966,10 @@ the ports never show. The detailed checks are in `Requirements trace`_ above.
      - at most 150 wrong targets of 1,500 history-dependent calls
      - tested
    * - FTQ of 48 entries, its full behaviour and restart from any entry
-     - ``ftq_hold_loop``, ``ftq_hold_calls``, every ``redirects_NAME``
+     - ``ftq_hold_loop``, ``ftq_hold_calls``, every ``redirects_NAME``,
+       ``carried_end_*``
      - 47 blocks delivered with commits held, then none; the stream after every
-       redirect
+       redirect; the stream while the indices wrap under streamed split blocks
      - tested
    * - Instruction cache of 64 KiB, 4 ways, 64-byte lines
      - ``ic_capacity_hold``

@@ -565,6 +565,44 @@ TEST_ARGS_enc_match_branch += +enc_value=00055663
 $(foreach t,enc_match_jump enc_match_jump_cold enc_match_branch,\
   $(eval TEST_ARGS_$(t) += +min_matched_transfers=100))
 
+# FAULT MICRO-OP FOLLOWED BY NOTHING
+# A window of an add, the illegal word 0xffffffff and six adds, called 400 times, with
+# rename always ready and under stall bursts. Any lane after the fault micro-op before
+# the next redirect fails (+check_fault_quiet).
+FAULT_PROG     = $(call REVIEW_PROG,fault_follow)
+$(eval $(call top_test,fault_follow_fast,smoke,$(FAULT_PROG),711))
+$(eval $(call top_test,fault_follow_stalls,stall_bursts,$(FAULT_PROG),713))
+$(foreach t,fault_follow_fast fault_follow_stalls,\
+  $(eval TEST_ARGS_$(t) += +check_fault_quiet +min_faults=100))
+
+# TARGET 2 ON REFETCHED TARGETS
+# Six branches on random bits, each in its own window, taken to windows that start
+# with a segment load, with rename always ready and the mispredict sent 2 cycles after
+# the branch. An sfence.vma on every pass keeps the targets out of the micro-op cache
+# while the instruction cache holds them, and latency_refetch_hot leaves it out.
+$(eval $(call top_test,latency_refetch_ic,latency_targets,$(call REVIEW_PROG,latency_refetch),719))
+$(eval $(call top_test,latency_refetch_uc,latency_targets,latency_refetch_hot,719))
+TEST_ARGS_latency_refetch_ic += +target_path=ic
+TEST_ARGS_latency_refetch_uc += +target_path=uc
+$(foreach t,latency_refetch_ic latency_refetch_uc,\
+  $(eval TEST_ARGS_$(t) += +min_target_samples=0 +mispredict_delay_min=2 +max_insts=40000))
+
+# CARRIED ENDS UNDER FTQ WRAPS
+# A loop over three windows, each with a branch in its first half taken forward every
+# third pass and a straddler between the second and third, so that streamed heads end
+# at the branches and a carried halfword is left. Commits are held in stretches, so
+# that the FTQ fills and its indices wrap while the loop streams. The back-end model
+# fails on a lost instruction.
+CARRIED_PROG   = $(call REVIEW_PROG,carried_end)
+$(eval $(call top_test,carried_end_bursts,drop_sweep,$(CARRIED_PROG),2001))
+$(eval $(call top_test,carried_end_bursts_random,drop_sweep,$(CARRIED_PROG),2003))
+$(eval $(call top_test,carried_end_hold,ftq_hold,$(CARRIED_PROG),3001))
+TEST_ARGS_carried_end_bursts += +commit_bursts=300
+TEST_ARGS_carried_end_bursts_random += +commit_bursts=150 +drop_random
+TEST_ARGS_carried_end_hold += +holds=30
+$(foreach t,carried_end_bursts carried_end_bursts_random carried_end_hold,\
+  $(eval TEST_ARGS_$(t) += +max_insts=96000 +max_cycles=2000000))
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails
