@@ -205,7 +205,8 @@ design and has its test.
      - The carried end applies only to the next FTQ entry, and a block
        streamed from the micro-op cache drops it, so it never outlives a lap
        of the FTQ.
-     - ``redirects_rand_s3``, ``carry_after_stream`` in ``unit-decode``
+     - ``redirects_rand_s3``, ``carried_end_bursts``, ``carried_end_hold``,
+       ``carry_after_stream`` in ``unit-decode``
    * - A fill 15 epoch steps old moves to the write entry in a cycle with
        another step. The write entry neither adds that step nor ages while it
        waits, so the wrapped epoch matches and the fill is written.
