@@ -70,11 +70,15 @@ previous block when that block was not predicted taken, so a sequential block
 never starts inside an instruction that the previous block delivered. This
 covers the 32-bit instruction at halfword 15, which makes the next window's
 block start at halfword 1, and a block that ends at a conditional branch in
-the middle of a window. The carried end is dropped after a taken block, a
-faulting window and a flush. It applies only to the block of the next FTQ
-entry. Blocks streamed from the micro-op cache never reach pre-decode, and the
-micro-op cache moves the start of the first block it sends after them, so a
-carried end from an earlier pass through the same window must not apply.
+the middle of a window. It applies only to the block of the next FTQ entry and
+only when that block directly follows the carrying one. Every window of a
+block replaces it, and it is dropped after a taken block, a faulting window, a
+window with no instruction of its block, a flush and a block streamed from the
+micro-op cache (``streamed_i``, one cycle after the block enters S2). A streamed
+block never reaches pre-decode, and the micro-op cache moves the start of the
+first block it sends after it. A later pass through the same window can come
+under the carrying entry's successor index once the FTQ has come round, and it
+must not start at the stale end.
 
 A 32-bit instruction at halfword 15 (a straddler) is held as its lower half
 until the next window arrives:
@@ -145,6 +149,19 @@ window holds no start of the block at all is the slot ``end_slot`` with
 ``rvc = 1``. The return stack supplies the target of a return,
 so its ``target`` field is 0.
 
+An instruction that an encoding-match entry turns into a placeholder counts as
+no control transfer in these checks, because its routine carries no prediction
+and the fall-through must follow it. At a predicted-taken end it raises
+``PdNoBranch``, and it is never a missed jump. The window stage matches the
+32-bit form of every start against the same entries as decode 1 (the
+expansion of a compressed transfer), so the check adds nothing to the align
+stage. A straddler is matched when its upper half arrives, unless that window
+faulted. A matched straddler predicted taken then raises ``PdNoBranch`` at
+halfword 15 with ``target`` pc + 4 (see below for its hand-over).
+A patch swap changes the entries only in a cycle followed by a flush, so
+pre-decode and decode 1 always see one image for an instruction that is
+delivered.
+
 A predicted-taken end of the wrong length keeps its prediction, so the FTQ
 restarts at the same target, the return stack repair pushes the return
 address after the real instruction for a call, and the rewritten entry trains
@@ -189,16 +206,22 @@ the back end as a mispredict on every pass. A straddler that decode does not tak
 other head, and the FTQ fetches both blocks again from the delivery point. A
 straddler that needs a redirect itself (a missed jump or return, or a window
 that does not follow) is not handed over, and the redirect names its own block.
+The matched straddler predicted taken is the exception. It is the head of its
+own ``PdNoBranch``, without a prediction, and when decode takes it in the
+redirect cycle the redirect goes out with ``pd_keep_o`` and without
+``pd_straddler_o``, so its block goes on at pc + 4 and is not fetched again.
 
 ``slot_wb_o`` pulses once for every block whose window was checked without a
 redirect (not for extra windows or faulting windows), with the conditional
 branches (``cond_mask``), the compressed ones among them (``cond_rvc``) and
 the other control transfers (``other_mask``) among the block's instruction
-starts. It also pulses with a redirect whose head is kept (``pd_keep_o``),
-covering the slots up to the redirect slot, because that block is not fetched
-again. A redirect that keeps only a straddler writes nothing back, because its
-block is fetched again. A straddler at halfword 15 is classified by
-its lower half, which holds the opcode.
+starts, leaving out matched instructions. It also pulses with a redirect
+whose head is kept (``pd_keep_o``), covering the slots up to the redirect
+slot, because that block is not fetched again. A redirect that keeps only the
+straddler of the block before writes nothing back, because its block is
+fetched again, and a matched straddler kept with its own redirect was written
+back with its window. A straddler at halfword 15 is classified by its lower
+half, which holds the opcode.
 
 Decode
 ------
@@ -267,8 +290,11 @@ Port               Dir Use
 ================== === =====================================================
 ``flush_i``        in  discards the window, held half, carried end, output
                        register and drop state at the end of the cycle
+``enc_match_i``    in  read in the window stage
 ``win_*``          in  one window per handshake, taken only when the
                        align stage is free or finishes in this cycle
+``streamed_i``     in  a block went to the micro-op cache's S2 in the cycle
+                       before, drops the carried end
 ``inst_*``         out instruction group, valid prefix, one block, held
                        while ``inst_ready_i`` is low, driven from the
                        align stage registers, ``inst_valid_o`` independent
@@ -319,7 +345,15 @@ straddler). A last program puts ``c.j``,
 ``c.jalr``, ``c.jr ra``, ``jal x0``, ``jal x1``, ``jalr x1`` and ``ret`` at
 every halfword of a window, each predicted taken with the other length until
 its redirect is seen, and the run fails unless all 96 cases of halfword,
-length and kind (jump, call, return) raise their redirect. Flushes come at random, after each redirect and after each fetch
+length and kind (jump, call, return) raise their redirect. Each program after
+the first has two encoding-match entries for the exact form of segment ends
+that jump or branch to their own fall-through (straddlers, branches and other
+jumps in turn), and no entry that matches a transfer elsewhere. Such an end is
+predicted taken until its ``PdNoBranch`` is seen, or from the start in one
+case in four, and is then fetched through.
+A directed case ends a block at a not-taken branch and presents the next FTQ
+entry at the start of the same window, with and without ``streamed_i`` in
+between. Flushes come at random, after each redirect and after each fetch
 fault, restarting from the delivery point as the FTQ does.
 
 The queue side applies random backpressure on the decode port and models the
@@ -343,24 +377,29 @@ pre-decode instruction, every micro-op field, each sequencer start against
 its placeholder, every fill, every redirect and every slot write-back, and
 the group rules. It fails when a listed case (straddlers, upper-half faults,
 each redirect and fusion kind, a straddler kept with the redirect of its
-completing window, placeholders, a group of 6 placeholders, a
+completing window, matched ends of each kind and a matched transfer inside a
+block, the carry after a streamed block, placeholders, a group of 6
+placeholders, a
 start accepted after its group has left the pre-decode, matches, cracks, a
 reset in mid-traffic) was never reached.
 
 ============================== ========================================
 Run                            Result
 ============================== ========================================
-``make unit-decode``           PASS, 7 programs, 11,131 cycles,
-                               470 flushes, 67 groups of 6 placeholders,
-                               96 of 96 slot program cases, 61 heads
-                               offered past their redirect cycle, 49
+``make unit-decode``           PASS, 7 programs, 10,374 cycles,
+                               534 flushes, 62 groups of 6 placeholders,
+                               96 of 96 slot program cases, 77 heads
+                               offered past their redirect cycle, 46
                                straddlers kept with the redirect of
-                               their completing window, 104 ends before
-                               the first instruction (43 of them right
-                               after a straddler)
-seeds 9, 11 and 22             PASS, 9,753, 10,465 and 10,214 cycles
+                               their completing window, 97 ends before
+                               the first instruction (40 of them right
+                               after a straddler), 42 matched ends
+                               predicted taken (16 straddlers, 6
+                               branches), 31 matched transfers inside a
+                               block
+seeds 9, 11 and 22             PASS, 10,334, 10,754 and 10,337 cycles
                                (``unit_decode_seed*`` in ``make test``)
-seeds 2 to 8 and 10            PASS, 10,243 to 12,209 cycles each
+seeds 2 to 8, 10, 12 and 13    PASS, 10,177 to 11,635 cycles each
 the same testbench with the    FAIL, first error 3,145 ns in, a block
 taken-end length check         delivered past its missing redirect
 removed from pre-decode
@@ -385,9 +424,13 @@ slow corner                    +608.2 ps into ``d2_uop0_q``, start
                                path +2,321.2 ps (15 levels, from
                                ``d2_valid_q``), against +353.1 ps
                                (57 levels) with the start from decode 1
-generic-gate synthesis of      14,100 cells, longest path 101 two-input
+generic-gate synthesis of      32,500 cells, longest path 106 two-input
 ``cfe_predecode`` (Yosys, ABC) levels, from ``end_slot`` through the
-                               redirect target adder (ripple-mapped)
+                               redirect target adder (ripple-mapped).
+                               The same run without the encoding match
+                               gives 14,900 cells and 104 levels, so
+                               the 17 matchers cost about 17,600 cells
+                               and end in the window stage registers
 generic-gate synthesis of      46,700 cells (42,900 without the skid
 ``cfe_decode`` (Yosys, ABC)    register and the start rework), longest
                                path 41 levels, from the pre-decode
@@ -415,6 +458,10 @@ Known limits
 * The pre-decode does not report a held straddler half. The queue must not
   return to stream mode before the block that holds the straddler has been
   delivered (its ``block_last``).
+* A straddler is classified for the slot write-back by its lower half, before
+  its upper half is matched, so a matched straddling branch is still reported
+  in ``cond_mask`` and the BTB may hold it. A prediction of it taken costs a
+  kept ``PdNoBranch``, which removes it again.
 * A fused micro-op stands at its second instruction. The micro-op cache
   keeps, per slot, how far back the pair starts, so a lookup at the first
   instruction of a pair hits. A fill that begins with a fused pair other than

@@ -181,10 +181,6 @@ Failing tests
   The swap waits for rename to take a routine that the queue holds in part, so
   PENDING stays set for as long as rename holds, and the commit rules name no
   such wait.
-- ``enc_match_jump``, ``enc_match_jump_cold`` and ``enc_match_branch``: a
-  direct jump or a conditional branch that the BTB predicts taken and that an
-  encoding-match entry matches delivers its routine, and then the transfer's
-  target. The routine replaces the transfer, so the fall-through must follow.
 - ``fault_follow_fast`` and ``fault_follow_stalls``: the micro-op of the
   instruction after an illegal word follows the fault micro-op in its group,
   under the same FTQ index and before any redirect, where the interface allows

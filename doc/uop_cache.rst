@@ -340,6 +340,9 @@ instruction starts at ``end_slot`` it raises ``uc_redirect_o`` with
 ``PdNoBranch``. The redirect names the instruction that covers ``end_slot``
 (slot, length, fall-through target) with ``taken`` = 0. The block streams up to
 that instruction, and the front end then takes no block until ``flush_i``.
+A placeholder there has no ``UnitBranch`` micro-op, so it raises ``PdNoBranch``
+as pre-decode does for an encoding-matched instruction, and S2 never takes it
+for a missed jump.
 A not-taken block that ends at a branch (``end_slot`` below 15 or
 ``taken_kind`` not BrNone) is checked too. If the instruction covering
 ``end_slot`` does not end where ``taken_rvc`` says, S2 raises ``PdWrongEnd``
@@ -585,7 +588,10 @@ mode, which says which source it drains (``stream_o``).
   the front end to build again.
 
 The carried end is tracked from the tags in stream mode. In build mode the
-aligner keeps it, and blocks go to the instruction cache unchanged. The front end
+aligner keeps it, and blocks go to the instruction cache unchanged. Every block
+that enters S2 drops the aligner's carried end (``streamed_o``), because a block
+streams only once the build path has delivered every older block, and the next
+block that reaches the aligner then follows the streamed one. The front end
 still needs it for the lookup that switches back, so it takes it from the
 delivery point: when ``deliver_i`` reaches the end of the last built block with
 an end byte of 34, the next sequential block is looked up from halfword 1.
@@ -974,6 +980,11 @@ Ports added between the two units
      - ``cfe_decode.idle_o``
      - ``cfe_uop_cache.dec_idle_i``
      - decode holds no work
+   * - ``uc_streamed``
+     - ``cfe_uop_cache.streamed_o``
+     - ``cfe_predecode.streamed_i``
+     - a block entered S2 in the cycle before, so pre-decode drops its carried
+       end
 
 Timing
 ------

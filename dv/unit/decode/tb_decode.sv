@@ -18,6 +18,7 @@ module tb_decode;
   logic                              win_valid;
   logic                              win_ready;
   cfe_fetch_window_t                 win;
+  logic                              streamed;
   logic                              pd_valid;
   logic                              pd_ready;
   cfe_inst_group_t                   pd_group;
@@ -44,6 +45,8 @@ module tb_decode;
       .win_valid_i   (win_valid),
       .win_i         (win),
       .win_ready_o   (win_ready),
+      .streamed_i    (streamed),
+      .enc_match_i   (enc_match),
       .inst_valid_o  (pd_valid),
       .inst_group_o  (pd_group),
       .inst_ready_i  (pd_ready),
@@ -1077,6 +1080,27 @@ module tb_decode;
     return (w[6:0] == 7'h63) || (w[6:0] == 7'h6f) || (w[6:0] == 7'h67);
   endfunction
 
+  // An instruction that an encoding-match entry turns into a placeholder
+  function automatic bit enc_matched(logic [31:0] w, bit rvc);
+    logic [31:0] w32;
+    if (rvc) begin
+      if (rvc_ref(w[15:0], w32)) return 0;
+    end else begin
+      w32 = w;
+    end
+    for (int k = 0; k < EncMatchN; k++) begin
+      if (enc_match[k].valid && ((w32 & enc_match[k].mask) == (enc_match[k].value & enc_match[k].mask)))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Pre-decode classifies a 32-bit instruction at halfword 15 by its lower half,
+  // before the upper half arrives, and a matched one elsewhere as no transfer
+  function automatic bit pd_transfer(prog_inst_t p);
+    return is_cti(p.bits, p.rvc) && !(enc_matched(p.bits, p.rvc) && (p.rvc || p.pc[4:1] != 4'hF));
+  endfunction
+
   function automatic logic [31:0] pick_table();
     int k;
     logic [31:0] w;
@@ -1295,6 +1319,7 @@ module tb_decode;
     bit rvcs[$];
     int len;
     bit short_jump;
+    bit landed;  // the end is a 32-bit jump at halfword 15
     int gap;
     logic [31:0] off;
     prog.delete();
@@ -1325,6 +1350,7 @@ module tb_decode;
         end
       end
       short_jump = $urandom_range(1);
+      landed = 0;
       if ($urandom_range(3) == 0) begin
         // Land the jump on the last halfword of its window
         logic [VaW-1:0] endpc;
@@ -1336,15 +1362,27 @@ module tb_decode;
           endpc += 2;
         end
         short_jump = 0;
+        landed = 1;
       end
       foreach (bits[k]) begin
         place(pc, bits[k], rvcs[k], 0, '0);
         pc += rvcs[k] ? 2 : 4;
       end
-      gap  = ($urandom_range(3) == 0) ? 0 : $urandom_range(0, 300) * 2;
+      // A straddling end goes to its own fall-through more often, for the matched ends
+      gap  = (($urandom_range(3) == 0) || (landed && $urandom_range(1))) ? 0 : $urandom_range(0, 300) * 2;
       next = pc + (short_jump ? 2 : 4) + gap;
       off  = 32'(next - pc);
-      if (short_jump) begin
+      if (gap == 0 && $urandom_range(2) == 0) begin
+        // A branch to its own fall-through, so a matched one keeps the trace
+        if (short_jump) begin
+          logic [15:0] h;
+          h = {2'b11, 1'($urandom), 3'b000, 3'($urandom), 2'b00, 2'b01, 1'b0, 2'b01};
+          place(pc, {16'b0, h}, 1, 1, next);
+        end else begin
+          place(pc, enc_b(13'd4, 5'($urandom), 5'($urandom), $urandom_range(1) ? 3'd0 : 3'd1), 0, 1,
+                next);
+        end
+      end else if (short_jump) begin
         logic [11:0] o;
         logic [15:0] h;
         o = off[11:0];
@@ -1450,6 +1488,8 @@ module tb_decode;
   int                          inject_pct;
   int                          fault_pct;
   bit                          slot_prog;
+  bit                          mseg         [int];  // matched segment end to its fall-through
+  bit                          mtrained     [int];  // its block end is no longer predicted
   bit                          len_done     [int];
   int                          len_bins     [int];
 
@@ -1520,7 +1560,7 @@ module tb_decode;
     i = cur_idx;
     while (i < prog.size() && prog[i].pc[VaW-1:5] == wa) begin
       last = i;
-      if (prog[i].seg_end) break;
+      if (prog[i].seg_end && !(mseg.exists(i) && mtrained.exists(i))) break;
       i++;
     end
     if (prog[first].pc[VaW-1:5] != wa) $fatal(1, "block model lost the program at %x", next_pc);
@@ -1529,16 +1569,17 @@ module tb_decode;
     for (int k = first; k <= last; k++) begin
       int s;
       s = prog[k].pc[4:1];
+      if (!pd_transfer(prog[k])) continue;
       if (is_cond(prog[k].bits, prog[k].rvc)) begin
         blk[ftq].cond_mask[s] = 1;
         blk[ftq].cond_rvc[s]  = prog[k].rvc;
-      end else if (is_cti(prog[k].bits, prog[k].rvc)) blk[ftq].other_mask[s] = 1;
+      end else blk[ftq].other_mask[s] = 1;
     end
-    if (prog[last].seg_end) begin
+    if (prog[last].seg_end && !mtrained.exists(last)) begin
       b.taken = 1;
       b.end_slot = prog[last].pc[4:1];
       b.taken_rvc = prog[last].rvc;
-      b.taken_kind = BrJump;
+      b.taken_kind = is_cond(prog[last].bits, prog[last].rvc) ? BrCond : BrJump;
       b.target = prog[last].target;
     end
 
@@ -1546,15 +1587,18 @@ module tb_decode;
     // Every end of the slot program is predicted with the other length until its
     // redirect has been seen.
     choice = 0;
-    if (slot_prog) begin
+    if (b.taken && mseg.exists(last)) begin
+      // Matched end still predicted taken
+      choice = 8;
+    end else if (slot_prog) begin
       if (b.taken && !len_done.exists(last)) begin
         choice = (b.end_slot == 4'hF && !b.taken_rvc) ? 4 : 6;
       end
     end else if (b.taken && b.end_slot == 4'hF && !b.taken_rvc && $urandom_range(3) == 0) begin
-      choice = $urandom_range(1) ? 1 : 4;
+      choice = ($urandom_range(1) && b.taken_kind != BrCond) ? 1 : 4;
     end else if ($urandom_range(99) < inject_pct) begin
       choice = $urandom_range(1, 4);
-      if (choice == 1 && !b.taken) choice = 0;
+      if (choice == 1 && (!b.taken || b.taken_kind == BrCond)) choice = 0;
       if (choice == 4 && !(b.taken && b.end_slot == 4'hF && !b.taken_rvc)) choice = 0;
       if (choice == 2 || choice == 3) begin
         for (int k = first; k <= last; k++) begin
@@ -1566,12 +1610,18 @@ module tb_decode;
         else pick = cands[$urandom_range(cands.size()-1)];
       end
     end
-    // Block cut at a conditional branch, not taken, with the wrong length
-    if (choice == 0 && !slot_prog && $urandom_range(99) < inject_pct) begin
+    // Block cut at a conditional branch, not taken, with the wrong length, more often
+    // when a branch sits at halfword 15
+    if (choice == 0 && !slot_prog) begin
+      int pct;
+      pct = inject_pct;
       for (int k = first; k <= last; k++) begin
-        if (is_cond(prog[k].bits, prog[k].rvc) && !prog[k].seg_end) cands.push_back(k);
+        if (is_cond(prog[k].bits, prog[k].rvc) && !prog[k].seg_end) begin
+          cands.push_back(k);
+          if (prog[k].pc[4:1] == 4'hF) pct = 30;
+        end
       end
-      if (cands.size() != 0) begin
+      if (cands.size() != 0 && $urandom_range(99) < pct) begin
         choice = 5;
         pick = cands[$urandom_range(cands.size()-1)];
         if (prog[cands[$]].pc[4:1] == 4'hF && $urandom_range(1)) pick = cands[$];
@@ -1586,7 +1636,7 @@ module tb_decode;
     end
     // Taken end predicted with the other length
     if (choice == 0 && !slot_prog && b.taken && !(b.end_slot == 4'hF && !b.taken_rvc)
-        && $urandom_range(
+        && b.taken_kind != BrCond && $urandom_range(
             99
         ) < inject_pct) begin
       choice = 6;
@@ -1686,6 +1736,18 @@ module tb_decode;
         wrong_mode = 1;
         wrong_pc = {wa + 1'b1, 5'b0};
       end
+      8: begin
+        hit(b.taken_kind == BrCond ? "match_end_branch" : "match_end_jump");
+        if (b.end_slot == 4'hF && !b.taken_rvc) hit("match_end_straddle");
+        blk[ftq].exp_redirect.kind = PdNoBranch;
+        blk[ftq].exp_redirect.slot = b.end_slot;
+        blk[ftq].exp_redirect.rvc = prog[last].rvc;
+        blk[ftq].exp_redirect.br_kind = BrNone;
+        blk[ftq].exp_redirect.taken = 0;
+        blk[ftq].exp_redirect.target = prog[last].pc + (prog[last].rvc ? 2 : 4);
+        wrong_mode = 1;
+        wrong_pc = b.target;
+      end
       4: begin
         hit("inject_length");
         blk[ftq].exp_redirect.kind = PdWrongEnd;
@@ -1702,6 +1764,9 @@ module tb_decode;
     endcase
 
     for (int k = first; k <= last; k++) begin
+      if (mseg.exists(k) && mtrained.exists(k)) hit(k == last ? "match_end_kept" : "match_inside");
+      if (mseg.exists(k) && mtrained.exists(k) && !prog[k].rvc && prog[k].pc[4:1] == 4'hF)
+        hit("match_straddle_inside");
       exp_ftq[k] = ftq;
       exp_first[k] = (k == first);
       exp_last[k] = (k == last);
@@ -2161,10 +2226,85 @@ module tb_decode;
     flushes++;
   endtask
 
+  // CARRIED END AFTER A STREAMED BLOCK
+  // Block a ends at the not-taken branch at halfword 2 of a window and carries its
+  // end, halfword 4. The next FTQ entry starts at halfword 0 of the same window, as
+  // a later lap does when the blocks in between streamed from the micro-op cache
+  // and the FTQ has come round. With the stream pulse in between the block starts
+  // at its own first instruction, without it the carried end moves the start.
+  task automatic carry_case(bit pulse);
+    logic [VaW-1:0] base;
+    cfe_fetch_block_t b;
+    logic [VaW-1:0] seen[$];
+    base = 48'h8100_0040;
+    mem.delete();
+    mem[base>>1] = 16'h0513;  // addi a0, x0, 0
+    mem[(base>>1)+1] = 16'h0000;
+    begin
+      logic [31:0] br;
+      br = enc_b(13'd8, 5'd0, 5'd10, 3'd0);  // beq a0, x0, +8
+      mem[(base+4)>>1] = br[15:0];
+      mem[(base+6)>>1] = br[31:16];
+    end
+    for (int k = 4; k < WinSlots; k++) mem[(base>>1)+k] = 16'h0001;  // c.nop
+    @(negedge clk);
+    flush.valid = 1;
+    flush.src = FlushBackend;
+    dec_ready = 1;
+    start_ready = 1;
+    win_valid = 0;
+    @(negedge clk);
+    flush.valid = 0;
+    b = '0;
+    b.ftq_idx = 6'd20;
+    b.pc = base;
+    b.end_slot = 4'd2;
+    b.taken_kind = BrCond;
+    last_win_ftq = -1;
+    for (int n = 0; n < 2; n++) begin
+      win = make_window(base, b, 0, int'(b.ftq_idx), 0);
+      win_valid = 1;
+      do @(posedge clk); while (!win_ready);
+      @(negedge clk);
+      win_valid = 0;
+      if (n == 0) begin
+        repeat (4) @(negedge clk);
+        if (pulse) begin
+          streamed = 1;
+          @(negedge clk);
+          streamed = 0;
+        end
+        seen.delete();
+        b.ftq_idx = 6'd21;
+      end
+    end
+    for (int c = 0; c < 6; c++) begin
+      @(posedge clk);
+      if (pd_valid && pd_ready) begin
+        for (int l = 0; l < DecodeW; l++) if (pd_group.valid[l]) seen.push_back(pd_group.inst[l].pc);
+      end
+    end
+    @(negedge clk);
+    if (pulse) begin
+      hit("carry_after_stream");
+      if (seen.size() != 2 || seen[0] != base || seen[1] != base + 4)
+        fail($sformatf("block after a streamed block delivered %p, expected %x and %x", seen, base,
+                       base + 4));
+    end else if (seen.size() != 0) begin
+      fail($sformatf("next entry in the carried window delivered %p before the carried end", seen));
+    end
+    flush.valid = 1;
+    @(negedge clk);
+    flush.valid = 0;
+    dec_ready = 0;
+    start_ready = 0;
+  endtask
+
   initial begin
     flush = '0;
     win_valid = 0;
     win = '0;
+    streamed = 0;
     dec_ready = 0;
     start_ready = 0;
     gen = 8'h11;
@@ -2198,7 +2338,75 @@ module tb_decode;
           enc_match[k].value = tbl_match[t] | ($urandom & ~tbl_mask[t]);
           enc_match[k].entry = 12'($urandom);
         end
+        // Entries 7 and 6 for the exact form of a segment end that jumps or branches to
+        // its own fall-through, as a patch for one transfer would be written: entry 7
+        // for a straddler, a branch or another jump in turn, entry 6 for another jump
+        for (int slot = 0; slot < 2; slot++) begin
+          int ends[$];
+          int cat;
+          cat = (slot == 0) ? p % 3 : 0;
+          ends.delete();
+          foreach (prog[i]) begin
+            if (prog[i].seg_end && prog[i].target == prog[i].pc + (prog[i].rvc ? 2 : 4)
+                && i + 1 < prog.size())
+              ends.push_back(i);
+          end
+          if (ends.size() > 0) begin
+            int i;
+            int pref[$];
+            logic [31:0] w32;
+            pref.delete();
+            foreach (ends[n]) begin
+              prog_inst_t e;
+              bit strad;
+              e = prog[ends[n]];
+              strad = !e.rvc && e.pc[4:1] == 4'hF;
+              if ((cat == 1) && strad) pref.push_back(ends[n]);
+              if ((cat == 2) && is_cond(e.bits, e.rvc)) pref.push_back(ends[n]);
+              if ((cat == 0) && !strad && !is_cond(e.bits, e.rvc)) pref.push_back(ends[n]);
+            end
+            if (pref.size() > 0) ends = pref;
+            i = ends[$urandom_range(ends.size() - 1)];
+            w32 = prog[i].bits;
+            if (prog[i].rvc) void'(rvc_ref(prog[i].bits[15:0], w32));
+            enc_match[EncMatchN-1-slot].valid = 1;
+            enc_match[EncMatchN-1-slot].mask = 32'hffff_ffff;
+            if ($urandom_range(1)) begin
+              // Any registers
+              enc_match[EncMatchN-1-slot].mask = is_cond(prog[i].bits, prog[i].rvc) ?
+                  32'hfe00_7fff : 32'hffff_f07f;
+            end
+            enc_match[EncMatchN-1-slot].value = w32;
+            enc_match[EncMatchN-1-slot].entry = 12'($urandom);
+          end
+        end
+        // An entry that matches a transfer away from its fall-through would leave the
+        // trace, and one that matches the last transfer would leave nothing after it,
+        // so it is left out
+        for (int k = 0; k < EncMatchN; k++) begin
+          foreach (prog[i]) begin
+            logic [31:0] w32;
+            if (!enc_match[k].valid || !prog[i].seg_end
+                || (prog[i].target == prog[i].pc + (prog[i].rvc ? 2 : 4) && i + 1 < prog.size()))
+              continue;
+            w32 = prog[i].bits;
+            if (prog[i].rvc && rvc_ref(prog[i].bits[15:0], w32)) continue;
+            if ((w32 & enc_match[k].mask) == (enc_match[k].value & enc_match[k].mask))
+              enc_match[k].valid = 0;
+          end
+        end
       end
+      mseg.delete();
+      mtrained.delete();
+      foreach (prog[i]) begin
+        if (prog[i].seg_end && enc_matched(prog[i].bits, prog[i].rvc)) begin
+          mseg[i] = 1;
+          if ($urandom_range(3) == 0) mtrained[i] = 1;
+        end
+      end
+      if (mseg.size() > 0)
+        $display("program %0d: %0d matched segment ends, %0d not predicted", p, mseg.size(),
+                 mtrained.size());
       // Flush into the new program
       @(negedge clk);
       flush.valid = 1;
@@ -2325,6 +2533,7 @@ module tb_decode;
                    "pre-decode redirect\n   seen %p\n   exp  %p", pd_redirect, blk[f].exp_redirect
                    ));
             end
+            if (blk[f].inject == 8 && pd_redirect == blk[f].exp_redirect) mtrained[blk[f].last] = 1;
             if (slot_prog && pd_redirect == blk[f].exp_redirect) begin
               len_bins[blk[f].len_bin] = 1;
               len_done[blk[f].last] = 1;
@@ -2341,7 +2550,10 @@ module tb_decode;
             fail("a kept head is offered again after its redirect");
           // A kept head writes back its slots up to the redirect slot, a kept straddler
           // nothing, because its completing block is fetched again
+          // A matched straddler kept with its own redirect was written back with its
+          // window
           if (pd_redirect.valid && pd_keep && !pd_straddler
+              && !(pd_redirect.slot == 4'hF && !pd_redirect.rvc)
               && !(slot_wb.valid && slot_wb.ftq_idx == pd_redirect.ftq_idx))
             fail($sformatf("kept head of block %0d without slot write-back", pd_redirect.ftq_idx));
           if (pd_redirect.valid && pd_straddler && slot_wb.valid)
@@ -2356,7 +2568,8 @@ module tb_decode;
             upto = kept ? ~(16'hffff << pd_redirect.slot << 1) : 16'hffff;
             hit(kept ? "slot_wb_kept" : "slot_wb");
             if (!blk[f].used || blk[f].wrong || blk[f].fault
-                || !(blk[f].inject == 0 || kept || (blk[f].inject == 1 && blk[f].exp_redirect.slot == 4'hF
+                || !(blk[f].inject == 0 || kept || ((blk[f].inject == 1 || blk[f].inject == 8)
+                                           && blk[f].exp_redirect.slot == 4'hF
                                            && !blk[f].exp_redirect.rvc))) begin
               fail($sformatf("unexpected slot write-back for block %0d", f));
             end else if (slot_wb.cond_mask != (blk[f].cond_mask & upto)
@@ -2393,6 +2606,11 @@ module tb_decode;
       delivered_prog++;
       $display("program %0d: %0d instructions, %0d cycles so far, %0d flushes", p, prog.size(),
                cycles, flushes);
+    end
+
+    if (errors <= 20 && !stuck) begin
+      carry_case(0);
+      carry_case(1);
     end
 
     // Reset in mid-traffic, then one more short check of idle
@@ -2451,7 +2669,12 @@ module tb_decode;
           "fill_block_last",
           "placeholder_window",
           "routine_done",
-          "start_after_group"
+          "start_after_group",
+          "match_end_jump",
+          "match_end_branch",
+          "match_end_straddle",
+          "match_inside",
+          "carry_after_stream"
       };
       foreach (need[k])
       if (!cov.exists(need[k])) fail($sformatf("case never reached: %s", need[k]));
