@@ -689,10 +689,13 @@ pre-decode, P2 override.
        the next entry's start; repair; prediction restarts at the target if
        taken, else at the instruction address plus 2 or 4
    * - back end, fence.i, sfence.vma, resume
-     - as above, with no branch at the end and prediction restarting at the
-       given target, except that a call or return that ends the entry at the
+     - as above, with the named instruction's outcome (``taken``,
+       ``br_kind``) in the entry and the repair, and prediction restarting at
+       the given target whatever ``taken`` is. The entry is not marked
+       corrected or mispredicted. A call or return that ends the entry at the
        named slot is kept, with its push or pop, when the target is not the
-       instruction's own address (the instruction has run)
+       instruction's own address (the instruction has run), also when
+       ``br_kind`` is ``BrNone``
    * - back end, exception
      - entry ends at the instruction; prediction and fetch stay idle until the
        next back-end redirect of another kind; a call or return at the named

@@ -266,13 +266,11 @@ module cfe_ftq_redirect
       rewrite.rvc        = redirect_i.rvc;
       rewrite.target     = redirect_i.target;
       rewrite.mispredict = (redirect_i.kind == RedirMispredict);
-      if (redirect_i.kind == RedirMispredict) begin
+      rewrite.resume     = !rewrite.mispredict && (redirect_i.kind != RedirException);
+      // Every kind but an exception names the instruction's outcome for the repair
+      if (redirect_i.kind != RedirException) begin
         rewrite.kind  = redirect_i.br_kind;
         rewrite.taken = redirect_i.taken;
-      end else begin
-        rewrite.kind   = BrNone;
-        rewrite.taken  = 1'b0;
-        rewrite.resume = (redirect_i.kind != RedirException);
       end
     end
   end
@@ -309,7 +307,7 @@ module cfe_ftq_redirect
     int unsigned n;
     rw_new            = rw_old;
     rw_new.end_slot   = rewrite.slot;
-    rw_new.taken      = rewrite.taken || rewrite.resume || be_keeps_end;
+    rw_new.taken      = rewrite.taken || (rewrite.resume && rewrite.kind == BrNone) || be_keeps_end;
     rw_new.taken_rvc  = rewrite.rvc;
     rw_new.taken_kind = rw_kind;
     rw_new.corrected  = !rewrite.resume;
