@@ -60,8 +60,13 @@ Pipeline
        written
 
 The pipeline moves as a whole. It stalls when the FTQ is full and P1 holds a
-block, when a table gives its port to a forced training write, and for one
-cycle when a patch restart meets a pending override.
+block while P2 is empty, when a table gives its port to a forced training write,
+and for one cycle when a patch restart meets a pending override. When the FTQ is
+full and both P1 and P2 hold a block, the P2 block still has to write the
+youngest entry. The FTQ then drops the P0 and P1 blocks with ``override_o``, as
+for an override but with no flush and no count in ``overrides``, and P0 predicts
+the dropped block again behind the P2 block. The decision comes from flops, so
+it adds no path from the redirect inputs to ``adv_o``.
 
 When the final block differs from the micro-BTB block in end slot, direction,
 kind, length or (if taken) target, P2 asks for an override. If the override
@@ -795,7 +800,10 @@ Rewind
 ~~~~~~
 
 The FTQ records the delivery point from ``deliver_i`` (entry and end byte of the
-youngest instruction written into the queue), except in a flush cycle. In every
+youngest instruction written into the queue), except in a flush cycle. It keeps a
+wrap bit as the pointers do, because after a back-end redirect on the youngest
+entry of a full FTQ the point sits on the write pointer, whose index is that of
+the oldest entry. In every
 flush cycle but one that keeps (below) the fetch pointer is set from it:
 
 - if nothing of the entry was delivered yet (after a back-end redirect), the

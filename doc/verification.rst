@@ -2623,9 +2623,10 @@ follows the lanes written.
    * - ``ftq``
      - ``a_ftq_pointer_order``, ``a_ftq_fetch_in_order``,
        ``a_ftq_resume_from_entry``, ``a_ftq_write_after_entry``
-     - 12 cycles
-     - held mispredict and resume redirects, full FTQ
-     - 17 s, 19 s
+     - 20 cycles
+     - held mispredict and resume redirects, full FTQ, a redirect on the
+       youngest entry of a full FTQ and its flush
+     - 86 s, 3 s
    * - ``icache_mshr``
      - ``a_ic_id_unique``, ``a_ic_id_owned``, ``a_ic_fill_line``,
        ``a_ic_miss_bound``
@@ -2679,7 +2680,10 @@ pointer must lie between commit and write outside the flush cycle. A back-end re
 on an entry that the FTQ holds must restart fetch at its target (taken branch, fence,
 resume) or right behind the redirecting instruction in the entry's window, computed
 from the start address that P1 wrote. The write pointer must then point right behind
-that entry. An exception must not restart fetch.
+that entry. An exception must not restart fetch. At the small configuration
+the FTQ is first full at step 11, and a back-end redirect on its youngest entry
+is flushed at step 13, so the depth of 20 cycles covers the rewind from a full
+FTQ.
 
 The harness keeps the FTQ's neighbours honest, and each constraint is what the core
 guarantees:

@@ -181,4 +181,19 @@ module cfe_fv_ftq
   c_ftq_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) events.ftq_full);
 
+  // A back-end redirect on the youngest entry of a full FTQ, then its flush
+  logic full_redirect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_redirect_q <= 1'b0;
+    end else begin
+      full_redirect_q <= u_dut.be_held && events.ftq_full && (IdxW'(redirect_i.ftq_idx) ==
+          ((u_dut.wptr_q.idx == '0) ? IdxW'(Cfg.ftq_entries - 1) : u_dut.wptr_q.idx - 1'b1));
+    end
+  end
+
+  c_full_redirect_flush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) full_redirect_q && flush.valid);
+
 endmodule

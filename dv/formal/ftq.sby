@@ -4,9 +4,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 12
+prove: depth 20
 cover: mode cover
-cover: depth 14
+cover: depth 20
 
 [engines]
 prove: abc bmc3

@@ -112,9 +112,14 @@ module cfe_ftq
     return result;
   endfunction
 
+  function automatic logic [CntW-1:0] ptr_age(ptr_t ptr, ptr_t base);
+    return (ptr.wrap == base.wrap) ? CntW'(ptr.idx) - CntW'(base.idx)
+                                   : CntW'(ptr.idx) - CntW'(base.idx) + CntW'(N);
+  endfunction
+
   assign count = (wptr_q.wrap == cptr_q.wrap) ? CntW'(wptr_q.idx - cptr_q.idx)
                                               : CntW'(wptr_q.idx) - CntW'(cptr_q.idx) + CntW'(N);
-  assign full = (count == CntW'(N));
+  assign full = (wptr_q.idx == cptr_q.idx) && (wptr_q.wrap != cptr_q.wrap);
 
   logic [N-1:0] valid_mask;
 
@@ -228,7 +233,7 @@ module cfe_ftq
   logic p2_write;
   logic fetch_take;
 
-  assign p1_write = p1_valid_i && adv_o && !kill_o && !ov_act;
+  assign p1_write = p1_valid_i && adv_o && !kill_o && !override_o;
   assign p2_write = p2_valid_i && adv_o && !kill_o;
   assign wptr_o   = FtqIdxW'(wptr_q.idx);
 
@@ -352,25 +357,36 @@ module cfe_ftq
   assign p2_done_o = p2_done_q & valid_mask;
 
   // DELIVERY POINT
+  // The wrap bit tells a fresh point on the write pointer of a full FTQ from
+  // one on the oldest entry.
   logic [IdxW-1:0] dp_idx_q;
+  logic            dp_wrap_q;
   logic [     5:0] dp_end_q;
   logic            dp_fresh_q;  // nothing delivered from dp_idx_q yet
+  ptr_t            dp_ptr;
+  logic [CntW-1:0] dp_age;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dp_idx_q   <= '0;
+      dp_wrap_q  <= 1'b0;
       dp_end_q   <= '0;
       dp_fresh_q <= 1'b1;
     end else if (be_act) begin
       dp_idx_q   <= be_next.idx;
+      dp_wrap_q  <= be_next.wrap;
       dp_end_q   <= '0;
       dp_fresh_q <= 1'b1;
     end else if (deliver_i.valid && !(flush_q.valid && !keep_q)) begin
       dp_idx_q   <= IdxW'(deliver_i.ftq_idx);
+      dp_wrap_q  <= ptr_of(IdxW'(deliver_i.ftq_idx), cptr_q).wrap;
       dp_end_q   <= deliver_i.end_byte;
       dp_fresh_q <= 1'b0;
     end
   end
+
+  assign dp_ptr = '{wrap: dp_wrap_q, idx: dp_idx_q};
+  assign dp_age = ptr_age(dp_ptr, cptr_q);
 
   // REWIND
   // A flush presents again from the delivery point: inside its entry at the
@@ -387,22 +403,22 @@ module cfe_ftq
   logic           [VaW-1:0] rewind_start_pc;
 
   assign dp_entry  = entry_q[dp_idx_q];
-  assign dp_valid  = valid_mask[dp_idx_q];
+  assign dp_valid  = dp_age < count;
   assign dp_inside = (dp_end_q <= {1'b0, dp_entry.end_slot, 1'b0});
 
   always_comb begin
-    rewind_ptr         = ptr_of(dp_idx_q, cptr_q);
+    rewind_ptr         = dp_ptr;
     rewind_start_valid = 1'b0;
     rewind_start_cond  = 1'b0;
     rewind_start_pc    = {dp_entry.pc[VaW-1:5], dp_end_q[4:0]};
     if (dp_fresh_q) begin
-      rewind_ptr = (dp_valid || dp_idx_q == wptr_q.idx) ? ptr_of(dp_idx_q, cptr_q) : wptr_q;
+      rewind_ptr = (dp_valid || dp_ptr == wptr_q) ? dp_ptr : wptr_q;
     end else if (!dp_valid) begin
       rewind_ptr = cptr_q;
     end else if (dp_inside) begin
       rewind_start_valid = 1'b1;
     end else begin
-      rewind_ptr = ptr_inc(ptr_of(dp_idx_q, cptr_q));
+      rewind_ptr = ptr_inc(dp_ptr);
       if (dp_end_q > 6'(WinBytes)) begin
         rewind_start_valid = 1'b1;
         rewind_start_cond  = 1'b1;
@@ -531,7 +547,7 @@ module cfe_ftq
     end
   end
 
-  assign fetch_valid_o = !fetch_idle && (!fetch_bypass || (p1_valid_i && adv_o))
+  assign fetch_valid_o = !fetch_idle && (!fetch_bypass || (p1_valid_i && adv_o && !full))
       && !((second_q || (waiting_q && !lead_q)) && (fetch_bypass || !p2_done_q[fptr_q.idx]));
   assign fetch_take = fetch_valid_o && fetch_ready_i;
 
@@ -720,7 +736,7 @@ module cfe_ftq
   // EVENTS
   always_comb begin
     events_o               = '0;
-    events_o.overrides     = override_o;
+    events_o.overrides     = override_o && ov_act;
     events_o.ftq_full      = full;
     events_o.pd_redirect   = pd_act;
     events_o.be_mispredict = be_act && (redirect_i.kind == RedirMispredict);
@@ -747,11 +763,9 @@ module cfe_ftq
   assign commit_age  = CntW'(age_of(IdxW'(commit_i.ftq_idx), cptr_q));
 
   always_comb begin
-    commit_bound = CntW'(age_of(dp_idx_q, cptr_q));
+    commit_bound = dp_age;
     if (be_held) begin
       commit_bound = CntW'(age_of(IdxW'(redirect_i.ftq_idx), cptr_q)) + 1'b1;
-    end else if (dp_fresh_q && full && (dp_idx_q == wptr_q.idx)) begin
-      commit_bound = CntW'(N);
     end
   end
 
@@ -762,6 +776,10 @@ module cfe_ftq
   a_commit_behind_delivery :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_held |-> (dp_fresh_q || dp_valid || be_held) && (commit_age < commit_bound));
+  // Only a full FTQ drops a P1 block outside an override
+  a_drop_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      override_o && !ov_act |-> full && p1_valid_i && p2_valid_i);
   a_no_write_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p1_write |-> !full);
   a_p2_done_written :

@@ -243,10 +243,18 @@ module cfe_ftq_redirect
   // PIPELINE ADVANCE AND THE OVERRIDE
   // An override still acts in the cycle a redirect is picked, because the
   // redirect can wait behind a patch restart in the next cycle.
-  assign adv_o      = !stall_i && !(p1_valid_i && full_i) && !patch_act;
+  // A full FTQ holds the P1 block only once P2 is empty. A P2 block must still
+  // write the youngest entry, so the P1 block is then dropped as by an override
+  // and predicted again. Both come from flops alone.
+  logic full_hold;
+  logic full_drop;
+
+  assign full_hold  = p1_valid_i && full_i && !p2_valid_i;
+  assign full_drop  = p1_valid_i && full_i && p2_valid_i;
+  assign adv_o      = !stall_i && !full_hold && !patch_act;
   assign ov_act     = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
   assign kill_o     = be_act || pd_act || boot_i;
-  assign override_o = ov_act && !kill_o;
+  assign override_o = (ov_act || (full_drop && adv_o)) && !kill_o;
 
   // REWRITE OF THE REDIRECTED ENTRY
   // The fields follow any back-end redirect, else the registered one, and only

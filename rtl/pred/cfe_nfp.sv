@@ -259,7 +259,7 @@ module cfe_nfp
       ubtb_fix_q    <= 1'b0;
     end else begin
       ubtb_update_q <= p2_fire_o && !p2_loop_exit;
-      ubtb_fix_q    <= override_i;
+      ubtb_fix_q    <= override_i && p2_override_o;
     end
   end
 
@@ -271,9 +271,9 @@ module cfe_nfp
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The FTQ also drops P0 and P1 this way when it is full and P2 holds a block
   a_override_from_p2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      override_i |-> p2_valid_q && p2_override_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) override_i |-> p2_valid_q);
   a_push_within_conds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       p2_fire_o && p2_push_cnt_o != 2'd0 |-> p2_cond_valid[0]);
