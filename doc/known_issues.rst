@@ -223,8 +223,9 @@ Weaknesses found
   return, or whose rest after a patch swap, was still to come under the same
   index. In testbench runs that reported that early, this freed the entry and
   skipped the return, restarted fetch 2 bytes early, or hung fetch. The FTQ
-  checks the rule (``a_commit_behind_delivery``). A back end built to the
-  earlier wording must change.
+  now ignores a report of a block that delivery has not passed, and
+  ``a_commit_behind_delivery`` fails on one that does not repeat the last
+  report. A back end built to the earlier wording must change.
 - The instruction cache's late data read has no directed unit case for a
   redirect in the late-read cycle or for a serial lookup beside a late read;
   only the unit's random traffic reaches them.

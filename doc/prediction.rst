@@ -775,8 +775,12 @@ because pre-decode and the micro-op cache hand over nothing after raising a
 redirect until the flush.
 
 A back-end redirect counts as held when its entry lies between the commit and
-write pointers, has passed P2, and some instruction has been delivered since
-reset. Any other redirect (one before the first delivery after reset, or a
+write pointers, has passed P2, lies at most one entry past the entry of the last
+delivered instruction, and some instruction has been delivered since reset. The
+entry past it is allowed because the named instruction may be a routine whose
+last micro-op is not yet written. A freed block's index can meanwhile name a
+new entry that nothing was delivered from, and such a redirect is not held. Any
+other redirect (one before the first delivery after reset, or a
 resume after trap entry whose block was freed) leaves the history and loop
 counts as they are, because prediction state is only a hint, and frees the
 return stack's buffer entries. A mispredict must name a held entry, which an
@@ -838,7 +842,11 @@ held with the keep through the extra cycle of a missed return.
 Commit and training
 ~~~~~~~~~~~~~~~~~~~
 
-``commit_i`` sets the goal pointer. One entry per cycle is read from the
+``commit_i`` sets the goal pointer when it names an entry older than the
+delivery point, or the entry of a held back-end redirect in the same cycle. Any
+other report is ignored. Under the commit rule it can only repeat the last
+report, whose index may already name a new entry once prediction has run 47
+blocks ahead. One entry per cycle is read from the
 metadata RAMs and, in the next cycle, sent as a training request to the BTB,
 micro-BTB (corrected entries only), bimodal and tagged tables, loop predictor and
 indirect table, and then freed. Training during the reset sweep is dropped.
@@ -854,14 +862,15 @@ pointer order would then break, and a rewind from a freed delivery point would
 skip the rest of the block, while a mispredict of the late return would name a
 free entry.
 
-The assertion ``a_commit_behind_delivery`` checks the rule from the FTQ's side.
-A report of a held entry must name an entry older than that of the delivery
-point. A block can only be reported after a younger block has been written into
-the queue, so the delivery point has moved past it by then. In the cycle of a
-back-end redirect on a held entry the bound is that entry, and until the next
-delivery after a redirect it is the entry after the redirected one, because
-the trap-entry routine does not move the delivery point. The FTQ proof assumes
-a stricter form of the rule for its commit input.
+A block can only be reported after a younger block has been written into the
+queue, so the delivery point has moved past it by then. Until the next delivery
+after a redirect the delivery point is the entry after the redirected one,
+because the trap-entry routine does not move the delivery point. The assertion
+``a_commit_behind_delivery`` checks the rule from the FTQ's side: a report of a
+held entry that the FTQ ignores must name the last reported block. A report in
+the cycle of a held back-end redirect must not name a younger entry
+(``a_commit_not_past_redirect``). The FTQ proof assumes a stricter form of the
+rule for its commit input.
 
 Tables and write buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -182,6 +182,8 @@ module cfe_ftq
   logic             [VaW-1:0] fall_pc;
   ptr_t                       be_next;  // write and fetch pointer after a back-end redirect
   ptr_t                       goal_d;
+  ptr_t                       goal_passed;  // goal from a report of an entry delivery has passed
+  logic             [N-1:0]   named_mask;
 
   cfe_ftq_redirect #(
       .Cfg(Cfg)
@@ -197,6 +199,7 @@ module cfe_ftq
       .deliver_i      (deliver_i),
       .rw_old_i       (entry_q[IdxW'(rewrite.idx)]),
       .p2_done_i      (p2_done_q),
+      .named_i        (named_mask),
       .count_i        ((FtqIdxW + 1)'(count)),
       .base_i         (FtqIdxW'(cptr_q.idx)),
       .full_i         (full),
@@ -388,6 +391,19 @@ module cfe_ftq
   assign dp_ptr = '{wrap: dp_wrap_q, idx: dp_idx_q};
   assign dp_age = ptr_age(dp_ptr, cptr_q);
 
+  // Entries older than the delivery point are complete and can be reported.
+  // A back-end redirect can also name the entry of the delivery point and the
+  // one after it, whose instruction may be partly written.
+  logic [     N-1:0] passed_mask;
+  logic [CntW-1:0]   named_limit;
+
+  assign named_limit = dp_fresh_q ? dp_age : dp_age + 1'b1;
+
+  for (genvar i = 0; i < N; i++) begin : g_passed
+    assign passed_mask[i] = valid_mask[i] && (CntW'(age_of(IdxW'(i), cptr_q)) < dp_age);
+    assign named_mask[i]  = valid_mask[i] && (CntW'(age_of(IdxW'(i), cptr_q)) <= named_limit);
+  end
+
   // REWIND
   // A flush presents again from the delivery point: inside its entry at the
   // end of the last delivered instruction, else from the next entry, less the
@@ -568,7 +584,7 @@ module cfe_ftq
   assign rewrite_next = ptr_inc(ptr_of(IdxW'(rewrite.idx), cptr_q));
 
   // A redirect on no held block drops every entry not yet committed
-  assign be_next = be_held ? rewrite_next : goal_d;
+  assign be_next = be_held ? rewrite_next : goal_passed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -671,12 +687,20 @@ module cfe_ftq
   logic [IdxW-1:0] train_idx_q;
   logic            train_go;
 
-  always_comb begin
-    goal_d = goal_q;
-    if (commit_i.valid && in_queue(commit_i.ftq_idx, count, cptr_q)) begin
-      goal_d = ptr_inc(ptr_of(IdxW'(commit_i.ftq_idx), cptr_q));
-    end
-  end
+  // A report counts only for an entry that delivery has passed, or for the
+  // entry of a back-end redirect in the same cycle. Any other report repeats
+  // the last one, whose freed index may already name a younger entry.
+  logic commit_held;
+  logic commit_passed;
+  logic commit_own;
+  ptr_t commit_goal;
+
+  assign commit_held   = commit_i.valid && in_queue(commit_i.ftq_idx, count, cptr_q);
+  assign commit_passed = commit_held && passed_mask[IdxW'(commit_i.ftq_idx)];
+  assign commit_own    = commit_held && be_held && (commit_i.ftq_idx == redirect_i.ftq_idx);
+  assign commit_goal   = ptr_inc(ptr_of(IdxW'(commit_i.ftq_idx), cptr_q));
+  assign goal_passed   = commit_passed ? commit_goal : goal_q;
+  assign goal_d        = commit_own ? commit_goal : goal_passed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -755,27 +779,23 @@ module cfe_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni) CntW'(age_of(
       tptr_q.idx, cptr_q
   )) <= count);
-  logic            commit_held;
-  logic [CntW-1:0] commit_age;
-  logic [CntW-1:0] commit_bound;  // a report must name an entry below this age
-
-  assign commit_held = commit_i.valid && in_queue(commit_i.ftq_idx, count, cptr_q);
-  assign commit_age  = CntW'(age_of(IdxW'(commit_i.ftq_idx), cptr_q));
-
-  always_comb begin
-    commit_bound = dp_age;
-    if (be_held) begin
-      commit_bound = CntW'(age_of(IdxW'(redirect_i.ftq_idx), cptr_q)) + 1'b1;
-    end
-  end
-
   // A block is reported only once a younger one has been delivered or a redirect
   // has named it. Delivery can pause inside a block (a cut missed return, a patch
   // restart) and go on under the same index, so an earlier report would free the
-  // entry under the refetch.
+  // entry under the refetch. The FTQ ignores such a report, which the rule allows
+  // only as a repeat of the last one.
+  logic [IdxW-1:0] last_reported;
+
+  assign last_reported = (goal_q.idx == '0) ? IdxW'(N - 1) : goal_q.idx - 1'b1;
+
   a_commit_behind_delivery :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_held |-> (dp_fresh_q || dp_valid || be_held) && (commit_age < commit_bound));
+      commit_held && !commit_passed && !commit_own |-> IdxW'(commit_i.ftq_idx) == last_reported);
+  a_commit_not_past_redirect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_held && be_held |-> age_of(IdxW'(commit_i.ftq_idx), cptr_q) <= age_of(
+      IdxW'(redirect_i.ftq_idx), cptr_q
+  ));
   // Only a full FTQ drops a P1 block outside an override
   a_drop_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,6 +20,7 @@ module cfe_ftq_redirect
     // Queue state
     input  cfe_ftq_entry_t                         rw_old_i,         // entry named by rewrite_o
     input  logic             [Cfg.ftq_entries-1:0] p2_done_i,
+    input  logic             [Cfg.ftq_entries-1:0] named_i,          // entries a redirect can name
     input  logic             [          FtqIdxW:0] count_i,
     input  logic             [        FtqIdxW-1:0] base_i,           // oldest entry
     input  logic                                   full_i,
@@ -79,13 +80,15 @@ module cfe_ftq_redirect
 
   // Back-end redirect on a block the FTQ holds
   // Before the first delivery after reset, or once its block has been freed,
-  // a redirect only restarts fetch at its target.
+  // a redirect only restarts fetch at its target. A freed block's index can
+  // already name a younger entry that nothing was delivered from, so only the
+  // entries up to the one after the delivery point count.
   logic be_held;
   logic delivered_q;
 
   assign be_held = be_act && delivered_q && in_queue(
       redirect_i.ftq_idx
-  ) && p2_done_i[IdxW'(redirect_i.ftq_idx)];
+  ) && p2_done_i[IdxW'(redirect_i.ftq_idx)] && named_i[IdxW'(redirect_i.ftq_idx)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
