@@ -60,8 +60,13 @@ Pipeline
        written
 
 The pipeline moves as a whole. It stalls when the FTQ is full and P1 holds a
-block, when a table gives its port to a forced training write, and for one
-cycle when a patch restart meets a pending override.
+block while P2 is empty, when a table gives its port to a forced training write,
+and for one cycle when a patch restart meets a pending override. When the FTQ is
+full and both P1 and P2 hold a block, the P2 block still has to write the
+youngest entry. The FTQ then drops the P0 and P1 blocks with ``override_o``, as
+for an override but with no flush and no count in ``overrides``, and P0 predicts
+the dropped block again behind the P2 block. The decision comes from flops, so
+it adds no path from the redirect inputs to ``adv_o``.
 
 When the final block differs from the micro-BTB block in end slot, direction,
 kind, length or (if taken) target, P2 asks for an override. If the override
@@ -689,10 +694,13 @@ pre-decode, P2 override.
        the next entry's start; repair; prediction restarts at the target if
        taken, else at the instruction address plus 2 or 4
    * - back end, fence.i, sfence.vma, resume
-     - as above, with no branch at the end and prediction restarting at the
-       given target, except that a call or return that ends the entry at the
+     - as above, with the named instruction's outcome (``taken``,
+       ``br_kind``) in the entry and the repair, and prediction restarting at
+       the given target whatever ``taken`` is. The entry is not marked
+       corrected or mispredicted. A call or return that ends the entry at the
        named slot is kept, with its push or pop, when the target is not the
-       instruction's own address (the instruction has run)
+       instruction's own address (the instruction has run), also when
+       ``br_kind`` is ``BrNone``
    * - back end, exception
      - entry ends at the instruction; prediction and fetch stay idle until the
        next back-end redirect of another kind; a call or return at the named
@@ -767,8 +775,12 @@ because pre-decode and the micro-op cache hand over nothing after raising a
 redirect until the flush.
 
 A back-end redirect counts as held when its entry lies between the commit and
-write pointers, has passed P2, and some instruction has been delivered since
-reset. Any other redirect (one before the first delivery after reset, or a
+write pointers, has passed P2, lies at most one entry past the entry of the last
+delivered instruction, and some instruction has been delivered since reset. The
+entry past it is allowed because the named instruction may be a routine whose
+last micro-op is not yet written. A freed block's index can meanwhile name a
+new entry that nothing was delivered from, and such a redirect is not held. Any
+other redirect (one before the first delivery after reset, or a
 resume after trap entry whose block was freed) leaves the history and loop
 counts as they are, because prediction state is only a hint, and frees the
 return stack's buffer entries. A mispredict must name a held entry, which an
@@ -792,7 +804,10 @@ Rewind
 ~~~~~~
 
 The FTQ records the delivery point from ``deliver_i`` (entry and end byte of the
-youngest instruction written into the queue), except in a flush cycle. In every
+youngest instruction written into the queue), except in a flush cycle. It keeps a
+wrap bit as the pointers do, because after a back-end redirect on the youngest
+entry of a full FTQ the point sits on the write pointer, whose index is that of
+the oldest entry. In every
 flush cycle but one that keeps (below) the fetch pointer is set from it:
 
 - if nothing of the entry was delivered yet (after a back-end redirect), the
@@ -827,7 +842,11 @@ held with the keep through the extra cycle of a missed return.
 Commit and training
 ~~~~~~~~~~~~~~~~~~~
 
-``commit_i`` sets the goal pointer. One entry per cycle is read from the
+``commit_i`` sets the goal pointer when it names an entry older than the
+delivery point, or the entry of a held back-end redirect in the same cycle. Any
+other report is ignored. Under the commit rule it can only repeat the last
+report, whose index may already name a new entry once prediction has run 47
+blocks ahead. One entry per cycle is read from the
 metadata RAMs and, in the next cycle, sent as a training request to the BTB,
 micro-BTB (corrected entries only), bimodal and tagged tables, loop predictor and
 indirect table, and then freed. Training during the reset sweep is dropped.
@@ -843,14 +862,15 @@ pointer order would then break, and a rewind from a freed delivery point would
 skip the rest of the block, while a mispredict of the late return would name a
 free entry.
 
-The assertion ``a_commit_behind_delivery`` checks the rule from the FTQ's side.
-A report of a held entry must name an entry older than that of the delivery
-point. A block can only be reported after a younger block has been written into
-the queue, so the delivery point has moved past it by then. In the cycle of a
-back-end redirect on a held entry the bound is that entry, and until the next
-delivery after a redirect it is the entry after the redirected one, because
-the trap-entry routine does not move the delivery point. The FTQ proof assumes
-a stricter form of the rule for its commit input.
+A block can only be reported after a younger block has been written into the
+queue, so the delivery point has moved past it by then. Until the next delivery
+after a redirect the delivery point is the entry after the redirected one,
+because the trap-entry routine does not move the delivery point. The assertion
+``a_commit_behind_delivery`` checks the rule from the FTQ's side: a report of a
+held entry that the FTQ ignores must name the last reported block. A report in
+the cycle of a held back-end redirect must not name a younger entry
+(``a_commit_not_past_redirect``). The FTQ proof assumes a stricter form of the
+rule for its commit input.
 
 Tables and write buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -20,6 +20,7 @@ module cfe_ftq_redirect
     // Queue state
     input  cfe_ftq_entry_t                         rw_old_i,         // entry named by rewrite_o
     input  logic             [Cfg.ftq_entries-1:0] p2_done_i,
+    input  logic             [Cfg.ftq_entries-1:0] named_i,          // entries a redirect can name
     input  logic             [          FtqIdxW:0] count_i,
     input  logic             [        FtqIdxW-1:0] base_i,           // oldest entry
     input  logic                                   full_i,
@@ -79,13 +80,15 @@ module cfe_ftq_redirect
 
   // Back-end redirect on a block the FTQ holds
   // Before the first delivery after reset, or once its block has been freed,
-  // a redirect only restarts fetch at its target.
+  // a redirect only restarts fetch at its target. A freed block's index can
+  // already name a younger entry that nothing was delivered from, so only the
+  // entries up to the one after the delivery point count.
   logic be_held;
   logic delivered_q;
 
   assign be_held = be_act && delivered_q && in_queue(
       redirect_i.ftq_idx
-  ) && p2_done_i[IdxW'(redirect_i.ftq_idx)];
+  ) && p2_done_i[IdxW'(redirect_i.ftq_idx)] && named_i[IdxW'(redirect_i.ftq_idx)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,10 +246,18 @@ module cfe_ftq_redirect
   // PIPELINE ADVANCE AND THE OVERRIDE
   // An override still acts in the cycle a redirect is picked, because the
   // redirect can wait behind a patch restart in the next cycle.
-  assign adv_o      = !stall_i && !(p1_valid_i && full_i) && !patch_act;
+  // A full FTQ holds the P1 block only once P2 is empty. A P2 block must still
+  // write the youngest entry, so the P1 block is then dropped as by an override
+  // and predicted again. Both come from flops alone.
+  logic full_hold;
+  logic full_drop;
+
+  assign full_hold  = p1_valid_i && full_i && !p2_valid_i;
+  assign full_drop  = p1_valid_i && full_i && p2_valid_i;
+  assign adv_o      = !stall_i && !full_hold && !patch_act;
   assign ov_act     = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
   assign kill_o     = be_act || pd_act || boot_i;
-  assign override_o = ov_act && !kill_o;
+  assign override_o = (ov_act || (full_drop && adv_o)) && !kill_o;
 
   // REWRITE OF THE REDIRECTED ENTRY
   // The fields follow any back-end redirect, else the registered one, and only
@@ -266,13 +277,11 @@ module cfe_ftq_redirect
       rewrite.rvc        = redirect_i.rvc;
       rewrite.target     = redirect_i.target;
       rewrite.mispredict = (redirect_i.kind == RedirMispredict);
-      if (redirect_i.kind == RedirMispredict) begin
+      rewrite.resume     = !rewrite.mispredict && (redirect_i.kind != RedirException);
+      // Every kind but an exception names the instruction's outcome for the repair
+      if (redirect_i.kind != RedirException) begin
         rewrite.kind  = redirect_i.br_kind;
         rewrite.taken = redirect_i.taken;
-      end else begin
-        rewrite.kind   = BrNone;
-        rewrite.taken  = 1'b0;
-        rewrite.resume = (redirect_i.kind != RedirException);
       end
     end
   end
@@ -309,7 +318,7 @@ module cfe_ftq_redirect
     int unsigned n;
     rw_new            = rw_old;
     rw_new.end_slot   = rewrite.slot;
-    rw_new.taken      = rewrite.taken || rewrite.resume || be_keeps_end;
+    rw_new.taken      = rewrite.taken || (rewrite.resume && rewrite.kind == BrNone) || be_keeps_end;
     rw_new.taken_rvc  = rewrite.rvc;
     rw_new.taken_kind = rw_kind;
     rw_new.corrected  = !rewrite.resume;
