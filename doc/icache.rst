@@ -272,13 +272,14 @@ AXI4 read port
    * - ``ar.prot``
      - bit 2 set (instruction), bit 0 set when the miss was taken in S or M mode
    * - ``r_ready``
-     - constant 1
+     - a flop that is low in reset and 1 from the first clock edge after it
 
 The AR channel is driven from its own register, so it is stable while
 ``ar_ready`` is low, and one AR leaves at most per cycle. Beats of different IDs
 may interleave in any order. The first beat of a burst is the critical half. A
-beat for an ID with no request in flight (left over from before a reset) is
-dropped.
+beat is taken only for an MSHR whose AR the L2 has accepted. A beat left over
+from before a reset is dropped, also when its ID is that of a new MSHR whose AR
+still waits.
 
 A SLVERR or DECERR on either beat marks the line as failed. It is not written
 into the cache. Every window waiting on it gets ``fault = FaultInstAccess`` and
@@ -332,8 +333,9 @@ Reset clears the request and response queues, the late-entry flag, the lookup
 stage, line valid bits, way predictor, MSHRs, ITLB valid and used bits, the walk state and the
 LFSR (to 1). RAM contents, line buffers and ITLB entry fields are not reset.
 During reset ``req_ready_o``, ``win_valid_o``, ``binv_o.valid``,
-``axi_req_o.ar_valid`` and ``ptw_req_o.req_valid`` are low. ``req_ready_o``
-rises in the second cycle after reset, and the cache is empty.
+``axi_req_o.ar_valid``, ``axi_req_o.r_ready`` and ``ptw_req_o.req_valid`` are
+low. ``req_ready_o`` rises in the second cycle after reset, and the cache is
+empty.
 
 Colliding requests
 ------------------
@@ -405,10 +407,11 @@ Assertions
 ----------
 
 The modules check: AR stable while ``ar_valid`` and not ``ar_ready``, RREADY
-high, ``last`` on the second beat, no two allocating MSHRs for one line, window
-fields other than ``installed`` and ``epoch`` stable while ``win_valid_o`` waits
-(``installed`` may only fall), at most one walk in flight and no response
-without one, at most one ITLB entry hit, a single user of the array port per
+high while an MSHR is busy, no beat taken for an AR that waits, ``last`` on the
+second beat, no two allocating MSHRs for one line, window fields other than
+``installed`` and ``epoch`` stable while ``win_valid_o`` waits (``installed``
+may only fall), at most one walk in flight and no response without one, at most
+one ITLB entry hit, a single user of the array port per
 cycle, a late read or a replay in the cycle of every way mispredict, no late
 read in a fill cycle, and never two reads of one data RAM in a cycle.
 
@@ -432,8 +435,10 @@ frequent. Each environment has:
 - random window backpressure and ``data_en_i``, and one flush or redirect in
   about 150 cycles (fence.i, sfence.vma by address, ASID or both, mispredict),
   with privilege, ``satp`` mode and ASID changed at redirects
-- one reset in mid-traffic, with a request waiting in the first cycle after
-  reset and a stale R beat in that cycle
+- one reset in mid-traffic while a burst on ID 0 is in flight, with a request
+  waiting in the first cycle after reset and a stale R beat in that cycle, held
+  until RREADY rises. The L2 model outlives the reset, returns the bursts it
+  accepted before it 4 to 30 cycles later, and accepts no AR until they are done.
 
 Every fence.i changes the contents of the whole memory model, so any byte
 fetched before the fence and delivered after it is caught. Every window is

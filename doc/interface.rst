@@ -471,13 +471,17 @@ different IDs may return in any order and interleave beat by beat.
    * - ``ar.prot``
      - bit 2 set (instruction), bit 1 clear, bit 0 set in S and M mode
    * - ``r_ready``
-     - Always high once reset has ended
+     - High from the second cycle after reset
 
 A response of SLVERR or DECERR on either beat leaves the line unallocated. A
 demand fetch that waits for the line receives an instruction access fault. An
 error on a prefetch is dropped, and a later demand for that line issues a new
 request. fence.i marks every request in flight as no-allocate: its data can feed
 the fetch that waits for it but is never installed.
+
+The block uses the same IDs again after a reset, so an L2 that outlives a reset
+of the block must answer or drop every burst it accepted before the reset before
+it accepts the first AR after it.
 
 Page-walker port
 ----------------
@@ -613,13 +617,14 @@ Reset
 -----
 
 While ``rst_ni`` is low every valid bit, pointer and state is cleared,
-``uop_o.valid`` is zero, ``axi_req_o.ar_valid`` and ``ptw_req_o.req_valid`` are low,
-and ``apb_resp_o.pready`` is low. RAM contents are not reset. After reset:
+``uop_o.valid`` is zero, ``axi_req_o.ar_valid``, ``axi_req_o.r_ready`` and
+``ptw_req_o.req_valid`` are low, and ``apb_resp_o.pready`` is low. RAM contents
+are not reset. After reset:
 
 - the predictor sweeps its valid state for about 1,024 cycles and predicts every
   block fall-through meanwhile, so fetch starts at ``boot_addr_i`` at once
-- ``r_ready`` is high in the first cycle and any R beat is ignored as stale
-  unless it matches a request issued after reset
+- ``r_ready`` rises in the second cycle, and an R beat is ignored as stale
+  unless it answers an AR accepted after reset
 - a walker response is ignored unless it answers a request issued after reset
 - ``redirect_i``, ``commit_i`` and ``uop_ready_i`` are obeyed from the first cycle
 - an APB access in the first cycle is served normally

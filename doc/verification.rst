@@ -92,7 +92,8 @@ self-modifying code is reached. ``RVALID`` and the beat are held until ``RREADY`
    * - ``set_rready_check(on)``
      -
      - 1
-     - flag ``RREADY`` low out of reset (``+l2_no_rready_check`` clears it)
+     - flag ``RREADY`` low after the first cycle out of reset
+       (``+l2_no_rready_check`` clears it)
    * - ``set_stale_after_reset(on)``
      -
      - 0
@@ -2629,8 +2630,9 @@ follows the lanes written.
    * - ``icache_mshr``
      - ``a_ic_id_unique``, ``a_ic_id_owned``, ``a_ic_fill_line``,
        ``a_ic_miss_bound``
-     - 20 cycles
-     - a fill with data, a fill with a bus error
+     - 24 cycles
+     - a fill with data, a fill with a bus error, a beat from before a reset
+       while an AR on its ID waits
      - 38 s, 39 s
    * - ``uop_cache``
      - ``a_uc_binv_clears``, ``a_uc_no_stale_fill``
@@ -2706,9 +2708,11 @@ for a miss register that is open (the ID is the register index). Every fill must
 the tag and set of the miss that was allocated, the error flag of its beats, and the
 two beats in wrap order. The harness slave holds ``ARREADY`` low for at most one cycle
 in a row and returns each beat of a burst within two cycles of the address or the
-previous beat, with errors at random. With that slave, every accepted miss gets its
-line or its error within 8 cycles of its allocation. The bound is tight, because 7
-cycles fail. Simulation runs the same checks with a bound of 1,024 cycles, because the
+previous beat, with errors at random. It outlives a reset of the block, answers the
+bursts it accepted before the reset, and holds ``ARREADY`` low until they are done. A
+cover shows such a beat while an AR on its ID waits. With that slave, every accepted
+miss gets its line or its error within 11 cycles of its allocation. The bound is
+tight, because 10 cycles fail. Simulation runs the same checks with a bound of 1,024 cycles, because the
 L2 model's slow lines take 400 cycles.
 
 Micro-op cache arrays and fill buffer

@@ -28,7 +28,7 @@ module cfe_fv_icache_mshr
   localparam int unsigned MshrW = 1;
   localparam int unsigned ArStallMax = 1;  // ARREADY low at most this many cycles in a row
   localparam int unsigned BeatLatMax = 2;  // cycles to a burst's next beat
-  localparam int unsigned MissBound = 8;
+  localparam int unsigned MissBound = 11;
 
   logic                            free_valid;
   logic          [     MshrW-1:0]  free_idx;
@@ -79,13 +79,16 @@ module cfe_fv_icache_mshr
   );
 
   // READ SLAVE
-  // Beats carry an eight-bit value so the data check stays small.
+  // Beats carry an eight-bit value so the data check stays small. The slave outlives
+  // a reset of the block. It answers every burst accepted before the reset, and
+  // accepts no AR until those bursts are done.
   localparam int unsigned Ids = 2 ** AxiIdW;
 
-  logic [Ids-1:0]      in_flight_q;
-  logic [Ids-1:0]      second_q;
-  logic [Ids-1:0][2:0] age_q;
-  logic [1:0]          ar_stall_q;
+  logic [Ids-1:0]      in_flight_q = '0;
+  logic [Ids-1:0]      second_q = '0;
+  logic [Ids-1:0]      old_q = '0;  // accepted before the last reset
+  logic [Ids-1:0][2:0] age_q = '0;
+  logic [1:0]          ar_stall_q = '0;
 
   always_comb begin
     axi_resp          = '0;
@@ -97,31 +100,28 @@ module cfe_fv_icache_mshr
     axi_resp.r.last   = second_q[r_id_i];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
+    ar_stall_q <= (axi_req.ar_valid && !ar_ready_i && (old_q == '0)) ? ar_stall_q + 1'b1 : '0;
+    for (int unsigned i = 0; i < Ids; i++) begin
+      if (in_flight_q[i] && axi_req.r_ready) begin
+        age_q[i] <= age_q[i] + 1'b1;
+      end
+    end
     if (!rst_ni) begin
-      in_flight_q <= '0;
-      second_q    <= '0;
-      age_q       <= '0;
-      ar_stall_q  <= '0;
-    end else begin
-      ar_stall_q <= (axi_req.ar_valid && !ar_ready_i) ? ar_stall_q + 1'b1 : '0;
-      for (int unsigned i = 0; i < Ids; i++) begin
-        if (in_flight_q[i]) begin
-          age_q[i] <= age_q[i] + 1'b1;
-        end
+      old_q <= in_flight_q;
+    end
+    if (r_valid_i) begin
+      age_q[r_id_i]    <= '0;
+      second_q[r_id_i] <= !second_q[r_id_i];
+      if (second_q[r_id_i]) begin
+        in_flight_q[r_id_i] <= 1'b0;
+        old_q[r_id_i]       <= 1'b0;
       end
-      if (r_valid_i) begin
-        age_q[r_id_i]    <= '0;
-        second_q[r_id_i] <= !second_q[r_id_i];
-        if (second_q[r_id_i]) begin
-          in_flight_q[r_id_i] <= 1'b0;
-        end
-      end
-      if (axi_req.ar_valid && ar_ready_i) begin
-        in_flight_q[axi_req.ar.id] <= 1'b1;
-        second_q[axi_req.ar.id]    <= 1'b0;
-        age_q[axi_req.ar.id]       <= '0;
-      end
+    end
+    if (axi_req.ar_valid && ar_ready_i) begin
+      in_flight_q[axi_req.ar.id] <= 1'b1;
+      second_q[axi_req.ar.id]    <= 1'b0;
+      age_q[axi_req.ar.id]       <= '0;
     end
   end
 
@@ -137,10 +137,12 @@ module cfe_fv_icache_mshr
     end
     assume (!alloc_valid_i || free_valid);
     assume (!promote_valid_i || query_hit);
-    assume (!r_valid_i || in_flight_q[r_id_i]);
-    assume (ar_ready_i || (ar_stall_q < 2'(ArStallMax)));
+    assume (!r_valid_i || (in_flight_q[r_id_i] && axi_req.r_ready));
+    assume (!ar_ready_i || (old_q == '0));
+    assume (ar_ready_i || (ar_stall_q < 2'(ArStallMax)) || (old_q != '0));
     for (int unsigned i = 0; i < Ids; i++) begin
-      assume (!in_flight_q[i] || (age_q[i] < 3'(BeatLatMax - 1)) || (r_valid_i && (r_id_i == i)));
+      assume (!in_flight_q[i] || !axi_req.r_ready || (age_q[i] < 3'(BeatLatMax - 1)) ||
+              (r_valid_i && (r_id_i == i)));
     end
   end
 
@@ -175,5 +177,9 @@ module cfe_fv_icache_mshr
 
   c_miss_error :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fill_valid && fill_error);
+
+  c_stale_beat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      r_valid_i && old_q[r_id_i] && axi_req.ar_valid && (axi_req.ar.id == r_id_i));
 
 endmodule

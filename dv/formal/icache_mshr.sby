@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 20
+prove: depth 24
 cover: mode cover
 cover: depth 12
 

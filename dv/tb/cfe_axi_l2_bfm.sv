@@ -27,7 +27,7 @@ module cfe_axi_l2_bfm
   bit          interleave = 1'b1;  // beats of different IDs interleave
   bit          sample_at_ar = 1'b1;  // data is read at the AR handshake, not at the beat
   bit          unique_ids = 1'b1;  // a second burst on an ID with one outstanding is an error
-  bit          rready_high = 1'b1;  // RREADY low out of reset is an error
+  bit          rready_high = 1'b1;  // RREADY low after the first cycle out of reset is an error
   bit          stale_after_reset = 1'b0;  // show a beat of a dropped burst after reset
   int          error_beat = -1;  // beat of an error burst that carries the error, -1 for all
 
@@ -261,7 +261,8 @@ module cfe_axi_l2_bfm
     end else begin
       cycle++;
 
-      if (rready_high && !req_i.r_ready) begin
+      // RREADY rises at the first clock edge out of reset
+      if (rready_high && !req_i.r_ready && (cycle > 1)) begin
         protocol_errors++;
         $error("cfe_axi_l2_bfm: RREADY low out of reset");
       end
@@ -301,8 +302,10 @@ module cfe_axi_l2_bfm
       end
 
       if (stale_shown) begin
-        stale_shown = 1'b0;
-        stale_beats++;
+        if (req_i.r_ready) begin
+          stale_shown = 1'b0;
+          stale_beats++;
+        end
       end else if (resp_o.r_valid && req_i.r_ready) begin
         beat_count++;
         if (resp_o.r.resp != AxiRespOkay) error_count++;

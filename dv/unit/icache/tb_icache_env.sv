@@ -226,7 +226,7 @@ module tb_icache_env
   int unsigned n_windows, n_installed, n_access_faults, n_page_faults, n_binv, n_fence;
   int unsigned n_sfence, n_flush, n_walks, n_err_bursts, n_bursts, n_prefetch, n_waymiss;
   int unsigned n_fence_outstanding, n_extra, n_uninstalled_ok, n_resets, n_demand;
-  int unsigned n_extra_page, n_promote_err;
+  int unsigned n_extra_page, n_promote_err, n_old_bursts, n_old_beats_ar;
 
   // AXI MEMORY MODEL
   typedef struct {
@@ -236,10 +236,12 @@ module tb_icache_env
     logic [AxiDataW-1:0] data[2];
     logic [1:0]          resp[2];
     longint unsigned     due;
+    bit                  old;  // accepted before the last reset
   } burst_t;
   burst_t                    bursts    [Ids];
   cfe_axi_ar_t               ar_last;
   bit                        ar_wait;
+  bit                        after_reset;  // first cycle out of reset
 
   // WALKER MODEL
   bit                        walk_busy;
@@ -273,9 +275,18 @@ module tb_icache_env
     return b;
   endfunction
 
+  // The L2 outlives a reset. It answers the bursts it accepted before the reset and
+  // accepts no AR until they are done.
   task automatic reset_models();
     expq.delete();
-    for (int i = 0; i < Ids; i++) bursts[i].active = 0;
+    for (int i = 0; i < Ids; i++) begin
+      if (bursts[i].active && !bursts[i].old) begin
+        // its beats meet the first misses after the reset
+        bursts[i].old = 1;
+        bursts[i].due = cycle + longint'(urange(4, 30));
+        n_old_bursts++;
+      end
+    end
     walk_busy = 0;
     ar_wait   = 0;
     for (int s = 0; s < SetN; s++) for (int w = 0; w < WayN; w++) line_state[s][w] = LineEmpty;
@@ -380,7 +391,7 @@ module tb_icache_env
     int half;
     longint unsigned line;
     bit err_any;
-    if (!axi_req.r_ready) fail("RREADY low");
+    if (!axi_req.r_ready && !after_reset) fail("RREADY low");
     if (ar_wait && (!axi_req.ar_valid || axi_req.ar != ar_last)) fail("AR changed while waiting");
     ar_wait = axi_req.ar_valid && !axi_resp.ar_ready;
     ar_last = axi_req.ar;
@@ -394,6 +405,7 @@ module tb_icache_env
       line = longint'(axi_req.ar.addr) >> 6;
       half = int'(axi_req.ar.addr[5]);
       bursts[id].active = 1;
+      bursts[id].old = 0;
       bursts[id].addr = longint'(axi_req.ar.addr);
       bursts[id].beat = 0;
       bursts[id].data[0] = mem_half((line << 1) | longint'(half), mem_ver);
@@ -420,11 +432,21 @@ module tb_icache_env
   task automatic axi_drive();
     int cand[$];
     int id;
-    for (int i = 0; i < Ids; i++) if (bursts[i].active && bursts[i].due <= cycle) cand.push_back(i);
-    axi_resp.r_valid  <= 1'b0;
-    axi_resp.ar_ready <= ($urandom % 4) != 0;
+    bit old_left;
+    bit ar_accept;
+    old_left = 0;
+    for (int i = 0; i < Ids; i++) begin
+      if (bursts[i].active && bursts[i].due <= cycle) cand.push_back(i);
+      if (bursts[i].active && bursts[i].old) old_left = 1;
+    end
+    ar_accept = ($urandom % 4) != 0;
+    axi_resp.ar_ready <= ar_accept && !old_left;
+    // a beat that was not taken is held
+    if (axi_resp.r_valid && !axi_req.r_ready) return;
+    axi_resp.r_valid <= 1'b0;
     if (cand.size() != 0 && ($urandom % 5) != 0) begin
       id = cand[$urandom%cand.size()];
+      if (bursts[id].old && axi_req.ar_valid && (int'(axi_req.ar.id) == id)) n_old_beats_ar++;
       axi_resp.r_valid <= 1'b1;
       axi_resp.r.id <= AxiIdW'(id);
       axi_resp.r.data <= bursts[id].data[bursts[id].beat];
@@ -601,6 +623,7 @@ module tb_icache_env
       else line_state[binv.line.set][binv.line.way] = LineFresh;
     end
     axi_cycle();
+    after_reset = 0;
     walker_cycle();
     if (events.prefetch) n_prefetch++;
     // a demand joins a prefetch whose line will fail
@@ -664,10 +687,12 @@ module tb_icache_env
       cycle++;
       edge_work();
     end else begin
-      if (req_ready || axi_req.ar_valid || win_valid || ptw_req.req_valid || binv.valid) begin
+      if (req_ready || axi_req.ar_valid || axi_req.r_ready || win_valid || ptw_req.req_valid ||
+          binv.valid) begin
         fail("a port is active in reset");
       end
       reset_models();
+      after_reset = 1;
       if (cycle == 0) begin
         csr   <= '{priv: PrivM, satp_mode: SatpBare, asid: 16'd1};
         epoch <= '0;
@@ -870,12 +895,12 @@ module tb_icache_env
       end
     end
 
-    // Random traffic with a reset in the middle
+    // Random traffic with a reset in the middle, while a burst on ID 0 is in flight
     directed  = 0;
     stream_pc = pool_va();
     while (cycle < RandomCycles) begin
       @(posedge clk);
-      if (cycle == ResetCycle) begin
+      if (cycle >= ResetCycle && n_resets == 0 && bursts[0].active) begin
         n_resets++;
         do_reset(urange(1, 4));
       end
@@ -893,6 +918,8 @@ module tb_icache_env
         Name, n_bursts, n_err_bursts, n_binv, n_demand, n_prefetch, n_waymiss, n_walks);
     $display("%s: fence.i %0d (with bursts in flight %0d) sfence.vma %0d flush %0d resets %0d",
              Name, n_fence, n_fence_outstanding, n_sfence, n_flush, n_resets);
+    $display("%s: bursts across the reset %0d, their beats while an AR waits on the ID %0d", Name,
+             n_old_bursts, n_old_beats_ar);
     $display("%s: demands joining a failing prefetch %0d", Name, n_promote_err);
 
     if (n_binv > n_bursts - n_err_bursts) fail("more back-invalidations than good lines");
