@@ -304,7 +304,11 @@ last one sets.
 
 A miss holds the window in the lookup stage and asks for a walk. One walk is in
 flight at most. The request (``req_valid``, VPN, ASID, ``satp`` mode) is held
-until ``req_ready``. The response is a one-cycle ``resp_valid`` that is always
+until ``req_ready``. It carries the ASID and ``satp`` mode of the lookup that
+missed. Once ``csr_i`` has another ASID or mode, or turns translation off, no
+walk starts for that lookup and the answer of a walk in flight is discarded. The
+back end changes ``csr_i`` only ahead of a redirect, which then clears the
+lookup stage. The response is a one-cycle ``resp_valid`` that is always
 taken. ``access_fault`` gives ``FaultInstAccess`` and ``page_fault`` gives
 ``FaultInstPage``, with access taking precedence. A faulting response is not
 installed, and the fault goes onto the waiting window. Otherwise the entry is
@@ -356,6 +360,9 @@ Colliding requests
        it starts its own walk.
    * - sfence.vma in the cycle of the walk response
      - The response is discarded.
+   * - ``csr_i`` change while a miss waits for its walk
+     - No walk starts, a walk in flight is answered and its response
+       discarded, and the lookup stage waits for the redirect.
    * - Fill into the set of the entry in the lookup stage
      - The lookup stage waits for the fill and reads the tags again.
    * - Fill that replaces the line of a window in the response queue
@@ -410,8 +417,9 @@ The modules check: AR stable while ``ar_valid`` and not ``ar_ready``, RREADY
 high while an MSHR is busy, no beat taken for an AR that waits, ``last`` on the
 second beat, no two allocating MSHRs for one line, window fields other than
 ``installed`` and ``epoch`` stable while ``win_valid_o`` waits (``installed``
-may only fall), at most one walk in flight and no response without one, at most
-one ITLB entry hit, a single user of the array port per
+may only fall), at most one walk in flight and no response without one, no walk
+request in bare mode, no install under another ASID or mode than the current
+one, at most one ITLB entry hit, a single user of the array port per
 cycle, a late read or a replay in the cycle of every way mispredict, no late
 read in a fill cycle, and never two reads of one data RAM in a cycle.
 

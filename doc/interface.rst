@@ -487,12 +487,13 @@ Page-walker port
 ----------------
 
 A request is a ``req_valid`` and ``req_ready`` handshake carrying the VPN, the ASID
-and the ``satp`` mode. At most one request is outstanding. The response is a
-one-cycle ``resp_valid`` with the leaf PPN, page size (4 KiB, 2 MiB, 1 GiB), the
-leaf's permission bits, and page-fault and access-fault flags. A response is
-always accepted. One that was made stale by an ``sfence.vma`` or by a redirect is
-discarded, and so is one that arrives while no request is outstanding (the answer
-to a request made before a reset). The port carries no request ID, so the walker
+and the ``satp`` mode of the fetch that missed. At most one request is
+outstanding. The response is a one-cycle ``resp_valid`` with the leaf PPN, page
+size (4 KiB, 2 MiB, 1 GiB), the leaf's permission bits, and page-fault and
+access-fault flags. A response is always accepted. One that was made stale by an
+``sfence.vma``, by a redirect or by a change of the ASID, the ``satp`` mode or
+translation on ``csr_i`` is discarded, and so is one that arrives while no
+request is outstanding (the answer to a request made before a reset). The port carries no request ID, so the walker
 must answer or drop a request made before a reset before it accepts the first
 request made after it. The ITLB checks execute permission, the U bit against the privilege
 mode and the A bit, and raises an instruction page fault on a failure.

@@ -65,6 +65,8 @@ module cfe_itlb
   logic           [   VpnW-1:0] walk_vpn_q;
   logic           [  AsidW-1:0] walk_asid_q;
   cfe_satp_mode_e               walk_mode_q;
+  logic           [  AsidW-1:0] look_asid_q;  // translation state of the last lookup
+  cfe_satp_mode_e               look_mode_q;
 
   logic                         bare;
 
@@ -121,14 +123,22 @@ module cfe_itlb
   end
 
   // WALK
+  // A walk carries the satp mode and ASID of the lookup that missed. The back end
+  // changes csr_i only ahead of a redirect, so once csr_i no longer matches, the
+  // lookup gets no walk and the answer of a walk in flight is dropped as stale.
+  logic look_current;
+  logic walk_current;
   logic resp_take;
   logic resp_fault;
   logic install;
 
-  assign walk_start_o = walk_valid_i && (walk_state_q == WalkIdle) && !kill_i;
+  assign look_current = !bare && (csr_i.satp_mode == look_mode_q) && (csr_i.asid == look_asid_q);
+  assign walk_current = !bare && (csr_i.satp_mode == walk_mode_q) && (csr_i.asid == walk_asid_q);
+
+  assign walk_start_o = walk_valid_i && (walk_state_q == WalkIdle) && !kill_i && look_current;
   assign resp_take = (walk_state_q == WalkWait) && ptw_resp_i.resp_valid;
   assign resp_fault = ptw_resp_i.page_fault || ptw_resp_i.access_fault;
-  assign walk_done_o = resp_take && !walk_stale_q && !kill_i;
+  assign walk_done_o = resp_take && !walk_stale_q && !kill_i && walk_current;
   assign install = walk_done_o && !resp_fault;
 
   always_comb begin
@@ -164,14 +174,14 @@ module cfe_itlb
           if (ptw_resp_i.req_ready) begin
             walk_state_q <= WalkWait;
           end
-          if (kill_i) begin
+          if (kill_i || !walk_current) begin
             walk_stale_q <= 1'b1;
           end
         end
         WalkWait: begin
           if (resp_take) begin
             walk_state_q <= WalkIdle;
-          end else if (kill_i) begin
+          end else if (kill_i || !walk_current) begin
             walk_stale_q <= 1'b1;
           end
         end
@@ -181,10 +191,14 @@ module cfe_itlb
   end
 
   always_ff @(posedge clk_i) begin
+    if (lookup_valid_i) begin
+      look_asid_q <= csr_i.asid;
+      look_mode_q <= csr_i.satp_mode;
+    end
     if (walk_start_o) begin
       walk_vpn_q  <= walk_vpn_i;
-      walk_asid_q <= csr_i.asid;
-      walk_mode_q <= csr_i.satp_mode;
+      walk_asid_q <= look_asid_q;
+      walk_mode_q <= look_mode_q;
     end
   end
 
@@ -299,6 +313,12 @@ module cfe_itlb
       walk_start_o |-> walk_state_q == WalkIdle);
   a_one_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(match));
+  a_walk_translated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ptw_req_o.req_valid |-> ptw_req_o.mode != SatpBare);
+  a_install_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install |-> !bare && (csr_i.asid == walk_asid_q) && (csr_i.satp_mode == walk_mode_q));
 `endif
 
 endmodule
