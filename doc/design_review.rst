@@ -707,9 +707,9 @@ split, a split routine end, or reset. The queue proof found the last row.
      - ``tb_uq_split``, sequencer stall runs, queue proof
    * - Lanes behind a serialize or fault micro-op in one write.
      - low (notes)
-     - No change. A serialize micro-op ends its sequencer group and pre-decode
-       sends nothing after a fetch fault. The notes say so.
-     - queue unit random test
+     - The queue writes a group only up to its first serializing or fault
+       micro-op and takes the group with that lane.
+     - queue unit random test, queue proof (``a_uq_nothing_after_stop``)
    * - A back-end redirect without a drop of the decoder group.
      - low (notes)
      - Every redirect is followed by a back-end FTQ flush that never keeps, and

@@ -243,9 +243,6 @@ Weaknesses found
 - ``long_routine_61_c`` (seed 1) no longer meets a shown routine with a P2
   override while streaming, so that case is reached only by the other seeds of
   the ``long_routine`` tests.
-- Lanes behind an illegal instruction in a decoder group are written with it
-  when they share its write, so rename can see them behind the fault
-  micro-op, as before partial writes.
 - The ``uop_queue`` proof takes about 20 minutes at depth 7 on a loaded
   machine, against about a minute before partial writes.
 - The FTQ rewrites an offered fetch block in place when P2 overrides it before

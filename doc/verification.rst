@@ -2616,7 +2616,8 @@ follows the lanes written.
      - Prove, cover
    * - ``uop_queue``
      - ``a_uq_in_order``, ``a_uq_only_visible``, ``a_uq_take_fits``,
-       ``a_uq_part_fills``, ``a_uq_no_stall``, ``a_uq_boundary_drained``
+       ``a_uq_part_fills``, ``a_uq_no_stall``, ``a_uq_boundary_drained``,
+       ``a_uq_nothing_after_stop``
      - 7 cycles
      - rollback under backpressure, early release of a long routine, full queue,
        a partial write
@@ -2662,7 +2663,9 @@ with. Because the number is free, this covers every micro-op, so nothing is lost
 duplicated or reordered. A fetch-side flush that finds a routine open and not yet
 released takes the count back to the routine's first micro-op, and the routine's
 micro-ops must never reach rename. Rename must also see a micro-op in lane 0
-whenever a visible one is waiting. The queue raises the commit boundary only while a
+whenever a visible one is waiting, and never a micro-op numbered past the first
+serializing or fault micro-op since the redirect. A group is numbered only up to
+its first such micro-op. The queue raises the commit boundary only while a
 commit is pending, the sequencer is idle and no back-end redirect is present, which
 the patch proof takes as given.
 

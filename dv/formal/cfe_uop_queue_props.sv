@@ -38,12 +38,14 @@ module cfe_uop_queue_props
   // far more than the queue holds. A rollback takes the count back to the first
   // hidden micro-op. Which lanes a write takes follows from the lanes of the offered
   // group already written and the free entries of this model, not from the queue.
+  // A group ends at its first serializing or fault micro-op.
   localparam int unsigned Entries = Cfg.uop_queue_entries;
 
   logic                             take_uc;
   logic                             take_dec;
   logic                             take_seq;
   logic                             seq_has_last;
+  logic                             src_stopped;
   logic                             fetch_flush;
   logic                             rollback;
   logic                    [DeliverW-1:0] wr_lanes;
@@ -75,9 +77,6 @@ module cfe_uop_queue_props
       for (int unsigned k = 0; k < SeqLanes; k++) begin
         src_lanes[k] = seq_group_i.valid[k];
         wr_uop[k]    = seq_group_i.uop[k];
-        if (seq_group_i.valid[k] && seq_group_i.uop[k].last) begin
-          seq_has_last = 1'b1;
-        end
       end
     end else if (sel_dec) begin
       wr_uop = dec_group_i.uop;
@@ -87,6 +86,17 @@ module cfe_uop_queue_props
     end else begin
       for (int unsigned k = 0; k < DeliverW; k++) begin
         src_lanes[k] = uc_group_i.valid[k] && (uc_group_i.uop[k].unit != UnitUcode);
+      end
+    end
+    src_stopped = 1'b0;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (src_stopped) begin
+        src_lanes[k] = 1'b0;
+      end else if (src_lanes[k] && (wr_uop[k].serialize || (wr_uop[k].fault != FaultNone))) begin
+        src_stopped = 1'b1;
+      end
+      if (sel_seq && src_lanes[k] && wr_uop[k].last) begin
+        seq_has_last = 1'b1;
       end
     end
     for (int unsigned k = 0; k < DeliverW; k++) begin
@@ -174,6 +184,37 @@ module cfe_uop_queue_props
     end
   end
 
+  // STOP
+  // Nothing is delivered past the first serializing or fault micro-op written since
+  // the last redirect.
+  logic stop_valid_q;
+  seq_t stop_end_q;  // number after that micro-op
+  logic wr_stop;
+  seq_t wr_stop_end;
+
+  always_comb begin
+    wr_stop     = 1'b0;
+    wr_stop_end = stop_end_q;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (wr_lanes[k] && (wr_uop[k].serialize || (wr_uop[k].fault != FaultNone))) begin
+        wr_stop     = 1'b1;
+        wr_stop_end = wr_seq_q + seq_t'(k + 1) - seq_t'(part_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_valid_q <= 1'b0;
+      stop_end_q   <= '0;
+    end else if (redirect_i.valid) begin
+      stop_valid_q <= 1'b0;
+    end else if (wr_stop && !stop_valid_q) begin
+      stop_valid_q <= 1'b1;
+      stop_end_q   <= wr_stop_end;
+    end
+  end
+
   // WATCHED MICRO-OP
   // One micro-op number is watched per run of the queue. The proof script turns the
   // undriven number into a constant of any value. Simulation takes a new number after
@@ -233,15 +274,18 @@ module cfe_uop_queue_props
   // DELIVERED MICRO-OPS
   logic [DeliverW-1:0] lane_hidden;  // delivered before it was written or while hidden
   logic [DeliverW-1:0] lane_wrong;  // watched number delivered with other contents
+  logic [DeliverW-1:0] lane_past_stop;  // delivered behind a serializing or fault micro-op
   logic                early_take;  // a group taken before the rest of it fits
   logic                short_write;  // a part write that leaves room or runs past it
 
   always_comb begin
-    lane_hidden = '0;
-    lane_wrong  = '0;
+    lane_hidden    = '0;
+    lane_wrong     = '0;
+    lane_past_stop = '0;
     for (int unsigned k = 0; k < DeliverW; k++) begin
       if (uop_o.valid[k] && uop_ready_i) begin
         lane_hidden[k] = seq_t'(k) >= seq_t'(visible_end - rd_seq_q);
+        lane_past_stop[k] = stop_valid_q && (seq_t'(k) >= seq_t'(stop_end_q - rd_seq_q));
         lane_wrong[k] = watch_valid_q && (rd_seq_q + seq_t'(k) == watch_seq_q)
             && !same_uop(uop_o.uop[k], watch_uop_q);
       end
@@ -272,6 +316,9 @@ module cfe_uop_queue_props
 
   a_uq_only_visible :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_hidden == '0);
+
+  a_uq_nothing_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_past_stop == '0);
 
   a_uq_take_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !early_take);

@@ -106,6 +106,10 @@ module cfe_uop_queue
     return (idx < FtqIdxW'(FtqN)) && done[FtqSelW'(idx)];
   endfunction
 
+  function automatic logic stops(logic serialize, cfe_fault_e fault);
+    return serialize || (fault != FaultNone);
+  endfunction
+
   function automatic logic [LaneW-1:0] count_of(logic [DeliverW-1:0] mask);
     logic [LaneW-1:0] count;
     count = '0;
@@ -125,6 +129,34 @@ module cfe_uop_queue
   logic                    dec_p2;
   logic                    seq_p2;
   logic                    seq_has_last;
+  logic     [DeliverW-1:0] uc_stop;
+  logic     [DeliverW-1:0] dec_stop;
+  logic     [SeqLanes-1:0] seq_stop;
+  logic     [DeliverW-1:0] uc_lanes;
+  logic     [DeliverW-1:0] dec_lanes;
+  logic     [SeqLanes-1:0] seq_lanes;
+
+  // Lanes behind a serializing or fault micro-op are never written, and the group
+  // is taken with the lane that stops the queue.
+  always_comb begin
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      uc_stop[k] = uc_group_i.valid[k] &&
+          stops(uc_group_i.uop[k].serialize, uc_group_i.uop[k].fault);
+      dec_stop[k] = dec_group_i.valid[k] &&
+          stops(dec_group_i.uop[k].serialize, dec_group_i.uop[k].fault);
+    end
+    for (int unsigned k = 0; k < SeqLanes; k++) begin
+      seq_stop[k] = seq_group_i.valid[k] &&
+          stops(seq_group_i.uop[k].serialize, seq_group_i.uop[k].fault);
+    end
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      uc_lanes[k]  = uc_group_i.valid[k] && ((uc_stop & ~({DeliverW{1'b1}} << k)) == '0);
+      dec_lanes[k] = dec_group_i.valid[k] && ((dec_stop & ~({DeliverW{1'b1}} << k)) == '0);
+    end
+    for (int unsigned k = 0; k < SeqLanes; k++) begin
+      seq_lanes[k] = seq_group_i.valid[k] && ((seq_stop & ~({SeqLanes{1'b1}} << k)) == '0);
+    end
+  end
 
   always_comb begin
     uc_has_ph    = 1'b0;
@@ -134,12 +166,12 @@ module cfe_uop_queue
     seq_p2       = 1'b1;
     seq_has_last = 1'b0;
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      uc_write_mask[k]  = uc_group_i.valid[k] && (uc_group_i.uop[k].unit != UnitUcode);
-      dec_write_mask[k] = dec_group_i.valid[k] && (dec_group_i.uop[k].unit != UnitUcode);
-      if (uc_group_i.valid[k] && (uc_group_i.uop[k].unit == UnitUcode)) begin
+      uc_write_mask[k]  = uc_lanes[k] && (uc_group_i.uop[k].unit != UnitUcode);
+      dec_write_mask[k] = dec_lanes[k] && (dec_group_i.uop[k].unit != UnitUcode);
+      if (uc_lanes[k] && (uc_group_i.uop[k].unit == UnitUcode)) begin
         uc_has_ph = 1'b1;
       end
-      if (dec_group_i.valid[k] && (dec_group_i.uop[k].unit == UnitUcode)) begin
+      if (dec_lanes[k] && (dec_group_i.uop[k].unit == UnitUcode)) begin
         dec_has_ph = 1'b1;
       end
       if (uc_group_i.valid[k] && !p2_ok(uc_group_i.uop[k].ftq_idx, p2_done_i)) begin
@@ -150,11 +182,11 @@ module cfe_uop_queue
       end
     end
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      seq_write_mask[k] = (k < SeqLanes) ? seq_group_i.valid[k] : 1'b0;
+      seq_write_mask[k] = (k < SeqLanes) ? seq_lanes[k] : 1'b0;
       seq_uop[k] = (k < SeqLanes) ? seq_group_i.uop[k] : seq_group_i.uop[0];
     end
     for (int unsigned k = 0; k < SeqLanes; k++) begin
-      if (seq_group_i.valid[k]) begin
+      if (seq_lanes[k]) begin
         if (!p2_ok(seq_group_i.uop[k].ftq_idx, p2_done_i)) begin
           seq_p2 = 1'b0;
         end
@@ -263,7 +295,7 @@ module cfe_uop_queue
   always_comb begin
     wr_stops = 1'b0;
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      if (wr_mask[k] && (wr_uop[k].serialize || (wr_uop[k].fault != FaultNone))) begin
+      if (wr_mask[k] && stops(wr_uop[k].serialize, wr_uop[k].fault)) begin
         wr_stops = 1'b1;
       end
     end

@@ -235,13 +235,13 @@ module tb_uq_long_show
         fail("redirect did not empty the queue and drop seq_keep");
       end
     end else if (fault_at >= 0) begin
-      // The write that holds the fault takes its whole group, and nothing follows
+      // The fault micro-op is the last one at rename
       int want_n;
-      want_n = 1 + (fault_at / SeqLanes + 1) * SeqLanes;
+      want_n = 1 + fault_at + 1;
       if (seen_imm.size() != want_n) begin
         fail(
             $sformatf(
-            "%0d micro-ops at rename, expected %0d up to the fault's group", seen_imm.size(), want_n
+            "%0d micro-ops at rename, expected %0d up to the fault", seen_imm.size(), want_n
             ));
       end
     end else begin
