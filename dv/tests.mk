@@ -546,6 +546,26 @@ TEST_ARGS_early_commit_ras_wrong_path += +max_insts=100000
 TEST_ARGS_early_commit_drop_mix += +swaps=200 +drop_random
 $(foreach t,$(filter early_commit_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +commit_asap))
 
+# RESETS BESIDE AN L2 THAT RUNS ON
+# One reset while a read on ID 0 is in flight, the L2 keeping its bursts and returning
+# them before it takes the first AR after the reset; the second test has the first
+# beat sent before the reset.
+$(eval $(call top_test,reset_l2_stale_burst,reset_l2,$(firstword $(LOOP_PROGS)),811))
+$(eval $(call top_test,reset_l2_half_burst,reset_l2,$(firstword $(LOOP_PROGS)),821))
+TEST_ARGS_reset_l2_half_burst += +reset_half_burst
+
+# WALKS ACROSS A SATP WRITE
+# The back end shows M mode and satp bare on csr_i while each satp write of the chain
+# program serializes, and fetch has run on into the next page, which misses the TLB.
+# Every walk must carry the state of the lookup, and the second run of the VAs, under
+# ASID 0, must walk for its own pages. The first test has a walker latency of 20 to 40
+# cycles.
+$(eval $(call top_test,satp_detour_slow_walk,smoke,$(call REVIEW_PROG,satp_chain),823))
+$(eval $(call top_test,satp_detour_random,random,$(call REVIEW_PROG,satp_chain),827))
+TEST_ARGS_satp_detour_slow_walk += +ptw_lat_min=20 +ptw_lat_max=40
+$(foreach t,satp_detour_slow_walk satp_detour_random,\
+  $(eval TEST_ARGS_$(t) += +satp_detour +check_walk_state))
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails
