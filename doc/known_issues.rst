@@ -47,6 +47,13 @@ Missed targets
        found two high faults (the kept path is not tied to the FTQ entry that
        S2 holds, and S2 can offer a younger placeholder's start past the new
        end), so it is not in the design.
+   * - Target 2, instruction cache hit, microcoded targets
+     - worst 14 cycles against 13, mean 11.3, over 1,776 samples
+       (``latency_refetch_ic``)
+     - Taken targets that start with a segment load, refetched behind 50/50
+       branches with the micro-op cache emptied on every pass. The slow samples
+       have two P2 overrides between the mispredict and the first micro-op. The
+       cause is not traced yet.
    * - Count loops at 4 micro-ops per cycle
      - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
        4.9 in 1.9 cycles after the previous instruction, against 2.5 and 1.5
@@ -159,6 +166,26 @@ Failing tests
   under Sv39 and ASID 0xa1 is requested after ``csr_i`` has changed behind a
   serializing ``satp`` write, with the new state (``satp`` bare, ASID 0), before the
   redirect that follows the change.
+- ``long_routine_commit_held``: with rename held since reset, a ``COMMIT``
+  written while the serializing CSR routine of the start-up code waits,
+  partly written, in the micro-op queue stays pending for 2,000 STATUS polls.
+  The swap waits for rename to take a routine that the queue holds in part, so
+  PENDING stays set for as long as rename holds, and the commit rules name no
+  such wait.
+- ``enc_match_jump``, ``enc_match_jump_cold`` and ``enc_match_branch``: a
+  direct jump or a conditional branch that the BTB predicts taken and that an
+  encoding-match entry matches delivers its routine, and then the transfer's
+  target. The routine replaces the transfer, so the fall-through must follow.
+- ``fault_follow_fast`` and ``fault_follow_stalls``: the micro-op of the
+  instruction after an illegal word follows the fault micro-op in its group,
+  under the same FTQ index and before any redirect, where the interface allows
+  nothing (the lanes behind an illegal instruction, under Weaknesses found).
+- ``latency_refetch_ic``: a segment load at the start of a taken target that
+  the instruction cache holds and the micro-op cache does not takes 14 cycles
+  from the mispredict, with two P2 overrides in between, against 13.
+- ``latency_refetch_uc``: the same targets on micro-op cache hits take 13
+  cycles when a pre-decode redirect comes in between, against 9, in the first
+  passes before the jumps back are trained.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.

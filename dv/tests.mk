@@ -341,7 +341,9 @@ $(foreach t,$(filter redirects_% ras_%,$(TOP_TESTS)),$(eval TEST_ARGS_$(t) += +m
 # The move routine patched to 61 to 519 micro-ops, and to 4,096 with copies, behind
 # mispredicting branches, in blocks that the micro-op cache streams and that the
 # decoders build, with rename stall bursts, cold return windows that pre-decode flushes
-# in full, P2 overrides, slow L2 answers and injected fences and interrupts.
+# in full, P2 overrides, slow L2 answers and injected fences and interrupts. In
+# long_routine_commit_held the patch is committed while rename has held everything
+# since reset, behind the serializing CSR writes of the start-up code.
 LONG_PROG      = $(call REVIEW_PROG,long_routine)
 
 $(eval $(call top_test,long_routine_61,long_routine,$(LONG_PROG),457))
@@ -354,7 +356,9 @@ $(eval $(call top_test,long_routine_max_slow,long_routine,$(LONG_PROG),479))
 $(eval $(call top_test,long_routine_copies,long_routine,$(LONG_PROG),487))
 $(eval $(call top_test,long_routine_copies_loop,long_routine,$(LONG_PROG),487))
 $(eval $(call top_test,long_routine_inject,long_routine,$(LONG_PROG),491))
+$(eval $(call top_test,long_routine_commit_held,long_routine,$(LONG_PROG),499))
 TEST_ARGS_long_routine_61 += +long_words=60
+TEST_ARGS_long_routine_commit_held += +long_words=60 +long_stage_at=0 +max_insts=6000
 TEST_ARGS_long_routine_61_b += +long_words=60
 TEST_ARGS_long_routine_61_c += +long_words=60
 TEST_ARGS_long_routine_120 += +long_words=120
@@ -565,6 +569,42 @@ $(eval $(call top_test,satp_detour_random,random,$(call REVIEW_PROG,satp_chain),
 TEST_ARGS_satp_detour_slow_walk += +ptw_lat_min=20 +ptw_lat_max=40
 $(foreach t,satp_detour_slow_walk satp_detour_random,\
   $(eval TEST_ARGS_$(t) += +satp_detour +check_walk_state))
+# ENCODING MATCH ON A CONTROL TRANSFER
+# A direct jump and an always-taken conditional branch, each predicted taken, matched
+# exactly and replaced by a one-word routine, so the adds they skipped run from then
+# on. The patch is committed once the loop is trained, and for the jump also before
+# the loop first runs.
+ENC_JUMP_PROG  = $(call REVIEW_PROG,enc_match_jump)
+$(eval $(call top_test,enc_match_jump,enc_match,$(ENC_JUMP_PROG),701))
+$(eval $(call top_test,enc_match_jump_cold,enc_match,$(ENC_JUMP_PROG),703))
+$(eval $(call top_test,enc_match_branch,enc_match,$(ENC_JUMP_PROG),707))
+TEST_ARGS_enc_match_jump += +enc_value=00c0006f
+TEST_ARGS_enc_match_jump_cold += +enc_value=00c0006f +enc_wait=0
+TEST_ARGS_enc_match_branch += +enc_value=00055663
+$(foreach t,enc_match_jump enc_match_jump_cold enc_match_branch,\
+  $(eval TEST_ARGS_$(t) += +min_matched_transfers=100))
+
+# FAULT MICRO-OP FOLLOWED BY NOTHING
+# A window of an add, the illegal word 0xffffffff and six adds, called 400 times, with
+# rename always ready and under stall bursts. Any lane after the fault micro-op before
+# the next redirect fails (+check_fault_quiet).
+FAULT_PROG     = $(call REVIEW_PROG,fault_follow)
+$(eval $(call top_test,fault_follow_fast,smoke,$(FAULT_PROG),711))
+$(eval $(call top_test,fault_follow_stalls,stall_bursts,$(FAULT_PROG),713))
+$(foreach t,fault_follow_fast fault_follow_stalls,\
+  $(eval TEST_ARGS_$(t) += +check_fault_quiet +min_faults=100))
+
+# TARGET 2 ON REFETCHED TARGETS
+# Six branches on random bits, each in its own window, taken to windows that start
+# with a segment load, with rename always ready and the mispredict sent 2 cycles after
+# the branch. An sfence.vma on every pass keeps the targets out of the micro-op cache
+# while the instruction cache holds them, and latency_refetch_hot leaves it out.
+$(eval $(call top_test,latency_refetch_ic,latency_targets,$(call REVIEW_PROG,latency_refetch),719))
+$(eval $(call top_test,latency_refetch_uc,latency_targets,latency_refetch_hot,719))
+TEST_ARGS_latency_refetch_ic += +target_path=ic
+TEST_ARGS_latency_refetch_uc += +target_path=uc
+$(foreach t,latency_refetch_ic latency_refetch_uc,\
+  $(eval TEST_ARGS_$(t) += +min_target_samples=0 +mispredict_delay_min=2 +max_insts=40000))
 
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,

@@ -677,6 +677,10 @@ module cfe_tb_top;
       u_backend.mispredict_delay_max = value;
       if (u_backend.mispredict_delay_min > value) u_backend.mispredict_delay_min = value;
     end
+    if ($value$plusargs("mispredict_delay_min=%d", value)) begin
+      u_backend.mispredict_delay_min = value;
+      if (u_backend.mispredict_delay_max < value) u_backend.mispredict_delay_max = value;
+    end
     if ($value$plusargs("serial_delay_max=%d", value)) u_backend.serial_delay_max = value;
 
     if ($value$plusargs("l2_lat_min=%d", value)) u_l2.lat_min = value;
@@ -819,7 +823,10 @@ module cfe_tb_top;
   task automatic test_enc_match();
     logic [31:0] inst;
     int unsigned polls;
+    int unsigned bound;
+    int unsigned wait_for = 3000;
     if (!$value$plusargs("enc_value=%h", inst)) inst = hot_instruction();
+    void'($value$plusargs("enc_wait=%d", wait_for));
     configure_random();
     start_backend();
     if (inst == 0) begin
@@ -828,12 +835,17 @@ module cfe_tb_top;
     end
     $display("[tb] diverting %08h", inst);
     limit_insts();
-    wait_cycles(3000);
+    wait_cycles(wait_for);
     stage_enc_patch(inst);
     patch_commit_and_wait(polls);
     run_to_end();
+    $display("[tb] %0d control transfers replaced by their routine", u_backend.n_matched_transfers);
     if (u_backend.n_patched_uops == 0)
       fail("the diverted instruction never ran from the patch RAM");
+    if ($value$plusargs("min_matched_transfers=%d", bound) &&
+        u_backend.n_matched_transfers < bound)
+      fail($sformatf("%0d control transfers replaced by their routine, expected at least %0d",
+                     u_backend.n_matched_transfers, bound));
   endtask
 
   task automatic test_patch_cost();
@@ -2282,9 +2294,13 @@ module cfe_tb_top;
 
   // Indirect calls to cold and hot targets of every kind, with +patch_entry patched in
   // place before the calls start. +target_path=uc or ic checks one path only.
+  // +min_target_samples sets the samples each kind needs, and at 0 a kind with none
+  // is left out.
   task automatic test_latency_targets();
     logic [11:0] entry;
     int unsigned polls;
+    int unsigned min_samples = LatencyMinSamples;
+    void'($value$plusargs("min_target_samples=%d", min_samples));
     configure_fast();
     start_backend();
     if ($value$plusargs("patch_entry=%h", entry)) begin
@@ -2292,7 +2308,7 @@ module cfe_tb_top;
       patch_commit_and_wait(polls);
     end
     run_to_end();
-    if (!test_failed) report_target_latency(LatencyMinSamples);
+    if (!test_failed) report_target_latency(min_samples);
   endtask
 
   // STREAM ORDER
@@ -2391,6 +2407,45 @@ module cfe_tb_top;
       for (int unsigned lane = 0; lane < DeliverW; lane++) begin
         if (!uop.valid[lane]) break;
         order_take(uop.uop[lane]);
+      end
+    end
+  end
+
+  // FAULT MICRO-OP
+  // Nothing follows a fault micro-op that rename took, in its own group or later, until
+  // a back-end redirect. Lanes in the redirect's own cycle are dropped and not checked.
+  // Fetch faults are checked in every test, and illegal instructions with
+  // +check_fault_quiet, because the decoders still deliver lanes behind one.
+  longint unsigned faults_checked = 0;
+  bit check_fault_quiet = 0;
+  bit fault_open = 0;
+  logic [VaW-1:0] fault_pc;
+  logic [FtqIdxW-1:0] fault_ftq;
+  longint unsigned fault_cycle;
+
+  initial check_fault_quiet = $test$plusargs("check_fault_quiet");
+
+  always @(posedge clk) begin
+    if (!rst_n || redirect.valid) begin
+      fault_open = 0;
+    end else begin
+      for (int unsigned lane = 0; lane < DeliverW; lane++) begin
+        if (!uop.valid[lane]) break;
+        if (fault_open) begin
+          fail($sformatf(
+               "cycle %0d: %s after the fault micro-op at %0h (ftq %0d, taken at cycle %0d), before a redirect",
+               u_backend.cycle, uop_str(uop.uop[lane]), fault_pc, fault_ftq, fault_cycle));
+          fault_open = 0;
+          break;
+        end
+        if (uop_ready && uop.uop[lane].fault != FaultNone &&
+            (uop.uop[lane].fault != FaultIllegal || check_fault_quiet)) begin
+          fault_open = 1;
+          fault_pc = uop.uop[lane].pc;
+          fault_ftq = uop.uop[lane].ftq_idx;
+          fault_cycle = u_backend.cycle;
+          faults_checked++;
+        end
       end
     end
   end
@@ -2678,6 +2733,7 @@ module cfe_tb_top;
     int unsigned bound;
     int unsigned watchdog = u_backend.watchdog_cycles;
     int unsigned stage_at = 20;
+    bit commit_held;
     bit copies = $test$plusargs("long_copies");
     void'($value$plusargs("long_words=%d", added));
     if (added == 0 || added > TbCfg.patch_words - 1) begin
@@ -2694,16 +2750,19 @@ module cfe_tb_top;
 
     // Rename holds the program while the patch is staged, from the start of main on.
     // It runs again for the commit, because a routine that the queue cannot take in
-    // full keeps the commit pending.
+    // full keeps the commit pending. +long_stage_at stages from that many instructions
+    // and commits with rename still held.
+    commit_held = $value$plusargs("long_stage_at=%d", stage_at);
     while (u_backend.n_insts < stage_at && !u_backend.failed && u_backend.cycle < max_cycles)
       @(posedge clk);
     u_backend.stall_pct = 100;
     u_backend.watchdog_cycles = 40000;
     stage_long_routine(added, copies);
+    if (commit_held) patch_commit_and_wait(polls);
     u_backend.watchdog_cycles = watchdog;
     u_backend.stall_pct = 30;
     apply_stress_args();
-    patch_commit_and_wait(polls);
+    if (!commit_held) patch_commit_and_wait(polls);
 
     while (!u_backend.done && !u_backend.failed && !test_failed && u_backend.cycle < max_cycles)
     begin
@@ -3355,6 +3414,12 @@ module cfe_tb_top;
                      event_errors));
     report_port_shape();
     report_stream_order();
+    begin
+      int unsigned bound;
+      $display("[tb] fault micro-ops: %0d taken, each checked for lanes after it", faults_checked);
+      if ($value$plusargs("min_faults=%d", bound) && faults_checked < bound)
+        fail($sformatf("%0d fault micro-ops taken, expected at least %0d", faults_checked, bound));
+    end
     begin
       string why;
       why = u_feature.check();
