@@ -414,12 +414,11 @@ Assertions
 ----------
 
 The modules check: AR stable while ``ar_valid`` and not ``ar_ready``, RREADY
-high while an MSHR is busy, no beat taken for an AR that waits, ``last`` on the
-second beat, no two allocating MSHRs for one line, window fields other than
-``installed`` and ``epoch`` stable while ``win_valid_o`` waits (``installed``
-may only fall), at most one walk in flight and no response without one, no walk
-request in bare mode, no install under another ASID or mode than the current
-one, at most one ITLB entry hit, a single user of the array port per
+high while an MSHR is busy, ``last`` on the second beat, no two allocating MSHRs
+for one line, window fields other than ``installed`` and ``epoch`` stable while
+``win_valid_o`` waits (``installed`` may only fall), at most one walk in flight
+and no response without one, no walk request in bare mode, no install under
+another ASID or mode than the current one, at most one ITLB entry hit, a single user of the array port per
 cycle, a late read or a replay in the cycle of every way mispredict, no late
 read in a fill cycle, and never two reads of one data RAM in a cycle.
 

@@ -51,8 +51,7 @@ module cfe_icache_mshr
 
   // ENTRY STATE
   logic [Entries-1:0]                               valid_q;
-  logic [Entries-1:0]                               issued_q;  // AR loaded into the AR register
-  logic [Entries-1:0]                               sent_q;  // AR accepted by the L2
+  logic [Entries-1:0]                               sent_q;  // AR loaded into the AR register
   logic [Entries-1:0]                               beat_q;  // first beat received
   logic [Entries-1:0]                               done_q;  // both beats received
   logic [Entries-1:0]                               alloc_q;
@@ -123,7 +122,7 @@ module cfe_icache_mshr
   logic [Entries-1:0] send_ready;
   logic [Entries-1:0] send_demand;
 
-  assign send_ready  = valid_q & ~issued_q;
+  assign send_ready  = valid_q & ~sent_q;
   assign send_demand = send_ready & demand_q;
 
   always_comb begin
@@ -189,16 +188,19 @@ module cfe_icache_mshr
   end
 
   // READ DATA CHANNEL
+  logic             beat_wait;  // the AR of the beat's entry waits for ARREADY
   logic             beat_take;
   logic [MshrW-1:0] beat_idx;
   logic             beat_half;
   logic             beat_error;
 
-  // A beat is taken only for an entry whose AR the L2 has accepted. A beat left over
-  // from before a reset may carry the ID of a new entry whose AR still waits, and the
-  // L2 drains such bursts before it accepts the first AR after the reset.
-  assign beat_take  = axi_resp_i.r_valid && r_ready_q && valid_q[beat_idx] &&
-      sent_q[beat_idx] && !done_q[beat_idx];
+  // A beat is taken only for an entry whose AR the L2 has accepted, so not while the
+  // AR still waits in its register. A beat left over from before a reset may carry
+  // the ID of such an entry, and the L2 drains those bursts before it accepts the
+  // first AR after the reset.
+  assign beat_wait = ar_valid_q && (ar_id_q == beat_idx);
+  assign beat_take = axi_resp_i.r_valid && r_ready_q && valid_q[beat_idx] &&
+      sent_q[beat_idx] && !beat_wait && !done_q[beat_idx];
   assign beat_idx = MshrW'(axi_resp_i.r.id);
   assign beat_half = half_q[beat_idx] ^ beat_q[beat_idx];
   assign beat_error = axi_resp_i.r.resp[1];
@@ -213,7 +215,6 @@ module cfe_icache_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q  <= '0;
-      issued_q <= '0;
       sent_q   <= '0;
       beat_q   <= '0;
       done_q   <= '0;
@@ -226,11 +227,7 @@ module cfe_icache_mshr
       end
 
       if (ar_load) begin
-        issued_q[send_idx] <= 1'b1;
-      end
-
-      if (ar_valid_q && axi_resp_i.ar_ready) begin
-        sent_q[ar_id_q] <= 1'b1;
+        sent_q[send_idx] <= 1'b1;
       end
 
       if (beat_take) begin
@@ -253,7 +250,6 @@ module cfe_icache_mshr
 
       if (alloc_valid_i) begin
         valid_q[free_idx_o]  <= 1'b1;
-        issued_q[free_idx_o] <= 1'b0;
         sent_q[free_idx_o]   <= 1'b0;
         beat_q[free_idx_o]   <= 1'b0;
         done_q[free_idx_o]   <= 1'b0;
@@ -283,9 +279,6 @@ module cfe_icache_mshr
   ));
   a_rready_high :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q != '0) |-> axi_req_o.r_ready);
-  a_beat_after_ar :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_take |-> !(ar_valid_q && (ar_id_q == beat_idx)));
   a_last_on_second_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_take |-> axi_resp_i.r.last == beat_q[beat_idx]);
