@@ -158,14 +158,6 @@ Failing tests
 
 - ``latency_targets_uc`` and ``latency_patched`` (``make test``): the target 2
   misses above.
-- ``reset_l2_stale_burst`` and ``reset_l2_half_burst``: ``r_ready`` is high in
-  every cycle of reset. After the reset the block takes the R beats of a burst from
-  before it as the data of its first miss, which waits on ID 0 for its AR, and it
-  later issues a second AR on ID 0 while the L2 still owes the first.
-- ``satp_detour_slow_walk`` and ``satp_detour_random``: a walk for a lookup made
-  under Sv39 and ASID 0xa1 is requested after ``csr_i`` has changed behind a
-  serializing ``satp`` write, with the new state (``satp`` bare, ASID 0), before the
-  redirect that follows the change.
 - ``long_routine_commit_held``: with rename held since reset, a ``COMMIT``
   written while the serializing CSR routine of the start-up code waits,
   partly written, in the micro-op queue stays pending for 2,000 STATUS polls.
@@ -176,10 +168,6 @@ Failing tests
   direct jump or a conditional branch that the BTB predicts taken and that an
   encoding-match entry matches delivers its routine, and then the transfer's
   target. The routine replaces the transfer, so the fall-through must follow.
-- ``fault_follow_fast`` and ``fault_follow_stalls``: the micro-op of the
-  instruction after an illegal word follows the fault micro-op in its group,
-  under the same FTQ index and before any redirect, where the interface allows
-  nothing (the lanes behind an illegal instruction, under Weaknesses found).
 - ``latency_refetch_ic``: a segment load at the start of a taken target that
   the instruction cache holds and the micro-op cache does not takes 14 cycles
   from the mispredict, with two P2 overrides in between, against 13.

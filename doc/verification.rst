@@ -863,8 +863,7 @@ mispredict.
 
 Nothing may follow a fault micro-op that rename took, in its own group or in a later
 cycle, before the next redirect. Every test checks this after a fetch fault. After an
-illegal instruction it is checked only with ``+check_fault_quiet``, because the
-decoders still deliver the lanes behind one (see the known issues).
+illegal instruction it is checked only with ``+check_fault_quiet``.
 
 Reference model
 ---------------

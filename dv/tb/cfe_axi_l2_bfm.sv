@@ -74,6 +74,9 @@ module cfe_axi_l2_bfm
   // First AR seen since the last reset, which lets the owed bursts go
   bit ar_seen = 1'b0;
 
+  // First clock edge out of reset, where RREADY may still be low
+  bit first_edge = 1'b1;
+
   // Beat of a burst that the reset dropped
   bit stale_armed = 1'b0;
   bit stale_shown = 1'b0;
@@ -288,6 +291,7 @@ module cfe_axi_l2_bfm
       // Every burst is kept and owed, and the cycles are run by the block below
       foreach (bursts[i]) bursts[i].before_reset = 1'b1;
       ar_seen = 1'b0;
+      first_edge = 1'b1;
     end else if (!rst_ni) begin
       // The next beat of the oldest unfinished burst is kept with its data inverted, so
       // that a design which takes it delivers wrong instructions
@@ -302,15 +306,17 @@ module cfe_axi_l2_bfm
       bursts.delete();
       active = null;
       cycle  = 0;
+      first_edge = 1'b1;
       resp_o <= '0;
     end else begin
       cycle++;
 
       // RREADY rises at the first clock edge out of reset
-      if (rready_high && !req_i.r_ready && (cycle > 1)) begin
+      if (rready_high && !req_i.r_ready && !first_edge) begin
         protocol_errors++;
         $error("cfe_axi_l2_bfm: RREADY low out of reset");
       end
+      first_edge = 1'b0;
 
       if (req_i.ar_valid) ar_seen = 1'b1;
 

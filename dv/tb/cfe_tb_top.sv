@@ -2415,7 +2415,7 @@ module cfe_tb_top;
   // Nothing follows a fault micro-op that rename took, in its own group or later, until
   // a back-end redirect. Lanes in the redirect's own cycle are dropped and not checked.
   // Fetch faults are checked in every test, and illegal instructions with
-  // +check_fault_quiet, because the decoders still deliver lanes behind one.
+  // +check_fault_quiet.
   longint unsigned faults_checked = 0;
   bit check_fault_quiet = 0;
   bit fault_open = 0;
