@@ -464,49 +464,53 @@ cycle together.
      - Full size
      - Small
    * - Windows checked
-     - 27,830
-     - 23,190
+     - 28,314
+     - 22,865
    * - Windows with ``installed`` high
-     - 18,559
-     - 15,205
+     - 18,683
+     - 15,926
    * - Good windows with ``installed`` low (alias waiter, line replaced while waiting)
      - 1
-     - 28
+     - 15
    * - Extra windows (of them translated across a page)
-     - 3,042 (14)
-     - 2,494 (13)
+     - 2,991 (14)
+     - 2,446 (5)
    * - Access faults, page faults
-     - 1,235, 8,035
-     - 1,027, 6,930
+     - 1,052, 8,578
+     - 1,019, 5,905
    * - Bursts, of them with an error
-     - 14,306, 686
-     - 10,696, 526
+     - 14,437, 740
+     - 11,067, 534
    * - Back-invalidations
-     - 13,078
-     - 9,802
+     - 13,255
+     - 10,176
    * - Demand misses, prefetches
-     - 9,180, 5,126
-     - 8,714, 1,982
+     - 9,265, 5,172
+     - 9,026, 2,041
    * - Demand misses joining a prefetch that fails
-     - 114
-     - 62
+     - 126
+     - 72
    * - Way mispredicts
-     - 336
-     - 278
+     - 403
+     - 348
    * - Walks
-     - 2,413
-     - 2,272
+     - 1,728
+     - 2,354
    * - fence.i (bursts in flight at the fence)
-     - 303 (515)
-     - 288 (359)
+     - 278 (435)
+     - 268 (322)
    * - sfence.vma, flushes, resets
-     - 401, 367, 1
-     - 370, 431, 1
+     - 399, 403, 1
+     - 401, 381, 1
+   * - Bursts across the reset (their beats while an AR on the ID waits)
+     - 0 (0)
+     - 2 (2)
 
 The run fails when one of these classes is never reached (the good windows with
-``installed`` low are required at the small size only). Seeds 1 to 9 pass. In
-both sizes a stream of 32 hitting windows takes 34 cycles from the first
-request, and a way mispredict costs one cycle. A block at the last halfword of a
+``installed`` low are required at the small size only, and the bursts across the
+reset are not required, because the burst on ID 0 may end before the reset
+starts). Seeds 1 to 9 pass. In both sizes a stream of 32 hitting windows takes 34 cycles from the
+first request, and a way mispredict costs one cycle. A block at the last halfword of a
 line with its extra window in the next set takes 5 cycles when both windows
 mispredict and 4 when both are predicted. The directed alias case (two
 virtual pages on one frame, indexing different sets) returns the waiter's
