@@ -501,7 +501,7 @@ different IDs may return in any order and interleave beat by beat.
    * - ``ar.prot``
      - bit 2 set (instruction), bit 1 clear, bit 0 set in S and M mode
    * - ``r_ready``
-     - Always high once reset has ended
+     - High from the second cycle after reset
 
 A response of SLVERR or DECERR on either beat leaves the line unallocated. A
 demand fetch that waits for the line receives an instruction access fault. An
@@ -517,12 +517,13 @@ Page-walker port
 ----------------
 
 A request is a ``req_valid`` and ``req_ready`` handshake carrying the VPN, the ASID
-and the ``satp`` mode. At most one request is outstanding. The response is a
-one-cycle ``resp_valid`` with the leaf PPN, page size (4 KiB, 2 MiB, 1 GiB), the
-leaf's permission bits, and page-fault and access-fault flags. A response is
-always accepted. One that was made stale by an ``sfence.vma`` or by a redirect is
-discarded, and so is one that arrives while no request is outstanding (the answer
-to a request made before a reset). The port carries no request ID, so the walker
+and the ``satp`` mode of the fetch that missed. At most one request is
+outstanding. The response is a one-cycle ``resp_valid`` with the leaf PPN, page
+size (4 KiB, 2 MiB, 1 GiB), the leaf's permission bits, and page-fault and
+access-fault flags. A response is always accepted. One that was made stale by an
+``sfence.vma``, by a redirect or by a change of the ASID, the ``satp`` mode or
+translation on ``csr_i`` is discarded, and so is one that arrives while no
+request is outstanding (the answer to a request made before a reset). The port carries no request ID, so the walker
 must answer or drop a request made before a reset before it accepts the first
 request made after it. The ITLB checks execute permission, the U bit against the privilege
 mode and the A bit, and raises an instruction page fault on a failure.
@@ -653,14 +654,15 @@ Reset
 -----
 
 While ``rst_ni`` is low every valid bit, pointer and state is cleared,
-``uop_o.valid`` is zero, ``axi_req_o.ar_valid`` and ``ptw_req_o.req_valid`` are low,
-and ``apb_resp_o.pready`` is low. RAM contents are not reset. After reset:
+``uop_o.valid`` is zero, ``axi_req_o.ar_valid``, ``axi_req_o.r_ready`` and
+``ptw_req_o.req_valid`` are low, and ``apb_resp_o.pready`` is low. RAM contents
+are not reset. After reset:
 
 - the predictor sweeps its valid state for ``sweep_cycles`` cycles (1,024 in the
   default build, 64 in the reduced one) and predicts every block fall-through
   meanwhile, so fetch starts at ``boot_addr_i`` at once
-- ``r_ready`` is high in the first cycle and any R beat is ignored as stale
-  unless it matches a request issued after reset
+- ``r_ready`` rises in the second cycle, and an R beat is ignored as stale
+  unless it answers an AR accepted after reset
 - a walker response is ignored unless it answers a request issued after reset
 - ``redirect_i``, ``commit_i`` and ``uop_ready_i`` are obeyed from the first cycle
 - an APB access in the first cycle is served normally

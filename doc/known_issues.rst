@@ -158,33 +158,12 @@ Failing tests
 
 - ``latency_targets_uc`` and ``latency_patched`` (``make test``): the target 2
   misses above.
-- ``reset_l2_stale_burst`` and ``reset_l2_half_burst``: ``r_ready`` is high in
-  every cycle of reset. After the reset the block takes the R beats of a burst from
-  before it as the data of its first miss, which waits on ID 0 for its AR, and it
-  later issues a second AR on ID 0 while the L2 still owes the first.
-- ``satp_detour_slow_walk`` and ``satp_detour_random``: a walk for a lookup made
-  under Sv39 and ASID 0xa1 is requested after ``csr_i`` has changed behind a
-  serializing ``satp`` write, with the new state (``satp`` bare, ASID 0), before the
-  redirect that follows the change.
-- ``report_again_reuse``: a block reported again while delivery waits for a slow
-  line frees the blocks that the predictor allocated behind the resume, because its
-  index has been reused by then, and an FTQ assertion fires.
-- ``ftq_capacity``, ``ftq_capacity_mispredict``, ``ftq_capacity_resume``: with no
-  commit, 47 blocks are delivered and the 48th never is, while
-  ``events_o.pred.ftq_full`` stays set.
-- ``repair_resume_branches``: a resume that names a conditional branch repairs the
-  history without the branch's direction, so the branches after it mispredict in
-  cascades (about 50 per 1,000 instructions against about 10 under mispredicts).
 - ``long_routine_commit_held``: with rename held since reset, a ``COMMIT``
   written while the serializing CSR routine of the start-up code waits,
   partly written, in the micro-op queue stays pending for 2,000 STATUS polls.
   The swap waits for rename to take a routine that the queue holds in part, so
   PENDING stays set for as long as rename holds, and the commit rules name no
   such wait.
-- ``fault_follow_fast`` and ``fault_follow_stalls``: the micro-op of the
-  instruction after an illegal word follows the fault micro-op in its group,
-  under the same FTQ index and before any redirect, where the interface allows
-  nothing (the lanes behind an illegal instruction, under Weaknesses found).
 - ``latency_refetch_ic``: a segment load at the start of a taken target that
   the instruction cache holds and the micro-op cache does not takes 14 cycles
   from the mispredict, with two P2 overrides in between, against 13.
@@ -284,9 +263,6 @@ Weaknesses found
 - ``long_routine_61_c`` (seed 1) no longer meets a shown routine with a P2
   override while streaming, so that case is reached only by the other seeds of
   the ``long_routine`` tests.
-- Lanes behind an illegal instruction in a decoder group are written with it
-  when they share its write, so rename can see them behind the fault
-  micro-op, as before partial writes.
 - The ``uop_queue`` proof takes about 20 minutes at depth 7 on a loaded
   machine, against about a minute before partial writes.
 - The FTQ rewrites an offered fetch block in place when P2 overrides it before

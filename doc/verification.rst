@@ -92,7 +92,8 @@ self-modifying code is reached. ``RVALID`` and the beat are held until ``RREADY`
    * - ``set_rready_check(on)``
      -
      - 1
-     - flag ``RREADY`` low out of reset (``+l2_no_rready_check`` clears it)
+     - flag ``RREADY`` low after the first cycle out of reset
+       (``+l2_no_rready_check`` clears it)
    * - ``set_stale_after_reset(on)``
      -
      - 0
@@ -875,8 +876,7 @@ mispredict.
 
 Nothing may follow a fault micro-op that rename took, in its own group or in a later
 cycle, before the next redirect. Every test checks this after a fetch fault. After an
-illegal instruction it is checked only with ``+check_fault_quiet``, because the
-decoders still deliver the lanes behind one (see the known issues).
+illegal instruction it is checked only with ``+check_fault_quiet``.
 
 Reference model
 ---------------
@@ -2804,7 +2804,8 @@ follows the lanes written.
      - Prove, cover
    * - ``uop_queue``
      - ``a_uq_in_order``, ``a_uq_only_visible``, ``a_uq_take_fits``,
-       ``a_uq_part_fills``, ``a_uq_no_stall``, ``a_uq_boundary_drained``
+       ``a_uq_part_fills``, ``a_uq_no_stall``, ``a_uq_boundary_drained``,
+       ``a_uq_nothing_after_stop``
      - 7 cycles
      - rollback under backpressure, early release of a long routine, full queue,
        a partial write
@@ -2819,8 +2820,9 @@ follows the lanes written.
    * - ``icache_mshr``
      - ``a_ic_id_unique``, ``a_ic_id_owned``, ``a_ic_fill_line``,
        ``a_ic_miss_bound``
-     - 20 cycles
-     - a fill with data, a fill with a bus error
+     - 24 cycles
+     - a fill with data, a fill with a bus error, a beat from before a reset
+       while an AR on its ID waits
      - 38 s, 39 s
    * - ``uop_cache``
      - ``a_uc_binv_clears``, ``a_uc_no_stale_fill``
@@ -2850,7 +2852,9 @@ with. Because the number is free, this covers every micro-op, so nothing is lost
 duplicated or reordered. A fetch-side flush that finds a routine open and not yet
 released takes the count back to the routine's first micro-op, and the routine's
 micro-ops must never reach rename. Rename must also see a micro-op in lane 0
-whenever a visible one is waiting. The queue raises the commit boundary only while a
+whenever a visible one is waiting, and never a micro-op numbered past the first
+serializing or fault micro-op since the redirect. A group is numbered only up to
+its first such micro-op. The queue raises the commit boundary only while a
 commit is pending, the sequencer is idle and no back-end redirect is present, which
 the patch proof takes as given.
 
@@ -2899,9 +2903,11 @@ for a miss register that is open (the ID is the register index). Every fill must
 the tag and set of the miss that was allocated, the error flag of its beats, and the
 two beats in wrap order. The harness slave holds ``ARREADY`` low for at most one cycle
 in a row and returns each beat of a burst within two cycles of the address or the
-previous beat, with errors at random. With that slave, every accepted miss gets its
-line or its error within 8 cycles of its allocation. The bound is tight, because 7
-cycles fail. Simulation runs the same checks with a bound of 1,024 cycles, because the
+previous beat, with errors at random. It outlives a reset of the block, answers the
+bursts it accepted before the reset, and holds ``ARREADY`` low until they are done. A
+cover shows such a beat while an AR on its ID waits. With that slave, every accepted
+miss gets its line or its error within 11 cycles of its allocation. The bound is
+tight, because 10 cycles fail. Simulation runs the same checks with a bound of 1,024 cycles, because the
 L2 model's slow lines take 400 cycles.
 
 Micro-op cache arrays and fill buffer

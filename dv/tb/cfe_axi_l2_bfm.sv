@@ -27,7 +27,7 @@ module cfe_axi_l2_bfm
   bit          interleave = 1'b1;  // beats of different IDs interleave
   bit          sample_at_ar = 1'b1;  // data is read at the AR handshake, not at the beat
   bit          unique_ids = 1'b1;  // a second burst on an ID with one outstanding is an error
-  bit          rready_high = 1'b1;  // RREADY low out of reset is an error
+  bit          rready_high = 1'b1;  // RREADY low after the first cycle out of reset is an error
   bit          stale_after_reset = 1'b0;  // show a beat of a dropped burst after reset
   bit          outlive_reset = 1'b0;  // bursts run on through a reset of the fetch unit
   int          error_beat = -1;  // beat of an error burst that carries the error, -1 for all
@@ -73,6 +73,9 @@ module cfe_axi_l2_bfm
 
   // First AR seen since the last reset, which lets the owed bursts go
   bit ar_seen = 1'b0;
+
+  // First clock edge out of reset, where RREADY may still be low
+  bit first_edge = 1'b1;
 
   // Beat of a burst that the reset dropped
   bit stale_armed = 1'b0;
@@ -288,6 +291,7 @@ module cfe_axi_l2_bfm
       // Every burst is kept and owed, and the cycles are run by the block below
       foreach (bursts[i]) bursts[i].before_reset = 1'b1;
       ar_seen = 1'b0;
+      first_edge = 1'b1;
     end else if (!rst_ni) begin
       // The next beat of the oldest unfinished burst is kept with its data inverted, so
       // that a design which takes it delivers wrong instructions
@@ -302,14 +306,17 @@ module cfe_axi_l2_bfm
       bursts.delete();
       active = null;
       cycle  = 0;
+      first_edge = 1'b1;
       resp_o <= '0;
     end else begin
       cycle++;
 
-      if (rready_high && !req_i.r_ready) begin
+      // RREADY rises at the first clock edge out of reset
+      if (rready_high && !req_i.r_ready && !first_edge) begin
         protocol_errors++;
         $error("cfe_axi_l2_bfm: RREADY low out of reset");
       end
+      first_edge = 1'b0;
 
       if (req_i.ar_valid) ar_seen = 1'b1;
 
@@ -348,8 +355,10 @@ module cfe_axi_l2_bfm
       end
 
       if (stale_shown) begin
-        stale_shown = 1'b0;
-        stale_beats++;
+        if (req_i.r_ready) begin
+          stale_shown = 1'b0;
+          stale_beats++;
+        end
       end else if (resp_o.r_valid && req_i.r_ready) begin
         take_beat();
       end

@@ -51,7 +51,7 @@ module cfe_icache_mshr
 
   // ENTRY STATE
   logic [Entries-1:0]                               valid_q;
-  logic [Entries-1:0]                               sent_q;
+  logic [Entries-1:0]                               sent_q;  // AR loaded into the AR register
   logic [Entries-1:0]                               beat_q;  // first beat received
   logic [Entries-1:0]                               done_q;  // both beats received
   logic [Entries-1:0]                               alloc_q;
@@ -160,6 +160,18 @@ module cfe_icache_mshr
     end
   end
 
+  // RREADY rises at the first clock edge after reset and stays high, because every
+  // entry owns a line buffer.
+  logic r_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q <= 1'b0;
+    end else begin
+      r_ready_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     axi_req_o                    = '0;
     axi_req_o.ar_valid           = ar_valid_q;
@@ -172,19 +184,23 @@ module cfe_icache_mshr
     axi_req_o.ar.prot            = '0;
     axi_req_o.ar.prot[ProtInstr] = 1'b1;
     axi_req_o.ar.prot[ProtPriv]  = ar_priv_q;
-    axi_req_o.r_ready            = 1'b1;  // every entry owns a line buffer
+    axi_req_o.r_ready            = r_ready_q;
   end
 
   // READ DATA CHANNEL
+  logic             beat_wait;  // the AR of the beat's entry waits for ARREADY
   logic             beat_take;
   logic [MshrW-1:0] beat_idx;
   logic             beat_half;
   logic             beat_error;
 
-  // A beat for an ID with no request in flight, left over from before a reset,
-  // is dropped.
-  assign beat_take  = axi_resp_i.r_valid && valid_q[beat_idx] && sent_q[beat_idx] &&
-      !done_q[beat_idx];
+  // A beat is taken only for an entry whose AR the L2 has accepted, so not while the
+  // AR still waits in its register. A beat left over from before a reset may carry
+  // the ID of such an entry, and the L2 drains those bursts before it accepts the
+  // first AR after the reset.
+  assign beat_wait = ar_valid_q && (ar_id_q == beat_idx);
+  assign beat_take = axi_resp_i.r_valid && r_ready_q && valid_q[beat_idx] &&
+      sent_q[beat_idx] && !beat_wait && !done_q[beat_idx];
   assign beat_idx = MshrW'(axi_resp_i.r.id);
   assign beat_half = half_q[beat_idx] ^ beat_q[beat_idx];
   assign beat_error = axi_resp_i.r.resp[1];
@@ -262,7 +278,7 @@ module cfe_icache_mshr
       axi_req_o.ar
   ));
   a_rready_high :
-  assert property (@(posedge clk_i) axi_req_o.r_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q != '0) |-> axi_req_o.r_ready);
   a_last_on_second_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_take |-> axi_resp_i.r.last == beat_q[beat_idx]);
