@@ -187,7 +187,7 @@ Features not complete
   miss registers, the micro-op cache arrays and fill buffer, and the patch
   commit. The lookup side of the micro-op cache has no proof, and the front
   end's epoch age count is an assumption of the micro-op cache proof. The
-  queue, FTQ and miss register proofs are bounded (7, 20 and 20 cycles). The
+  queue, FTQ and miss register proofs are bounded (7, 20 and 24 cycles). The
   return stack has no proof.
 
 Weaknesses found

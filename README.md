@@ -156,7 +156,7 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Lint and elaboration | `make lint elab` | pass |
 | Full-size timing at 3,125 ps, slow corner | `make synth`, then `make synth-units` for the units changed since | met, no failing end point, worst end point +54.3 ps (decoder clock gate latch), worst flop end point +77.8 ps (FTQ `first_pc_o`), 654,481 cells |
 | Combinational paths from an input to an output | `make synth` | none |
-| Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 20 cycles |
+| Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
 | Mutants | `make mutants` | 41 rows: 37 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
 | Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.2% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | fails: the patch unit is routed (every net, no DRC, hold met) and misses WC setup by 4.1 ps on one end point; no unit passes on the current RTL; see the known issues for each unit's best figures |
