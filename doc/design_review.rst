@@ -1181,3 +1181,62 @@ patch swap between pre-decode and decode.
        patch restart or an override flush (``a_held_no_keep``,
        ``a_picked_no_keep``). The interface now states it.
      - ``missed_jump_patch``, ``drop_mix_swaps``
+
+Review of a final end for the first block
+-----------------------------------------
+
+A scheme was proposed in which an override of the first block after a back-end
+redirect no longer fetches the block again. The fetch side keeps its lookups and
+takes the block's final end from the FTQ, and the micro-op cache's data stage
+and pre-decode hold the block until then. It was reviewed from its notes before
+its RTL, and the findings below were taken into the scheme. The scheme is not in
+the design (see the target 2 rows of the known issues), so no test of this tree
+covers the rows. The review found no fault in an override that moves the end
+later with the lookup stage empty, a P2 stalled by a training write, a back-end
+redirect in T+3 or T+4, a patch restart in T+2 or T+3, a non-branch straddler as
+first block, or a full FTQ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A redirect to a window whose cached group ends at a return at slot 9,
+       with the micro-BTB missing the block, is split by S1 in T+2. The final
+       end lies before the rest of the split, so the block was to be fetched
+       again (11 cycles for a microcoded target, against 10 before).
+     - medium
+     - The rest of a split first block waits in S1 while S2 holds the head,
+       and is sent with the final end when that end reaches it.
+     - not in the design
+   * - A first instruction handed on early, followed by an aliased P2 end at
+       or inside it (a split block, or a fused pair at the start), led to a
+       refetch from the delivery point with no end check, so the back end got
+       a wrong path and no mispredict.
+     - high
+     - A fused pair waits like a branch, and S2 runs its end check on the
+       final end.
+     - not in the design
+   * - A taken 32-bit end at halfword 15 was fetched again on the micro-op
+       cache path too, where the group holds the whole instruction.
+     - medium
+     - Only a block sent to the instruction cache without the next window is
+       fetched again.
+     - not in the design
+   * - The end register and the index compare of its users were not stated.
+     - low
+     - Only the P2 of the pending entry loads the register, and every user
+       compares the entry index.
+     - not in the design
+   * - The refetch request had no place in the redirect order.
+     - low (notes)
+     - It acts as an override flush below the back end, a patch restart and a
+       pre-decode redirect.
+     - not in the design
+   * - A take of the first block in its own P2 cycle was not covered.
+     - low
+     - It is pending with the final end already loaded.
+     - not in the design

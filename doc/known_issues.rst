@@ -15,45 +15,34 @@ Missed targets
    * - Target
      - Best figure
      - Reason
-   * - Target 2, micro-op cache hit, microcoded and patched targets
-     - worst 10 cycles against 9, mean 7.4 and 7.5, over 566 and 521 samples
-       (``make coverage``, ``latency_targets_uc``), and on ``latency_patched``
-       15 on one and 11 on two of 175 microcoded samples
-     - The micro-BTB misses the first block after the redirect, so P1 ends it
-       at the window end, and P2 then moves the end to the return. The override
-       flushes the block after fetch has taken it and fetches it again (3
-       cycles). Plain and straddler targets stay within 9 (worst 8 and 5). We
-       built and measured a rewrite in place for an override that keeps the end
-       slot, and did not keep it: 1,052 of 1,093 first-block overrides on this
-       test move the end slot, and the worst case did not change. The remaining
-       ways are for S2 to trim a streamed first block to the shorter P2 end, or
-       for the first block to wait for its P2 when the micro-BTB missed it. Both
-       are scheme changes and neither is built. The two 11-cycle samples of
-       ``latency_patched`` are resumes to a block that the micro-BTB predicts
-       taken at its loop branch. P2 predicts it not taken, moves the end later
-       and flushes the block after its routine has started. Both overrides
-       were wrong (the back end redirects 11 cycles later), and neither way
-       above covers an override that moves the end later. The 15-cycle sample
-       (cycle 1,603, in the start-up loop) has a P2 override and a pre-decode
-       redirect between the mispredict and its first micro-op. It appeared in
-       the coverage run of this tree. The coverage build of the tree with only
-       the kept stored redirects added, and the plain build with only the
-       micro-op cache's missed-jump redirect added, gave 11. The sample was not
-       traced. A third way was built
-       and measured: S2 keeps a first block that it holds behind an unstarted
-       placeholder and takes the P2 end a cycle later instead of a flush. It
-       gave worst 7 cycles on ``latency_targets_uc`` and 9 on
-       ``latency_patched``. It was reviewed after it was built, and the review
-       found two high faults (the kept path is not tied to the FTQ entry that
-       S2 holds, and S2 can offer a younger placeholder's start past the new
-       end), so it is not in the design.
-   * - Target 2, instruction cache hit, microcoded targets
-     - worst 14 cycles against 13, mean 11.3, over 1,776 samples
-       (``latency_refetch_ic``)
+   * - Target 2, micro-op cache hit
+     - microcoded and patched worst 10 cycles against 9, mean 7.4 and 7.5, over
+       566 and 521 samples (``latency_targets_uc``), microcoded 15 on one of
+       182 samples (``latency_patched``), microcoded 13, mean 7.1
+       (``latency_refetch_uc``), plain 12 on one of 2,197 samples
+       (``latency_straddler``), all ``make test``
+     - A P2 override that changes the end of the first block after the
+       redirect, after fetch has taken it, flushes the block and fetches it
+       again, which costs 3 cycles on every target kind and on both paths.
+       The micro-BTB misses such a block or predicts it taken at a loop
+       branch that P2 predicts not taken. The 15-cycle sample adds a
+       pre-decode redirect to the override, and the 12-cycle plain sample has a
+       pre-decode redirect inside the predictor's reset sweep; neither is
+       traced further. A scheme that keeps the block and gives the fetch side
+       its final end a cycle after the P2 was built and reviewed (see the
+       design review). It met 9 and 13 cycles on ``latency_refetch_uc`` and
+       ``latency_refetch_ic`` and 7 on the microcoded and patched classes of
+       ``latency_targets_uc``, but it is not in the design, because the
+       full-size synthesis missed by 168.5 ps from a micro-op cache data RAM
+       through its data stage to the FTQ's ``first_pc_o``, and together with
+       this tree's pre-decode changes it left the correct path in seven tests,
+       most of them at the carried half of a straddler (not traced).
+   * - Target 2, instruction cache hit
+     - microcoded worst 14 cycles against 13, mean 11.3, over 1,776 samples
+       (``latency_refetch_ic``, ``make test``)
      - Taken targets that start with a segment load, refetched behind 50/50
        branches with the micro-op cache emptied on every pass. The slow samples
-       have two P2 overrides between the mispredict and the first micro-op. The
-       cause is not traced yet.
+       have a first-block override, as above.
    * - Count loops at 4 micro-ops per cycle
      - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
        4.9 in 1.9 cycles after the previous instruction, against 2.5 and 1.5
@@ -156,33 +145,40 @@ input delay from the unit's own clock tree.
 Failing tests
 -------------
 
-- ``latency_targets_uc`` and ``latency_patched`` (``make test``): the target 2
-  misses above.
+- ``latency_targets_uc``, ``latency_patched``, ``latency_refetch_uc``,
+  ``latency_refetch_ic`` and ``latency_straddler`` (``make test``): the target
+  2 misses above.
 - ``long_routine_commit_held``: with rename held since reset, a ``COMMIT``
   written while the serializing CSR routine of the start-up code waits,
-  partly written, in the micro-op queue stays pending for 2,000 STATUS polls.
-  The swap waits for rename to take a routine that the queue holds in part, so
-  PENDING stays set for as long as rename holds, and the commit rules name no
-  such wait.
-- ``latency_refetch_ic``: a segment load at the start of a taken target that
-  the instruction cache holds and the micro-op cache does not takes 14 cycles
-  from the mispredict, with two P2 overrides in between, against 13.
-- ``latency_refetch_uc``: the same targets on micro-op cache hits take 13
-  cycles when a pre-decode redirect comes in between, against 9, in the first
-  passes before the jumps back are trained.
+  partly written, in the micro-op queue stays pending for 2,000 STATUS polls
+  (the run ends at cycle 6,643). The swap waits for rename to take a routine
+  that the queue holds in part, as the interface notes state, so a boot or
+  patch flow that polls ``PENDING`` before it lets rename run waits for ever.
+  Flushing a routine that rename has not started and fetching its instruction
+  again after the swap would remove the wait; it is not built.
+- ``miss_burst_in_flight``: at most 7 L2 reads are in flight against the 8
+  the test asks for. The design before this tree's changes also reaches 7
+  under the current testbench, whose added state moves the random stream, and
+  under the earlier testbench it reached 8 on the test's seed and 7 on 2 of the
+  seeds 1001 to 1006 (``make seeds-miss_burst_in_flight``). The program does
+  not bring 8 misses together on every stream, and no stronger program is
+  written yet.
+- ``latency_straddler`` turned up its 12-cycle sample the same way: the
+  design before this tree's changes gives it under the current testbench.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.
 
-No other test in ``make test`` fails (320 of 322 pass in ``make coverage``).
+No other test in ``make test`` fails (350 of 357 pass).
 
 Features not complete
 ---------------------
 
 - Layout, above.
-- The gate-level checks (``make gate-xstart``, ``make gate-test``) pass on
-  synthesis netlists of the current RTL. No unit ran a laid-out netlist,
-  because no unit has a passing layout of the current RTL.
+- The gate-level checks (``make gate-xstart``, ``make gate-test``) passed on
+  synthesis netlists of the RTL before the FTQ, pre-decode, miss register,
+  ITLB and queue changes of this tree, and were not run again. No unit ran a
+  laid-out netlist, because no unit has a passing layout of the current RTL.
 - ``make formal`` proves the micro-op queue, the FTQ, the instruction cache
   miss registers, the micro-op cache arrays and fill buffer, and the patch
   commit. The lookup side of the micro-op cache has no proof, and the front

@@ -228,18 +228,20 @@ the RAS checkpoints (``u_rasind.u_ras_ckpt``, 48 x 52, and ``u_rasind.u_ras_belo
 Results
 -------
 
-Figures are from a complete ``make synth`` at full size of an earlier RTL,
-with ``make synth-units`` then mapping every unit changed since, and the logic
-of the top, again into the same run. The last such run (``make synth-units
-SYNTH_UNITS="u_uop_cache u_icache u_ftq u_uop_queue"``) mapped the units whose
-RTL had changed since the one before, so every row is of the current RTL. The design meets the clock with no failing end point, 654,481
-cells, 73,254 flops and 155 macros. The worst end point is the decode clock
-gate's latch (+54.3 ps, see Closest paths), and the worst flop end point is the
-FTQ's ``first_pc_o`` (+77.8 ps), on the path from the micro-op cache's data RAM
-outputs through the missed-jump target sum into the FTQ. The micro-op cache's
-own worst is +106.4 ps at its data RAM address, on a path from ``redirect_i``
-through the instruction cache. These figures move by tens to hundreds of
-picoseconds between mappings of the same RTL.
+Figures are from a complete ``make synth`` at full size of the RTL before the
+FTQ, pre-decode, miss register, ITLB and queue changes of this tree, with ``make
+synth-units SYNTH_UNITS="u_ftq u_predecode u_decode u_uop_cache u_icache
+u_uop_queue u_nfp cfe_ifu_top"`` then mapping every unit changed since, and the
+logic of the top, again into the same run, so every row is of the current RTL.
+The design meets the clock with no failing end point, 662,967 cells, 73,277
+flops and 155 macros. The decode clock gate's latch borrows 4 ps of its 1,551
+ps (see Closest paths), and the worst flop end point is the micro-op cache's
+data RAM address (+54.1 ps), on a path from ``redirect_i`` through the
+instruction cache. The FTQ's worst is +136.1 ps at ``first_valid_o``, on the
+path from the micro-op cache's data RAM outputs into the FTQ. The encoding
+matchers took pre-decode from 13,082 to 21,643 cells, and its worst slack
+stays above 1 ns. These figures move by tens to hundreds of picoseconds between
+mappings of the same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -252,66 +254,66 @@ picoseconds between mappings of the same RTL.
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 149,276
-     - 14,425
+     - 149,645
+     - 14,426
      - 48
-     - +106.4
+     - +54.1
      - 0
      - 0
    * - ``u_ftq``
-     - 84,742
-     - 8,839
+     - 85,421
+     - 8,840
      - 0
-     - +77.8
+     - +136.1
      - 0
      - 0
    * - ``u_rasind``
      - 96,382
      - 15,592
      - 4
-     - +293.4
+     - +304.6
      - 0
      - 0
    * - ``u_icache``
-     - 88,147
-     - 13,027
+     - 88,463
+     - 13,047
      - 16
-     - +652.8
+     - +563.5
      - 0
      - 0
    * - ``u_nfp``
-     - 57,799
+     - 57,541
      - 5,994
      - 21
-     - +405.7
+     - +386.4
      - 0
      - 0
    * - ``u_uop_queue``
-     - 46,455
+     - 46,394
      - 1,846
      - 32
-     - +771.7
+     - +772.2
      - 0
      - 0
    * - ``u_decode``
-     - 42,882
+     - 41,993
      - 4,622
      - 0
-     - +718.3
+     - +707.0
      - 0
      - 0
    * - ``u_patch``
      - 31,506
      - 4,344
      - 8
-     - +1285.9
+     - +1288.7
      - 0
      - 0
    * - ``u_dirp``
      - 27,770
      - 2,073
      - 26
-     - +192.8
+     - +203.5
      - 0
      - 0
    * - ``u_useq``
@@ -322,10 +324,10 @@ picoseconds between mappings of the same RTL.
      - 0
      - 0
    * - ``u_predecode``
-     - 13,313
-     - 883
+     - 21,643
+     - 884
      - 0
-     - +1140.9
+     - +1202.0
      - 0
      - 0
    * - ``u_dec_clk_gate``

@@ -114,26 +114,27 @@ same FTQ index (a cut return, a patch swap). The FTQ checks this with
 
 The target figures come from the whole test list, run on the current RTL, on the
 programs in `dv/tests/cases`, with the figures of the requirements beside them.
-The list holds 322 tests. In its coverage build (`make coverage`, in the local
-`.ci/run`) 320 passed, and the two failures are the target 2 sample tests below,
-as listed in `doc/known_issues.rst`.
+The list holds 357 tests. In `make test` 350 passed, and the seven failures are
+listed in `doc/known_issues.rst`: five target 2 sample tests, a test of a patch
+commit while rename holds a partly written routine, and a test that asks for 8 L2
+reads in flight and sees 7.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
 | 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.33 (`loop_alu`), 7.30 (`loop_hash`), 6.32 (`loop_matrix`) | met |
 | 1. Share from the micro-op cache | at least 85% | 99.8%, 99.4%, 99.2% | met |
 | 1. Data-way reads per delivered instruction | below 0.2 | 0.002 to 0.006 | met |
-| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 521 samples a class): plain 8, straddler 5, microcoded and patched 10; `latency_patched`: microcoded 15 on one of 175 samples, 11 on two | missed |
-| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 340 samples a class): plain 11, microcoded, patched and straddler 13 | met |
+| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 521 samples a class): plain 8, straddler 5, microcoded and patched 10; `latency_patched`: microcoded 15 on one of 182 samples; `latency_refetch_uc`: microcoded 13; `latency_straddler`: plain 12 on one of 2,197 samples | missed |
+| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 340 samples a class): plain 11, microcoded, patched and straddler 13; `latency_refetch_ic`: microcoded 14 | missed |
 | 3. Patched entry cost over unpatched | at most 2 cycles | in place -0.4 and 0.0, jump patch with detour fields 0.7 and 1.0 (`patch_cost`); 3 for a patch that adds a word without detour fields (`make unit-useq`) | met with detour fields |
 | 4. Patch commit to first patched micro-op | at most 64 cycles | 25 (`patch_latency`); a commit waits for the next back-end redirect while a shown routine with no end word runs (up to 112 cycles, `endless_commit_before`) | met but for that case |
 
-On a micro-op cache hit, target 2 misses where a P2 override moves the end of
-the first block after the redirect, so the block is flushed after fetch has
-taken it and fetched again. On an instruction cache hit, the straddler that runs
-into the next line now takes 13 cycles, because the next lookup issues beside
-the late data read of a way mispredict instead of after a replay. Every
-`latency_*` test fails on a sample over its limit. Overrides and mispredicts per
+On both paths, target 2 misses where a P2 override changes the end of the first
+block after the redirect, so the block is flushed after fetch has taken it and
+fetched again (3 cycles). On an instruction cache hit, the straddler that runs
+into the next line takes 13 cycles, because the next lookup issues beside the
+late data read of a way mispredict instead of after a replay. Every `latency_*`
+test fails on a sample over its limit. Overrides and mispredicts per
 1,000 instructions on the loop programs are 0.0 to 0.1 and 0.2 to 0.3.
 Microcode count loops deliver a segment load routine in 3.0 cycles and a
 whole-register move in 1.9 after the previous instruction, against 2.5 and 1.5 at
@@ -154,14 +155,14 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Check | Make target | Result |
 | --- | --- | --- |
 | Lint and elaboration | `make lint elab` | pass |
-| Full-size timing at 3,125 ps, slow corner | `make synth`, then `make synth-units` for the units changed since | met, no failing end point, worst end point +54.3 ps (decoder clock gate latch), worst flop end point +77.8 ps (FTQ `first_pc_o`), 654,481 cells |
+| Full-size timing at 3,125 ps, slow corner | `make synth`, then `make synth-units` for the units changed since | met, no failing end point, the decoder clock gate latch borrows 4 ps, worst flop end point +54.1 ps (`redirect_i` to a micro-op cache data RAM address), 662,967 cells |
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
 | Mutants | `make mutants` | 41 rows: 37 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
 | Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.2% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | fails: the patch unit is routed (every net, no DRC, hold met) and misses WC setup by 4.1 ps on one end point; no unit passes on the current RTL; see the known issues for each unit's best figures |
-| Reset from unknown state, reduced-size netlist | `make gate-xstart` | pass on the current RTL: no unknown control output in 8 reset and 200 following cycles |
-| Smoke test on each unit netlist in the RTL top | `make gate-test` | pass in all eleven unit runs on synthesis netlists of the current RTL (541,046 cells for the reduced-size wrapper), 3,413 cycles each as the RTL, with every testbench summary line the same |
+| Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL; passed on the RTL before the FTQ, pre-decode, miss register, ITLB and queue changes of this tree |
+| Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL; passed in all eleven unit runs on the RTL before those changes |
 
 The local `.ci/run` passed on the RTL and tests of this tree in 82 minutes, with
 layouts and a gate-level run sharing the machine. The commits after it change
