@@ -66,8 +66,9 @@ Missed targets
    * - Layout at the slow and fast corners
      - ``cfe_patch`` routed with every net and no DRC, and misses WC setup by
        4.1 ps on one end point (``make pnr``). ``cfe_predecode``, ``cfe_ftq``
-       and ``cfe_useq`` passed on older RTL. No unit passes on the current RTL
-       (see below).
+       and ``cfe_useq`` passed on older RTL. No unit passes on the current RTL,
+       and the FTQ and pre-decoder miss by 79.6 and 537.6 ps after global
+       routing (see below).
      - See Layout below.
 
 Layout
@@ -80,16 +81,22 @@ layout section of the synthesis notes. Port budgets now come from the
 boundary times of the full-size synthesis (``make budgets``), and the minimum
 input delay from the unit's own clock tree.
 
-- ``cfe_predecode`` (WC setup +166.9 and hold +92.1 ps, BC setup +846.5 and
-  hold +13.5 ps), ``cfe_ftq`` (22,147 cells, WC +20.9 and +62.6 ps, BC +534.4
-  and +12.2 ps) and ``cfe_useq`` (26,225 cells, WC +35.1 and +20.0 ps, BC
-  +563.2 and +10.4 ps) passed with the earlier flat budgets, on RTL older than
-  the current pre-decoder, FTQ and sequencer. The pre-decoder was not laid out
-  again. The sequencer's second run on the current RTL (17,565 cells) met setup
-  by 0.8 ps and hold by 15.2 ps after global routing, and the FTQ's (16,329
-  cells) missed setup by 37.9 ps (TNS -132.6 ps) on ``patch_restart_i`` to
-  ``adv_o``, a path through the unit from input to output. Both were in
-  detailed routing when these notes were written.
+- The FTQ and the pre-decoder were laid out on the current RTL, with the port
+  budgets of its full-size synthesis. After global routing ``cfe_ftq`` (16,712
+  cells in the flow's synthesis) misses WC setup by 79.6 ps (TNS -484.4 ps) on
+  ``patch_restart_i`` to ``adv_o``, the path through the unit from input to
+  output that also failed its earlier run (-37.9 ps), and ``cfe_predecode``
+  (21,174 cells, with the encoding matchers) misses by 537.6 ps (TNS -680.0 ps)
+  on ``s1_starts_q`` to ``inst_group_o``, whose budget leaves the output 630 ps
+  after the clock. Both runs went on into detailed routing. The instruction
+  cache, the decoder, the queue and the micro-op cache, whose RTL also changed,
+  were not laid out again.
+- On older RTL ``cfe_predecode`` (WC setup +166.9 and hold +92.1 ps, BC setup
+  +846.5 and hold +13.5 ps), ``cfe_ftq`` (22,147 cells, WC +20.9 and +62.6 ps,
+  BC +534.4 and +12.2 ps) and ``cfe_useq`` (26,225 cells, WC +35.1 and +20.0
+  ps, BC +563.2 and +10.4 ps) passed with the earlier flat budgets. The
+  sequencer's second run (17,565 cells) met setup by 0.8 ps and hold by 15.2 ps
+  after global routing.
 - ``cfe_dirp`` at full size, third run, with the stall from registers and the
   flush registered in the top (27,980 cells after the flow's synthesis, 26
   macros): after CTS, WC setup -21.9 ps (TNS -2,177.3 ps) on ``p1_go_i``, whose
