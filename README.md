@@ -159,16 +159,17 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
 | Mutants | `make mutants` | 41 rows: 37 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
-| Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.2% of branches (at least 90%), 51 of 51 cover points hit |
+| Line and branch coverage, cover points | `make coverage` | 97.6% of lines, 99.3% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | fails: on the current RTL the FTQ misses WC setup by 79.6 ps and the pre-decoder by 537.6 ps after global routing; the patch unit is routed (every net, no DRC, hold met) and misses WC setup by 4.1 ps on one end point; no unit passes on the current RTL; see the known issues for each unit's best figures |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL; passed on the RTL before the FTQ, pre-decode, miss register, ITLB and queue changes of this tree |
 | Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL; passed in all eleven unit runs on the RTL before those changes |
 
-The local `.ci/run` passed on the RTL and tests of this tree in 82 minutes, with
-layouts and a gate-level run sharing the machine. The commits after it change
-documents and keep two testbench reads of FTQ signals out of the gate-level
-build. Because `make pnr` does not pass and target 2 is missed on a micro-op
-cache hit, the block is not released yet.
+The local `.ci/run` passed on the RTL and tests of this tree in 33 minutes, with
+two layouts sharing the machine: mutants 37 killed, 2 proved, 2 waived, the five
+proofs pass, and the coverage build ran the whole list with the same 350 passes
+and 7 listed failures as `make test`. The commits after it change documents.
+Because `make pnr` does not pass and target 2 is missed, the block is not
+released yet.
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
 timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
