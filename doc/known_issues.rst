@@ -67,8 +67,8 @@ Missed targets
      - ``cfe_patch`` routed with every net and no DRC, and misses WC setup by
        4.1 ps on one end point (``make pnr``). ``cfe_predecode``, ``cfe_ftq``
        and ``cfe_useq`` passed on older RTL. No unit passes on the current RTL,
-       and the FTQ and pre-decoder miss by 79.6 and 537.6 ps after global
-       routing (see below).
+       the routed FTQ misses WC setup by 80.3 ps, and the pre-decoder
+       misses by 537.6 ps after global routing (see below).
      - See Layout below.
 
 Layout
@@ -82,13 +82,16 @@ boundary times of the full-size synthesis (``make budgets``), and the minimum
 input delay from the unit's own clock tree.
 
 - The FTQ and the pre-decoder were laid out on the current RTL, with the port
-  budgets of its full-size synthesis. After global routing ``cfe_ftq`` (16,712
-  cells in the flow's synthesis) misses WC setup by 79.6 ps (TNS -484.4 ps) on
+  budgets of its full-size synthesis. ``cfe_ftq`` (16,712 cells in the flow's
+  synthesis, 25,505 after layout) routed every one of its 25,965 nets with no
+  DRC violation and met hold at both corners (+91.2 ps WC, +11.8 ps BC), and
+  misses setup by 80.3 ps at WC (TNS -1,052.8 ps) and 8.1 ps at BC on
   ``patch_restart_i`` to ``adv_o``, the path through the unit from input to
-  output that also failed its earlier run (-37.9 ps), and ``cfe_predecode``
-  (21,174 cells, with the encoding matchers) misses by 537.6 ps (TNS -680.0 ps)
-  on ``s1_starts_q`` to ``inst_group_o``, whose budget leaves the output 630 ps
-  after the clock. Both runs went on into detailed routing. The instruction
+  output that also failed its earlier run (-37.9 ps). ``cfe_predecode``
+  (21,174 cells, with the encoding matchers) misses WC setup by 537.6 ps (TNS
+  -680.0 ps) after global routing on ``s1_starts_q`` to ``inst_group_o``, whose
+  budget leaves the output 630 ps after the clock; its detailed routing was
+  still running when these notes were written. The instruction
   cache, the decoder, the queue and the micro-op cache, whose RTL also changed,
   were not laid out again.
 - On older RTL ``cfe_predecode`` (WC setup +166.9 and hold +92.1 ps, BC setup
