@@ -41,6 +41,10 @@ module cfe_uop_queue_props
   // A group ends at its first serializing or fault micro-op.
   localparam int unsigned Entries = Cfg.uop_queue_entries;
 
+  function automatic logic stops(cfe_uop_t uop);
+    return uop.serialize || (uop.fault != FaultNone);
+  endfunction
+
   logic                             take_uc;
   logic                             take_dec;
   logic                             take_seq;
@@ -92,7 +96,7 @@ module cfe_uop_queue_props
     for (int unsigned k = 0; k < DeliverW; k++) begin
       if (src_stopped) begin
         src_lanes[k] = 1'b0;
-      end else if (src_lanes[k] && (wr_uop[k].serialize || (wr_uop[k].fault != FaultNone))) begin
+      end else if (src_lanes[k] && stops(wr_uop[k])) begin
         src_stopped = 1'b1;
       end
       if (sel_seq && src_lanes[k] && wr_uop[k].last) begin
@@ -196,7 +200,7 @@ module cfe_uop_queue_props
     wr_stop     = 1'b0;
     wr_stop_end = stop_end_q;
     for (int unsigned k = 0; k < DeliverW; k++) begin
-      if (wr_lanes[k] && (wr_uop[k].serialize || (wr_uop[k].fault != FaultNone))) begin
+      if (wr_lanes[k] && stops(wr_uop[k])) begin
         wr_stop     = 1'b1;
         wr_stop_end = wr_seq_q + seq_t'(k + 1) - seq_t'(part_q);
       end

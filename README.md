@@ -167,7 +167,9 @@ notes trace every item of the requirements to the top-level tests that check it.
 The local `.ci/run` passed on the RTL and tests of this tree in 33 minutes, with
 two layouts sharing the machine: mutants 37 killed, 2 proved, 2 waived, the five
 proofs pass, and the coverage build ran the whole list with the same 350 passes
-and 7 listed failures as `make test`. The commits after it change documents.
+and 7 listed failures as `make test`. The commits after it change documents and
+name the stop condition of the queue proof once (the queue proof, `smoke` and the
+`fault_follow_*` tests pass on it).
 Because `make pnr` does not pass and target 2 is missed, the block is not
 released yet.
 
