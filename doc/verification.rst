@@ -271,6 +271,13 @@ Directed programs
      - six branches on random bits, each in its own window, taken to windows that start
        with ``vlseg2e32.v`` and jump back, and an ``sfence.vma`` on every pass
        (``latency_refetch_hot`` is built without it)
+   * - ``latency_window_end``
+     - eight branches on random bits, each taken to byte 30 of a window that holds
+       ``vlseg2e32.v`` there and a jump back in the next window, half of them across a
+       line and one on the last window of a page, and an ``sfence.vma`` on every pass.
+       It is built without the fence (``latency_window_end_hot``), with a plain 32-bit
+       ``addi`` (``latency_window_end_plain``) and with a ``c.addi``
+       (``latency_window_end_short``) in place of the segment load
    * - ``fault_follow``
      - a 32-byte window of an ``addi``, the illegal word ``0xffffffff`` and six
        ``addi``, called 400 times, with an M handler that steps over the word
@@ -751,6 +758,12 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+target_path=uc``, ``+target_path=ic``
      - in the ``latency_targets`` test, check and print only the micro-op cache hit
        path or only the instruction cache hit path
+   * - ``+target_kind=NAME``
+     - in the ``latency_targets`` test, only the kind NAME (plain, microcoded, patched,
+       straddler) needs ``+min_target_samples``, and the others are checked when they
+       have samples
+   * - ``+slow_shown=N``
+     - slow samples printed per path and kind (3)
    * - ``+mispredict_delay_max=N``, ``+serial_delay_max=N``
      - longest delay in cycles of a mispredict redirect and of a serializing redirect
    * - ``+feature_from=N``, ``+max_reads_after=M``
@@ -1648,6 +1661,14 @@ indices wrap, and pass, because no seed tried reached that alias at full size.
        the branch, checking the instruction cache hit path and, without the fence,
        the micro-op cache hit path. Kinds with no sample are left out
        (``+min_target_samples=0``)
+   * - ``latency_window_end_ic``, ``latency_window_end_uc``,
+       ``latency_window_end_plain_ic``, ``latency_window_end_short_ic``
+     - ``latency_window_end`` and its three builds
+     - as ``latency_refetch_ic``, on targets at byte 30 of a window, where the first
+       block is predicted to run to the window end. The target's own kind (microcoded,
+       straddler for the plain ``addi``, plain for the ``c.addi``) needs 300 samples.
+       The ``_uc`` test checks the micro-op cache hit path on the build without the
+       fence
 
 Requirements trace
 ------------------
@@ -1830,10 +1851,11 @@ general checks. The targets that a test only prints as met or missed (see
    * - Target 2, redirect latency
      - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
        ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``,
-       ``latency_refetch_uc``, ``latency_refetch_ic``
+       ``latency_refetch_uc``, ``latency_refetch_ic``, ``latency_window_end_*``
      - worst case per path against 9 and 13 cycles, at least 200 samples of every
-       target kind on each path in ``latency_targets_*``, and microcoded targets
-       refetched behind 50/50 branches (failing, known issues)
+       target kind on each path in ``latency_targets_*``, microcoded targets
+       refetched behind 50/50 branches (failing, known issues), and at least 300
+       samples of targets at byte 30 of a window
      - tested
    * - Target 3, patched entry cost
      - ``patch_cost``, ``patch_detour_w1``, their ``target_met_NAME`` tests
@@ -2352,7 +2374,8 @@ Each figure is measured with rename always ready and printed by ``make test`` as
    with neither a lookup nor a queue write, are counted apart without a limit. A test
    with no sample on a checked path fails. In the ``latency_targets`` tests the lines
    are warmed by a first pass over every target, and each of the eight groups must
-   reach 200 samples.
+   reach 200 samples. A group over its limit also prints how many of its slow samples
+   had a P2 override or a pre-decode redirect in between.
 #. Patched entry cost: for each instance of the most frequent routine, the cycles from
    the previous instruction's last micro-op to the routine's last micro-op, averaged over
    20 instances without a redirect in between, unpatched, with an in-place patch of the

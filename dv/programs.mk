@@ -125,3 +125,20 @@ $(PROG_DIR)/latency_refetch_hot.elf: $(PROG_SRC)/latency_refetch.S $(PROG_DEPS)
 	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
 
 programs: $(PROG_DIR)/latency_refetch_hot.hex $(PROG_DIR)/latency_refetch_hot.trace
+
+# latency_window_end without its fence, and with a plain 32-bit or a 16-bit first
+# instruction at each target
+$(PROG_DIR)/latency_window_end_hot.elf: $(PROG_SRC)/latency_window_end.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
+
+$(PROG_DIR)/latency_window_end_plain.elf: $(PROG_SRC)/latency_window_end.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DPLAIN_HEAD $(PROG_LIB)/crt0.S $< -o $@
+
+$(PROG_DIR)/latency_window_end_short.elf: $(PROG_SRC)/latency_window_end.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DSHORT_HEAD $(PROG_LIB)/crt0.S $< -o $@
+
+programs: $(foreach p,latency_window_end_hot latency_window_end_plain latency_window_end_short,\
+  $(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)

@@ -625,6 +625,24 @@ TEST_ARGS_latency_refetch_uc += +target_path=uc
 $(foreach t,latency_refetch_ic latency_refetch_uc,\
   $(eval TEST_ARGS_$(t) += +min_target_samples=0 +mispredict_delay_min=2 +max_insts=40000))
 
+# TARGET 2 ON TARGETS AT A WINDOW END
+# Eight branches on random bits taken to byte 30 of a window, where a segment load, a
+# plain 32-bit addi or a c.addi starts, one of them on the last window of a page. The
+# fence keeps the targets out of the micro-op cache, and latency_window_end_hot leaves
+# it out. The target kind of each program must reach 300 samples.
+WINDOW_END_PROG = $(call REVIEW_PROG,latency_window_end)
+$(eval $(call top_test,latency_window_end_ic,latency_targets,$(WINDOW_END_PROG),727))
+$(eval $(call top_test,latency_window_end_uc,latency_targets,latency_window_end_hot,727))
+$(eval $(call top_test,latency_window_end_plain_ic,latency_targets,latency_window_end_plain,727))
+$(eval $(call top_test,latency_window_end_short_ic,latency_targets,latency_window_end_short,727))
+TEST_ARGS_latency_window_end_ic += +target_path=ic +target_kind=microcoded
+TEST_ARGS_latency_window_end_uc += +target_path=uc +target_kind=microcoded
+TEST_ARGS_latency_window_end_plain_ic += +target_path=ic +target_kind=straddler
+TEST_ARGS_latency_window_end_short_ic += +target_path=ic +target_kind=plain
+$(foreach t,latency_window_end_ic latency_window_end_uc latency_window_end_plain_ic \
+  latency_window_end_short_ic,\
+  $(eval TEST_ARGS_$(t) += +min_target_samples=300 +mispredict_delay_min=2 +max_insts=40000))
+
 # CARRIED ENDS UNDER FTQ WRAPS
 # A loop over three windows, each with a branch in its first half taken forward every
 # third pass and a straddler between the second and third, so that streamed heads end

@@ -2214,21 +2214,40 @@ module cfe_tb_top;
     int count[2][4];
     longint total[2][4];
     int slow_shown[2][4];
+    int slow[2][4];
+    int slow_override[2][4];
+    int slow_pd_redirect[2][4];
     int unsigned missed_line = 0;
     int unsigned unclassified = 0;
     int unsigned kind_differs = 0;
     string only = "";
+    string floor_name = "";
+    int floor_kind = -1;
+    int unsigned shown = 3;
     bit checked[2];
     void'($value$plusargs("target_path=%s", only));
+    void'($value$plusargs("slow_shown=%d", shown));
     if (only != "" && only != "uc" && only != "ic") begin
       fail($sformatf("+target_path=%s names no path (uc or ic)", only));
       return;
     end
     checked = '{only != "ic", only != "uc"};
 
+    // Sample floor on one kind only
+    if ($value$plusargs("target_kind=%s", floor_name)) begin
+      foreach (kind_name[k]) if (kind_name[k] == floor_name) floor_kind = k;
+      if (floor_kind < 0) begin
+        fail($sformatf("+target_kind=%s names no target kind", floor_name));
+        return;
+      end
+    end
+
     foreach (count[p, k]) begin
       worst[p][k] = 0;
       slow_shown[p][k] = 0;
+      slow[p][k] = 0;
+      slow_override[p][k] = 0;
+      slow_pd_redirect[p][k] = 0;
       count[p][k] = 0;
       total[p][k] = 0;
     end
@@ -2248,7 +2267,12 @@ module cfe_tb_top;
       count[path][kind]++;
       total[path][kind] += latency;
       if (latency > worst[path][kind]) worst[path][kind] = latency;
-      if (checked[path] && latency > limit[path] && slow_shown[path][kind] < 3) begin
+      if (latency > limit[path]) begin
+        slow[path][kind]++;
+        if (events_within(override_cycles, i) != 0) slow_override[path][kind]++;
+        if (events_within(pd_redirect_cycles, i) != 0) slow_pd_redirect[path][kind]++;
+      end
+      if (checked[path] && latency > limit[path] && slow_shown[path][kind] < shown) begin
         slow_shown[path][kind]++;
         $display(
             "[tb] %s target %0h on the %s path: redirect at cycle %0d, %0d cycles, %0d P2 overrides and %0d pre-decode redirects in between",
@@ -2261,11 +2285,12 @@ module cfe_tb_top;
     for (int p = 0; p < 2; p++) begin
       if (!checked[p]) continue;
       for (int k = 0; k < 4; k++) begin
-        bit enough = count[p][k] >= min_samples;
+        int needed = (floor_kind < 0 || floor_kind == k) ? min_samples : 0;
+        bit enough = count[p][k] >= needed;
         bit fast = worst[p][k] <= limit[p];
         real mean = (count[p][k] == 0) ? 0.0 : real'(total[p][k]) / real'(count[p][k]);
-        if (min_samples == 0 && count[p][k] == 0) continue;
-        if (min_samples == 0)
+        if (needed == 0 && count[p][k] == 0) continue;
+        if (needed == 0)
           $display(
               "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d) %s",
               label, path_name[p], kind_name[k], worst[p][k], mean, count[p][k], limit[p],
@@ -2274,10 +2299,15 @@ module cfe_tb_top;
           $display(
               "TARGET 2 %s: redirect to first micro-op, %s path, %s target: worst %0d, mean %0.1f cycles over %0d (at most %0d, at least %0d samples) %s",
               label, path_name[p], kind_name[k], worst[p][k], mean, count[p][k], limit[p],
-              min_samples, verdict(enough && fast));
+              needed, verdict(enough && fast));
+        if (slow[p][k] != 0)
+          $display(
+              "[tb] %0d %s targets on the %s path over the limit, %0d with a P2 override and %0d with a pre-decode redirect in between",
+              slow[p][k], kind_name[k], path_name[p], slow_override[p][k],
+              slow_pd_redirect[p][k]);
         if (!enough)
           fail($sformatf("%0d samples of a %s target on the %s path, expected at least %0d",
-                         count[p][k], kind_name[k], path_name[p], min_samples));
+                         count[p][k], kind_name[k], path_name[p], needed));
         else if (!fast)
           fail($sformatf("a %s target on the %s path took %0d cycles, at most %0d allowed",
                          kind_name[k], path_name[p], worst[p][k], limit[p]));
@@ -2295,7 +2325,7 @@ module cfe_tb_top;
   // Indirect calls to cold and hot targets of every kind, with +patch_entry patched in
   // place before the calls start. +target_path=uc or ic checks one path only.
   // +min_target_samples sets the samples each kind needs, and at 0 a kind with none
-  // is left out.
+  // is left out. +target_kind puts that floor on the named kind alone.
   task automatic test_latency_targets();
     logic [11:0] entry;
     int unsigned polls;
