@@ -271,6 +271,12 @@ Directed programs
      - six branches on random bits, each in its own window, taken to windows that start
        with ``vlseg2e32.v`` and jump back, and an ``sfence.vma`` on every pass
        (``latency_refetch_hot`` is built without it)
+   * - ``latency_override``
+     - indirect calls on random bits to 256 targets, one per window, each starting
+       after 0 to 7 halfwords with an ``add``, a ``c.add``, ``vlseg2e32.v`` or
+       ``vl1re8.v`` and returning within its window, behind direct calls to every
+       target, with an ``sfence.vma`` every 8 calls (``latency_override_hot`` is
+       built without it)
    * - ``fault_follow``
      - a 32-byte window of an ``addi``, the illegal word ``0xffffffff`` and six
        ``addi``, called 400 times, with an M handler that steps over the word
@@ -1648,6 +1654,13 @@ indices wrap, and pass, because no seed tried reached that alias at full size.
        the branch, checking the instruction cache hit path and, without the fence,
        the micro-op cache hit path. Kinds with no sample are left out
        (``+min_target_samples=0``)
+   * - ``latency_override_ic``, ``latency_override_uc``
+     - ``latency_override``, ``latency_override_hot``
+     - ``latency_targets`` with the whole-register load routine (0x100) patched in
+       place, checking the instruction cache hit path and, without the fence, the
+       micro-op cache hit path. The micro-BTB holds too few blocks to keep the
+       targets, so P2 changes the end of the first block after most mispredicts.
+       Kinds with no sample are left out (``+min_target_samples=0``)
 
 Requirements trace
 ------------------
@@ -1830,10 +1843,12 @@ general checks. The targets that a test only prints as met or missed (see
    * - Target 2, redirect latency
      - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
        ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``,
-       ``latency_refetch_uc``, ``latency_refetch_ic``
+       ``latency_refetch_uc``, ``latency_refetch_ic``, ``latency_override_uc``,
+       ``latency_override_ic``
      - worst case per path against 9 and 13 cycles, at least 200 samples of every
-       target kind on each path in ``latency_targets_*``, and microcoded targets
-       refetched behind 50/50 branches (failing, known issues)
+       target kind on each path in ``latency_targets_*``, microcoded targets
+       refetched behind 50/50 branches, and first blocks that P2 ends elsewhere than
+       the micro-BTB (failing, known issues)
      - tested
    * - Target 3, patched entry cost
      - ``patch_cost``, ``patch_detour_w1``, their ``target_met_NAME`` tests

@@ -125,3 +125,10 @@ $(PROG_DIR)/latency_refetch_hot.elf: $(PROG_SRC)/latency_refetch.S $(PROG_DEPS)
 	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
 
 programs: $(PROG_DIR)/latency_refetch_hot.hex $(PROG_DIR)/latency_refetch_hot.trace
+
+# latency_override without its fence, so that its targets hit in the micro-op cache
+$(PROG_DIR)/latency_override_hot.elf: $(PROG_SRC)/latency_override.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
+
+programs: $(PROG_DIR)/latency_override_hot.hex $(PROG_DIR)/latency_override_hot.trace

@@ -625,6 +625,20 @@ TEST_ARGS_latency_refetch_uc += +target_path=uc
 $(foreach t,latency_refetch_ic latency_refetch_uc,\
   $(eval TEST_ARGS_$(t) += +min_target_samples=0 +mispredict_delay_min=2 +max_insts=40000))
 
+# TARGET 2 ON OVERRIDDEN FIRST BLOCKS
+# Indirect calls on random bits to 256 targets of three kinds, each returning within
+# its window, with rename always ready and the whole-register load routine (0x100)
+# patched in place. The micro-BTB holds too few blocks to keep the targets, so P2
+# changes the end of the first block after most mispredicts. An sfence.vma on every
+# pass keeps the targets out of the micro-op cache, and latency_override_hot leaves it
+# out.
+$(eval $(call top_test,latency_override_ic,latency_targets,$(call REVIEW_PROG,latency_override),727))
+$(eval $(call top_test,latency_override_uc,latency_targets,latency_override_hot,727))
+TEST_ARGS_latency_override_ic += +target_path=ic
+TEST_ARGS_latency_override_uc += +target_path=uc
+$(foreach t,latency_override_ic latency_override_uc,\
+  $(eval TEST_ARGS_$(t) += +patch_entry=100 +min_target_samples=0))
+
 # CARRIED ENDS UNDER FTQ WRAPS
 # A loop over three windows, each with a branch in its first half taken forward every
 # third pass and a straddler between the second and third, so that streamed heads end
