@@ -142,3 +142,10 @@ $(PROG_DIR)/latency_window_end_short.elf: $(PROG_SRC)/latency_window_end.S $(PRO
 
 programs: $(foreach p,latency_window_end_hot latency_window_end_plain latency_window_end_short,\
   $(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
+
+# latency_override without its fence, so that its targets hit in the micro-op cache
+$(PROG_DIR)/latency_override_hot.elf: $(PROG_SRC)/latency_override.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
+
+programs: $(PROG_DIR)/latency_override_hot.hex $(PROG_DIR)/latency_override_hot.trace
