@@ -271,6 +271,18 @@ Directed programs
      - six branches on random bits, each in its own window, taken to windows that start
        with ``vlseg2e32.v`` and jump back, and an ``sfence.vma`` on every pass
        (``latency_refetch_hot`` is built without it)
+   * - ``latency_fifth_jump``
+     - six branches on random bits, each taken to byte 16 of a window whose four
+       branches ahead of it are taken in turn in a warm-up, so that the jump back
+       after its ``vlseg2e32.v`` is the fifth branch of the window. Plain code fills
+       the windows around each target and after each branch
+   * - ``latency_skipped_line``
+     - 132 groups of five lines, the first ending in a jump over the second, so that
+       only next-line prefetch brings the second in, and 16 KiB of plain code after
+       them, which moves the way prediction of every set off the skipped lines. An
+       indirect jump then goes once to each skipped line, whose first window
+       starts with ``vlseg8e32.v`` (an ``addi`` in the first four groups) and whose
+       second starts with a jump back
    * - ``fault_follow``
      - a 32-byte window of an ``addi``, the illegal word ``0xffffffff`` and six
        ``addi``, called 400 times, with an M handler that steps over the word
@@ -1648,6 +1660,12 @@ indices wrap, and pass, because no seed tried reached that alias at full size.
        the branch, checking the instruction cache hit path and, without the fence,
        the micro-op cache hit path. Kinds with no sample are left out
        (``+min_target_samples=0``)
+   * - ``latency_fifth_jump_uc``, ``latency_skipped_line_ic``
+     - ``latency_fifth_jump``, ``latency_skipped_line``
+     - as ``latency_refetch_uc`` and ``latency_refetch_ic``, with a direct jump behind
+       the segment load that the BTB does not hold, so that a missed-jump redirect
+       from the micro-op cache or from pre-decode follows the routine on every
+       sample. The plain code keeps P2 overrides out of the samples
 
 Requirements trace
 ------------------
@@ -1830,10 +1848,12 @@ general checks. The targets that a test only prints as met or missed (see
    * - Target 2, redirect latency
      - ``latency_loop``, ``latency_vector``, ``latency_straddler``,
        ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``,
-       ``latency_refetch_uc``, ``latency_refetch_ic``
+       ``latency_refetch_uc``, ``latency_refetch_ic``, ``latency_fifth_jump_uc``,
+       ``latency_skipped_line_ic``
      - worst case per path against 9 and 13 cycles, at least 200 samples of every
-       target kind on each path in ``latency_targets_*``, and microcoded targets
-       refetched behind 50/50 branches (failing, known issues)
+       target kind on each path in ``latency_targets_*``, microcoded targets
+       refetched behind 50/50 branches, and microcoded targets followed by a missed
+       jump (failing, known issues)
      - tested
    * - Target 3, patched entry cost
      - ``patch_cost``, ``patch_detour_w1``, their ``target_met_NAME`` tests

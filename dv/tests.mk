@@ -625,6 +625,19 @@ TEST_ARGS_latency_refetch_uc += +target_path=uc
 $(foreach t,latency_refetch_ic latency_refetch_uc,\
   $(eval TEST_ARGS_$(t) += +min_target_samples=0 +mispredict_delay_min=2 +max_insts=40000))
 
+# TARGET 2 WITH A MISSED JUMP BEHIND A ROUTINE
+# A segment load at the mispredict target with a direct jump behind it that the BTB
+# does not hold, so that a missed-jump redirect follows the routine on every sample.
+# On the micro-op cache path the jump is the fifth branch of its window, right after
+# the load. On the instruction cache path the load heads a line that only next-line
+# prefetch has brought in, and the jump heads its second window.
+$(eval $(call top_test,latency_fifth_jump_uc,latency_targets,$(call REVIEW_PROG,latency_fifth_jump),733))
+$(eval $(call top_test,latency_skipped_line_ic,latency_targets,$(call REVIEW_PROG,latency_skipped_line),739))
+TEST_ARGS_latency_fifth_jump_uc += +target_path=uc
+TEST_ARGS_latency_skipped_line_ic += +target_path=ic
+$(foreach t,latency_fifth_jump_uc latency_skipped_line_ic,\
+  $(eval TEST_ARGS_$(t) += +min_target_samples=0 +mispredict_delay_min=2))
+
 # CARRIED ENDS UNDER FTQ WRAPS
 # A loop over three windows, each with a branch in its first half taken forward every
 # third pass and a straddler between the second and third, so that streamed heads end
