@@ -16,6 +16,7 @@ module cfe_icache
     input  logic                           req_valid_i,
     input  cfe_fetch_block_t               req_blk_i,
     input  logic                           req_extra_i,
+    input  logic                           req_refetch_i,
     output logic                           req_ready_o,
     input  logic                           data_en_i,
     input  logic              [EpochW-1:0] epoch_i,
@@ -116,6 +117,8 @@ module cfe_icache
   logic       [     VaW-1:0] head_va;
   way_t                      head_way;
   logic                      in_take;
+  logic                      refetch_take;
+  logic                      refetch_issue;
   logic                      new_issue;
   logic                      req_push;
   logic                      req_pop;
@@ -151,9 +154,12 @@ module cfe_icache
     end
   end
 
-  assign req_ready_o   = live_q && !req_valid_q[req_wr_q];
+  // A flush empties the queue, so the port is ready in the flush cycle for the
+  // refetched request that may come with it.
+  assign req_ready_o   = live_q && (!req_valid_q[req_wr_q] || flush_i.valid);
   assign in_take       = req_valid_i && req_ready_o;
-  assign head_is_input = !req_valid_q[req_rd_q];
+  assign refetch_take  = in_take && req_refetch_i && flush_i.valid && !redirect_i.valid;
+  assign head_is_input = !req_valid_q[req_rd_q] || flush_i.valid;
   assign head          = head_is_input ? req_in : req_q[req_rd_q];
   assign head_valid    = head_is_input ? in_take : 1'b1;
   assign head_last     = head.main_done || !head.extra;
@@ -175,9 +181,14 @@ module cfe_icache
       req_rd_q    <= 1'b0;
       req_wr_q    <= 1'b0;
     end else if (kill) begin
+      // A refetched request waits in entry 0 if it did not issue whole
       req_valid_q <= '0;
       req_rd_q    <= 1'b0;
       req_wr_q    <= 1'b0;
+      if (refetch_take && !(refetch_issue && head_last)) begin
+        req_valid_q[0] <= 1'b1;
+        req_wr_q       <= 1'b1;
+      end
     end else begin
       if (req_pop) begin
         req_valid_q[req_rd_q] <= 1'b0;
@@ -200,7 +211,10 @@ module cfe_icache
     end
     // The free slot takes the input every cycle, so that the late request valid
     // reaches only the queue valid bits and not the enable of the whole entry.
-    if (!req_valid_q[req_wr_q]) begin
+    if (flush_i.valid) begin
+      req_q[0] <= req_in;
+      req_q[0].main_done <= refetch_issue;
+    end else if (!req_valid_q[req_wr_q]) begin
       req_q[req_wr_q] <= req_in;
       req_q[req_wr_q].main_done <= head_is_input && new_issue;
     end
@@ -404,7 +418,13 @@ module cfe_icache
                                  ((data_en_i || head_is_input) && (head_va[WinOffW] == l_half)));
   assign replay_issue = port_free && l_replay;
   assign probe_issue = port_free && !l_replay && probe_pend_q && l_free;
-  assign new_issue = port_free && !l_replay && !probe_pend_q && head_valid && l_free && !late_block;
+
+  // A refetched request looks up in the flush cycle, because everything it could
+  // wait for is dropped then. Only a fill keeps the arrays, and the request then
+  // issues from the queue in the next cycle.
+  assign refetch_issue = refetch_take && !fill_now;
+  assign new_issue = port_free && !l_replay && !probe_pend_q && head_valid && l_free && !late_block
+      || refetch_issue;
 
   always_ff @(posedge clk_i) begin
     if (l_late) begin
@@ -420,8 +440,8 @@ module cfe_icache
       l_walk_q  <= 1'b0;
       l_stale_q <= 1'b0;
     end else if (kill) begin
-      l_valid_q <= 1'b0;
-      l_walk_q  <= 1'b0;
+      l_valid_q <= refetch_issue;
+      l_walk_q  <= refetch_issue && !tlb_hit;
       l_stale_q <= 1'b0;
     end else if (lookup_issue) begin
       l_valid_q <= 1'b1;
@@ -670,6 +690,9 @@ module cfe_icache
   assert property (@(posedge clk_i) disable iff (!rst_ni) l_mispredict |-> replay_issue || l_late);
   a_no_late_in_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) l_late |-> !fill_now && !kill && !replay_issue);
+  a_refetch_in_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i && req_refetch_i |-> flush_i.valid && !redirect_i.valid);
   a_one_read_per_ram :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (late_ram_read & issue_ram_read) == '0);
 `endif

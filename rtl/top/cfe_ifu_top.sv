@@ -443,6 +443,7 @@ module cfe_ifu_top
       .req_valid_i(ic_req_valid),
       .req_blk_i  (ic_req_blk),
       .req_extra_i(ic_req_extra),
+      .req_refetch_i(1'b0),
       .req_ready_o(ic_req_ready),
       .data_en_i  (ic_data_en),
       .epoch_i    (uc_epoch),

@@ -41,6 +41,7 @@ module tb_icache_env
   logic                           req_valid;
   cfe_fetch_block_t               req_blk;
   logic                           req_extra;
+  logic                           req_refetch;
   logic                           req_ready;
   logic                           data_en;
   logic              [EpochW-1:0] epoch;
@@ -57,26 +58,27 @@ module tb_icache_env
   cfe_icache #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .csr_i      (csr),
-      .redirect_i (redirect),
-      .flush_i    (flush),
-      .req_valid_i(req_valid),
-      .req_blk_i  (req_blk),
-      .req_extra_i(req_extra),
-      .req_ready_o(req_ready),
-      .data_en_i  (data_en),
-      .epoch_i    (epoch),
-      .win_valid_o(win_valid),
-      .win_o      (win),
-      .win_ready_i(win_ready),
-      .binv_o     (binv),
-      .axi_req_o  (axi_req),
-      .axi_resp_i (axi_resp),
-      .ptw_req_o  (ptw_req),
-      .ptw_resp_i (ptw_resp),
-      .events_o   (events)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .csr_i        (csr),
+      .redirect_i   (redirect),
+      .flush_i      (flush),
+      .req_valid_i  (req_valid),
+      .req_blk_i    (req_blk),
+      .req_extra_i  (req_extra),
+      .req_refetch_i(req_refetch),
+      .req_ready_o  (req_ready),
+      .data_en_i    (data_en),
+      .epoch_i      (epoch),
+      .win_valid_o  (win_valid),
+      .win_o        (win),
+      .win_ready_i  (win_ready),
+      .binv_o       (binv),
+      .axi_req_o    (axi_req),
+      .axi_resp_i   (axi_resp),
+      .ptw_req_o    (ptw_req),
+      .ptw_resp_i   (ptw_resp),
+      .events_o     (events)
   );
 
   // HASH
@@ -227,6 +229,7 @@ module tb_icache_env
   int unsigned n_sfence, n_flush, n_walks, n_err_bursts, n_bursts, n_prefetch, n_waymiss;
   int unsigned n_fence_outstanding, n_extra, n_uninstalled_ok, n_resets, n_demand;
   int unsigned n_extra_page, n_promote_err, n_old_bursts, n_old_beats_ar;
+  int unsigned n_refetch, n_refetch_extra, n_refetch_fill, n_refetch_held;
 
   // AXI MEMORY MODEL
   typedef struct {
@@ -501,6 +504,7 @@ module tb_icache_env
     if (pick < 3) begin
       flush.valid <= 1'b1;
       flush.src   <= cfe_flush_src_e'($urandom % 4);
+      flush_driven = 1;
       n_flush++;
     end else begin
       r.valid  = 1'b1;
@@ -575,6 +579,13 @@ module tb_icache_env
   bit                        replay_set;
   logic            [VaW-1:0] replay_pc;
   int unsigned               req_rate;
+  bit                        flush_driven;  // a flush is driven for the next cycle
+  bit                        refetch_request;  // directed flush with a refetched request
+  logic            [VaW-1:0] refetch_va;
+  bit                        hold_out;  // directed: windows are not taken
+  longint unsigned           refetch_cycle;
+  longint unsigned           refetch_out[2];
+  int unsigned               refetch_seen;
 
   // Bit 0 of a directed address asks for the extra window, because block
   // addresses are halfword aligned.
@@ -611,11 +622,19 @@ module tb_icache_env
 
   task automatic edge_work();
     bit req_taken;
-    kill_now  = flush.valid || redirect.valid;
+    bit refetch_taken;
+    kill_now = flush.valid || redirect.valid;
     req_taken = req_valid && req_ready;
+    refetch_taken = req_taken && req_refetch && flush.valid;
 
     // checks for the cycle that just ended
-    if (!kill_now && win_valid && win_ready) check_window();
+    if (!kill_now && win_valid && win_ready) begin
+      if (refetch_seen < 2) begin
+        refetch_out[refetch_seen] = cycle;
+        refetch_seen++;
+      end
+      check_window();
+    end
     if (win_valid && win_ready) hang = 0;
     if (binv.valid) begin
       n_binv++;
@@ -643,6 +662,17 @@ module tb_icache_env
       end
       expq.delete();
       apply_redirect();
+      // The refetched request is the first one after the flush
+      if (refetch_taken) begin
+        n_refetch++;
+        if (req_extra) n_refetch_extra++;
+        if (dut.fill_now) n_refetch_fill++;
+        if (win_valid && !win_ready) n_refetch_held++;
+        expq.push_back('{blk: req_blk, extra: 1'b0});
+        if (req_extra) expq.push_back('{blk: req_blk, extra: 1'b1});
+        refetch_cycle = cycle;
+        refetch_seen  = 0;
+      end
     end else if (req_taken) begin
       expq.push_back('{blk: req_blk, extra: 1'b0});
       if (req_extra) expq.push_back('{blk: req_blk, extra: 1'b1});
@@ -662,6 +692,7 @@ module tb_icache_env
     // inputs for the next cycle
     flush <= '0;
     redirect <= '0;
+    flush_driven = 0;
     axi_drive();
     walker_drive();
     if (!directed && ($urandom % 150) == 0) drive_kill();
@@ -673,12 +704,25 @@ module tb_icache_env
       csr <= directed_csr;
       fence_request = 0;
     end
-    win_ready <= directed ? 1'b1 : (($urandom % 10) < 7);
+    win_ready <= directed ? !hold_out : (($urandom % 10) < 7);
     data_en   <= directed ? 1'b1 : (($urandom % 10) < 7);
     if (req_valid && !req_ready && !kill_now) begin
       // hold the request until it is taken
     end else begin
       next_request();
+    end
+    // The request offered with half the flushes is the refetched first block
+    req_refetch <= flush_driven && ($urandom % 2 == 0);
+    if (refetch_request) begin
+      flush.valid <= 1'b1;
+      flush.src   <= FlushOverride;
+      req_valid   <= 1'b1;
+      req_blk     <= make_block(refetch_va);
+      req_extra   <= refetch_va[0];
+      req_refetch <= 1'b1;
+      hold_out = 0;
+      win_ready <= 1'b1;
+      refetch_request = 0;
     end
   endtask
 
@@ -712,6 +756,7 @@ module tb_icache_env
       req_valid <= !directed;
       req_blk <= make_block(pool_va());
       req_extra <= 1'b0;
+      req_refetch <= 1'b0;
     end
   end
 
@@ -871,6 +916,36 @@ module tb_icache_env
       fail("no straddling line pair without bus errors");
     end
 
+    // Directed: windows held at the output, requests queued and a miss in flight
+    // when a flush comes with a refetched block and its extra window. Both
+    // windows hit, so the block leaves two cycles after the flush and its extra
+    // window one cycle later, one more each when a fill takes the arrays in the
+    // flush cycle. Nothing from before the flush may follow.
+    directed_csr  = csr;
+    fence_request = 1;
+    repeat (3) @(posedge clk);
+    for (int i = 0; i < 6; i++) directed_va.push_back(48'h0000_3300_0000 + VaW'(32 * i));
+    run_directed(1'b0);
+    for (int round = 0; round < 2; round++) begin
+      int unsigned fills_before;
+      hold_out = 1;
+      for (int i = 0; i < 4; i++) directed_va.push_back(48'h0000_3300_0000 + VaW'(32 * i));
+      directed_va.push_back(48'h0000_3400_0000 + VaW'(256 * round));
+      repeat (8 + 6 * round) @(posedge clk);
+      fills_before = n_refetch_fill;
+      refetch_va = 48'h0000_3300_0080 + 48'h6 + 48'h1;
+      refetch_request = 1;
+      directed_va.delete();
+      wait_idle();
+      $display("%s: refetched block out %0d cycles after the flush, its extra window %0d%0s", Name,
+               refetch_out[0] - refetch_cycle, refetch_out[1] - refetch_cycle,
+               (n_refetch_fill != fills_before) ? " (fill in the flush cycle)" : "");
+      if (refetch_seen != 2 || refetch_out[0] - refetch_cycle !=
+          ((n_refetch_fill != fills_before) ? 3 : 2) ||
+          refetch_out[1] != refetch_out[0] + 1)
+        fail("refetched block not out two cycles after the flush with its extra window next");
+    end
+
     // Directed: two virtual pages that map to one physical page and index
     // different sets. Both translations are loaded first, then one line is
     // fetched through both addresses back to back, so the second waits on the
@@ -921,6 +996,8 @@ module tb_icache_env
     $display("%s: bursts across the reset %0d, their beats while an AR waits on the ID %0d", Name,
              n_old_bursts, n_old_beats_ar);
     $display("%s: demands joining a failing prefetch %0d", Name, n_promote_err);
+    $display("%s: refetched blocks %0d (with extra %0d, behind a fill %0d, held window %0d)", Name,
+             n_refetch, n_refetch_extra, n_refetch_fill, n_refetch_held);
 
     if (n_binv > n_bursts - n_err_bursts) fail("more back-invalidations than good lines");
 
@@ -928,7 +1005,8 @@ module tb_icache_env
     if (n_installed == 0 || n_access_faults == 0 || n_page_faults == 0 || n_binv == 0 ||
         n_prefetch == 0 || n_waymiss == 0 || n_fence_outstanding == 0 || n_sfence == 0 ||
         n_extra == 0 || n_extra_page == 0 || n_walks == 0 || n_err_bursts == 0 || n_resets == 0 ||
-        n_promote_err == 0 || (SmallCache && n_uninstalled_ok == 0))
+        n_promote_err == 0 || (SmallCache && n_uninstalled_ok == 0) || n_refetch == 0 ||
+        n_refetch_extra == 0 || n_refetch_fill == 0 || n_refetch_held == 0)
       fail("a stimulus class was never exercised");
 
     errors_o = errors;
