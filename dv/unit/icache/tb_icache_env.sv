@@ -230,6 +230,7 @@ module tb_icache_env
   int unsigned n_fence_outstanding, n_extra, n_uninstalled_ok, n_resets, n_demand;
   int unsigned n_extra_page, n_promote_err, n_old_bursts, n_old_beats_ar;
   int unsigned n_refetch, n_refetch_extra, n_refetch_fill, n_refetch_held;
+  int unsigned n_extra_fall, n_extra_fall_fault;
 
   // AXI MEMORY MODEL
   typedef struct {
@@ -322,6 +323,10 @@ module tb_icache_env
     va = e.extra ? {e.blk.pc[VaW-1:5] + 1'b1, 5'b0} : e.blk.pc;
     if (e.extra && va[11:0] == '0 && csr.priv != PrivM && csr.satp_mode != SatpBare) n_extra_page++;
     expect_window(va, csr, fault, pa);
+    if (e.extra && !e.blk.taken) begin
+      n_extra_fall++;
+      if (fault != FaultNone || err_line(pa >> 6)) n_extra_fall_fault++;
+    end
     if (win.epoch != epoch) fail("window epoch");
     if (fault != FaultNone) begin
       if (fault == FaultInstAccess) n_access_faults++;
@@ -583,6 +588,7 @@ module tb_icache_env
   bit                        refetch_request;  // directed flush with a refetched request
   logic            [VaW-1:0] refetch_va;
   bit                        hold_out;  // directed: windows are not taken
+  bit                        directed_fall;  // directed extra windows of blocks not taken
   longint unsigned           refetch_cycle;
   longint unsigned           refetch_out[2];
   int unsigned               refetch_seen;
@@ -591,14 +597,23 @@ module tb_icache_env
   // addresses are halfword aligned.
   task automatic next_request();
     logic [VaW-1:0] pc;
+    cfe_fetch_block_t blk;
     if (directed) begin
       if (directed_va.size() == 0) begin
         req_valid <= 1'b0;
         return;
       end
-      pc = directed_va.pop_front();
+      pc  = directed_va.pop_front();
+      blk = make_block(pc);
+      // A block that falls through at the window end asks for the extra window
+      if (pc[0] && directed_fall) begin
+        blk.end_slot = SlotW'(WinSlots - 1);
+        blk.taken = 1'b0;
+        blk.taken_kind = BrNone;
+        blk.target = '0;
+      end
       req_valid <= 1'b1;
-      req_blk   <= make_block(pc);
+      req_blk   <= blk;
       req_extra <= pc[0];
       return;
     end
@@ -807,6 +822,36 @@ module tb_icache_env
     end
   endtask
 
+  // User pages of ASID 1 whose last line is good, followed by a good page, a
+  // faulting page, and a page whose first line is a bus error
+  logic [VaW-1:0] fall_va    [3];
+  logic [    2:0] fall_found;
+
+  task automatic find_fall_pages();
+    xlate_t x;
+    xlate_t y;
+    longint unsigned vpn;
+    int kind;
+    fall_found = '0;
+    for (int i = 0; i < 256 && fall_found != 3'b111; i++) begin
+      vpn = (longint'(48'h0000_1000_0000) >> 12) + longint'(i);
+      x   = xlate(vpn, 1);
+      y   = xlate(vpn + 1, 1);
+      if (!x.perm[PermX] || !x.perm[PermA] || !x.perm[PermU] || x.page_fault || x.access_fault ||
+          x.size != Page4K || err_line((x.ppn << 6) | 63))
+        continue;
+      if (y.page_fault || y.access_fault || !y.perm[PermX] || !y.perm[PermA] || !y.perm[PermU])
+        kind = 1;
+      else if (y.size == Page4K && err_line(y.ppn << 6)) kind = 2;
+      else if (y.size == Page4K) kind = 0;
+      else continue;
+      if (!fall_found[kind]) begin
+        fall_va[kind] = VaW'(vpn << 12);
+        fall_found[kind] = 1'b1;
+      end
+    end
+  endtask
+
   // Two lines of one set whose next lines (in the next set) are no error lines
   task automatic find_straddle();
     longint unsigned first;
@@ -946,6 +991,28 @@ module tb_icache_env
         fail("refetched block not out two cycles after the flush with its extra window next");
     end
 
+    // Directed: blocks that are not taken and end at the last halfword of a user
+    // page ask for the extra window in the next page. The next page of one is
+    // good, of another it faults, of a third its line is a bus error, so the
+    // main window comes clean and the extra window carries its own fault.
+    if (!SmallCache) begin
+      find_fall_pages();
+      if (fall_found == 3'b111) begin
+        int unsigned faults_before;
+        directed_csr  = '{priv: PrivU, satp_mode: SatpSv39, asid: 16'd1};
+        fence_request = 1;
+        directed_fall = 1;
+        repeat (3) @(posedge clk);
+        faults_before = n_extra_fall_fault;
+        for (int k = 0; k < 3; k++) directed_va.push_back(fall_va[k] + 48'hffe + 48'h1);
+        run_directed(1'b0);
+        directed_fall = 0;
+        if (n_extra_fall_fault != faults_before + 2) fail("faulting extra windows not seen");
+      end else begin
+        fail("no page pairs for the extra windows of blocks not taken");
+      end
+    end
+
     // Directed: two virtual pages that map to one physical page and index
     // different sets. Both translations are loaded first, then one line is
     // fetched through both addresses back to back, so the second waits on the
@@ -996,6 +1063,8 @@ module tb_icache_env
     $display("%s: bursts across the reset %0d, their beats while an AR waits on the ID %0d", Name,
              n_old_bursts, n_old_beats_ar);
     $display("%s: demands joining a failing prefetch %0d", Name, n_promote_err);
+    $display("%s: extra windows of blocks not taken %0d, with a fault %0d", Name, n_extra_fall,
+             n_extra_fall_fault);
     $display("%s: refetched blocks %0d (with extra %0d, behind a fill %0d, held window %0d)", Name,
              n_refetch, n_refetch_extra, n_refetch_fill, n_refetch_held);
 
@@ -1006,7 +1075,8 @@ module tb_icache_env
         n_prefetch == 0 || n_waymiss == 0 || n_fence_outstanding == 0 || n_sfence == 0 ||
         n_extra == 0 || n_extra_page == 0 || n_walks == 0 || n_err_bursts == 0 || n_resets == 0 ||
         n_promote_err == 0 || (SmallCache && n_uninstalled_ok == 0) || n_refetch == 0 ||
-        n_refetch_extra == 0 || n_refetch_fill == 0 || n_refetch_held == 0)
+        n_refetch_extra == 0 || n_refetch_fill == 0 || n_refetch_held == 0 || n_extra_fall == 0 ||
+        n_extra_fall_fault == 0)
       fail("a stimulus class was never exercised");
 
     errors_o = errors;
