@@ -601,10 +601,14 @@ module cfe_predecode
       if (load) begin
         s1_valid_q <= 1'b1;
         s1_fresh_q <= 1'b1;
-        s1_sent_q <= '0;
+        s1_sent_q  <= '0;
         sg_valid_q <= strad_seq;
         ph_valid_q <= in_strad;
-        carry_valid_q <= !in_fault && !win_i.blk.taken && (|in_starts);
+        // An extra window of a block that is not taken leaves its block's carry
+        // alone, so that the next entry still starts past a straddler.
+        if (!win_i.extra) begin
+          carry_valid_q <= !in_fault && !win_i.blk.taken && (|in_starts);
+        end
       end
       if (drop_q && !hold_q) begin
         s1_valid_q <= 1'b0;

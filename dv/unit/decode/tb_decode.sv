@@ -1461,6 +1461,7 @@ module tb_decode;
     bit redirected;
     bit fault;
     bit next_fault;  // the window after this block's window faulted
+    bit fall_extra;  // not taken at the window end, with the extra window
     logic [WinSlots-1:0] cond_mask;
     logic [WinSlots-1:0] cond_rvc;
     logic [WinSlots-1:0] other_mask;
@@ -1536,6 +1537,9 @@ module tb_decode;
     int cands[$];
     int pick;
     bit extra;
+    bit fall_extra;
+    int fault_base;
+    cfe_fetch_window_t w;
     ftq = ftq_ctr % 64;
     ftq_ctr++;
     blk[ftq] = '{default: '0};
@@ -1775,10 +1779,28 @@ module tb_decode;
     end
 
     extra = b.taken && b.end_slot == 4'hF && !b.taken_rvc;
+    // Half the blocks that fall through at the window end ask for the extra window
+    // too, as the first block after a redirect does, and its fault is more likely
+    fall_extra = !b.taken && b.end_slot == 4'hF && $urandom_range(1);
+    blk[ftq].fall_extra = fall_extra;
     winq.push_back(make_window(next_pc, b, 0, ftq, choice == 0));
     if (extra) begin
       hit("extra_window");
       winq.push_back(make_window({wa + 1'b1, 5'b0}, b, 1, ftq, choice == 0));
+    end
+    if (fall_extra) begin
+      fault_base = fault_pct;
+      if (fault_pct != 0) fault_pct = 25;
+      w = make_window({wa + 1'b1, 5'b0}, b, 1, ftq, choice == 0);
+      fault_pct = fault_base;
+      winq.push_back(w);
+      if (choice == 0 && !blk[ftq].fault) begin
+        bit strad;
+        strad = !prog[last].rvc && prog[last].pc[4:1] == 4'hF;
+        hit(strad ? "extra_fall_straddler" : "extra_fall_none");
+        if (w.fault != FaultNone)
+          hit(strad ? "extra_fall_fault_straddler" : "extra_fall_fault_none");
+      end
     end
     if (choice == 0) begin
       cur_idx = last + 1;
@@ -2008,6 +2030,7 @@ module tb_decode;
       if (in.fault != FaultNone) begin
         if (in.fault_upper) begin
           hit("fault_upper");
+          if (blk[exp_ftq[pd_ptr]].fall_extra) hit("fault_upper_fall_extra");
           if (p.rvc || p.pc[4:1] != 4'hF || !blk[exp_ftq[pd_ptr]].next_fault)
             fail($sformatf("unexpected upper-half fault at %x", in.pc));
         end else if (!blk[exp_ftq[pd_ptr]].fault || !exp_first[pd_ptr]) begin
@@ -2052,6 +2075,7 @@ module tb_decode;
       if (!p.rvc && p.pc[4:1] == 4'hF) begin
         bit exp_installed;
         hit("straddler");
+        if (blk[exp_ftq[pd_ptr]].fall_extra) hit("straddler_fall_extra");
         exp_installed = blk[exp_ftq[pd_ptr]].installed && blk[exp_ftq[pd_ptr]].next_installed;
         // Not installed is right only for a straddler handed over with a redirect,
         // kept or held
@@ -2629,6 +2653,12 @@ module tb_decode;
           "fault_upper",
           "fault_window",
           "extra_window",
+          "extra_fall_straddler",
+          "extra_fall_none",
+          "extra_fall_fault_straddler",
+          "extra_fall_fault_none",
+          "fault_upper_fall_extra",
+          "straddler_fall_extra",
           "fuse_li",
           "fuse_liw",
           "fuse_auipc_addi",
