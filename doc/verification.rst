@@ -439,6 +439,27 @@ Directed programs
    * - ``branch_periods``
      - a loop of six conditional branches, each falling through once in a fixed period
        of 2, 3, 4, 5, 3 and 4 passes, 4,000 passes, self-checking
+   * - ``claim_pair``
+     - 500 passes of a branch on a random bit into one of two windows that each hold
+       two adds, a whole-register move (``vmv4r.v`` or ``vmv1r.v``), ``vlseg2e32.v``
+       and more adds. The next window closes the pass with a ``c.j`` that the BTB
+       never keeps, behind a straddler at halfword 15 in one pair and as the fifth
+       branch of its window in the other
+   * - ``claim_kept``
+     - 256 cold windows, each calling from byte 28 one of two hot windows (a
+       ``vlseg8e32.v`` or a ``vmv2r.v`` between adds, then ``c.jr``), whose return
+       lands on a window with 0 to 4 adds and a ``c.j`` that no predictor has seen,
+       two passes
+   * - ``enc_jal_end``
+     - 48 windows, each ending a block at a taken ``jal x0, 12`` (``0x00c0006f``)
+       that skips two adds, straddling halfword 15 on even sites and at halfword 12 on
+       odd ones, with a branch on a random bit and a ``c.j`` to the next site at the
+       target, 60 passes
+   * - ``claim_mix``
+     - 1,500 indirect calls on random bits to 32 sites, each entered after 0 to 3
+       halfwords, with 0 to 3 adds, one or two microcoded instructions and adds up to a
+       32-bit add at halfword 15, left by a ``c.jr ra`` or a ``c.j`` at halfword 1 of the
+       next window, which the BTB never keeps behind the straddler
 
 The two ASID programs take their page tables and the M-mode code that switches
 ``satp`` between runs from ``lib/asid_switch.inc``, and each adds its own code for
@@ -785,6 +806,16 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+min_redirect_fills=N``
      - the run fails with fewer than N cycles in which ``redirect_i`` is valid and
        ``events_o.uc.fill`` is set
+   * - ``+strict_stale``
+     - fail when more micro-ops of an older generation than the active one are taken
+       after a swap than the queue can have held (see `First blocks and claimed
+       routines`_)
+   * - ``+min_seq_flushes=N``
+     - the run fails with fewer than N fetch-side redirects beside sequencer writes
+   * - ``+min_early_swaps=N``, ``+min_swap_overrides=N``, ``+min_first_fills=N``
+     - the run fails with fewer than N swaps in +1 to +4 after a back-end redirect,
+       P2 overrides in +3 to +8 behind such a swap, or micro-op cache fills in +1 to
+       +4
 
 Back-end model
 --------------
@@ -1682,6 +1713,98 @@ indices wrap, and pass, because no seed tried reached that alias at full size.
        micro-op cache hit path. The micro-BTB holds too few blocks to keep the
        targets, so P2 changes the end of the first block after most mispredicts.
        Kinds with no sample are left out (``+min_target_samples=0``)
+
+First blocks and claimed routines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests aim at the first block after a back-end redirect and at routines that a
+younger fetch-side flush meets: two routines of one window ahead of a missed jump, a
+routine beside a pre-decode redirect that keeps its head, an encoding-matched ``jal``
+at a taken block end, and patch swaps, fills and P2 overrides of the first block.
+They pass on a design that refetches the block in full after each such flush, and
+must keep passing when it keeps the routine or refetches the first block early.
+
+Every test prints the fetch-side redirects (pre-decode, micro-op cache and P2
+override) that came within 8 cycles after a sequencer write, where a routine may
+still have been open. The port does not show whether it was, so the count only
+bounds how often a flush met a routine. It also prints, counted from a back-end redirect in +0, the swaps in each
+of +0 to +6, the overrides in +3 to +5, those in +3 to +8 behind a swap in +1 to +4,
+and the micro-op cache fills in +1 to +4. ``events_o`` does not show micro-op cache
+redirects, so the testbench takes them from the FTQ input.
+
+With ``+strict_stale`` the testbench follows the micro-ops written to the queue
+(``events_o.uq``) less those taken since the last back-end redirect. At a swap, at
+most those and the ones written in the next cycle may still carry the older
+generation, and after a back-end redirect only those written in its own cycle and
+the next. A micro-op cache line whose tags were read before a swap and compared
+after it would deliver the older generation past that bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program
+     - Stimulus
+   * - ``claim_pair_fast``, ``claim_pair_stalls``, ``claim_pair_heavy``,
+       ``claim_pair_bursts``
+     - ``claim_pair``
+     - as ``smoke``, ``random`` with ``+stall_run=10``, the same with a stall starting
+       in half of the ready cycles, and ``stall_bursts``; no missed jump may reach the
+       back end, and at least 100 fetch-side redirects beside sequencer writes
+   * - ``claim_kept_fast``, ``claim_kept_stalls``, ``claim_kept_bursts``
+     - ``claim_kept``
+     - as ``smoke``, ``random`` with ``+stall_run=10`` and ``stall_bursts``, with at
+       least 200 pre-decode redirects and 200 fetch-side redirects beside sequencer
+       writes
+   * - ``enc_jal_end_match``, ``enc_jal_end_stalls``
+     - ``enc_jal_end``
+     - ``enc_match`` with ``+enc_value=00c0006f`` once the loop is trained, and the
+       same with ``+stall_run=10``; at least 100 matched transfers over 40,000
+       instructions
+   * - ``first_block_swaps``, ``first_block_swaps_random``
+     - ``latency_override_hot``
+     - ``drop_sweep`` with 1,500 empty patch commits, under the ``smoke`` and the
+       ``random`` stimulus, with ``+strict_stale``; at least 20 swaps in +1 to +4
+       after a back-end redirect, and under ``smoke`` at least 20 overrides behind them
+   * - ``first_block_swaps_fence``
+     - ``latency_override``
+     - as ``first_block_swaps`` on the build with the fence, with at least 20 fills in
+       +1 to +4
+   * - ``first_block_patch``
+     - ``latency_override_hot``
+     - ``patch_sweep`` with ``+strict_stale``
+   * - ``first_block_fills``, ``first_block_fills_random``
+     - ``latency_override``
+     - as ``smoke`` and ``random``, with at least 20 redirects in a fill cycle and 50
+       fills in +1 to +4
+   * - ``stale_patch_mid``, ``stale_drop_mix_swaps``, ``stale_commit_redirect_mix``
+     - patch program, ``drop_mix``, ``patch_mispredict``
+     - ``patch_mid``, ``drop_mix_swaps`` and ``commit_redirect_mix`` with
+       ``+strict_stale``
+   * - ``claim_mix_random_N``, ``claim_mix_redirects_N``
+     - ``claim_mix``
+     - as ``random`` and ``redirects`` with ``+stall_run=10`` on seeds 3083, 3089,
+       3091 and 3097, with at least 100 fetch-side redirects beside sequencer writes
+
+Every test above passed on the design with the full refetch, in 9,000 to 91,000
+cycles. On one pass:
+
+- ``claim_pair`` gave 170 to 320 micro-op cache redirects and 195 to 315 pre-decode
+  redirects over its 500 passes under rename stalls, about 40 of each within 8 cycles
+  after a sequencer write, and no missed jump at the back end.
+- ``claim_kept`` gave about 605 pre-decode redirects, 262 to 270 of them beside a
+  sequencer write.
+- ``enc_jal_end_match`` replaced 1,810 transfers by their routine, with 65
+  pre-decode and 9 micro-op cache redirects after the swap.
+- ``first_block_swaps`` had 193 of its 1,500 swaps in +1 to +4 after a back-end
+  redirect and 112 overrides behind them. Under the ``random`` stimulus 720
+  micro-ops of an older generation were taken after swaps, none past the queue
+  contents.
+- ``first_block_swaps_fence`` and ``first_block_fills`` had 941 and 423 fills in +1
+  to +4, and 821 and 296 redirects in a fill cycle.
+- ``claim_mix`` gave 46 to 66 micro-op cache redirects and about 50 pre-decode
+  redirects in 1,500 calls, so most of its returns and jumps behind the straddler
+  are predicted once the BTB has seen them.
 
 Requirements trace
 ------------------

@@ -673,6 +673,73 @@ TEST_ARGS_carried_end_hold += +holds=30
 $(foreach t,carried_end_bursts carried_end_bursts_random carried_end_hold,\
   $(eval TEST_ARGS_$(t) += +max_insts=96000 +max_cycles=2000000))
 
+# CLAIMED ROUTINES AND FIRST-BLOCK REFETCH
+# Two routines in one window ahead of a jump the BTB never keeps, entered by
+# mispredicts, under rename stalls. Routines in hot windows whose return lands on a cold
+# jump that pre-decode redirects with its head kept. A jal x0, 12 at a taken block end,
+# straddling halfword 15 or at halfword 12, turned into a routine by an encoding match
+# once trained. Empty and in-place patch commits, fills and fences beside mispredicts
+# into the 256 overridden first blocks of latency_override, with +strict_stale. Random
+# runs of the mix of routines, missed jumps and missed returns.
+CLAIM_PAIR_PROG = $(call REVIEW_PROG,claim_pair)
+CLAIM_KEPT_PROG = $(call REVIEW_PROG,claim_kept)
+CLAIM_MIX_PROG  = $(call REVIEW_PROG,claim_mix)
+ENC_END_PROG    = $(call REVIEW_PROG,enc_jal_end)
+OVERRIDE_PROG   = $(call REVIEW_PROG,latency_override)
+
+$(eval $(call top_test,claim_pair_fast,smoke,$(CLAIM_PAIR_PROG),3011))
+$(eval $(call top_test,claim_pair_stalls,random,$(CLAIM_PAIR_PROG),3013))
+$(eval $(call top_test,claim_pair_heavy,random,$(CLAIM_PAIR_PROG),3019))
+$(eval $(call top_test,claim_pair_bursts,stall_bursts,$(CLAIM_PAIR_PROG),3023))
+TEST_ARGS_claim_pair_stalls += $(STALL_RUN_ARGS)
+TEST_ARGS_claim_pair_heavy += $(STALL_RUN_ARGS) +stall_pct=50
+$(foreach t,claim_pair_fast claim_pair_stalls claim_pair_heavy claim_pair_bursts,\
+  $(eval TEST_ARGS_$(t) += +max_missed_jumps=0 +min_seq_flushes=100))
+
+$(eval $(call top_test,claim_kept_fast,smoke,$(CLAIM_KEPT_PROG),3029))
+$(eval $(call top_test,claim_kept_stalls,random,$(CLAIM_KEPT_PROG),3031))
+$(eval $(call top_test,claim_kept_bursts,stall_bursts,$(CLAIM_KEPT_PROG),3037))
+TEST_ARGS_claim_kept_stalls += $(STALL_RUN_ARGS)
+$(foreach t,claim_kept_fast claim_kept_stalls claim_kept_bursts,\
+  $(eval TEST_ARGS_$(t) += +max_missed_jumps=0 +min_pd_redirects=200 +min_seq_flushes=200))
+
+$(eval $(call top_test,enc_jal_end_match,enc_match,$(ENC_END_PROG),3041))
+$(eval $(call top_test,enc_jal_end_stalls,enc_match,$(ENC_END_PROG),3043))
+TEST_ARGS_enc_jal_end_stalls += $(STALL_RUN_ARGS)
+$(foreach t,enc_jal_end_match enc_jal_end_stalls,\
+  $(eval TEST_ARGS_$(t) += +enc_value=00c0006f +min_matched_transfers=100 +max_insts=40000))
+
+$(eval $(call top_test,first_block_swaps,drop_sweep,latency_override_hot,3047))
+$(eval $(call top_test,first_block_swaps_random,drop_sweep,latency_override_hot,3049))
+$(eval $(call top_test,first_block_swaps_fence,drop_sweep,$(OVERRIDE_PROG),3053))
+$(eval $(call top_test,first_block_patch,patch_sweep,latency_override_hot,3059))
+TEST_ARGS_first_block_swaps += +swaps=1500 +min_early_swaps=20 +min_swap_overrides=20
+TEST_ARGS_first_block_swaps_random += +swaps=1500 +drop_random +min_early_swaps=20
+TEST_ARGS_first_block_swaps_fence += +swaps=1500 +min_early_swaps=20 +min_first_fills=20
+$(foreach t,first_block_swaps first_block_swaps_random first_block_swaps_fence \
+  first_block_patch,\
+  $(eval TEST_ARGS_$(t) += +strict_stale +max_insts=40000))
+
+$(eval $(call top_test,first_block_fills,smoke,$(OVERRIDE_PROG),3067))
+$(eval $(call top_test,first_block_fills_random,random,$(OVERRIDE_PROG),3071))
+$(foreach t,first_block_fills first_block_fills_random,\
+  $(eval TEST_ARGS_$(t) += +min_redirect_fills=20 +min_first_fills=50 +max_insts=40000))
+
+$(eval $(call top_test,stale_patch_mid,patch_mid,$(PATCH_PROG),3073))
+$(eval $(call top_test,stale_drop_mix_swaps,drop_sweep,$(DROP_PROG),3079))
+$(eval $(call top_test,stale_commit_redirect_mix,commit_redirect,$(MIX_PROG),3061))
+TEST_ARGS_stale_patch_mid += +strict_stale
+TEST_ARGS_stale_drop_mix_swaps += +swaps=200 +strict_stale
+TEST_ARGS_stale_commit_redirect_mix += +strict_stale
+
+CLAIM_MIX_SEEDS := 3083 3089 3091 3097
+$(foreach s,$(CLAIM_MIX_SEEDS),$(eval $(call top_test,claim_mix_random_$(s),random,$(CLAIM_MIX_PROG),$(s))))
+$(foreach s,$(CLAIM_MIX_SEEDS),$(eval $(call top_test,claim_mix_redirects_$(s),redirects,$(CLAIM_MIX_PROG),$(s))))
+$(foreach s,$(CLAIM_MIX_SEEDS),$(eval TEST_ARGS_claim_mix_random_$(s) += $(STALL_RUN_ARGS) \
+  +max_insts=40000 +min_seq_flushes=100))
+$(foreach s,$(CLAIM_MIX_SEEDS),$(eval TEST_ARGS_claim_mix_redirects_$(s) += $(STALL_RUN_ARGS) \
+  +max_insts=40000 +max_ret_excess=0 +min_seq_flushes=100))
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails

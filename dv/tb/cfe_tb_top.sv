@@ -137,6 +137,24 @@ module cfe_tb_top;
       .insts_i   (u_backend.n_insts)
   );
 
+  // FIRST BLOCK AND ROUTINE COUNTS
+  logic uc_redirect_seen;
+`ifndef CFE_GATE
+  assign uc_redirect_seen = u_dut.u_ftq.uc_redirect_i.valid;
+`else
+  assign uc_redirect_seen = 1'b0;
+`endif
+
+  cfe_tb_first_block u_first_block (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .redirect_i   (redirect),
+      .uop_i        (uop),
+      .uop_ready_i  (uop_ready),
+      .events_i     (events),
+      .uc_redirect_i(uc_redirect_seen)
+  );
+
   // Committed stores and satp changes go to the memory and walker models
   always @(posedge clk) begin
     while (u_backend.store_q.size() != 0) begin
@@ -3657,6 +3675,8 @@ module cfe_tb_top;
     begin
       string why;
       why = u_feature.check();
+      if (why != "") fail(why);
+      why = u_first_block.check();
       if (why != "") fail(why);
     end
 

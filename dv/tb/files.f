@@ -6,6 +6,7 @@ dv/tb/cfe_ptw_bfm.sv
 dv/tb/cfe_apb_bfm.sv
 dv/tb/cfe_backend_bfm.sv
 dv/tb/cfe_tb_feature.sv
+dv/tb/cfe_tb_first_block.sv
 dv/tb/cfe_tb_top.sv
 dv/formal/cfe_uop_queue_props.sv
 dv/formal/cfe_icache_mshr_props.sv
