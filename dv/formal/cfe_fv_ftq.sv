@@ -45,6 +45,7 @@ module cfe_fv_ftq
   logic [FtqIdxW-1:0]           train_rd_idx;
   cfe_train_t                   train;
   logic [FtqIdxW-1:0]           p2_idx;
+  logic                         refetch;
 
   cfe_ftq #(
       .Cfg(Cfg)
@@ -70,6 +71,7 @@ module cfe_fv_ftq
       .first_valid_o  (),
       .first_blk_o    (),
       .first_pc_o     (),
+      .refetch_o      (refetch),
       .flush_o        (flush),
       .p2_done_o      (p2_done),
       .events_o       (events),
@@ -177,6 +179,9 @@ module cfe_fv_ftq
   c_held_resume :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       u_dut.be_held && (redirect_i.kind == RedirResume));
+
+  c_refetch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refetch && !redirect_i.valid);
 
   c_ftq_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) events.ftq_full);

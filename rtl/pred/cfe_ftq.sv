@@ -26,6 +26,7 @@ module cfe_ftq
     output logic                                   first_valid_o,
     output cfe_fetch_block_t                       first_blk_o,
     output logic             [            VaW-1:0] first_pc_o,
+    output logic                                   refetch_o,
     input  logic                                   fetch_ready_i,
     output cfe_flush_t                             flush_o,
     output logic                                   flush_keep_o,
@@ -454,8 +455,11 @@ module cfe_ftq
   logic                       lead_q;  // the next block taken is the first after a redirect
   logic                       second_q;  // the next block taken is the second
   logic                       waiting_q;  // nothing delivered since the redirect
+  logic                       first_taken_q;  // fetch took the first block in the cycle before
   logic                       refetch;  // override flush that sends the first block again
+  logic                       refetch_fast;  // ... in the flush cycle itself
   logic                       refetch_q;
+  logic                       refetch_fast_q;
   logic                       from_copy_q;  // first block comes from first_copy_q, not P1
   cfe_fetch_block_t           first_copy_q;
 
@@ -464,22 +468,32 @@ module cfe_ftq
   assign refetch = flush_d.valid && (flush_d.src == FlushOverride) && waiting_q && dp_fresh_q
       && !deliver_i.valid;
 
+  // The micro-op cache reads the first block's tags again in its P2 cycle, and the
+  // copy is made from the P2 block in the same cycle. Both hold only for an override
+  // that flushes straight after that P2. A held or later override reads the tags in
+  // the flush cycle and sends the block a cycle later.
+  assign refetch_fast = refetch && first_taken_q && !flush_q.valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q      <= 1'b0;
-      first_pc_q   <= '0;
-      refetch_q    <= 1'b0;
-      from_copy_q  <= 1'b0;
-      first_copy_q <= '0;
-      lead_q       <= 1'b0;
-      second_q     <= 1'b0;
-      waiting_q    <= 1'b0;
+      first_q        <= 1'b0;
+      first_pc_q     <= '0;
+      first_taken_q  <= 1'b0;
+      refetch_q      <= 1'b0;
+      refetch_fast_q <= 1'b0;
+      from_copy_q    <= 1'b0;
+      first_copy_q   <= '0;
+      lead_q         <= 1'b0;
+      second_q       <= 1'b0;
+      waiting_q      <= 1'b0;
     end else begin
-      first_q    <= (be_act && restart_valid_o) || refetch;
-      first_pc_q <= refetch ? dp_entry.pc : restart_pc_o;
-      refetch_q  <= refetch;
+      first_q        <= (be_act && restart_valid_o) || (refetch && !refetch_fast);
+      first_pc_q     <= refetch ? dp_entry.pc : restart_pc_o;
+      first_taken_q  <= lead_q && fetch_take && !be_act;
+      refetch_q      <= refetch && !refetch_fast;
+      refetch_fast_q <= refetch_fast;
 
-      // Entry of the refetched block, read in the flush cycle
+      // Entry of the refetched block, read in the flush cycle, or the P2 block
       if (refetch_q) begin
         first_copy_q.ftq_idx    <= FtqIdxW'(dp_idx_q);
         first_copy_q.pc         <= dp_entry.pc;
@@ -488,6 +502,14 @@ module cfe_ftq
         first_copy_q.taken_rvc  <= dp_entry.taken_rvc;
         first_copy_q.taken_kind <= dp_entry.taken_kind;
         first_copy_q.target     <= {target_q[dp_idx_q], 1'b0};
+      end else if (first_taken_q) begin
+        first_copy_q.ftq_idx    <= p2_idx_i;
+        first_copy_q.pc         <= p2_old.pc;
+        first_copy_q.end_slot   <= p2_blk_i.end_slot;
+        first_copy_q.taken      <= p2_blk_i.taken;
+        first_copy_q.taken_rvc  <= p2_blk_i.taken_rvc;
+        first_copy_q.taken_kind <= p2_blk_i.taken_kind;
+        first_copy_q.target     <= p2_blk_i.target;
       end
       if (first_q) begin
         from_copy_q <= refetch_q;
@@ -513,6 +535,7 @@ module cfe_ftq
   end
 
   assign first_valid_o = first_q;
+  assign refetch_o     = refetch_fast_q;
 
   // The first block comes from P1 or a copy alone, so the micro-op cache's compare
   // in its arrival cycle does not wait for the entry read
@@ -525,7 +548,7 @@ module cfe_ftq
     first_blk_o.taken_rvc  = p1_blk_i.taken_rvc;
     first_blk_o.taken_kind = p1_blk_i.taken_kind;
     first_blk_o.target     = p1_blk_i.target;
-    if (from_copy_q) begin
+    if (from_copy_q || refetch_fast_q) begin
       first_blk_o = first_copy_q;
     end
   end
@@ -624,6 +647,10 @@ module cfe_ftq
         fstart_pc_q    <= {entry_q[IdxW'(rewrite.idx)].pc[VaW-1:5], rewrite.slot, 1'b0};
       end else if (keep_act) begin
         fptr_q         <= rewrite_next;
+        fstart_valid_q <= 1'b0;
+      end else if (flush_q.valid && !keep_q && refetch_fast_q) begin
+        // The micro-op cache takes the refetched block in the flush cycle
+        fptr_q         <= ptr_inc(rewind_ptr);
         fstart_valid_q <= 1'b0;
       end else if (flush_q.valid && !keep_q) begin
         fptr_q         <= rewind_ptr;
@@ -821,6 +848,16 @@ module cfe_ftq
   a_first_bypass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       first_q ##1 fetch_valid_o |-> fetch_blk_o == first_blk_o);
+  // The block refetched in the flush cycle is the entry that the flush rewinds to,
+  // as its P2 wrote it
+  a_refetch_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refetch_o |-> flush_q.valid && (flush_q.src == FlushOverride) && !keep_q
+      && (IdxW'(first_copy_q.ftq_idx) == rewind_ptr.idx) && (first_copy_q.pc == dp_entry.pc)
+      && (first_copy_q.end_slot == dp_entry.end_slot) && (first_copy_q.taken == dp_entry.taken)
+      && (first_copy_q.taken_rvc == dp_entry.taken_rvc)
+      && (first_copy_q.taken_kind == dp_entry.taken_kind)
+      && (!first_copy_q.taken || (first_copy_q.target[VaW-1:1] == target_q[dp_idx_q])));
   // The block after a back-end redirect is offered two cycles later
   a_redirect_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
