@@ -21,9 +21,11 @@ module cfe_uc_lookup
     input  logic                                                         first_valid_i,
     input  cfe_fetch_block_t                                             first_blk_i,
     input  logic             [                VaW-1:0]                   first_pc_i,
+    input  logic                                                         refetch_i,
     output logic                                                         ic_req_valid_o,
     output cfe_fetch_block_t                                             ic_req_blk_o,
     output logic                                                         ic_req_extra_o,
+    output logic                                                         ic_req_refetch_o,
     input  logic                                                         ic_req_ready_i,
     output logic                                                         ic_send_o,
     output logic             [            FtqIdxW-1:0]                   ic_send_idx_o,
@@ -32,6 +34,7 @@ module cfe_uc_lookup
     output logic                                                         route_build_o,
     output logic                                                         hit_o,
     output logic                                                         tag_read_o,
+    output logic                                                         fill_hold_o,
     output logic             [$clog2(Cfg.uc_sets)-1:0]                   tag_read_set_o,
     input  tag_t             [        Cfg.uc_ways-1:0]                   tag_rdata_i,
     output logic             [$clog2(Cfg.uc_sets)-1:0]                   lookup_set_o,
@@ -95,12 +98,23 @@ module cfe_uc_lookup
   logic s1_wait_q;  // S1 holds a redirect target and waits for its block
   logic s1_here;  // S1 has a block to act on
   logic s1_take;  // the waited-for block arrives
+  logic s1_lead_q;  // S1 holds the first block after a redirect or refetch
+  logic s1_lead;
   cfe_fetch_block_t s1_blk_q;
   cfe_fetch_block_t s1_blk;
   logic s1_tags_ok_q;
+  logic s1_tags_ok;
   logic s1_ic_only_q;  // decided for the instruction cache
+  logic s1_ic_only;
   logic route_build_q;  // blocks go to the instruction cache
+  logic s1_build;
   logic halt_q;  // stream check raised a redirect, wait for the flush
+  logic s1_halt;
+  logic refetch_now;  // the refetched first block arrives in the flush cycle
+  logic first_due_q;  // the first block after a redirect has not arrived yet
+  logic first_taken_q;  // S1 took the first block in the cycle before
+  logic refetch_tags_q;  // tags of the first block read in its P2 cycle
+  logic [SetW-1:0] first_set_q;
   logic carry_q;  // last streamed instruction ended 2 bytes into the next window
   logic prev_taken_q;
   logic [VaW-1:5] prev_window_q;
@@ -138,17 +152,28 @@ module cfe_uc_lookup
   // the usual way, because the FTQ may then offer it from an entry.
   always_comb begin
     s1_blk = s1_blk_q;
-    if (s1_wait_q) begin
+    if (refetch_i) begin
+      s1_blk = first_blk_i;
+    end else if (s1_wait_q) begin
       s1_blk    = first_blk_i;
       s1_blk.pc = s1_blk_q.pc;
     end
   end
 
-  assign s1_here = s1_valid_q || s1_wait_q;
+  // The refetched first block is taken in the override flush cycle and compared
+  // against the tags read in its P2 cycle. Everything S1 held is dropped by the
+  // flush, so its state counts as after a kill.
+  assign refetch_now = refetch_i && !redirect_valid_i;
+  assign s1_here = s1_valid_q || s1_wait_q || refetch_i;
+  assign s1_lead = s1_lead_q || s1_wait_q || refetch_i;
+  assign s1_tags_ok = refetch_i ? refetch_tags_q : s1_tags_ok_q;
+  assign s1_ic_only = s1_ic_only_q && !refetch_i;
+  assign s1_build = route_build_q && !refetch_i;
+  assign s1_halt = halt_q && !refetch_i;
   assign s1_set = set_of(s1_blk.pc);
 
   // A sequential block after a straddler starts 2 bytes into its window.
-  assign s1_start = (carry_q && !prev_taken_q && (s1_blk.pc[4:1] == '0)
+  assign s1_start = (carry_q && !prev_taken_q && !refetch_i && (s1_blk.pc[4:1] == '0)
                      && (s1_blk.pc[VaW-1:5] == prev_window_q + 1'b1))
       ? SlotW'(1) : s1_blk.pc[4:1];
 
@@ -293,11 +318,12 @@ module cfe_uc_lookup
   logic             part_hit;
   logic             drained;  // the build path has delivered everything sent to it
   logic             may_wait;
+  logic             s1_go;  // S1 may hand its block on in this cycle
   logic             s1_to_s2;
   logic             s1_to_ic;
   logic             s1_leave;
 
-  assign lookup_ok = s1_here && s1_tags_ok_q && !s1_ic_only_q;
+  assign lookup_ok = s1_here && s1_tags_ok && !s1_ic_only;
   assign full_hit = lookup_ok && s1_hit_start && s1_covers && !s1_mid_any;
   assign part_hit = lookup_ok && s1_hit_start && !s1_covers && !s1_mid_any;
   assign drained = !ic_out_q && dec_idle_i;
@@ -312,11 +338,11 @@ module cfe_uc_lookup
 
   always_comb begin
     s1_act = ActStall;
-    if (s1_here && !halt_q) begin
-      if (s1_ic_only_q) begin
+    if (s1_here && !s1_halt) begin
+      if (s1_ic_only) begin
         s1_act = ActIcache;
-      end else if (!route_build_q) begin
-        if (!s1_tags_ok_q) begin
+      end else if (!s1_build) begin
+        if (!s1_tags_ok) begin
           s1_act = ActStall;
         end else if (full_hit) begin
           s1_act = ActStream;
@@ -325,7 +351,7 @@ module cfe_uc_lookup
         end else begin
           s1_act = ActIcache;
         end
-      end else if (!s1_tags_ok_q) begin
+      end else if (!s1_tags_ok) begin
         // Read the tags again when the port is free or a hit is already waiting
         s1_act = (port_busy_i && (wait_q == '0)) ? ActIcache : ActStall;
       end else if (full_hit && drained && !stream_i) begin
@@ -347,47 +373,79 @@ module cfe_uc_lookup
           taken_kind: s1_blk.taken_kind,
           target: s1_blk.target
       };
-  assign s1_to_s2 = !kill_i && !uc_redirect_now && !data_busy_i && s2_free
-      && ((s1_act == ActStream) || (s1_act == ActSplit)) && (!s1_wait_q || fetch_valid_i);
+  // The refetched block is loaded into the data stage in the flush cycle that
+  // empties it, and it goes to the instruction cache with the flag that lets the
+  // cache take it in its own flush cycle.
+  assign s1_go = refetch_i ? !redirect_valid_i
+                           : (!kill_i && !uc_redirect_now && (!s1_wait_q || fetch_valid_i));
+  assign s1_to_s2 = s1_go && !data_busy_i && (s2_free || refetch_i)
+      && ((s1_act == ActStream) || (s1_act == ActSplit));
   // A block goes to the instruction cache only once every older streamed
   // placeholder has started the sequencer, because decode starts it for younger
   // instructions through another port and the sequencer serves starts in arrival order.
-  assign s1_to_ic = !kill_i && !uc_redirect_now && !uc_starts_pending && (s1_act == ActIcache)
-      && ic_req_ready_i && (!s1_wait_q || fetch_valid_i);
+  assign s1_to_ic = ic_req_valid_o && ic_req_ready_i;
   assign s1_leave = s1_to_ic || (s1_to_s2 && (s1_act == ActStream));
 
   // INSTRUCTION CACHE REQUEST
   always_comb begin
     ic_req_blk_o = s1_blk;
-    if (!s1_ic_only_q && !route_build_q) begin
+    if (!s1_ic_only && !s1_build) begin
       ic_req_blk_o.pc = {s1_blk.pc[VaW-1:5], s1_start, 1'b0};
     end
   end
 
-  assign ic_req_valid_o = !kill_i && !uc_redirect_now && !uc_starts_pending && (s1_act == ActIcache)
-      && (!s1_wait_q || fetch_valid_i);
-  assign ic_req_extra_o = s1_blk.taken && !s1_blk.taken_rvc && (s1_blk.end_slot == LastSlot);
+  assign ic_req_valid_o = s1_go && (!uc_starts_pending || refetch_i) && (s1_act == ActIcache);
+  assign ic_req_refetch_o = refetch_i;
+
+  // The next window is asked for with a block taken at a 32-bit instruction at the
+  // last halfword, and with a first block that runs to the window end. The first
+  // block's successor waits for its own P2, so its window would come late.
+  assign ic_req_extra_o = (s1_blk.end_slot == LastSlot)
+      && (s1_blk.taken ? !s1_blk.taken_rvc : s1_lead);
 
   // TAG PORT
   logic f0_accept;
   logic f0_read;
   logic s1_reread;
   logic first_read;
+  logic refetch_read;  // first block's tags again in its P2 cycle
 
   assign fetch_ready_o = !kill_i && !halt_q && (!s1_valid_q || s1_leave);
   assign f0_accept = fetch_valid_i && fetch_ready_o;
   assign s1_take = s1_wait_q && f0_accept;
-  assign s1_reread = s1_here && !s1_tags_ok_q && !s1_ic_only_q && !port_busy_i && !halt_q;
-  assign f0_read = f0_accept && (!port_busy_i || tag_shared_i) && !s1_wait_q;
+  assign s1_reread = s1_here && !s1_tags_ok && !s1_ic_only && !port_busy_i && !s1_halt;
+  assign f0_read = f0_accept && (!port_busy_i || tag_shared_i) && !s1_wait_q && !first_taken_q;
   assign first_read = first_valid_i && !port_busy_i;
 
-  assign tag_read_o = s1_reread || f0_read || first_read;
+  // The first block's tags are read again in its P2 cycle for a refetch in the
+  // flush cycle after it. A block fetched in that cycle reads its own tags later.
+  // S1 can then hold only the first block, so a read again of its own tags serves
+  // the refetch as well.
+  assign refetch_read = first_taken_q && !port_busy_i && !first_read && !s1_reread;
+
+  assign tag_read_o = s1_reread || f0_read || first_read || refetch_read;
+
+  // A fill starts its two port cycles only when it leaves the reads of the first
+  // block free, from the redirect to its arrival and in its P2 cycle. A first block
+  // that P1 sends late reads its tags on arrival, so the fills wait for it as well.
+  assign fill_hold_o = first_valid_i || first_due_q || first_taken_q;
+
   always_comb begin
     tag_read_set_o = set_of(fetch_blk_i.pc);
     if (first_read) begin
       tag_read_set_o = set_of(first_pc_i);
     end else if (s1_reread) begin
       tag_read_set_o = s1_set;
+    end else if (refetch_read) begin
+      tag_read_set_o = first_set_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refetch_tags_q <= 1'b0;
+    end else begin
+      refetch_tags_q <= first_taken_q && !port_busy_i && !first_read;
     end
   end
 
@@ -396,14 +454,14 @@ module cfe_uc_lookup
   logic route_build_d;
 
   always_comb begin
-    route_build_d = route_build_q;
+    route_build_d = s1_build;
     if (s1_to_ic) begin
       route_build_d = 1'b1;
     end
     if (s1_to_s2 && (s1_act == ActSplit)) begin
       route_build_d = 1'b1;
     end
-    if (s1_to_s2 && route_build_q) begin
+    if (s1_to_s2 && s1_build) begin
       route_build_d = 1'b0;
     end
     if (s1_wait_q && !s1_take) begin
@@ -411,7 +469,7 @@ module cfe_uc_lookup
     end else if (s1_leave || !s1_here) begin
       s1_tags_ok_d = f0_read;
     end else begin
-      s1_tags_ok_d = (s1_tags_ok_q && !tags_lost_i) || s1_reread;
+      s1_tags_ok_d = (s1_tags_ok && !tags_lost_i) || s1_reread;
     end
   end
 
@@ -419,6 +477,10 @@ module cfe_uc_lookup
     if (!rst_ni) begin
       s1_valid_q      <= 1'b0;
       s1_wait_q       <= 1'b0;
+      s1_lead_q       <= 1'b0;
+      first_due_q     <= 1'b0;
+      first_taken_q   <= 1'b0;
+      first_set_q     <= '0;
       s1_blk_q        <= '0;
       s1_translated_q <= 1'b0;
       s1_priv_q       <= PrivM;
@@ -436,9 +498,12 @@ module cfe_uc_lookup
       ic_last_seq_q   <= 1'b0;
       wait_q          <= '0;
       dec_idle_q      <= 1'b1;
-    end else if (kill_i) begin
+    end else if (kill_i && !refetch_now) begin
       s1_valid_q    <= 1'b0;
       s1_wait_q     <= first_valid_i && !redirect_valid_i;
+      first_due_q   <= first_valid_i && !redirect_valid_i;
+      s1_lead_q     <= 1'b0;
+      first_taken_q <= 1'b0;
       s1_tags_ok_q  <= first_read;
       s1_ic_only_q  <= 1'b0;
       carry_q       <= 1'b0;
@@ -457,6 +522,7 @@ module cfe_uc_lookup
       end
       if (first_valid_i) begin
         s1_blk_q.pc     <= first_pc_i;
+        first_set_q     <= set_of(first_pc_i);
         s1_translated_q <= (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
         s1_priv_q       <= csr_i.priv;
         s1_asid_q       <= csr_i.asid;
@@ -465,12 +531,19 @@ module cfe_uc_lookup
       route_build_q <= route_build_d;
       s1_tags_ok_q  <= s1_tags_ok_d;
       dec_idle_q    <= dec_idle_i;
+      first_taken_q <= s1_take;
+      if (f0_accept) begin
+        first_due_q <= 1'b0;
+      end
 
-      if (s1_wait_q) begin
-        if (s1_take) begin
-          s1_wait_q  <= 1'b0;
-          s1_valid_q <= !s1_leave;
-          s1_blk_q   <= s1_blk;
+      if (s1_wait_q || refetch_i) begin
+        if (s1_take || refetch_i) begin
+          s1_wait_q    <= 1'b0;
+          s1_valid_q   <= !s1_leave;
+          s1_lead_q    <= 1'b1;
+          s1_blk_q     <= s1_blk;
+          s1_ic_only_q <= 1'b0;
+          halt_q       <= 1'b0;
           if (s1_to_s2 && (s1_act == ActSplit)) begin
             s1_ic_only_q <= 1'b1;
             s1_blk_q.pc  <= {s1_blk.pc[VaW-1:5], s1_grp_end[4:1], 1'b0};
@@ -482,7 +555,8 @@ module cfe_uc_lookup
           s1_wait_q <= 1'b0;
         end
       end else if (s1_leave || !s1_valid_q) begin
-        s1_valid_q   <= f0_accept;
+        s1_valid_q <= f0_accept;
+        s1_lead_q <= 1'b0;
         s1_ic_only_q <= 1'b0;
         // The context is taken with the block, so the tag compare starts from
         // flops and not from the CSR inputs.
@@ -515,6 +589,9 @@ module cfe_uc_lookup
         carry_q       <= 1'b0;
         prev_taken_q  <= s1_blk.taken;
         prev_window_q <= s1_blk.pc[VaW-1:5];
+      end else if (refetch_i) begin
+        carry_q      <= 1'b0;
+        prev_taken_q <= 1'b0;
       end else if (build_done) begin
         carry_q <= (deliver_i.end_byte > WinEnd);
       end
@@ -525,11 +602,14 @@ module cfe_uc_lookup
         ic_last_idx_q <= s1_blk.ftq_idx;
         ic_last_end_q <= s1_blk.end_slot;
         ic_last_seq_q <= !s1_blk.taken && (s1_blk.end_slot == LastSlot);
+      end else if (refetch_i) begin
+        ic_out_q      <= 1'b0;
+        ic_last_seq_q <= 1'b0;
       end else if (build_done) begin
         ic_out_q <= 1'b0;
       end
 
-      if (s1_to_ic || s1_to_s2) begin
+      if (s1_to_ic || s1_to_s2 || refetch_i) begin
         wait_q <= '0;
       end else if (route_build_q && (full_hit || (wait_q != '0)) && (s1_act == ActStall)) begin
         // A delivery starts the count again, so a hit waits as long as the build path
@@ -639,6 +719,10 @@ module cfe_uc_lookup
 
   a_first_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_take |-> fetch_blk_i == s1_blk);
+
+  a_refetch_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refetch_now && refetch_tags_q |-> s1_set == first_set_q);
 
   a_ic_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i || halt_q)

@@ -16,6 +16,7 @@ module cfe_uc_store
     input  logic                                                       dec_idle_i,
     input  logic                                                       fill_valid_i,
     input  cfe_uc_fill_t                                               fill_i,
+    input  logic                                                       fill_hold_i,
     input  logic                                                       tag_read_i,
     input  logic           [$clog2(Cfg.uc_sets)-1:0]                   tag_read_set_i,
     output tag_t           [        Cfg.uc_ways-1:0]                   tag_rdata_o,
@@ -170,7 +171,7 @@ module cfe_uc_store
   logic [SetW-1:0] fill_set;
 
   assign fill_set = fill_req_window[5+:SetW];
-  assign w0 = fill_req_valid && !w1_q;
+  assign w0 = fill_req_valid && !w1_q && !fill_hold_i;
   assign w1_write = w1_q && fill_req_valid && !fill_covered && fill_src_fit;
   assign port_busy = w0 || w1_q;
   assign fill_done = w1_q && fill_req_valid;

@@ -360,6 +360,7 @@ module cfe_uc_stream
       .idle_o     (compact_idle)
   );
 
+  // A load in a kill cycle is the refetched first block, which comes with the flush
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q     <= 1'b0;
@@ -376,7 +377,7 @@ module cfe_uc_stream
       s2_cover_end_q <= '0;
       s2_started_q   <= '0;
       s2_checked_q   <= 1'b0;
-    end else if (kill_i) begin
+    end else if (kill_i && !load_i) begin
       s2_valid_q <= 1'b0;
     end else begin
       if (load_i) begin
@@ -430,7 +431,7 @@ module cfe_uc_stream
       s2_valid_q && s2_jump_any |-> s2_cut >= CntW'(s2_first_q)
       && s2_cut <= CntW'(s2_first_q) + s2_count_q);
   a_load_when_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> free_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i && !kill_i |-> free_o);
   // verilator lint_on SYNCASYNCNET
 `endif
 

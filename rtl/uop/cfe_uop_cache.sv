@@ -21,9 +21,11 @@ module cfe_uop_cache
     input  logic                           first_valid_i,
     input  cfe_fetch_block_t               first_blk_i,
     input  logic             [    VaW-1:0] first_pc_i,
+    input  logic                           refetch_i,
     output logic                           ic_req_valid_o,
     output cfe_fetch_block_t               ic_req_blk_o,
     output logic                           ic_req_extra_o,
+    output logic                           ic_req_refetch_o,
     input  logic                           ic_req_ready_i,
     input  cfe_binv_t                      binv_i,
     input  logic                           fill_valid_i,
@@ -131,6 +133,7 @@ module cfe_uop_cache
 
   // LOOKUP AND STREAM
   logic tag_read;
+  logic fill_hold;  // the lookup keeps the tag port for the first block
   logic [SetW-1:0] tag_read_set;
   tag_t [Ways-1:0] tag_rdata;
   logic [SetW-1:0] lookup_set;
@@ -171,9 +174,11 @@ module cfe_uop_cache
       .first_valid_i   (first_valid_i),
       .first_blk_i     (first_blk_i),
       .first_pc_i      (first_pc_i),
+      .refetch_i       (refetch_i),
       .ic_req_valid_o  (ic_req_valid_o),
       .ic_req_blk_o    (ic_req_blk_o),
       .ic_req_extra_o  (ic_req_extra_o),
+      .ic_req_refetch_o(ic_req_refetch_o),
       .ic_req_ready_i  (ic_req_ready_i),
       .ic_send_o       (ic_send),
       .ic_send_idx_o   (ic_send_idx),
@@ -182,6 +187,7 @@ module cfe_uop_cache
       .route_build_o   (route_build),
       .hit_o           (lookup_hit),
       .tag_read_o      (tag_read),
+      .fill_hold_o     (fill_hold),
       .tag_read_set_o  (tag_read_set),
       .tag_rdata_i     (tag_rdata),
       .lookup_set_o    (lookup_set),
@@ -275,6 +281,7 @@ module cfe_uop_cache
       .dec_idle_i      (dec_idle_i),
       .fill_valid_i    (fill_valid_i),
       .fill_i          (fill_i),
+      .fill_hold_i     (fill_hold || redirect_i.valid),
       .tag_read_i      (tag_read),
       .tag_read_set_i  (tag_read_set),
       .tag_rdata_o     (tag_rdata),
