@@ -35,6 +35,7 @@ module cfe_ifu_top
   logic                                    first_valid;
   cfe_fetch_block_t                        first_blk;
   logic              [            VaW-1:0] first_pc;
+  logic                                    refetch;
   cfe_flush_t                              fetch_flush;
   cfe_flush_t                              back_flush;
   logic                                    flush_keep;
@@ -52,6 +53,7 @@ module cfe_ifu_top
   logic                                    ic_req_ready;
   cfe_fetch_block_t                        ic_req_blk;
   logic                                    ic_req_extra;
+  logic                                    ic_req_refetch;
   logic                                    win_valid;
   logic                                    win_ready;
   cfe_fetch_window_t                       win;
@@ -193,6 +195,7 @@ module cfe_ifu_top
       .first_valid_o  (first_valid),
       .first_blk_o    (first_blk),
       .first_pc_o     (first_pc),
+      .refetch_o      (refetch),
       .flush_o        (fetch_flush),
       .flush_keep_o   (flush_keep),
       .keep_idx_o     (keep_idx),
@@ -353,43 +356,45 @@ module cfe_ifu_top
   cfe_uop_cache #(
       .Cfg(Cfg)
   ) u_uop_cache (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .csr_i         (csr_q),
-      .redirect_i    (redirect_i),
-      .flush_i       (fetch_flush),
-      .flush_keep_i  (flush_keep),
-      .keep_idx_i    (keep_idx),
-      .keep_slot_i   (keep_slot),
-      .patch_swap_i  (patch_swap),
-      .fetch_valid_i (fetch_valid),
-      .fetch_blk_i   (fetch_blk),
-      .fetch_ready_o (fetch_ready),
-      .first_valid_i (first_valid),
-      .first_blk_i   (first_blk),
-      .first_pc_i    (first_pc),
-      .ic_req_valid_o(ic_req_valid),
-      .ic_req_blk_o  (ic_req_blk),
-      .ic_req_extra_o(ic_req_extra),
-      .ic_req_ready_i(ic_req_ready),
-      .binv_i        (binv),
-      .fill_valid_i  (uc_fill_valid),
-      .fill_i        (uc_fill),
-      .epoch_o       (uc_epoch),
-      .uc_valid_o    (uc_valid),
-      .uc_group_o    (uc_group),
-      .uc_ready_i    (uc_ready),
-      .start_valid_o (uc_start_valid),
-      .start_o       (uc_start),
-      .start_ready_i (uc_start_ready),
-      .uc_redirect_o (uc_redirect),
-      .deliver_i     (deliver),
-      .dec_idle_i    (dec_idle),
-      .stream_i      (uc_stream),
-      .fe_build_o    (uc_fe_build),
-      .streamed_o    (uc_streamed),
-      .uc_idle_o     (uc_idle),
-      .events_o      (uc_events)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .csr_i           (csr_q),
+      .redirect_i      (redirect_i),
+      .flush_i         (fetch_flush),
+      .flush_keep_i    (flush_keep),
+      .keep_idx_i      (keep_idx),
+      .keep_slot_i     (keep_slot),
+      .patch_swap_i    (patch_swap),
+      .fetch_valid_i   (fetch_valid),
+      .fetch_blk_i     (fetch_blk),
+      .fetch_ready_o   (fetch_ready),
+      .first_valid_i   (first_valid),
+      .first_blk_i     (first_blk),
+      .first_pc_i      (first_pc),
+      .refetch_i       (refetch),
+      .ic_req_valid_o  (ic_req_valid),
+      .ic_req_blk_o    (ic_req_blk),
+      .ic_req_extra_o  (ic_req_extra),
+      .ic_req_refetch_o(ic_req_refetch),
+      .ic_req_ready_i  (ic_req_ready),
+      .binv_i          (binv),
+      .fill_valid_i    (uc_fill_valid),
+      .fill_i          (uc_fill),
+      .epoch_o         (uc_epoch),
+      .uc_valid_o      (uc_valid),
+      .uc_group_o      (uc_group),
+      .uc_ready_i      (uc_ready),
+      .start_valid_o   (uc_start_valid),
+      .start_o         (uc_start),
+      .start_ready_i   (uc_start_ready),
+      .uc_redirect_o   (uc_redirect),
+      .deliver_i       (deliver),
+      .dec_idle_i      (dec_idle),
+      .stream_i        (uc_stream),
+      .fe_build_o      (uc_fe_build),
+      .streamed_o      (uc_streamed),
+      .uc_idle_o       (uc_idle),
+      .events_o        (uc_events)
   );
 
   cfe_uop_queue #(
@@ -443,6 +448,7 @@ module cfe_ifu_top
       .req_valid_i(ic_req_valid),
       .req_blk_i  (ic_req_blk),
       .req_extra_i(ic_req_extra),
+      // .req_refetch_i(ic_req_refetch),
       .req_ready_o(ic_req_ready),
       .data_en_i  (ic_data_en),
       .epoch_i    (uc_epoch),
