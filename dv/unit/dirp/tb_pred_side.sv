@@ -250,6 +250,8 @@ module tb_pred_side
   logic                                                 fetch_valid;
   cfe_fetch_block_t                                     fetch_blk;
   logic                                                 fetch_ready;
+  cfe_fetch_block_t                                     first_blk;
+  logic                                                 refetch;
   cfe_flush_t                                           flush;
   logic             [Cfg.ftq_entries-1:0]               p2_done;
   cfe_pred_events_t                                     events;
@@ -322,8 +324,9 @@ module tb_pred_side
       .keep_idx_o     (),
       .keep_slot_o    (),
       .first_valid_o  (),
-      .first_blk_o    (),
+      .first_blk_o    (first_blk),
       .first_pc_o     (),
+      .refetch_o      (refetch),
       .flush_o        (flush),
       .p2_done_o      (p2_done),
       .events_o       (events),
@@ -1336,6 +1339,10 @@ module tb_pred_side
 
       if (fetch_valid && fetch_ready && !flush.valid && !pd_drop) begin
         take_block(fetch_blk);
+      end
+      // The refetched first block is taken in the override flush cycle
+      if (refetch && !redirect.valid) begin
+        take_block(first_blk);
       end
       if (reset_resume) begin
         check_resume(1'b0);

@@ -46,7 +46,12 @@ module tb_uop_cache;
   logic                          ic_req_valid;
   cfe_fetch_block_t              ic_req_blk;
   logic                          ic_req_extra;
+  logic                          ic_req_refetch;
   logic                          ic_req_ready;
+  logic                          first_valid;
+  cfe_fetch_block_t              first_blk;
+  logic             [   VaW-1:0] first_pc;
+  logic                          refetch;
   cfe_binv_t                     binv;
   logic                          fill_valid;
   cfe_uc_fill_t                  fill;
@@ -81,14 +86,14 @@ module tb_uop_cache;
       .flush_keep_i  (1'b0),
       .keep_idx_i    ('0),
       .keep_slot_i   ('0),
-      .first_valid_i (1'b0),
-      .first_blk_i   ('0),
-      .first_pc_i    ('0),
-      .refetch_i     (1'b0),
+      .first_valid_i (first_valid),
+      .first_blk_i   (first_blk),
+      .first_pc_i    (first_pc),
+      .refetch_i     (refetch),
       .ic_req_valid_o(ic_req_valid),
       .ic_req_blk_o  (ic_req_blk),
       .ic_req_extra_o(ic_req_extra),
-      .ic_req_refetch_o(),
+      .ic_req_refetch_o(ic_req_refetch),
       .ic_req_ready_i(ic_req_ready),
       .binv_i        (binv),
       .fill_valid_i  (fill_valid),
@@ -871,6 +876,10 @@ module tb_uop_cache;
     patch_swap = 1'b0;
     fetch_valid = 1'b0;
     fetch_blk = '0;
+    first_valid = 1'b0;
+    first_blk = '0;
+    first_pc = '0;
+    refetch = 1'b0;
     ic_req_ready = 1'b0;
     binv = '0;
     fill_valid = 1'b0;
@@ -1063,6 +1072,10 @@ module tb_uop_cache;
     patch_swap   = 1'b0;
     fetch_valid  = 1'b0;
     fetch_blk    = '0;
+    first_valid  = 1'b0;
+    first_blk    = '0;
+    first_pc     = '0;
+    refetch      = 1'b0;
     binv         = '0;
     fill_valid   = 1'b0;
     fill         = '0;
@@ -1238,6 +1251,104 @@ module tb_uop_cache;
     end
     dir_fill(g);
     dir_step(6);
+  endtask
+
+  // First block after a redirect, taken in +2 with the micro-BTB's end and offered
+  // again in the override flush cycle +4 with its P2 end. It streams in +4 against
+  // the tags read in +3 when its window is cached, and goes to the instruction cache
+  // in +4 with the refetch flag when it is not. A fill that waits at the redirect
+  // writes only after the early reads.
+  task automatic dir_refetch_first(logic cached, logic fill_waits);
+    int w;
+    int fills;
+    int misses;
+    logic taken_first;
+    logic acted;
+    logic group_seen;
+    cfe_fetch_block_t blk;
+    string name;
+    string action;
+    name   = cached ? "refetch of a cached first block" : "refetch of a missing first block";
+    action = cached ? "streamed" : "sent to the instruction cache";
+    if (fill_waits) begin
+      name = {name, " with a waiting fill"};
+    end
+    dir_reset();
+    w = 70;
+    if (cached) begin
+      dir_fill_window(w, -1, dir_line(line_of(w) % IcSets, 0));
+    end
+    dir_flush();
+    fills = dir_fills;
+    blk = dir_block(w, 0, 1);
+    blk.taken_rvc = 1'b1;
+
+    // Redirect, fill and flush
+    redirect.valid = 1'b1;
+    if (fill_waits) begin
+      fill = dir_group(w + 1, 0, 4, 1'b1, 1'b1, int'(epoch), dir_line(line_of(w + 1) % IcSets, 1));
+      fill_valid = 1'b1;
+    end
+    dir_step(1);
+    redirect   = '0;
+    fill_valid = 1'b0;
+    flush      = '{valid: 1'b1, src: FlushBackend};
+    first_valid = 1'b1;
+    first_pc   = blk.pc;
+    dir_step(1);
+
+    // First block, then its P2 cycle
+    flush       = '0;
+    first_valid = 1'b0;
+    first_blk   = blk;
+    fetch_blk   = blk;
+    fetch_valid = 1'b1;
+    @(posedge clk);
+    taken_first = fetch_ready;
+    #1;
+    fetch_valid  = 1'b0;
+    blk.end_slot = SlotW'(3);
+    dir_step(1);
+
+    // Override flush with the refetched block
+    misses    = dir_misses;
+    flush     = '{valid: 1'b1, src: FlushOverride};
+    refetch   = 1'b1;
+    first_blk = blk;
+    @(posedge clk);
+    if (cached) begin
+      acted = events.hit;
+    end else begin
+      acted = ic_req_valid && ic_req_ready && ic_req_refetch && (ic_req_blk.pc == blk.pc)
+          && (ic_req_blk.end_slot == blk.end_slot) && (ic_req_blk.ftq_idx == blk.ftq_idx);
+    end
+    #1;
+    flush   = '0;
+    refetch = 1'b0;
+
+    group_seen = 1'b0;
+    for (int c = 0; c < 10; c++) begin
+      @(posedge clk);
+      if (uc_valid && uc_ready && (uc_group.valid[3:0] == 4'hf)
+          && (uc_group.uop[0].ftq_idx == blk.ftq_idx) && (uc_group.uop[3].slot == SlotW'(3))) begin
+        group_seen = 1'b1;
+      end
+      #1;
+    end
+
+    if (!taken_first) begin
+      fail($sformatf("%s: the first block was not taken in its arrival cycle", name));
+    end
+    if (!acted) begin
+      fail($sformatf("%s: the refetched block was not %s in the flush cycle", name, action));
+    end
+    if (cached && (!group_seen || (dir_misses != misses))) begin
+      fail($sformatf("%s: the refetched block's group did not follow", name));
+    end
+    if (fill_waits && (dir_fills == fills)) begin
+      fail($sformatf("%s: the waiting fill was not written", name));
+    end
+    dir_flush();
   endtask
 
   // A buffered fill whose source line is back-invalidated before it completes, and a
@@ -1977,6 +2088,9 @@ module tb_uop_cache;
     end
     dir_halt_after_redirect();
     dir_branch_at_end();
+    dir_refetch_first(1'b1, 1'b0);
+    dir_refetch_first(1'b0, 1'b0);
+    dir_refetch_first(1'b1, 1'b1);
     // Not-taken ends at a conditional branch fall through to byte 6, and taken
     // ends at a call keep the block's own target
     fall_through = win_base(49) + VaW'(6);
