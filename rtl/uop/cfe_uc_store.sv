@@ -17,6 +17,7 @@ module cfe_uc_store
     input  logic                                                       fill_valid_i,
     input  cfe_uc_fill_t                                               fill_i,
     input  logic                                                       fill_hold_i,
+    input  logic                                                       fill_stop_i,
     input  logic                                                       tag_read_i,
     input  logic           [$clog2(Cfg.uc_sets)-1:0]                   tag_read_set_i,
     output tag_t           [        Cfg.uc_ways-1:0]                   tag_rdata_o,
@@ -161,7 +162,10 @@ module cfe_uc_store
 
   // FILL WRITE PIPELINE
   // W0 reads the tags of the fill's set, W1 picks the ways and writes. Both take the
-  // tag port, so a lookup in those cycles reads its tags again afterwards.
+  // tag port, so a lookup in those cycles reads its tags again afterwards. A fill
+  // waits while the lookup holds the port for the first block after a redirect.
+  // In the redirect cycle itself W0 is only stopped at the arrays, and the lookup
+  // still sees the port as taken, which keeps the redirect off its read path.
   logic            w1_q;
   logic            w0;
   logic            w1_write;
@@ -180,7 +184,7 @@ module cfe_uc_store
     if (!rst_ni) begin
       w1_q <= 1'b0;
     end else begin
-      w1_q <= w0 && !flash_i;
+      w1_q <= w0 && !fill_stop_i && !flash_i;
     end
   end
 
@@ -315,7 +319,7 @@ module cfe_uc_store
       tag_we   = w1_write ? fill_chosen : '0;
     end else if (w0) begin
       tag_addr = fill_set;
-      tag_en   = '1;
+      tag_en   = {Ways{!fill_stop_i}};
     end else if (tag_read_i) begin
       tag_en = '1;
     end
@@ -481,6 +485,9 @@ module cfe_uc_store
 
   a_no_port_clash :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(w1_write && data_read_i));
+
+  a_stopped_fill_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w0 && fill_stop_i |-> !tag_read_i);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -1254,15 +1254,17 @@ module tb_uop_cache;
   endtask
 
   // First block after a redirect, taken in +2 with the micro-BTB's end and offered
-  // again in the override flush cycle +4 with its P2 end. It streams in +4 against
-  // the tags read in +3 when its window is cached, and goes to the instruction cache
-  // in +4 with the refetch flag when it is not. A fill that waits at the redirect
-  // writes only after the early reads.
-  task automatic dir_refetch_first(logic cached, logic fill_waits);
+  // again in the override flush cycle +4 with its P2 end. It streams in +2 and in +4,
+  // against the tags read in +1 and +3, when its window is cached, and goes to the
+  // instruction cache in +4 with the refetch flag when it is not. A fill that would
+  // take the tag port from fill_lead cycles after its group, counted back from the
+  // redirect, writes only after the early reads (no fill below zero).
+  task automatic dir_refetch_first(logic cached, int fill_lead);
     int w;
     int fills;
     int misses;
     logic taken_first;
+    logic hit_first;
     logic acted;
     logic group_seen;
     cfe_fetch_block_t blk;
@@ -1270,8 +1272,8 @@ module tb_uop_cache;
     string action;
     name   = cached ? "refetch of a cached first block" : "refetch of a missing first block";
     action = cached ? "streamed" : "sent to the instruction cache";
-    if (fill_waits) begin
-      name = {name, " with a waiting fill"};
+    if (fill_lead >= 0) begin
+      name = {name, $sformatf(" with a fill %0d cycles ahead", fill_lead)};
     end
     dir_reset();
     w = 70;
@@ -1283,18 +1285,20 @@ module tb_uop_cache;
     blk = dir_block(w, 0, 1);
     blk.taken_rvc = 1'b1;
 
-    // Redirect, fill and flush
-    redirect.valid = 1'b1;
-    if (fill_waits) begin
-      fill = dir_group(w + 1, 0, 4, 1'b1, 1'b1, int'(epoch), dir_line(line_of(w + 1) % IcSets, 1));
-      fill_valid = 1'b1;
+    // Fill, redirect and flush
+    fill = dir_group(w + 1, 0, 4, 1'b1, 1'b1, int'(epoch), dir_line(line_of(w + 1) % IcSets, 1));
+    if (fill_lead > 0) begin
+      dir_fill(fill);
+      dir_step(fill_lead - 1);
     end
+    redirect.valid = 1'b1;
+    fill_valid     = (fill_lead == 0);
     dir_step(1);
-    redirect   = '0;
-    fill_valid = 1'b0;
-    flush      = '{valid: 1'b1, src: FlushBackend};
+    redirect    = '0;
+    fill_valid  = 1'b0;
+    flush       = '{valid: 1'b1, src: FlushBackend};
     first_valid = 1'b1;
-    first_pc   = blk.pc;
+    first_pc    = blk.pc;
     dir_step(1);
 
     // First block, then its P2 cycle
@@ -1305,6 +1309,7 @@ module tb_uop_cache;
     fetch_valid = 1'b1;
     @(posedge clk);
     taken_first = fetch_ready;
+    hit_first   = events.hit;
     #1;
     fetch_valid  = 1'b0;
     blk.end_slot = SlotW'(3);
@@ -1323,7 +1328,7 @@ module tb_uop_cache;
           && (ic_req_blk.end_slot == blk.end_slot) && (ic_req_blk.ftq_idx == blk.ftq_idx);
     end
     #1;
-    flush   = '0;
+    flush = '0;
     refetch = 1'b0;
 
     group_seen = 1'b0;
@@ -1336,8 +1341,12 @@ module tb_uop_cache;
       #1;
     end
 
-    if (!taken_first) begin
-      fail($sformatf("%s: the first block was not taken in its arrival cycle", name));
+    if (!taken_first || (cached && !hit_first)) begin
+      fail($sformatf(
+           "%s: the first block was not %s in its arrival cycle",
+           name,
+           taken_first ? "streamed" : "taken"
+           ));
     end
     if (!acted) begin
       fail($sformatf("%s: the refetched block was not %s in the flush cycle", name, action));
@@ -1345,7 +1354,7 @@ module tb_uop_cache;
     if (cached && (!group_seen || (dir_misses != misses))) begin
       fail($sformatf("%s: the refetched block's group did not follow", name));
     end
-    if (fill_waits && (dir_fills == fills)) begin
+    if ((fill_lead >= 0) && (dir_fills == fills)) begin
       fail($sformatf("%s: the waiting fill was not written", name));
     end
     dir_flush();
@@ -2088,9 +2097,11 @@ module tb_uop_cache;
     end
     dir_halt_after_redirect();
     dir_branch_at_end();
-    dir_refetch_first(1'b1, 1'b0);
-    dir_refetch_first(1'b0, 1'b0);
-    dir_refetch_first(1'b1, 1'b1);
+    dir_refetch_first(1'b1, -1);
+    dir_refetch_first(1'b0, -1);
+    for (int lead = 0; lead <= 3; lead++) begin
+      dir_refetch_first(1'b1, lead);
+    end
     // Not-taken ends at a conditional branch fall through to byte 6, and taken
     // ends at a call keep the block's own target
     fall_through = win_base(49) + VaW'(6);
