@@ -22,6 +22,7 @@ module cfe_uop_queue_props
     input logic           seq_idle_i,
     input logic           commit_pending_i,
     input logic           commit_boundary_o,
+    input logic           claim_i,        // the FTQ holds a claim on the routine
     input logic           released_q,     // open routine already shown to rename
     input logic           do_write,       // the selected source writes this cycle
     input logic           sel_seq,        // the sequencer is the selected source
@@ -68,6 +69,12 @@ module cfe_uop_queue_props
   assign take_dec = dec_valid_i && dec_ready_o;
   assign take_seq = seq_valid_i && seq_ready_o;
   assign fetch_flush = flush_i.valid && (flush_i.src != FlushBackend);
+
+  // A pre-decode or override flush under a claim keeps the routine as written
+  logic claim_keep;
+
+  assign claim_keep = claim_i && flush_i.valid
+      && (flush_i.src == FlushPredecode || flush_i.src == FlushOverride);
 
   assign any_take = take_uc || take_dec || take_seq;
   assign free_entries = seq_t'(Entries) - seq_t'(wr_seq_q - rd_seq_q);
@@ -116,13 +123,14 @@ module cfe_uop_queue_props
 
   // Lanes already written of the group on offer. The sources drop their groups on
   // every flush that reaches the queue, except the sequencer while its routine is
-  // shown.
+  // shown or claimed.
   logic routine_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_q <= '0;
-    end else if (redirect_i.valid || (flush_i.valid && !(routine_open_q && released_q)) || any_take) begin
+    end else if (redirect_i.valid || (flush_i.valid && !(routine_open_q && released_q) && !claim_keep)
+        || any_take) begin
       part_q <= '0;
     end else if (do_write) begin
       part_q <= part_q + wr_count;
@@ -151,7 +159,7 @@ module cfe_uop_queue_props
   end
 
   assign visible_end = (routine_open_q && released_q) ? wr_seq_q : inst_end_q;
-  assign rollback = fetch_flush && (visible_end != wr_seq_q);
+  assign rollback = fetch_flush && !claim_keep && (visible_end != wr_seq_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,7 +185,7 @@ module cfe_uop_queue_props
       end else if (routine_open_q && released_q) begin
         inst_end_q <= wr_seq_q + seq_t'(wr_count);
       end
-      if (fetch_flush && !released_q) begin
+      if (fetch_flush && !released_q && !claim_keep) begin
         routine_open_q <= 1'b0;
       end else if (do_write && sel_seq) begin
         routine_open_q <= !(take_seq && seq_has_last);
@@ -362,6 +370,7 @@ bind cfe_uop_queue cfe_uop_queue_props #(
     .seq_idle_i (seq_idle_i),
     .commit_pending_i(commit_pending_i),
     .commit_boundary_o(commit_boundary_o),
+    .claim_i    (claim_i),
     .released_q (released_q),
     .do_write   (do_write),
     .sel_seq    (sel_seq),

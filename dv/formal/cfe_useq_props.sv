@@ -9,6 +9,7 @@ module cfe_useq_props
     input logic                      seq_valid_o,
     input cfe_seq_group_t            seq_group_o,
     input logic                      seq_ready_i,
+    input logic                      keep_i,
     input logic                      idle_o,
     input logic           [GenW-1:0] gen_i,
     input logic                      commit_pending_i,
@@ -44,7 +45,8 @@ module cfe_useq_props
   end
 
   // GENERATION PER ROUTINE
-  // Routine micro-ops as they leave for the queue, from first to last
+  // Routine micro-ops as they leave for the queue, from first to last. A flush
+  // that keeps the oldest routine lets its group leave.
   logic            take;
   logic            open_q;
   logic [GenW-1:0] open_gen_q;
@@ -52,7 +54,7 @@ module cfe_useq_props
   logic [GenW-1:0] open_gen_d;
   logic            mixed;
 
-  assign take = seq_valid_o && seq_ready_i && !redirect_i.valid && !flush_i.valid;
+  assign take = seq_valid_o && seq_ready_i && !redirect_i.valid && (!flush_i.valid || keep_i);
 
   always_comb begin
     open_d     = open_q;
@@ -107,6 +109,7 @@ bind cfe_useq cfe_useq_props u_props (
     .seq_valid_o     (seq_valid_o),
     .seq_group_o     (seq_group_o),
     .seq_ready_i     (seq_ready_i),
+    .keep_i          (keep_i),
     .idle_o          (idle_o),
     .gen_i           (gen_i),
     .commit_pending_i(commit_pending_i),

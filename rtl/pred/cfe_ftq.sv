@@ -21,6 +21,8 @@ module cfe_ftq
     input  cfe_slot_wb_t                           slot_wb_i,
     input  logic                                   patch_restart_i,
     input  cfe_deliver_t                           deliver_i,
+    input  cfe_deliver_t                           claim_offer_i,
+    output logic                                   claim_o,
     output logic                                   fetch_valid_o,
     output cfe_fetch_block_t                       fetch_blk_o,
     output logic                                   first_valid_o,
@@ -184,6 +186,7 @@ module cfe_ftq
   ptr_t                       goal_d;
   ptr_t                       goal_passed;  // goal from a report of an entry delivery has passed
   logic             [N-1:0]   named_mask;
+  logic                       claim_after;
 
   cfe_ftq_redirect #(
       .Cfg(Cfg)
@@ -197,6 +200,7 @@ module cfe_ftq
       .uc_redirect_i  (uc_redirect_i),
       .patch_restart_i(patch_restart_i),
       .deliver_i      (deliver_i),
+      .claim_offer_i  (claim_offer_i),
       .rw_old_i       (entry_q[IdxW'(rewrite.idx)]),
       .p2_done_i      (p2_done_q),
       .named_i        (named_mask),
@@ -222,6 +226,7 @@ module cfe_ftq
       .rewrite_o      (rewrite),
       .rewrite_entry_o(rw_new),
       .fall_pc_o      (fall_pc),
+      .claim_after_o  (claim_after),
       .repair_o       (repair_o),
       .ckpt_rd_o      (ckpt_rd_o),
       .ckpt_rd_idx_o  (ckpt_rd_idx_o),
@@ -368,6 +373,15 @@ module cfe_ftq
   logic            dp_fresh_q;  // nothing delivered from dp_idx_q yet
   ptr_t            dp_ptr;
   logic [CntW-1:0] dp_age;
+  logic            claim_q;
+  logic            claim_flush;  // flush that keeps the claimed routine
+  logic            deliver_ok;
+
+  // The queue writes only the claimed routine in a flush, and only in one that
+  // keeps it, so that delivery counts. Any other delivery in a flush is stale.
+  assign claim_flush = claim_q && flush_q.valid && !keep_q &&
+      (flush_q.src inside {FlushPredecode, FlushOverride});
+  assign deliver_ok = deliver_i.valid && (!(flush_q.valid && !keep_q) || claim_flush);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,7 +394,7 @@ module cfe_ftq
       dp_wrap_q  <= be_next.wrap;
       dp_end_q   <= '0;
       dp_fresh_q <= 1'b1;
-    end else if (deliver_i.valid && !(flush_q.valid && !keep_q)) begin
+    end else if (deliver_ok) begin
       dp_idx_q   <= IdxW'(deliver_i.ftq_idx);
       dp_wrap_q  <= ptr_of(IdxW'(deliver_i.ftq_idx), cptr_q).wrap;
       dp_end_q   <= deliver_i.end_byte;
@@ -404,38 +418,80 @@ module cfe_ftq
     assign named_mask[i]  = valid_mask[i] && (CntW'(age_of(IdxW'(i), cptr_q)) <= named_limit);
   end
 
-  // REWIND
-  // A flush presents again from the delivery point: inside its entry at the
-  // end of the last delivered instruction, else from the next entry, less the
-  // carried halfword of a straddler when that entry is sequential.
-  // verilator lint_off UNUSEDSIGNAL
-  cfe_ftq_entry_t           dp_entry;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                     dp_inside;
-  logic                     dp_valid;
-  ptr_t                     rewind_ptr;
-  logic                     rewind_start_valid;
-  logic                     rewind_start_cond;
-  logic           [VaW-1:0] rewind_start_pc;
+  // CLAIMED ROUTINE
+  // The queue offers the routine that it waits for. The claim is taken only when
+  // no redirect older than the routine can still act, and it falls with the next
+  // delivery, which is the routine's last write or its show. An override in the
+  // offer cycle refuses it too, because its flush may refetch the first block
+  // from the delivery point.
+  logic [IdxW-1:0] claim_idx_q;
+  logic            claim_wrap_q;
+  logic [     5:0] claim_end_q;
+  logic            claim_take;
 
-  assign dp_entry  = entry_q[dp_idx_q];
-  assign dp_valid  = dp_age < count;
-  assign dp_inside = (dp_end_q <= {1'b0, dp_entry.end_slot, 1'b0});
+  assign claim_take = claim_offer_i.valid && !flush_q.valid && !be_act && !patch_restart_i
+      && !ov_act && !deliver_i.valid && in_queue(claim_offer_i.ftq_idx, count, cptr_q)
+      && p2_done_q[IdxW'(claim_offer_i.ftq_idx)] && claim_after;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q      <= 1'b0;
+      claim_idx_q  <= '0;
+      claim_wrap_q <= 1'b0;
+      claim_end_q  <= '0;
+    end else if (be_act || patch_act || deliver_i.valid) begin
+      claim_q <= 1'b0;
+    end else if (claim_take) begin
+      claim_q      <= 1'b1;
+      claim_idx_q  <= IdxW'(claim_offer_i.ftq_idx);
+      claim_wrap_q <= ptr_of(IdxW'(claim_offer_i.ftq_idx), cptr_q).wrap;
+      claim_end_q  <= claim_offer_i.end_byte;
+    end
+  end
+
+  assign claim_o = claim_q;
+
+  // REWIND
+  // A flush presents again from the delivery point, or from the claim in a flush
+  // that keeps the claimed routine: inside its entry at the end of the
+  // instruction, else from the next entry, less the carried halfword of a
+  // straddler when that entry is sequential.
+  // verilator lint_off UNUSEDSIGNAL
+  cfe_ftq_entry_t           dp_entry;  // entry of the rewind point
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [IdxW-1:0] rw_idx;
+  logic                      rw_fresh;
+  logic           [     5:0] rw_end;
+  ptr_t                      rw_ptr;
+  logic                      rw_inside;
+  logic                      rw_valid;
+  ptr_t                      rewind_ptr;
+  logic                      rewind_start_valid;
+  logic                      rewind_start_cond;
+  logic           [ VaW-1:0] rewind_start_pc;
+
+  assign rw_idx    = claim_flush ? claim_idx_q : dp_idx_q;
+  assign rw_fresh  = dp_fresh_q && !claim_flush;
+  assign rw_end    = claim_flush ? claim_end_q : dp_end_q;
+  assign rw_ptr    = claim_flush ? '{wrap: claim_wrap_q, idx: claim_idx_q} : dp_ptr;
+  assign dp_entry  = entry_q[rw_idx];
+  assign rw_valid  = ptr_age(rw_ptr, cptr_q) < count;
+  assign rw_inside = (rw_end <= {1'b0, dp_entry.end_slot, 1'b0});
 
   always_comb begin
-    rewind_ptr         = dp_ptr;
+    rewind_ptr         = rw_ptr;
     rewind_start_valid = 1'b0;
     rewind_start_cond  = 1'b0;
-    rewind_start_pc    = {dp_entry.pc[VaW-1:5], dp_end_q[4:0]};
-    if (dp_fresh_q) begin
-      rewind_ptr = (dp_valid || dp_ptr == wptr_q) ? dp_ptr : wptr_q;
-    end else if (!dp_valid) begin
+    rewind_start_pc    = {dp_entry.pc[VaW-1:5], rw_end[4:0]};
+    if (rw_fresh) begin
+      rewind_ptr = (rw_valid || rw_ptr == wptr_q) ? rw_ptr : wptr_q;
+    end else if (!rw_valid) begin
       rewind_ptr = cptr_q;
-    end else if (dp_inside) begin
+    end else if (rw_inside) begin
       rewind_start_valid = 1'b1;
     end else begin
-      rewind_ptr = ptr_inc(dp_ptr);
-      if (dp_end_q > 6'(WinBytes)) begin
+      rewind_ptr = ptr_inc(rw_ptr);
+      if (rw_end > 6'(WinBytes)) begin
         rewind_start_valid = 1'b1;
         rewind_start_cond  = 1'b1;
         rewind_start_pc    = {dp_entry.pc[VaW-1:5] + 1'b1, 5'd2};
@@ -462,7 +518,7 @@ module cfe_ftq
   // An override of the first block before delivery rewinds to its entry. Its
   // start is known then, so the tags are read early again as after the redirect.
   assign refetch = flush_d.valid && (flush_d.src == FlushOverride) && waiting_q && dp_fresh_q
-      && !deliver_i.valid;
+      && !deliver_i.valid && !claim_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -821,6 +877,25 @@ module cfe_ftq
   a_first_bypass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       first_q ##1 fetch_valid_o |-> fetch_blk_o == first_blk_o);
+  // A claim names an instruction that its entry holds, at or after the delivery
+  // point, and falls on a back-end redirect and a patch restart
+  a_claim_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_q |-> in_queue(FtqIdxW'(claim_idx_q), count, cptr_q) && p2_done_q[claim_idx_q]
+      && claim_end_q <= {1'b0, entry_q[claim_idx_q].end_slot, 1'b0} + 6'd4);
+  a_claim_after_delivery :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_q && !dp_fresh_q |-> ptr_age('{wrap: claim_wrap_q, idx: claim_idx_q}, cptr_q) > dp_age
+      || (claim_idx_q == dp_idx_q && claim_end_q > dp_end_q));
+  a_claim_falls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) be_act || patch_act |=> !claim_q);
+  a_claim_no_refetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_flush |-> !refetch_q);
+  // A claimed taken end rewinds to the next entry's own start
+  a_claim_taken_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_flush && dp_entry.taken && !rw_inside |-> rewind_ptr == ptr_inc(rw_ptr)
+      && (!rewind_start_valid || rewind_start_cond));
   // The block after a back-end redirect is offered two cycles later
   a_redirect_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

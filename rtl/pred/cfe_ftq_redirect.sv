@@ -17,6 +17,7 @@ module cfe_ftq_redirect
     input  cfe_pd_redirect_t                       uc_redirect_i,
     input  logic                                   patch_restart_i,
     input  cfe_deliver_t                           deliver_i,
+    input  cfe_deliver_t                           claim_offer_i,
     // Queue state
     input  cfe_ftq_entry_t                         rw_old_i,         // entry named by rewrite_o
     input  logic             [Cfg.ftq_entries-1:0] p2_done_i,
@@ -45,6 +46,7 @@ module cfe_ftq_redirect
     output cfe_ftq_rewrite_t                       rewrite_o,
     output cfe_ftq_entry_t                         rewrite_entry_o,
     output logic             [            VaW-1:0] fall_pc_o,
+    output logic                                   claim_after_o,    // no redirect before the offer
     // Repair
     output cfe_repair_t                            repair_o,
     output logic                                   ckpt_rd_o,
@@ -242,6 +244,28 @@ module cfe_ftq_redirect
       pd_held_q <= pd_held_d;
     end
   end
+
+  // REDIRECTS BEHIND A CLAIM
+  // A claim may be taken only when every internal redirect that can still act
+  // names a younger entry, or an instruction at or after the claimed one's end.
+  function automatic logic after_offer(logic valid, logic [FtqIdxW-1:0] idx,
+                                       logic [SlotW-1:0] slot);
+    return !valid || ftq_age(idx, base_i, N) > ftq_age(claim_offer_i.ftq_idx, base_i, N) ||
+        (idx == claim_offer_i.ftq_idx && {1'b0, slot, 1'b0} >= claim_offer_i.end_byte);
+  endfunction
+
+  logic pd_in_after;
+  logic uc_in_after;
+
+  assign pd_in_after = after_offer(
+      pd_redirect_i.valid && in_queue(pd_redirect_i.ftq_idx), pd_redirect_i.ftq_idx, pd_redirect_i.slot
+  );
+  assign uc_in_after = after_offer(
+      uc_redirect_i.valid && in_queue(uc_redirect_i.ftq_idx), uc_redirect_i.ftq_idx, uc_redirect_i.slot
+  );
+  assign claim_after_o = pd_in_after && uc_in_after &&
+      after_offer(pd_held.valid, pd_held.ftq_idx, pd_held.slot) &&
+      after_offer(pd_rw_q.valid, pd_rw_q.idx, pd_rw_q.slot);
 
   // PIPELINE ADVANCE AND THE OVERRIDE
   // An override still acts in the cycle a redirect is picked, because the

@@ -85,7 +85,9 @@ module cfe_ifu_top
   logic                                    seq_ready;
   cfe_seq_group_t                          seq_group;
   logic                                    seq_idle;
-  logic                                    seq_keep;  // routine shown early, kept on flushes
+  logic                                    seq_keep;  // routine shown early or claimed, kept on flushes
+  cfe_deliver_t                            claim_offer;
+  logic                                    claim;
 
   cfe_enc_match_t    [      EncMatchN-1:0] enc_match;
   logic              [           GenW-1:0] gen;
@@ -187,6 +189,8 @@ module cfe_ifu_top
       .slot_wb_i      (slot_wb),
       .patch_restart_i(patch_swap),
       .deliver_i      (deliver),
+      .claim_offer_i  (claim_offer),
+      .claim_o        (claim),
       .fetch_valid_o  (fetch_valid),
       .fetch_blk_o    (fetch_blk),
       .fetch_ready_i  (fetch_ready),
@@ -413,6 +417,8 @@ module cfe_ifu_top
       .seq_group_i      (seq_group),
       .seq_ready_o      (seq_ready),
       .seq_keep_o       (seq_keep),
+      .claim_offer_o    (claim_offer),
+      .claim_i          (claim),
       .seq_idle_i       (seq_idle),
       .dec_idle_i       (dec_idle),
       .commit_pending_i (commit_pending),

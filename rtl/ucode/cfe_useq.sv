@@ -234,8 +234,11 @@ module cfe_useq
 
   // An empty Q2 is not refilled while a carry waits on the port, because the new
   // beat would change the group on offer, either its spare lanes or its length.
+  // The group on offer is the oldest routine's, so it can leave in a flush that
+  // keeps that routine.
   assign q2_last_beat = (q2_ptr_q + TotalW'(SeqLanes)) >= q2_total_q;
-  assign q2_fire      = seq_valid_o && seq_ready_i && !flush_i.valid && !redirect_i.valid;
+  assign q2_fire      = seq_valid_o && seq_ready_i && (!flush_i.valid || keep_i) &&
+                        !redirect_i.valid;
   assign q2_accept    = q2_group_done || (!q2_valid_q && (seq_ready_i || !seq_valid_o));
   assign q1_advance   = q1_valid_q && q2_accept;
   assign q1_free      = !q1_valid_q || q1_advance;
@@ -367,8 +370,9 @@ module cfe_useq
 
   // FLUSH SPARES
   // A flush spares trap-entry work, and with keep_i the routine that the queue has
-  // shown early. That routine is the oldest one here, so a stage is kept when its
-  // tag equals the tag of the oldest stage that holds work.
+  // shown early or that the FTQ has claimed. That routine is the oldest one here,
+  // so a stage is kept when its tag equals the tag of the oldest stage that holds
+  // work. A routine still in Q0 alone has the context's tag as the oldest.
   tag_t oldest_tag;
   logic ctx_spare;
   logic q1_spare;
@@ -739,6 +743,11 @@ module cfe_useq
       kept_tag_q <= oldest_tag;
     end
   end
+
+  // A kept routine survives the flush, also one that has not left Q0
+  a_keep_spares :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_i.valid && keep_i && !redirect_i.valid && !(q2_fire && q2_end_view) |=> !idle_o);
 
   a_keep_one_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

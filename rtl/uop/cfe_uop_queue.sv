@@ -24,6 +24,8 @@ module cfe_uop_queue
     input  cfe_seq_group_t                          seq_group_i,
     output logic                                    seq_ready_o,
     output logic                                    seq_keep_o,
+    output cfe_deliver_t                            claim_offer_o,
+    input  logic                                    claim_i,
     input  logic                                    seq_idle_i,
     input  logic                                    dec_idle_i,
     input  logic                                    commit_pending_i,
@@ -86,8 +88,9 @@ module cfe_uop_queue
   logic trap_mode_q;  // the routine comes from an exception redirect, no FTQ block
   logic routine_open_q;  // first micro-op of the routine written, last not yet
   logic released_q;  // open routine made visible early because the queue filled
-  logic [FtqIdxW-1:0] routine_idx_q;  // FTQ entry of the open routine's instruction
+  logic [FtqIdxW-1:0] routine_idx_q;  // FTQ entry of the routine's instruction
   logic [5:0] routine_end_q;  // end byte of that instruction
+  logic tail_q;  // part of the routine's last group written
   logic stop_q;  // serializing or fault micro-op written
   logic boundary_hold_q;  // commit boundary raised, waiting for the swap
   logic [LaneW-1:0] part_q;  // lanes of the offered group already written
@@ -227,13 +230,21 @@ module cfe_uop_queue
   assign boundary_now = commit_pending_i && seq_idle_i && !routine_open_q && !boundary_hold_q
       && !redirect_i.valid;
 
+  // A flush that keeps the claimed routine lets it write in its own cycle
+  logic claim_keep;
+  logic can_write_seq;
+
+  assign claim_keep = claim_i && flush_i.valid && (flush_i.src inside {FlushPredecode, FlushOverride});
+
   assign can_write = !flush_i.valid && !redirect_i.valid && !stop_q && !boundary_hold_q
       && !boundary_now;
+  assign can_write_seq = (!flush_i.valid || claim_keep) && !redirect_i.valid && !stop_q
+      && !boundary_hold_q && !boundary_now;
 
   assign room = (free_entries != '0);
   assign lane_end = free_entries + ptr_t'(part_q);
 
-  assign offer_seq = can_write && seq_mode_q && seq_valid_i && (trap_mode_q || seq_p2);
+  assign offer_seq = can_write_seq && seq_mode_q && seq_valid_i && (trap_mode_q || seq_p2);
   assign offer_uc = can_write && !seq_mode_q && (mode_q == ModeStream) && uc_valid_i && uc_p2;
   assign offer_dec = can_write && !seq_mode_q && (mode_q == ModeBuild) && dec_valid_i && dec_p2;
 
@@ -275,7 +286,7 @@ module cfe_uop_queue
 
   always_comb begin
     part_d = part_q;
-    if (redirect_i.valid || (flush_i.valid && !released_q) || take_seq || take_dec || take_uc) begin
+    if (redirect_i.valid || (flush_i.valid && !seq_keep_o) || take_seq || take_dec || take_uc) begin
       part_d = '0;
     end else if (do_write) begin
       part_d = part_q + wr_count;
@@ -313,7 +324,9 @@ module cfe_uop_queue
 
   assign uc_ph_only = uc_has_ph && (uc_write_mask == '0);
   assign dec_ph_only = dec_has_ph && (dec_write_mask == '0);
-  assign seq_ends = take_seq && seq_has_last && !wr_stops;
+  // The source group offered in a flush cycle is stale, so a routine that ends in
+  // its flush cycle takes no placeholder with it.
+  assign seq_ends = take_seq && seq_has_last && !wr_stops && !flush_i.valid;
   assign take_uc_ph = seq_ends && (mode_q == ModeStream) && uc_valid_i && uc_ph_only && uc_p2;
   assign take_dec_ph = seq_ends && (mode_q == ModeBuild) && dec_valid_i && dec_ph_only && dec_p2;
 
@@ -336,19 +349,66 @@ module cfe_uop_queue
       if (do_write && wr_mask[k] && wr_uop[k].last && !(sel_seq && trap_mode_q)) begin
         deliver_o.valid    = 1'b1;
         deliver_o.ftq_idx  = wr_uop[k].ftq_idx;
-        deliver_o.end_byte = {1'b0, wr_uop[k].slot, 1'b0} + (wr_uop[k].rvc ? 6'd2 : 6'd4);
+        deliver_o.end_byte = end_of(wr_uop[k].slot, wr_uop[k].rvc);
       end
     end
   end
+
+  // Instruction of the routine, from its placeholder
+  function automatic logic [5:0] end_of(logic [SlotW-1:0] slot, logic rvc);
+    return {1'b0, slot, 1'b0} + (rvc ? 6'd2 : 6'd4);
+  endfunction
+
+  logic [FtqIdxW-1:0] ph_idx;
+  logic [  SlotW-1:0] ph_slot;
+  logic               ph_rvc;
+  logic               ph_take;
+
+  always_comb begin
+    ph_idx  = '0;
+    ph_slot = '0;
+    ph_rvc  = 1'b0;
+    for (int unsigned k = 0; k < DeliverW; k++) begin
+      if (mode_q == ModeBuild && dec_lanes[k] && dec_group_i.uop[k].unit == UnitUcode) begin
+        ph_idx  = dec_group_i.uop[k].ftq_idx;
+        ph_slot = dec_group_i.uop[k].slot;
+        ph_rvc  = dec_group_i.uop[k].rvc;
+      end
+      if (mode_q == ModeStream && uc_lanes[k] && uc_group_i.uop[k].unit == UnitUcode) begin
+        ph_idx  = uc_group_i.uop[k].ftq_idx;
+        ph_slot = uc_group_i.uop[k].slot;
+        ph_rvc  = uc_group_i.uop[k].rvc;
+      end
+    end
+  end
+
+  assign ph_take = (uc_ready_o && uc_has_ph) || (dec_ready_o && dec_has_ph);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       routine_idx_q <= '0;
       routine_end_q <= '0;
-    end else if (do_write && sel_seq && !routine_open_q) begin
-      routine_idx_q <= seq_uop[0].ftq_idx;
-      routine_end_q <= {1'b0, seq_uop[0].slot, 1'b0} + (seq_uop[0].rvc ? 6'd2 : 6'd4);
+    end else if (ph_take) begin
+      routine_idx_q <= ph_idx;
+      routine_end_q <= end_of(ph_slot, ph_rvc);
     end
+  end
+
+  // CLAIM OFFER
+  // The routine is offered from the cycle its placeholder is taken until a write
+  // reaches its last group. The sequencer must hold it already, because a flush
+  // drops a start that waits in its buffer.
+  logic offer_held;
+  logic offer_now;
+
+  assign offer_held = seq_mode_q && !trap_mode_q && !released_q && !tail_q;
+  assign offer_now = !seq_mode_q && ph_take;
+
+  always_comb begin
+    claim_offer_o          = '0;
+    claim_offer_o.valid    = (offer_held || offer_now) && !seq_idle_i && !deliver_o.valid;
+    claim_offer_o.ftq_idx  = offer_now ? ph_idx : routine_idx_q;
+    claim_offer_o.end_byte = offer_now ? end_of(ph_slot, ph_rvc) : routine_end_q;
   end
 
   // POINTER UPDATE
@@ -363,7 +423,7 @@ module cfe_uop_queue
   // A fetch-side flush drops hidden entries, the micro-ops of a routine that is partly
   // written or the first half of a cracked pair that a write split. The refetched
   // instruction then starts again without duplicates.
-  assign rollback = flush_i.valid && (flush_i.src != FlushBackend)
+  assign rollback = flush_i.valid && (flush_i.src != FlushBackend) && !claim_keep
       && (state_q.wr_ptr != state_q.vis_ptr);
   assign open_next = (routine_open_q || (do_write && sel_seq)) && !(take_seq && seq_has_last);
 
@@ -380,7 +440,7 @@ module cfe_uop_queue
   assign release_now = open_next && !rollback && (do_write ? written_over : hidden_over);
   assign released_d = open_next && (released_q || release_now);
   assign show_now = release_now && !released_q;
-  assign seq_keep_o = released_q;
+  assign seq_keep_o = released_q || claim_keep;
 
   // Entries are visible up to the end of the last whole instruction written
   logic wr_has_last;
@@ -503,6 +563,7 @@ module cfe_uop_queue
       trap_mode_q     <= 1'b0;
       routine_open_q  <= 1'b0;
       released_q      <= 1'b0;
+      tail_q          <= 1'b0;
       stop_q          <= 1'b0;
       boundary_hold_q <= 1'b0;
     end else if (redirect_i.valid) begin
@@ -510,14 +571,16 @@ module cfe_uop_queue
       trap_mode_q     <= (redirect_i.kind == RedirException);
       routine_open_q  <= 1'b0;
       released_q      <= 1'b0;
+      tail_q          <= 1'b0;
       stop_q          <= 1'b0;
       boundary_hold_q <= 1'b0;
-    end else if (flush_i.valid && (flush_i.src != FlushBackend) && !released_q) begin
+    end else if (flush_i.valid && (flush_i.src != FlushBackend) && !seq_keep_o) begin
       // A commit that becomes pending behind an exception redirect swaps before the
       // trap-entry routine begins, so the FlushPatch flush must keep trap mode.
       seq_mode_q     <= trap_mode_q;
       routine_open_q <= 1'b0;
       released_q     <= 1'b0;
+      tail_q         <= 1'b0;
       if (flush_i.src == FlushPatch) begin
         boundary_hold_q <= 1'b0;
       end else if (boundary_now) begin
@@ -539,6 +602,7 @@ module cfe_uop_queue
       end
       routine_open_q <= open_next;
       released_q     <= released_d;
+      tail_q         <= open_next && (tail_q || (do_write && sel_seq && seq_has_last));
     end
   end
 
@@ -696,7 +760,8 @@ module cfe_uop_queue
     if (!rst_ni) begin
       ph_pending_q <= 1'b0;
       ph_pc_q      <= '0;
-    end else if (redirect_i.valid || (flush_i.valid && (flush_i.src != FlushBackend))) begin
+    end else if (redirect_i.valid || (flush_i.valid && (flush_i.src != FlushBackend)
+        && !seq_keep_o)) begin
       ph_pending_q <= 1'b0;
     end else begin
       if (do_write && sel_seq && !routine_open_q) begin
@@ -736,7 +801,39 @@ module cfe_uop_queue
 
   a_no_write_on_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (flush_i.valid || redirect_i.valid) |-> !do_write);
+      ((flush_i.valid && !claim_keep) || redirect_i.valid) |-> !do_write);
+
+  // A claim names the routine the queue waits for, which the sequencer still
+  // holds. A flush that keeps it rolls nothing back, lets only the routine write
+  // and takes no source group.
+  a_claim_routine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_i |-> seq_mode_q && !trap_mode_q && !released_q);
+
+  a_claim_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_keep |-> !seq_idle_i);
+
+  a_claim_no_rollback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_keep && !redirect_i.valid |=> state_q.wr_ptr == $past(
+      wr_ptr_d
+  ) && $past(
+      wr_ptr_d
+  ) == $past(
+      state_q.wr_ptr + (do_write ? ptr_t'(wr_count) : '0)
+  ));
+
+  a_claim_keeps_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_keep && !redirect_i.valid && !(take_seq && seq_has_last) |=> seq_mode_q);
+
+  a_flush_takes_no_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i.valid |-> !uc_ready_o && !dec_ready_o && (!do_write || sel_seq));
+
+  a_offer_not_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_offer_o.valid |-> !(do_write && sel_seq && wr_has_last) && !show_now);
 
   // A shown routine is visible as written, delivers its instruction once and
   // stays open across a fetch-side flush
