@@ -22,7 +22,14 @@ module cfe_ftq_props
     input logic [$clog2(Cfg.ftq_entries):0] cptr_q,
     input logic [$clog2(Cfg.ftq_entries):0] tptr_q,
     input logic [$clog2(Cfg.ftq_entries):0] goal_q,
-    input logic                         be_held    // back-end redirect on an entry the FTQ holds
+    input logic                         be_held,   // back-end redirect on an entry the FTQ holds
+    input logic                         patch_restart_i,
+    input logic                         flush_keep_o,
+    input logic                         claim_o,
+    input logic [$clog2(Cfg.ftq_entries)-1:0] claim_idx_q,
+    input logic [5:0]                   claim_end_q,
+    input logic                         fstart_valid_q,
+    input logic [VaW-1:0]               fstart_pc_q
 );
 
   localparam int unsigned N = Cfg.ftq_entries;
@@ -95,7 +102,66 @@ module cfe_ftq_props
 
   assign wptr_bad = held_q && (wptr_o[IdxW-1:0] != ((held_idx_q == IdxW'(N - 1)) ? '0 : held_idx_q + 1'b1));
 
+  // CLAIM
+  // A claim is taken outside flushes and falls on a back-end redirect or a patch
+  // restart. A pre-decode or override flush under it fetches again from the end of
+  // the claimed instruction, inside its entry or from the next one.
+  logic            claim_flush_q;
+  logic [IdxW-1:0] claim_idx_flush_q;
+  logic [5:0]      claim_end_flush_q;
+  logic            claim_rise_bad;
+  logic            claim_rewind_bad;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_flush_q <= 1'b0;
+    end else begin
+      claim_flush_q <= claim_o && flush_o.valid && !flush_keep_o && !redirect_i.valid
+          && (flush_o.src == FlushPredecode || flush_o.src == FlushOverride);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    claim_idx_flush_q <= claim_idx_q;
+    claim_end_flush_q <= claim_end_q;
+  end
+
+  assign claim_rewind_bad = claim_flush_q && !(
+      (fptr_q[IdxW-1:0] == claim_idx_flush_q && fstart_valid_q
+       && fstart_pc_q[4:0] == claim_end_flush_q[4:0])
+      || (fptr_q[IdxW-1:0] == ((claim_idx_flush_q == IdxW'(N - 1)) ? '0 : claim_idx_flush_q + 1'b1)
+       && (claim_end_flush_q > 6'd32) == fstart_valid_q));
+
+  logic claim_q;
+  logic flush_q;
+  logic drop_q;  // back-end redirect or patch restart in the last cycle
+  logic claim_kept_bad;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= 1'b0;
+      flush_q <= 1'b0;
+      drop_q  <= 1'b0;
+    end else begin
+      claim_q <= claim_o;
+      flush_q <= flush_o.valid;
+      drop_q  <= redirect_i.valid || patch_restart_i;
+    end
+  end
+
+  assign claim_rise_bad = claim_o && !claim_q && flush_q;
+  assign claim_kept_bad = claim_o && drop_q;
+
   // ASSERTIONS
+  a_ftq_claim_outside_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !claim_rise_bad);
+
+  a_ftq_claim_falls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !claim_kept_bad);
+
+  a_ftq_claim_rewind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !claim_rewind_bad);
+
   a_ftq_pointer_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !order_bad);
 
@@ -131,6 +197,13 @@ bind cfe_ftq cfe_ftq_props #(
     .cptr_q         (cptr_q),
     .tptr_q         (tptr_q),
     .goal_q         (goal_q),
-    .be_held        (be_held)
+    .be_held        (be_held),
+    .patch_restart_i(patch_restart_i),
+    .flush_keep_o   (flush_keep_o),
+    .claim_o        (claim_o),
+    .claim_idx_q    (claim_idx_q),
+    .claim_end_q    (claim_end_q),
+    .fstart_valid_q (fstart_valid_q),
+    .fstart_pc_q    (fstart_pc_q)
 );
 `endif

@@ -13,6 +13,7 @@ module cfe_fv_ftq
     input cfe_slot_wb_t     slot_wb_i,
     input logic             patch_restart_i,
     input cfe_deliver_t     deliver_i,
+    input cfe_deliver_t     claim_offer_i,
     input logic             fetch_ready_i,
     input logic             stall_i,
     input logic             p1_valid_i,
@@ -59,6 +60,8 @@ module cfe_fv_ftq
       .slot_wb_i      (slot_wb_i),
       .patch_restart_i(patch_restart_i),
       .deliver_i      (deliver_i),
+      .claim_offer_i  (claim_offer_i),
+      .claim_o        (),
       .fetch_valid_o  (fetch_valid),
       .fetch_blk_o    (fetch_blk),
       .fetch_ready_i  (fetch_ready_i),
@@ -167,6 +170,25 @@ module cfe_fv_ftq
     assume (!deliver_i.valid || !u_dut.u_redirect.pd_rw_q.valid
         || (age(deliver_i.ftq_idx) <= age(u_dut.u_redirect.pd_rw_q.idx)));
     assume (!uc_redirect_i.valid || (age(uc_redirect_i.ftq_idx) + 1'b1 >= delivered));
+    // The queue offers a fetched instruction past the delivery point, inside its entry
+    assume (!claim_offer_i.valid || (claim_offer_i.ftq_idx < FtqIdxW'(Cfg.ftq_entries)
+        && age(claim_offer_i.ftq_idx) < fetched && age(claim_offer_i.ftq_idx) + 1'b1 >= delivered
+        && age(claim_offer_i.ftq_idx) >= committed));
+    assume (!claim_offer_i.valid || u_dut.dp_fresh_q || claim_offer_i.ftq_idx != FtqIdxW'(u_dut.dp_idx_q)
+        || claim_offer_i.end_byte > u_dut.dp_end_q);
+    assume (!claim_offer_i.valid || (claim_offer_i.end_byte >= 6'd2 && claim_offer_i.end_byte
+        <= {1'b0, u_dut.entry_q[IdxW'(claim_offer_i.ftq_idx)].end_slot, 1'b0} + 6'd4));
+    // Every lane before a claimed instruction is written, so pre-decode and the
+    // micro-op cache name only later instructions while the claim is held
+    assume (!u_dut.claim_q || !pd_redirect_i.valid || age(pd_redirect_i.ftq_idx) > age(u_dut.claim_idx_q)
+        || (pd_redirect_i.ftq_idx == FtqIdxW'(u_dut.claim_idx_q)
+        && {1'b0, pd_redirect_i.slot, 1'b0} >= u_dut.claim_end_q));
+    assume (!u_dut.claim_q || !uc_redirect_i.valid || age(uc_redirect_i.ftq_idx) > age(u_dut.claim_idx_q)
+        || (uc_redirect_i.ftq_idx == FtqIdxW'(u_dut.claim_idx_q)
+        && {1'b0, uc_redirect_i.slot, 1'b0} >= u_dut.claim_end_q));
+    // Under a claim the queue delivers only the claimed instruction
+    assume (!deliver_i.valid || !u_dut.claim_q || (deliver_i.ftq_idx == FtqIdxW'(u_dut.claim_idx_q)
+        && deliver_i.end_byte == u_dut.claim_end_q));
   end
 
   // REACHABILITY
@@ -177,6 +199,9 @@ module cfe_fv_ftq
   c_held_resume :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       u_dut.be_held && (redirect_i.kind == RedirResume));
+
+  c_claim_flush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.claim_flush);
 
   c_ftq_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) events.ftq_full);

@@ -22,6 +22,7 @@ module cfe_fv_uop_queue
     input logic                                      seq_idle_i,
     input logic                                      dec_idle_i,
     input logic                                      commit_pending_i,
+    input logic                                      claim_take_i,
     input logic                                      uop_ready_i
 );
 
@@ -36,6 +37,8 @@ module cfe_fv_uop_queue
   logic           commit_boundary;
   cfe_uop_group_t uop;
   cfe_deliver_t   deliver;
+  cfe_deliver_t   claim_offer;
+  logic           claim_q;
   logic           dec_clk_en;
   logic           ic_data_en;
   logic [3:0]     uops_out;
@@ -63,6 +66,8 @@ module cfe_fv_uop_queue
       .seq_group_i     (seq_group_i),
       .seq_ready_o     (seq_ready),
       .seq_keep_o      (seq_keep),
+      .claim_offer_o   (claim_offer),
+      .claim_i         (claim_q),
       .seq_idle_i      (seq_idle_i),
       .dec_idle_i      (dec_idle_i),
       .commit_pending_i(commit_pending_i),
@@ -126,6 +131,27 @@ module cfe_fv_uop_queue
     assume (placeholder_last(dec_group_i));
   end
 
+  // CLAIM
+  // The FTQ takes an offer outside flushes and drops the claim on the next
+  // delivery or a back-end redirect. A patch restart drops it before its flush,
+  // and the sequencer holds the claimed routine until its last group leaves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= 1'b0;
+    end else if (redirect_i.valid || deliver.valid) begin
+      claim_q <= 1'b0;
+    end else if (claim_take_i && claim_offer.valid && !flush_i.valid) begin
+      claim_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (claim_q) begin
+      assume (!(flush_i.valid && (flush_i.src inside {FlushBackend, FlushPatch})));
+      assume (!seq_idle_i);
+    end
+  end
+
   // A valid holds with its group until it is taken or flushed. The sequencer
   // keeps its group across a fetch-side flush while the queue shows its routine.
   logic                          uc_hold_q;
@@ -185,6 +211,13 @@ module cfe_fv_uop_queue
   c_part :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       u_dut.do_write && !uc_ready && !dec_ready && !seq_ready);
+
+  c_claim_flush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.claim_keep && seq_ready && (u_dut.state_q.wr_ptr != u_dut.state_q.vis_ptr));
+
+  c_claim_ends_in_flush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.claim_keep && deliver.valid);
 
   c_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.used == 5'(CfeSmallCfg.uop_queue_entries));

@@ -429,7 +429,7 @@ module cfe_ftq
   logic [     5:0] claim_end_q;
   logic            claim_take;
 
-  assign claim_take = claim_offer_i.valid && !flush_q.valid && !be_act && !patch_restart_i
+  assign claim_take = claim_offer_i.valid && !claim_q && !flush_q.valid && !be_act && !patch_restart_i
       && !ov_act && !deliver_i.valid && in_queue(claim_offer_i.ftq_idx, count, cptr_q)
       && p2_done_q[IdxW'(claim_offer_i.ftq_idx)] && claim_after;
 
@@ -887,6 +887,20 @@ module cfe_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       claim_q && !dp_fresh_q |-> ptr_age('{wrap: claim_wrap_q, idx: claim_idx_q}, cptr_q) > dp_age
       || (claim_idx_q == dp_idx_q && claim_end_q > dp_end_q));
+  // Every lane before the claimed instruction is written, so a pre-decode or
+  // micro-op cache redirect that comes later names an instruction after it
+  function automatic logic after_claim(logic [IdxW-1:0] idx, logic [SlotW-1:0] slot);
+    return CntW'(age_of(idx, cptr_q)) > CntW'(age_of(claim_idx_q, cptr_q)) ||
+        (idx == claim_idx_q && {1'b0, slot, 1'b0} >= claim_end_q);
+  endfunction
+
+  a_claim_no_older_redirect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_q && !flush_q.valid |->
+      (!pd_redirect_i.valid || !in_queue(pd_redirect_i.ftq_idx, count, cptr_q)
+       || after_claim(IdxW'(pd_redirect_i.ftq_idx), pd_redirect_i.slot))
+      && (!uc_redirect_i.valid || !in_queue(uc_redirect_i.ftq_idx, count, cptr_q)
+       || after_claim(IdxW'(uc_redirect_i.ftq_idx), uc_redirect_i.slot)));
   a_claim_falls :
   assert property (@(posedge clk_i) disable iff (!rst_ni) be_act || patch_act |=> !claim_q);
   a_claim_no_refetch :

@@ -666,8 +666,8 @@ module tb_useq;
         if (!redirect.valid) ftq_flush_req = 1;
       end
 
-      // micro-ops taken by the queue
-      if (seq_valid && seq_ready && !flush.valid && !redirect.valid) begin
+      // micro-ops taken by the queue, also in a flush that keeps the routine
+      if (seq_valid && seq_ready && (!flush.valid || seq_keep) && !redirect.valid) begin
         for (int l = 0; l < SeqLanes; l++) begin
           if (seq_group.valid[l]) check_uop(seq_group.uop[l]);
         end
