@@ -421,17 +421,18 @@ module cfe_ftq
   // CLAIMED ROUTINE
   // The queue offers the routine that it waits for. The claim is taken only when
   // no redirect older than the routine can still act, and it falls with the next
-  // delivery, which is the routine's last write or its show. An override in the
-  // offer cycle refuses it too, because its flush may refetch the first block
-  // from the delivery point.
+  // delivery, which is the routine's last write or its show. An override before
+  // the first delivery after a redirect refuses it too, because its flush may
+  // send the first block again from the delivery point.
   logic [IdxW-1:0] claim_idx_q;
   logic            claim_wrap_q;
   logic [     5:0] claim_end_q;
   logic            claim_take;
 
-  assign claim_take = claim_offer_i.valid && !claim_q && !flush_q.valid && !be_act && !patch_restart_i
-      && !ov_act && !deliver_i.valid && in_queue(claim_offer_i.ftq_idx, count, cptr_q)
-      && p2_done_q[IdxW'(claim_offer_i.ftq_idx)] && claim_after;
+  assign claim_take = claim_offer_i.valid && !claim_q && !flush_q.valid && !be_act
+      && !patch_restart_i && !(ov_act && dp_fresh_q) && !deliver_i.valid
+      && in_queue(claim_offer_i.ftq_idx, count, cptr_q) && p2_done_q[IdxW'(claim_offer_i.ftq_idx)]
+      && claim_after;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
