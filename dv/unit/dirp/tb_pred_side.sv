@@ -313,6 +313,8 @@ module tb_pred_side
       .slot_wb_i      (slot_wb),
       .patch_restart_i(patch_restart),
       .deliver_i      (deliver),
+      .claim_offer_i  ('0),
+      .claim_o        (),
       .fetch_valid_o  (fetch_valid),
       .fetch_blk_o    (fetch_blk),
       .fetch_ready_i  (fetch_ready),

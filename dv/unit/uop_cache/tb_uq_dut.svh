@@ -50,6 +50,8 @@
       .seq_group_i      (seq_group),
       .seq_ready_o      (seq_ready),
       .seq_keep_o       (seq_keep),
+      .claim_offer_o    (),
+      .claim_i          (1'b0),
       .seq_idle_i       (seq_idle),
       .dec_idle_i       (dec_idle),
       .commit_pending_i (commit_pending),
