@@ -427,11 +427,14 @@ module cfe_ftq
   logic [IdxW-1:0] claim_idx_q;
   logic            claim_wrap_q;
   logic [     5:0] claim_end_q;
+  logic            claim_entry;  // offered entry is held and has passed P2
   logic            claim_take;
 
+  assign claim_entry = in_queue(
+      claim_offer_i.ftq_idx, count, cptr_q
+  ) && p2_done_q[IdxW'(claim_offer_i.ftq_idx)];
   assign claim_take = claim_offer_i.valid && !claim_q && !flush_q.valid && !be_act
-      && !patch_restart_i && !(ov_act && dp_fresh_q) && !deliver_i.valid
-      && in_queue(claim_offer_i.ftq_idx, count, cptr_q) && p2_done_q[IdxW'(claim_offer_i.ftq_idx)]
+      && !patch_restart_i && !(ov_act && dp_fresh_q) && !deliver_i.valid && claim_entry
       && claim_after;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -458,7 +461,7 @@ module cfe_ftq
   // instruction, else from the next entry, less the carried halfword of a
   // straddler when that entry is sequential.
   // verilator lint_off UNUSEDSIGNAL
-  cfe_ftq_entry_t           dp_entry;  // entry of the rewind point
+  cfe_ftq_entry_t            dp_entry;  // entry of the rewind point
   // verilator lint_on UNUSEDSIGNAL
   logic           [IdxW-1:0] rw_idx;
   logic                      rw_fresh;

@@ -254,18 +254,24 @@ module cfe_ftq_redirect
         (idx == claim_offer_i.ftq_idx && {1'b0, slot, 1'b0} >= claim_offer_i.end_byte);
   endfunction
 
-  logic pd_in_after;
-  logic uc_in_after;
+  logic pd_in_held;
+  logic uc_in_held;
+  logic raw_after;
+  logic stored_after;
 
-  assign pd_in_after = after_offer(
-      pd_redirect_i.valid && in_queue(pd_redirect_i.ftq_idx), pd_redirect_i.ftq_idx, pd_redirect_i.slot
+  assign pd_in_held = pd_redirect_i.valid && in_queue(pd_redirect_i.ftq_idx);
+  assign uc_in_held = uc_redirect_i.valid && in_queue(uc_redirect_i.ftq_idx);
+  assign raw_after = after_offer(
+      pd_in_held, pd_redirect_i.ftq_idx, pd_redirect_i.slot
+  ) && after_offer(
+      uc_in_held, uc_redirect_i.ftq_idx, uc_redirect_i.slot
   );
-  assign uc_in_after = after_offer(
-      uc_redirect_i.valid && in_queue(uc_redirect_i.ftq_idx), uc_redirect_i.ftq_idx, uc_redirect_i.slot
+  assign stored_after = after_offer(
+      pd_held.valid, pd_held.ftq_idx, pd_held.slot
+  ) && after_offer(
+      pd_rw_q.valid, pd_rw_q.idx, pd_rw_q.slot
   );
-  assign claim_after_o = pd_in_after && uc_in_after &&
-      after_offer(pd_held.valid, pd_held.ftq_idx, pd_held.slot) &&
-      after_offer(pd_rw_q.valid, pd_rw_q.idx, pd_rw_q.slot);
+  assign claim_after_o = raw_after && stored_after;
 
   // PIPELINE ADVANCE AND THE OVERRIDE
   // An override still acts in the cycle a redirect is picked, because the

@@ -85,7 +85,7 @@ module cfe_ifu_top
   logic                                    seq_ready;
   cfe_seq_group_t                          seq_group;
   logic                                    seq_idle;
-  logic                                    seq_keep;  // routine shown early or claimed, kept on flushes
+  logic                                    seq_keep;  // shown or claimed routine, kept on flushes
   cfe_deliver_t                            claim_offer;
   logic                                    claim;
 

@@ -237,11 +237,10 @@ module cfe_useq
   // The group on offer is the oldest routine's, so it can leave in a flush that
   // keeps that routine.
   assign q2_last_beat = (q2_ptr_q + TotalW'(SeqLanes)) >= q2_total_q;
-  assign q2_fire      = seq_valid_o && seq_ready_i && (!flush_i.valid || keep_i) &&
-                        !redirect_i.valid;
-  assign q2_accept    = q2_group_done || (!q2_valid_q && (seq_ready_i || !seq_valid_o));
-  assign q1_advance   = q1_valid_q && q2_accept;
-  assign q1_free      = !q1_valid_q || q1_advance;
+  assign q2_fire = seq_valid_o && seq_ready_i && (!flush_i.valid || keep_i) && !redirect_i.valid;
+  assign q2_accept = q2_group_done || (!q2_valid_q && (seq_ready_i || !seq_valid_o));
+  assign q1_advance = q1_valid_q && q2_accept;
+  assign q1_free = !q1_valid_q || q1_advance;
 
   // ROUTINE BEGIN
   logic fetch_free;

@@ -402,7 +402,7 @@ module cfe_uop_queue
   logic offer_now;
 
   assign offer_held = seq_mode_q && !trap_mode_q && !released_q && !tail_q;
-  assign offer_now = !seq_mode_q && ph_take;
+  assign offer_now  = !seq_mode_q && ph_take;
 
   always_comb begin
     claim_offer_o          = '0;
