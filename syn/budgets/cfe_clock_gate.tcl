@@ -1,5 +1,5 @@
 set port_times {
-  test_en_i                      1282
-  clk_o                          5341
-  en_i                           1496
+  test_en_i                      1280
+  clk_o                          5332
+  en_i                           1471
 }
