@@ -1240,3 +1240,86 @@ first block, or a full FTQ.
      - low
      - It is pending with the final end already loaded.
      - not in the design
+
+Review of the first-block refetch, the first block's extra window and the claimed routine
+-----------------------------------------------------------------------------------------
+
+Three fetch-side rules were changed to meet the redirect latency limits, and the
+notes of the change were reviewed before its RTL by a reviewer who had only the
+requirements, the interface notes and those notes. An override of the first block
+after a back-end redirect now sends it again in the flush cycle, a first block that
+falls through at the window end also asks for the next window, and a routine that
+the queue waits for can be claimed so that a younger redirect's flush keeps it
+(see the microarchitecture notes). Every finding below was taken into the design.
+The review found no fault in a back-end redirect in +3 or +4, a claim meeting a
+fence or a patch commit, a flush in the offer or accept cycle, two routines in one
+group (given the first fix), a return cut behind a claimed routine, a full queue
+with a partly written last group, a dropped or faulting extra window, or a page
+crossing on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A claim taken in the cycle that writes the claimed routine's last group
+       stays valid after the instruction is delivered. A younger flush then
+       keeps the next routine while fetch rewinds to the first one's end, so the
+       second instruction is delivered twice.
+     - high
+     - A delivery clears the claim with priority over a new one. The queue
+       drops its offer and the FTQ refuses a claim in every cycle with a
+       delivery.
+     - ``claim_pair_fast``, ``claim_pair_stalls``, ``claim_pair_heavy``,
+       ``claim_pair_bursts``; assertions ``a_claim_after_delivery`` in the FTQ
+       and ``a_claim_routine`` in the queue; the FTQ and queue proofs
+   * - A pre-decode flush that keeps its head, while a claim is valid, was to
+       rewind from the claim and send the queue back to lane 0 of a source group
+       it still held, so that lanes were written twice.
+     - high
+     - A kept flush is outside every claim rule. It acts as before and the
+       claim stays valid through it.
+     - ``claim_kept_fast``, ``claim_kept_stalls``, ``claim_kept_bursts``
+   * - A claimed jump forced into microcode by an encoding entry, at the taken
+       end of its block and straddling halfword 15, was to rewind to the target
+       plus 2 bytes.
+     - high
+     - The claim rewinds through the same logic as the delivery point, which
+       goes to the next entry's own start after a taken end and skips the
+       carried 2 bytes only for a sequential entry.
+     - ``enc_jal_end_match``, ``enc_jal_end_stalls``; assertion
+       ``a_claim_taken_end``; FTQ proof
+   * - A patch swap in +3, which wins over the first block's override, leaves
+       the tags read in +3 stale, and a refetch that acted later from them could
+       stream a line of the old image.
+     - high
+     - The tags read in +3 and the copy of the P2 block serve only an override
+       flush in +4 that follows the block's own P2 with no flush in between.
+       Any other override of the first block reads the tags again in its flush
+       cycle, as before.
+     - ``first_block_swaps``, ``first_block_swaps_random``,
+       ``first_block_patch`` with ``+strict_stale``; assertion ``a_refetch_copy``
+   * - A micro-op cache fill that takes the tag port in +3 moves the refetch's
+       compare to +5 and its first micro-op to +10.
+     - medium
+     - A fill waits while the lookup holds the tag port for the first block
+       after a redirect, and in the redirect cycle its tag read is stopped at
+       the arrays.
+     - ``first_block_fills``, ``first_block_fills_random``,
+       ``first_block_swaps_fence``, ``latency_override_uc``
+   * - The 2 carried bytes of a straddler completed by the extra window could be
+       skipped twice, once by the carried end and once by a rewind.
+     - low
+     - Pre-decode keeps the block's carried end through an extra window, and
+       the rewind skips the bytes only when the next entry starts its window.
+     - ``make unit-decode`` (extra windows of blocks not taken),
+       ``latency_window_end_ic``, ``latency_window_end_plain_ic``
+   * - The cycle figures of the notes disagreed by a cycle between sections.
+     - low
+     - The latency tests measure every path and kind.
+     - ``latency_override_uc``, ``latency_override_ic``,
+       ``latency_window_end_*``, ``latency_fifth_jump_uc``,
+       ``latency_skipped_line_ic``

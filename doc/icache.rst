@@ -49,6 +49,10 @@ Ports
      - in, out
      - fetch blocks in program order, ``req_extra_i`` asks for the next window
        too
+   * - ``req_refetch_i``
+     - in
+     - the request is the first block offered again in an override flush cycle,
+       taken in that cycle
    * - ``data_en_i``
      - in
      - data arrays may be read together with the tags of a queued request
@@ -136,6 +140,15 @@ at once. The other MSHRs serve prefetches and the no-allocate requests that
 drain after a fence.i. A block with ``req_extra_i`` set uses two issue slots, the second for the
 window after the block, which leaves as its own window with ``extra`` set. The
 second window is translated on its own, so it can fault or miss the ITLB alone.
+The block may be predicted taken or not, and the window leaves a cycle after the
+block's own window when both hit.
+
+In a flush cycle the port is ready, and a request with ``req_refetch_i`` set is
+taken although the queue and the lookup stage are emptied in that cycle. It looks
+up at once through the input bypass, so its window leaves two cycles later, as
+for the first request after any flush. When a fill holds the arrays in that cycle,
+it waits alone in queue entry 0 and issues in the next. Nothing from before the
+flush follows it, and a fill still in flight only installs its line.
 
 The array port is shared, with this priority per cycle:
 

@@ -274,7 +274,9 @@ pair, with the flush below.
    * - ``ic_req_*``
      - micro-op cache
      - instruction cache
-     - FTQ flush or back-end redirect
+     - FTQ flush or back-end redirect, except the request of a first block offered
+       again in an override flush cycle (``ic_req_refetch``), which is taken in
+       that cycle
    * - ``win_*``
      - instruction cache
      - pre-decode
@@ -302,8 +304,8 @@ pair, with the flush below.
    * - ``seq_*``
      - sequencer
      - micro-op queue
-     - as ``dec_*`` while the queue shows no routine early (``seq_keep``), or
-       back-end redirect
+     - as ``dec_*`` while ``seq_keep`` is low (no routine shown early, or claimed
+       in a pre-decode, micro-op cache or override flush), or back-end redirect
 
 Every back-end redirect is followed in the next cycle by an FTQ flush
 (``FlushBackend``), which never keeps a pre-decode head. It drops ``dec_*`` and
@@ -428,7 +430,8 @@ older block, or when it arrives behind a picked redirect of an older or the
 same block. Redirects that arrive in a flush cycle, while fetch is idle, or for
 a block outside the queue are ignored. A redirect that waits through a patch
 restart or an override flush no longer spares the head that decode took, so it
-acts with a full flush and fetch restarts from the delivery point.
+acts with a full flush and fetch restarts from the delivery point, or after a
+routine that the FTQ has claimed (see the microarchitecture notes).
 
 Commit
 ------

@@ -107,12 +107,13 @@ We keep one rule for nearly every flush of the fetch side. Whatever the cause
 (P2 override, pre-decode redirect, patch restart, back-end redirect), the fetch
 side drops everything it holds and the FTQ presents blocks again from the
 delivery point, the end of the youngest instruction written into the micro-op
-queue. The queue itself is emptied only by a back-end redirect. This keeps the
+queue, or from a claimed routine (see Microcoded instructions). The queue itself
+is emptied only by a back-end redirect. This keeps the
 override and patch cases simple at the cost of refetching the few blocks that
 were in flight behind the delivery point. Because a block's micro-ops enter the
 queue only after its P2, an override never has to take back a queued micro-op.
 
-One exception saves a refetch on the instruction cache path. When a pre-decode
+A further exception saves a refetch on the instruction cache path. When a pre-decode
 redirect is raised in its window's first align cycle and the instructions up to
 the redirecting slot fit one decode group, pre-decode hands them to decode with
 the redirect, the slot carrying the new prediction. The flush that follows then
@@ -124,9 +125,26 @@ always takes the full flush.
 After a back-end redirect that restarts prediction the micro-op cache reads its
 tags in the next cycle from the registered restart address and takes the first
 block's prediction straight from P1. Every later block waits for its own P2
-before it is accepted, until the first micro-op is delivered. An override that
-flushes the first block starts the early lookup again from the block's entry. An
-exception restarts no prediction and starts no lookup.
+before it is accepted, until the first micro-op is delivered. An exception
+restarts no prediction and starts no lookup.
+
+The micro-op cache reads the first block's tags again in the block's P2 cycle, and
+the FTQ copies the P2 block in the same cycle. When that P2 changes the block's
+end, the override flush in the next cycle offers the block again from the copy
+(``refetch_o``). The lookup compares it in the flush cycle against the tags read
+in the P2 cycle, and on a miss its request enters the instruction cache in the
+same cycle, which takes that one request after emptying its queue. The override
+then costs 2 cycles instead of 3. A micro-op cache fill waits while the lookup
+holds the tag port for the first block, and in the redirect cycle its tag read is
+stopped at the arrays. An override of the first block that was held, or that
+follows another flush, reads the tags again in its flush cycle and offers the
+block a cycle later.
+
+A first block that misses the micro-op cache, is predicted not taken and ends at
+halfword 15 also asks for the next window, so that a 32-bit first instruction
+there does not wait for the next block's P2. Pre-decode takes only the upper half
+of a straddler from that window and drops the rest, and it keeps the block's
+carried end, so the next sequential block still starts after the 2 bytes.
 
 A 32-bit instruction that starts at byte 30 ends 2 bytes into the next window.
 Both paths start the next sequential block after those 2 bytes, and the delivery
@@ -141,6 +159,21 @@ registers or from the micro-op cache data stage. The queue writes the lanes befo
 placeholder, then the sequencer's routine until its last micro-op, then goes on.
 The placeholder never reaches rename. This lets the sequencer's Q0 overlap the
 rest of the pipeline while keeping one ordered write port into the queue.
+
+A routine that the queue waits for can be claimed, so that a flush caused by a
+younger instruction does not drop it and fetch it again. The queue offers the
+routine from the cycle it takes the placeholder until it writes the routine's
+last group, while the sequencer holds it. The FTQ takes the claim in a cycle with
+no flush, back-end redirect, patch restart or delivery, once the entry has passed
+P2 and every pre-decode or micro-op cache redirect that can still act (at the
+inputs, held or picked) names a later instruction. While the claim is valid, a
+pre-decode, micro-op cache or override flush keeps the routine in the sequencer
+and in the queue, lets it write in the flush cycle, and rewinds fetch to the end
+of the claimed instruction through the same logic as the delivery point. A
+pre-decode flush that keeps its head acts as it always does. The next delivery, a
+back-end redirect or a patch restart clears the claim, and the last two drop the
+routine, so fetch rewinds from the delivery point and the instruction runs again
+on the image that is then active.
 
 Power
 -----

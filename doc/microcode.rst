@@ -280,7 +280,11 @@ decode or from the micro-op cache, but not a trap-entry routine or a pending
 trap start, because the flush that follows an exception redirect must not lose
 the trap. It also spares a routine that the micro-op queue has shown to rename
 early (``keep_i``, from ``seq_keep_o`` of the queue), because its instruction
-then counts as delivered and is not fetched again.
+then counts as delivered and is not fetched again. The queue raises ``keep_i`` in
+the same way in a pre-decode, micro-op cache or override flush while the FTQ has
+claimed the oldest routine, which may still be in Q0 alone, and fetch then
+restarts after its instruction. In such a flush the group on ``seq_*`` may still
+be taken, and a kept stage goes on as if there had been no flush.
 
 ``keep_i`` is high from the cycle after the show up to and including the cycle
 in which the queue takes the routine's group with ``last``, so the shown

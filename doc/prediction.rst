@@ -83,11 +83,16 @@ FTQ write has completed, and its ``p2_done`` bit is set at the end of T+3.
 Until the first micro-op after the redirect is delivered, every later block is
 offered only once its P2 has written its entry. An override of such a block then
 rewrites an offer that fetch has not taken, and the first block is not flushed.
-Only an override of the first block itself can flush it. The FTQ then rewinds to
+Only an override of the first block itself can flush it. When that override
+comes in T+3, straight after fetch took the block in T+2, the FTQ copies the P2
+block in T+3, and in the flush cycle T+4 it raises ``refetch_o`` with the copy on
+``first_blk_o`` and moves the fetch pointer past the block. The micro-op cache
+reads the block's tags again in T+3 and takes the block in T+4. Any other
+override of the first block (a held one, or one behind another flush) rewinds to
 the first block's entry and raises ``first_valid_o`` again in the flush cycle,
 with the entry's start on ``first_pc_o`` and the rewritten block on
-``first_blk_o``, so the micro-op cache reads its tags a cycle ahead as it did
-after the redirect.
+``first_blk_o`` a cycle later, so the micro-op cache reads its tags a cycle ahead
+as it did after the redirect. No refetch happens while a routine is claimed.
 
 We looked at offering the first block from P0 instead. P0 holds the new address
 only in T+1, which is the flush cycle, and every fetch-side unit drops the work
@@ -804,7 +809,8 @@ Rewind
 ~~~~~~
 
 The FTQ records the delivery point from ``deliver_i`` (entry and end byte of the
-youngest instruction written into the queue), except in a flush cycle. It keeps a
+youngest instruction written into the queue), except in a flush cycle that does
+not keep a claimed routine. It keeps a
 wrap bit as the pointers do, because after a back-end redirect on the youngest
 entry of a full FTQ the point sits on the write pointer, whose index is that of
 the oldest entry. In every
@@ -817,6 +823,16 @@ flush cycle but one that keeps (below) the fetch pointer is set from it:
 - otherwise the next entry, and if the end byte is past 32 and that entry starts
   at the next window, its PC two bytes later (the carried halfword of a
   straddler).
+
+The queue offers the routine it waits for on ``claim_offer_i``. The FTQ takes
+the claim (``claim_o``, from a flop) in a cycle with no flush, back-end redirect,
+patch restart, delivery or held claim, and no override before the first delivery
+after a redirect, when the entry is held and has passed P2 and every pre-decode
+or micro-op cache redirect at the inputs, held or picked names a younger entry or
+a slot at or after the instruction's end. A delivery, a back-end redirect or a
+patch restart clears it. A pre-decode or override flush that does not keep a head
+rewinds from the claim instead of the delivery point, by the rules above, and
+takes the queue's delivery in its own cycle.
 
 A pre-decode redirect with ``pd_keep_i`` set keeps its block's head, which
 pre-decode has already handed to decode. The FTQ rewrites the entry as for any

@@ -426,7 +426,17 @@ as long as the jump has not been handed on. No synthesis run covers these
 paths yet.
 
 ``ic_req_extra_o`` is set for a block predicted taken at a 32-bit instruction at
-halfword 15.
+halfword 15, and for the first block after a back-end redirect or a refetch when
+it goes to the instruction cache, is predicted not taken and ends at halfword 15.
+
+S1 reads the first block's tags again in the block's P2 cycle, from a held set.
+With ``refetch_i`` in an override flush cycle, S1 takes the block that the FTQ
+offers again and compares it against those tags in that cycle. A hit loads S2 in
+the flush cycle, and a miss raises ``ic_req_valid_o`` with ``ic_req_refetch_o``.
+If the tags were not read in the P2 cycle, S1 holds the block and reads them
+first. Fills keep off the tag port while the lookup holds it for the first block
+(``fill_hold``), and in the redirect cycle the fill's W0 read is stopped at the
+arrays and repeats later, so that ``redirect_i`` stays off the lookup's read path.
 
 Fill buffer
 -----------
@@ -838,8 +848,8 @@ lost or repeated. A back-end redirect empties the queue anyway. At most one
 micro-op is hidden this way, and it never holds up the output, because the
 entries ahead of it stay visible.
 
-The sequencer drops its routine on a fetch-side flush. To keep the stream free
-of duplicates, the micro-ops of a routine are hidden from rename until its last
+The sequencer drops its routine on a fetch-side flush, unless the FTQ has claimed
+it (below). To keep the stream free of duplicates, the micro-ops of a routine are hidden from rename until its last
 micro-op is written, and a fetch-side flush that meets a partly written routine
 removes those micro-ops again. The refetched instruction then starts its routine
 anew. No ROM routine is long enough to reach the limit below at full size (the
@@ -870,8 +880,22 @@ follows. While it is high:
 Only a back-end redirect or reset drops a shown routine. Nothing younger than
 the routine can be in the queue while it is written, because the queue takes
 only sequencer groups until the routine ends, so the refetched instructions
-line up behind it. A flush never meets the show write itself, because the
-queue writes nothing in a flush cycle.
+line up behind it. A flush meets the show write only when it keeps a
+claimed routine (below), and the FTQ then counts that delivery, because the queue
+writes nothing else in a flush cycle.
+
+The queue offers the routine that it waits for on ``claim_offer_o`` (the
+instruction's ``ftq_idx`` and end byte, taken from the placeholder lane). The
+offer starts in the cycle that takes the placeholder and lasts until a write
+reaches the routine's last group, while the sequencer is busy, the queue is not
+in trap mode and the routine is not shown early. It is dropped in every cycle
+with a delivery. While ``claim_i`` is high, a pre-decode, micro-op cache or
+override flush raises ``seq_keep_o`` in its own cycle, removes no entry, keeps
+sequencer mode and ``part_q``, and lets the routine write in the flush cycle.
+The source group that held the placeholder is gone after such a flush, so a
+routine that ends in the flush cycle takes no placeholder with it. A patch
+restart or a back-end redirect clears the claim first, so those flushes drop the
+routine as before.
 
 .. list-table::
    :header-rows: 1

@@ -827,7 +827,7 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+min_early_swaps=N``, ``+min_swap_overrides=N``, ``+min_first_fills=N``
      - the run fails with fewer than N swaps in +1 to +4 after a back-end redirect,
        P2 overrides in +3 to +8 behind such a swap, or micro-op cache fills in +1 to
-       +4
+       +8
 
 Back-end model
 --------------
@@ -1747,7 +1747,9 @@ override) that came within 8 cycles after a sequencer write, where a routine may
 still have been open. The port does not show whether it was, so the count only
 bounds how often a flush met a routine. It also prints, counted from a back-end redirect in +0, the swaps in each
 of +0 to +6, the overrides in +3 to +5, those in +3 to +8 behind a swap in +1 to +4,
-and the micro-op cache fills in +1 to +4. ``events_o`` does not show micro-op cache
+and the micro-op cache fills in +1 to +8 (a fill waits while the lookup holds the
+tag port for the first block, so the fills that meet it write by +8). ``events_o``
+does not show micro-op cache
 redirects, so the testbench takes them from the FTQ input.
 
 With ``+strict_stale`` the testbench follows the micro-ops written to the queue
@@ -1787,14 +1789,14 @@ after it would deliver the older generation past that bound.
    * - ``first_block_swaps_fence``
      - ``latency_override``
      - as ``first_block_swaps`` on the build with the fence, with at least 20 fills in
-       +1 to +4
+       +1 to +8
    * - ``first_block_patch``
      - ``latency_override_hot``
      - ``patch_sweep`` with ``+strict_stale``
    * - ``first_block_fills``, ``first_block_fills_random``
      - ``latency_override``
      - as ``smoke`` and ``random``, with at least 20 redirects in a fill cycle and 50
-       fills in +1 to +4
+       fills in +1 to +8
    * - ``stale_patch_mid``, ``stale_drop_mix_swaps``, ``stale_commit_redirect_mix``
      - patch program, ``drop_mix``, ``patch_mispredict``
      - ``patch_mid``, ``drop_mix_swaps`` and ``commit_redirect_mix`` with

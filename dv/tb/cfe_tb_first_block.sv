@@ -40,7 +40,7 @@ module cfe_tb_first_block
   longint unsigned swap_near[NearCycles+1];
   longint unsigned first_overrides = 0;  // overrides acting in +3 to +5
   longint unsigned swap_overrides = 0;  // overrides in +3 to +8 behind a swap in +1 to +4
-  longint unsigned first_fills = 0;  // fills in +1 to +4
+  longint unsigned first_fills = 0;  // fills in +1 to +8
 
   initial foreach (swap_near[d]) swap_near[d] = 0;
 
@@ -103,7 +103,9 @@ module cfe_tb_first_block
         if (events_i.pred.overrides && distance >= 3 && distance <= 5) first_overrides++;
         if (events_i.pred.overrides && swap_early && distance >= 3 && distance <= 8)
           swap_overrides++;
-        if (events_i.uc.fill && distance >= 1 && distance <= 4) first_fills++;
+        // A fill waits while the lookup holds the tag port for the first block, so
+        // the fills that meet it write by +8
+        if (events_i.uc.fill && distance >= 1 && distance <= 8) first_fills++;
       end
 
       // Queue contents and the older generation
@@ -167,7 +169,7 @@ module cfe_tb_first_block
       $display("[tb] since the last swap: %0d pre-decode and %0d micro-op cache redirects",
                pd_after_swap, uc_after_swap);
     $display(
-        "[tb] after a back-end redirect: swaps in +0..+6 %0d %0d %0d %0d %0d %0d %0d, %0d overrides in +3..+5, %0d overrides behind a swap in +1..+4, %0d fills in +1..+4",
+        "[tb] after a back-end redirect: swaps in +0..+6 %0d %0d %0d %0d %0d %0d %0d, %0d overrides in +3..+5, %0d overrides behind a swap in +1..+4, %0d fills in +1..+8",
         swap_near[0], swap_near[1], swap_near[2], swap_near[3], swap_near[4], swap_near[5],
         swap_near[6], first_overrides, swap_overrides, first_fills);
     $display(
@@ -190,7 +192,7 @@ module cfe_tb_first_block
       );
     else if ($value$plusargs("min_first_fills=%d", bound) && first_fills < bound)
       why = $sformatf(
-          "%0d fills in +1..+4 after a back-end redirect, expected at least %0d", first_fills, bound
+          "%0d fills in +1..+8 after a back-end redirect, expected at least %0d", first_fills, bound
       );
     return why;
   endfunction
