@@ -2734,7 +2734,10 @@ such lines. Later draws only add rows. A row leaves the table only when its line
 is gone or it does not build. A row whose line moved with a later edit follows
 it. Rows 25 and 28 name lines of the fill buffer, whose assembly step now builds
 its next state in a variable ``next`` instead of ``asm_d``, so their old and new
-texts name that variable, with the same fault on the same statement.
+texts name that variable, with the same fault on the same statement. Rows 17 and 40 follow their lines
+after a change of spacing and a line added above. Row 26 left the table, because
+the end byte it faulted is now formed in a function that the queue's claim offer
+shares, so its line is gone.
 
 ``make mutants`` copies the tree once per row, applies the fault, builds the
 row's unit test once and runs it. The fault is caught when the test fails,
