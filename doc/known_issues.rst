@@ -16,33 +16,24 @@ Missed targets
      - Best figure
      - Reason
    * - Target 2, micro-op cache hit
-     - microcoded and patched worst 10 cycles against 9, mean 7.4 and 7.5, over
-       566 and 521 samples (``latency_targets_uc``), microcoded 15 on one of
-       182 samples (``latency_patched``), microcoded 13, mean 7.1
-       (``latency_refetch_uc``), plain 12 on one of 2,197 samples
-       (``latency_straddler``), all ``make test``
-     - A P2 override that changes the end of the first block after the
-       redirect, after fetch has taken it, flushes the block and fetches it
-       again, which costs 3 cycles on every target kind and on both paths.
-       The micro-BTB misses such a block or predicts it taken at a loop
-       branch that P2 predicts not taken. The 15-cycle sample adds a
-       pre-decode redirect to the override, and the 12-cycle plain sample has a
-       pre-decode redirect inside the predictor's reset sweep; neither is
-       traced further. A scheme that keeps the block and gives the fetch side
-       its final end a cycle after the P2 was built and reviewed (see the
-       design review). It met 9 and 13 cycles on ``latency_refetch_uc`` and
-       ``latency_refetch_ic`` and 7 on the microcoded and patched classes of
-       ``latency_targets_uc``, but it is not in the design, because the
-       full-size synthesis missed by 168.5 ps from a micro-op cache data RAM
-       through its data stage to the FTQ's ``first_pc_o``, and together with
-       this tree's pre-decode changes it left the correct path in seven tests,
-       most of them at the carried half of a straddler (not traced).
+     - microcoded worst 11 cycles against 9 on one of 2,397 samples
+       (``latency_window_end_uc``, ``make test``); every other latency test
+       and class meets 9
+     - A full training buffer of the direction predictor stalls P0 in +2 to +4
+       after the redirect, so the first block leaves P1 three cycles late. The
+       buffers drain one write per cycle while commit training keeps pushing.
+       This sample appeared when the refetch and claim changes moved the run's
+       timing, and it is not mended.
    * - Target 2, instruction cache hit
-     - microcoded worst 14 cycles against 13, mean 11.3, over 1,776 samples
-       (``latency_refetch_ic``, ``make test``)
-     - Taken targets that start with a segment load, refetched behind 50/50
-       branches with the micro-op cache emptied on every pass. The slow samples
-       have a first-block override, as above.
+     - microcoded worst 21 cycles against 13 on one sample (``latency_patched``,
+       resume redirect at cycle 1,468); every other latency test and class
+       meets 13
+     - A return that the BTB misses lies at slot 12 of the first block, past its
+       first decode group, so pre-decode cannot keep the head. The full flush
+       fetches the block again before its segment load has reached the
+       sequencer, so no claim protects it, and a missed jump in the next block
+       follows. Keeping the head of a redirect in a later decode group is not
+       built.
    * - Count loops at 4 micro-ops per cycle
      - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
        4.9 in 1.9 cycles after the previous instruction, against 2.5 and 1.5
@@ -155,9 +146,13 @@ input delay from the unit's own clock tree.
 Failing tests
 -------------
 
-- ``latency_targets_uc``, ``latency_patched``, ``latency_refetch_uc``,
-  ``latency_refetch_ic`` and ``latency_straddler`` (``make test``): the target
-  2 misses above.
+- ``latency_window_end_uc`` and ``latency_patched`` (``make test``): the
+  target 2 misses above.
+- ``first_block_fills``: 11 of its 2,584 redirects meet a micro-op cache fill
+  cycle, against the 20 the test asks for. Fills now wait while the lookup
+  holds the tag port for the first block after a redirect, so they meet fewer
+  redirects on this program. The case itself is still reached there and in the
+  ``redirect_fill_*`` tests.
 - ``long_routine_commit_held``: with rename held since reset, a ``COMMIT``
   written while the serializing CSR routine of the start-up code waits,
   partly written, in the micro-op queue stays pending for 2,000 STATUS polls
@@ -173,13 +168,11 @@ Failing tests
   seeds 1001 to 1006 (``make seeds-miss_burst_in_flight``). The program does
   not bring 8 misses together on every stream, and no stronger program is
   written yet.
-- ``latency_straddler`` turned up its 12-cycle sample the same way: the
-  design before this tree's changes gives it under the current testbench.
 - ``commit_redirect`` on seed 102, which is not in the test list, ended with
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.
 
-No other test in ``make test`` fails (350 of 357 pass).
+No other test in the list fails (402 of 407 pass in ``make coverage``).
 
 Features not complete
 ---------------------
@@ -199,6 +192,18 @@ Features not complete
 Weaknesses found
 ----------------
 
+- A first block that falls through at the window end after a redirect reads
+  the next window even when halfword 15 holds no straddler, which costs one
+  instruction cache data read per such redirect.
+- A micro-op cache fill waits from a back-end redirect until the first block's
+  P2 cycle has passed, so fills behind frequent mispredicts are installed a few
+  cycles later than before.
+- The claim offer in the cycle that takes a placeholder runs from the queue's
+  take decision into the FTQ's claim flop. The full-size synthesis meets it,
+  with the FTQ's worst end point at +201.8 ps (``make synth``).
+- A delivery that a claimed routine makes in a flush cycle does not end the
+  FTQ's wait after a redirect, so later blocks may still wait for their own P2
+  for a few cycles. This costs cycles only.
 - A straddler kept with its completing window's redirect goes to decode as
   not installed, so its block is not cached. Without that, a cached block
   holding the straddler streamed beside a block whose missed jump only

@@ -228,20 +228,15 @@ the RAS checkpoints (``u_rasind.u_ras_ckpt``, 48 x 52, and ``u_rasind.u_ras_belo
 Results
 -------
 
-Figures are from a complete ``make synth`` at full size of the RTL before the
-FTQ, pre-decode, miss register, ITLB and queue changes of this tree, with ``make
-synth-units SYNTH_UNITS="u_ftq u_predecode u_decode u_uop_cache u_icache
-u_uop_queue u_nfp cfe_ifu_top"`` then mapping every unit changed since, and the
-logic of the top, again into the same run, so every row is of the current RTL.
-The design meets the clock with no failing end point, 662,967 cells, 73,277
-flops and 155 macros. The decode clock gate's latch borrows 4 ps of its 1,551
-ps (see Closest paths), and the worst flop end point is the micro-op cache's
-data RAM address (+54.1 ps), on a path from ``redirect_i`` through the
-instruction cache. The FTQ's worst is +136.1 ps at ``first_valid_o``, on the
-path from the micro-op cache's data RAM outputs into the FTQ. The encoding
-matchers took pre-decode from 13,082 to 21,643 cells, and its worst slack
-stays above 1 ns. These figures move by tens to hundreds of picoseconds between
-mappings of the same RTL.
+Figures are from a complete ``make synth`` at full size of the current RTL. The
+design meets the clock with no failing end point, 669,498 cells, 73,305 flops
+and 155 macros. The decode clock gate's latch meets its enable with 41.5 ps to
+spare and borrows nothing (see Closest paths), and the worst flop end point is
+the micro-op cache's data RAM address (+122.7 ps), on a path from ``redirect_i``
+through the instruction cache. The FTQ's worst is +201.8 ps at ``first_pc_o``,
+on the path from the micro-op cache's data RAM outputs into the FTQ. These
+figures move by tens to hundreds of picoseconds between mappings of the same
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -254,94 +249,94 @@ mappings of the same RTL.
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 149,645
-     - 14,426
+     - 148,062
+     - 14,436
      - 48
-     - +54.1
+     - +122.7
      - 0
      - 0
    * - ``u_ftq``
-     - 85,421
-     - 8,840
+     - 89,818
+     - 8,857
      - 0
-     - +136.1
+     - +201.8
      - 0
      - 0
    * - ``u_rasind``
      - 96,382
      - 15,592
      - 4
-     - +304.6
+     - +276.5
      - 0
      - 0
    * - ``u_icache``
-     - 88,463
+     - 88,926
      - 13,047
      - 16
-     - +563.5
+     - +626.2
      - 0
      - 0
    * - ``u_nfp``
-     - 57,541
+     - 58,440
      - 5,994
      - 21
-     - +386.4
+     - +372.8
      - 0
      - 0
    * - ``u_uop_queue``
-     - 46,394
-     - 1,846
+     - 46,969
+     - 1,847
      - 32
-     - +772.2
+     - +782.5
      - 0
      - 0
    * - ``u_decode``
-     - 41,993
+     - 43,661
      - 4,622
      - 0
-     - +707.0
+     - +779.5
      - 0
      - 0
    * - ``u_patch``
      - 31,506
      - 4,344
      - 8
-     - +1288.7
+     - +1215.3
      - 0
      - 0
    * - ``u_dirp``
-     - 27,770
+     - 27,751
      - 2,073
      - 26
-     - +203.5
+     - +202.5
      - 0
      - 0
    * - ``u_useq``
-     - 16,122
+     - 15,813
      - 1,570
      - 0
-     - +850.4
+     - +699.9
      - 0
      - 0
    * - ``u_predecode``
-     - 21,643
+     - 22,083
      - 884
      - 0
-     - +1202.0
+     - +1227.7
      - 0
      - 0
    * - ``u_dec_clk_gate``
      - 3
      - 0
      - 0
-     - +54.3
+     - +41.5
      - 0
      - 0
    * - ``cfe_ifu_top``
      - 84
      - 39
      - 0
-     - +466.5
+     - +545.5
      - 0
      - 0
 
@@ -623,7 +618,7 @@ Closest paths
   OpenSTA checks its D pin against the opening edge, 1,502.5 ps after the 60 ps
   uncertainty, and the enable from pre-decode's ``s1_end_q`` arrived at 1,498 ps
   in the run before the last changes, which showed as +4.7 ps with no time
-  borrowed (+58.2 ps in the current run). The latch may borrow up to
+  borrowed (+41.5 ps in the current run). The latch may borrow up to
   1,551.4 ps (half the period less its 11.1 ps setup time), so the latest arrival
   it accepts is 3,053.9 ps and the real margin was about 1,556 ps. OpenSTA infers no
   clock gating check on the AND gate behind the latch.

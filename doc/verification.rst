@@ -1807,7 +1807,8 @@ after it would deliver the older generation past that bound.
        3091 and 3097, with at least 100 fetch-side redirects beside sequencer writes
 
 Every test above passed on the design with the full refetch, in 9,000 to 91,000
-cycles. On one pass:
+cycles, and every one but ``first_block_fills`` passes on the current design (see
+the known issues). On one pass of the design with the full refetch:
 
 - ``claim_pair`` gave 170 to 320 micro-op cache redirects and 195 to 315 pre-decode
   redirects over its 500 passes under rename stalls, about 40 of each within 8 cycles
@@ -1822,6 +1823,9 @@ cycles. On one pass:
   contents.
 - ``first_block_swaps_fence`` and ``first_block_fills`` had 941 and 423 fills in +1
   to +4, and 821 and 296 redirects in a fill cycle.
+- On the current design ``first_block_swaps`` has 149 swaps in +1 to +4, and
+  ``first_block_swaps_fence`` and ``first_block_fills`` have 656 and 288 fills in
+  +1 to +8 and 606 and 11 redirects in a fill cycle (``make coverage``).
 - ``claim_mix`` gave 46 to 66 micro-op cache redirects and about 50 pre-decode
   redirects in 1,500 calls, so most of its returns and jumps behind the straddler
   are predicted once the BTB has seen them.

@@ -114,27 +114,32 @@ same FTQ index (a cut return, a patch swap). The FTQ checks this with
 
 The target figures come from the whole test list, run on the current RTL, on the
 programs in `dv/tests/cases`, with the figures of the requirements beside them.
-The list holds 357 tests. In `make test` 350 passed, and the seven failures are
-listed in `doc/known_issues.rst`: five target 2 sample tests, a test of a patch
-commit while rename holds a partly written routine, and a test that asks for 8 L2
-reads in flight and sees 7.
+The list holds 407 tests. In `make coverage` 402 passed, and the five failures
+are listed in `doc/known_issues.rst`: two target 2 samples, a test whose count of
+redirects in a micro-op cache fill cycle falls short, a test of a patch commit
+while rename holds a partly written routine, and a test that asks for 8 L2 reads
+in flight and sees 7.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
 | 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.33 (`loop_alu`), 7.30 (`loop_hash`), 6.32 (`loop_matrix`) | met |
 | 1. Share from the micro-op cache | at least 85% | 99.8%, 99.4%, 99.2% | met |
 | 1. Data-way reads per delivered instruction | below 0.2 | 0.002 to 0.006 | met |
-| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 521 samples a class): plain 8, straddler 5, microcoded and patched 10; `latency_patched`: microcoded 15 on one of 182 samples; `latency_refetch_uc`: microcoded 13; `latency_straddler`: plain 12 on one of 2,197 samples | missed |
-| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 340 samples a class): plain 11, microcoded, patched and straddler 13; `latency_refetch_ic`: microcoded 14 | missed |
+| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 515 samples a class): plain 7, straddler 5, microcoded and patched 9; `latency_override_uc` (P2 ends the first block elsewhere than the micro-BTB): plain 7, microcoded and patched 9; `latency_refetch_uc` 9, `latency_fifth_jump_uc` 7 (microcoded); `latency_window_end_uc`: microcoded 11 on one of 2,397 samples | missed |
+| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 338 samples a class): plain and straddler 10, microcoded and patched 12; `latency_override_ic`: microcoded and patched 12; `latency_refetch_ic` 12, `latency_skipped_line_ic` 13, `latency_window_end_ic` 11 (microcoded); `latency_window_end_plain_ic`: straddler 13; `latency_patched`: microcoded 21 on one sample | missed |
 | 3. Patched entry cost over unpatched | at most 2 cycles | in place -0.4 and 0.0, jump patch with detour fields 0.7 and 1.0 (`patch_cost`); 3 for a patch that adds a word without detour fields (`make unit-useq`) | met with detour fields |
 | 4. Patch commit to first patched micro-op | at most 64 cycles | 25 (`patch_latency`); a commit waits for the next back-end redirect while a shown routine with no end word runs (up to 112 cycles, `endless_commit_before`) | met but for that case |
 
-On both paths, target 2 misses where a P2 override changes the end of the first
-block after the redirect, so the block is flushed after fetch has taken it and
-fetched again (3 cycles). On an instruction cache hit, the straddler that runs
-into the next line takes 13 cycles, because the next lookup issues beside the
-late data read of a way mispredict instead of after a replay. Every `latency_*`
-test fails on a sample over its limit. Overrides and mispredicts per
+A P2 override of the first block after a redirect sends it again in the
+override flush cycle, 2 cycles after its first offer, with its tags read in its
+P2 cycle. A first block that falls through at the window end also asks for the
+next window, so a straddler there does not wait for the next block's P2. A
+routine that the queue waits for is claimed once no older redirect can act, and
+a younger redirect's flush keeps it and fetches again only after it. Target 2
+still misses on two samples, each listed with its cause in the known issues: a
+direction predictor training stall right after a redirect (`latency_window_end_uc`,
+11 cycles) and a missed return past the first decode group of the first block
+(`latency_patched`, 21 cycles). Overrides and mispredicts per
 1,000 instructions on the loop programs are 0.0 to 0.1 and 0.2 to 0.3.
 Microcode count loops deliver a segment load routine in 3.0 cycles and a
 whole-register move in 1.9 after the previous instruction, against 2.5 and 1.5 at
@@ -155,21 +160,20 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Check | Make target | Result |
 | --- | --- | --- |
 | Lint and elaboration | `make lint elab` | pass |
-| Full-size timing at 3,125 ps, slow corner | `make synth`, then `make synth-units` for the units changed since | met, no failing end point, the decoder clock gate latch borrows 4 ps, worst flop end point +54.1 ps (`redirect_i` to a micro-op cache data RAM address), 662,967 cells |
+| Full-size timing at 3,125 ps, slow corner | `make synth` | met, no failing end point, the decoder clock gate latch meets its enable by 41.5 ps with no borrow, worst flop end point +122.7 ps (`redirect_i` to a micro-op cache data RAM address), FTQ +201.8 ps, 669,498 cells |
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
-| Mutants | `make mutants` | 41 rows: 37 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
-| Line and branch coverage, cover points | `make coverage` | 97.6% of lines, 99.3% of branches (at least 90%), 51 of 51 cover points hit |
+| Mutants | `make mutants` | 40 rows: 36 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
+| Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.2% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | fails: on the current RTL the FTQ is routed (every net, no DRC, hold met) and misses WC setup by 80.3 ps and BC setup by 8.1 ps on one input-to-output path, and the pre-decoder misses WC setup by 537.6 ps after global routing; the patch unit is routed (every net, no DRC, hold met) and misses WC setup by 4.1 ps on one end point; no unit passes on the current RTL; see the known issues for each unit's best figures |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL; passed on the RTL before the FTQ, pre-decode, miss register, ITLB and queue changes of this tree |
 | Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL; passed in all eleven unit runs on the RTL before those changes |
 
-The local `.ci/run` passed on the RTL and tests of this tree in 33 minutes, with
-two layouts sharing the machine: mutants 37 killed, 2 proved, 2 waived, the five
-proofs pass, and the coverage build ran the whole list with the same 350 passes
-and 7 listed failures as `make test`. The commits after it change documents and
-name the stop condition of the queue proof once (the queue proof, `smoke` and the
-`fault_follow_*` tests pass on it).
+The local `.ci/run` passed on a clean clone of the RTL and tests of this tree in
+35 minutes, with two layouts sharing the machine: mutants 36 killed, 2 proved, 2
+waived, the five proofs pass, and the coverage build ran the whole list with 402
+passes and the 5 listed failures. The commits after it change documents and the
+spacing of one port list in the top (`make lint` passes on it).
 Because `make pnr` does not pass and target 2 is missed, the block is not
 released yet.
 
