@@ -57,9 +57,9 @@ Missed targets
    * - Layout at the slow and fast corners
      - ``cfe_patch`` routed with every net and no DRC, and misses WC setup by
        4.1 ps on one end point (``make pnr``). ``cfe_predecode``, ``cfe_ftq``
-       and ``cfe_useq`` passed on older RTL. No unit passes on the current RTL,
-       the routed FTQ misses WC setup by 80.3 ps, and the pre-decoder
-       misses by 537.6 ps after global routing (see below).
+       and ``cfe_useq`` passed on older RTL. No unit passes on the current RTL.
+       After global routing the FTQ misses WC setup by 107.2 ps and the
+       pre-decoder by 146.0 ps (see below).
      - See Layout below.
 
 Layout
@@ -72,19 +72,20 @@ layout section of the synthesis notes. Port budgets now come from the
 boundary times of the full-size synthesis (``make budgets``), and the minimum
 input delay from the unit's own clock tree.
 
-- The FTQ and the pre-decoder were laid out on the current RTL, with the port
-  budgets of its full-size synthesis. ``cfe_ftq`` (16,712 cells in the flow's
-  synthesis, 25,505 after layout) routed every one of its 25,965 nets with no
-  DRC violation and met hold at both corners (+91.2 ps WC, +11.8 ps BC), and
-  misses setup by 80.3 ps at WC (TNS -1,052.8 ps) and 8.1 ps at BC on
-  ``patch_restart_i`` to ``adv_o``, the path through the unit from input to
-  output that also failed its earlier run (-37.9 ps). ``cfe_predecode``
-  (21,174 cells, with the encoding matchers) misses WC setup by 537.6 ps (TNS
-  -680.0 ps) after global routing on ``s1_starts_q`` to ``inst_group_o``, whose
-  budget leaves the output 630 ps after the clock; its detailed routing was
-  still running when these notes were written. The instruction
-  cache, the decoder, the queue and the micro-op cache, whose RTL also changed,
-  were not laid out again.
+- The FTQ and the pre-decoder were laid out again on the current RTL, with the
+  refetch and claim changes, and with the port budgets of its full-size
+  synthesis (``make budgets``, ``make pnr PNR_DESIGNS=...``). After global
+  routing ``cfe_ftq`` (18,210 cells in the flow's synthesis) misses WC setup by
+  107.2 ps (TNS -244.3 ps) on ``patch_restart_i`` to ``adv_o``, the path through
+  the unit from input to output that also failed its earlier runs, and
+  ``cfe_predecode`` (20,906 cells) misses by 146.0 ps (TNS -17,307.1 ps) on
+  ``s1_end_q`` to ``inst_valid_o``. Both were in detailed routing when these
+  notes were written. On the RTL before those changes the routed FTQ had
+  missed WC setup by 80.3 ps (TNS -1,052.8 ps) and BC setup by 8.1 ps on the
+  same path, and the pre-decoder 537.6 ps after global routing on
+  ``s1_starts_q`` to ``inst_group_o``. The instruction cache, the decoder, the
+  queue, the sequencer and the micro-op cache, whose RTL also changed, were not
+  laid out again. No script or patch of an ECO is in the tree.
 - On older RTL ``cfe_predecode`` (WC setup +166.9 and hold +92.1 ps, BC setup
   +846.5 and hold +13.5 ps), ``cfe_ftq`` (22,147 cells, WC +20.9 and +62.6 ps,
   BC +534.4 and +12.2 ps) and ``cfe_useq`` (26,225 cells, WC +35.1 and +20.0

@@ -1153,7 +1153,7 @@ area without the macros. Slack is the worst slack in ps, with the TNS after it.
      - -
      - -
 
-The third patch run is the only complete layout of current RTL. The others have
+The third patch run is the only complete layout of a unit's current RTL. The others have
 no complete detailed routes, so there is no routed net or DRC count for them. For the first patch run and the direction predictor the slack
 figures are those of ``syn/pnr_report.tcl`` and of the same commands on the
 global routing databases, with parasitics estimated from placement. The flow's
@@ -1189,12 +1189,20 @@ of the 361 ps between the input delay and the macro's setup time. A minimum inpu
 delay from the shortest path to the port in the full design, rather than from
 the launching clock alone, would remove most of the chain.
 
-The sequencer and the FTQ were laid out again on the current RTL with the
+On earlier RTL the sequencer and the FTQ were laid out again with the
 budgets of the full-size synthesis. After global routing the sequencer meets
 setup by 0.8 ps, and the FTQ misses by 37.9 ps on ``patch_restart_i`` to
 ``adv_o``, which runs from an input to an output through the unit and so gets
 the budget of the whole path. Their detailed routing was running when these
 notes were written.
+
+With the refetch and claim changes, the FTQ and the pre-decoder were laid out
+once more, with the budgets of the full-size synthesis of that RTL. After global
+routing the FTQ (18,210 cells in the flow's synthesis) misses WC setup by 107.2 ps
+(TNS -244.3 ps) on the same ``patch_restart_i`` to ``adv_o`` path, and the
+pre-decoder (20,906 cells) misses by 146.0 ps (TNS -17,307.1 ps) on ``s1_end_q``
+to ``inst_valid_o``. Both were in detailed routing when these notes were
+written. The other units that these changes touch were not laid out again.
 
 The third run of the patch unit, with the RAM rows formed in the unit and its
 macros in two columns facing the core, routed every net with no DRC violation.

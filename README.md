@@ -165,7 +165,7 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
 | Mutants | `make mutants` | 40 rows: 36 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
 | Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.2% of branches (at least 90%), 51 of 51 cover points hit |
-| Layout, slow and fast corners | `make pnr` | fails: on the current RTL the FTQ is routed (every net, no DRC, hold met) and misses WC setup by 80.3 ps and BC setup by 8.1 ps on one input-to-output path, and the pre-decoder misses WC setup by 537.6 ps after global routing; the patch unit is routed (every net, no DRC, hold met) and misses WC setup by 4.1 ps on one end point; no unit passes on the current RTL; see the known issues for each unit's best figures |
+| Layout, slow and fast corners | `make pnr` | fails: on the current RTL the FTQ misses WC setup by 107.2 ps on one input-to-output path and the pre-decoder by 146.0 ps after global routing, both still in detailed routing when this was written; the other changed units were not laid out again; the patch unit is routed (every net, no DRC, hold met) and misses WC setup by 4.1 ps on one end point; no unit passes on the current RTL; see the known issues for each unit's best figures |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL; passed on the RTL before the FTQ, pre-decode, miss register, ITLB and queue changes of this tree |
 | Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL; passed in all eleven unit runs on the RTL before those changes |
 
