@@ -38,12 +38,7 @@ buffer:
   /* RANDOM CALLS, XORSHIFT64 WITHOUT BRANCHES */
   .p2align 5
 1:
-  slli t1, s0, 13
-  xor s0, s0, t1
-  srli t1, s0, 7
-  xor s0, s0, t1
-  slli t1, s0, 17
-  xor s0, s0, t1
+  XORSHIFT s0, t1
   srli t1, s0, 29
   andi t1, t1, SITES - 1
   slli t1, t1, 3

@@ -31,12 +31,7 @@ buffer:
   /* RANDOM BITS, BRANCH AT THE WINDOW END */
   .p2align 5
 pass:
-  slli t1, s0, 13
-  xor s0, s0, t1
-  srli t1, s0, 7
-  xor s0, s0, t1
-  slli t1, s0, 17
-  xor s0, s0, t1
+  XORSHIFT s0, t1
   andi a4, s0, 1
   .option push
   .option norvc

@@ -16,12 +16,7 @@
   li s2, PASSES
 
 pass:
-  slli t0, s0, 13
-  xor s0, s0, t0
-  srli t0, s0, 7
-  xor s0, s0, t0
-  slli t0, s0, 17
-  xor s0, s0, t0
+  XORSHIFT s0, t0
 
   .set index, 0
   .rept SITES

@@ -76,12 +76,7 @@ warm:
 
   .p2align 5
 pass:
-  slli t1, s0, 13
-  xor s0, s0, t1
-  srli t1, s0, 7
-  xor s0, s0, t1
-  slli t1, s0, 17
-  xor s0, s0, t1
+  XORSHIFT s0, t1
   branch 0
   branch 1
   branch 2

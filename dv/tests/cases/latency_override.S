@@ -55,12 +55,7 @@ pass:
 #endif
   li s3, CALLS_PER_PASS
 1:
-  slli t1, s0, 13
-  xor s0, s0, t1
-  srli t1, s0, 7
-  xor s0, s0, t1
-  slli t1, s0, 17
-  xor s0, s0, t1
+  XORSHIFT s0, t1
   srli t1, s0, 24
   andi t1, t1, 255
   slli t1, t1, 3

@@ -21,12 +21,7 @@ main:
   li a7, 0
 loop:
   vmv8r.v v8, v16
-  slli t1, a5, 13
-  xor a5, a5, t1
-  srli t1, a5, 7
-  xor a5, a5, t1
-  slli t1, a5, 17
-  xor a5, a5, t1
+  XORSHIFT a5, t1
   andi t1, a5, 1
   beqz t1, 1f
   addi a6, a6, 1

@@ -47,6 +47,16 @@ fail:
   j test_fail
 .endm
 
+/* One xorshift step of a 64-bit random state */
+.macro XORSHIFT state, tmp
+  slli \tmp, \state, 13
+  xor \state, \state, \tmp
+  srli \tmp, \state, 7
+  xor \state, \state, \tmp
+  slli \tmp, \state, 17
+  xor \state, \state, \tmp
+.endm
+
 #endif
 
 #endif
