@@ -96,6 +96,8 @@ module cfe_ifu_top
   logic                                    commit_pending;
   logic                                    commit_boundary;
   logic                                    patch_swap;
+  logic                                    patch_boundary_q;
+  logic                                    patch_restart;
 
   cfe_pred_events_t                        pred_events;
   cfe_ic_events_t                          ic_events;
@@ -189,7 +191,7 @@ module cfe_ifu_top
       .pd_straddler_i (pd_straddler),
       .uc_redirect_i  (uc_redirect),
       .slot_wb_i      (slot_wb),
-      .patch_restart_i(patch_swap),
+      .patch_restart_i(patch_restart),
       .deliver_i      (deliver),
       .claim_offer_i  (claim_offer),
       .claim_o        (claim),
@@ -574,6 +576,19 @@ module cfe_ifu_top
       .pram_rdata_o     (ucode_pram_rdata)
   );
 
+  // The FTQ restarts fetch only for a swap at a commit boundary. A swap in a
+  // back-end redirect cycle is covered by that redirect, so the restart comes
+  // from flops alone and keeps redirect_i off the FTQ's advance.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      patch_boundary_q <= 1'b0;
+    end else begin
+      patch_boundary_q <= commit_boundary;
+    end
+  end
+
+  assign patch_restart = commit_pending && patch_boundary_q;
+
   // EVENTS
   // Counts leave from flops, one cycle late, so that no input reaches the port in the
   // same cycle. The queue registers its own counts.
@@ -670,6 +685,10 @@ module cfe_ifu_top
   assert property (seq_valid && !seq_ready && !seq_flush |=> (seq_valid && $stable(
       seq_group
   )) || seq_flush);
+
+  // The FTQ's patch restart is the swap outside a back-end redirect cycle
+  a_patch_restart :
+  assert property (!redirect_i.valid |-> patch_restart == patch_swap);
 `endif
 
 endmodule
