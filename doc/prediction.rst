@@ -686,7 +686,10 @@ Redirects
 ~~~~~~~~~
 
 At most one redirect acts per cycle, in the order back end, patch restart,
-pre-decode, P2 override.
+pre-decode, P2 override. The patch restart is the patch swap at a commit
+boundary. The top forms it from flops (a pending commit and the registered
+boundary), because a swap in a back-end redirect cycle is covered by that
+redirect, and this keeps ``redirect_i`` off the FTQ's pipeline advance.
 
 .. list-table::
    :header-rows: 1
