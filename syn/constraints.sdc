@@ -16,6 +16,7 @@ set root [expr {[info exists ::env(CFE_ROOT)] ? $::env(CFE_ROOT) : "."}]
 # slow and the fast corner, over its flops and macros (cfe_clock.txt).
 set clock_insertion {
   cfe_dirp   {338 250}
+  cfe_ftq    {194 121}
   cfe_icache {391 282}
   cfe_patch  {195 150}
 }
