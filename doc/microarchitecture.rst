@@ -123,22 +123,31 @@ because its target comes from the return stack. A straddler at halfword 15
 always takes the full flush.
 
 After a back-end redirect that restarts prediction the micro-op cache reads its
-tags in the next cycle from the registered restart address and takes the first
-block's prediction straight from P1. Every later block waits for its own P2
-before it is accepted, until the first micro-op is delivered. An exception
-restarts no prediction and starts no lookup.
+tags in the next cycle from the registered restart address and waits for the
+first block, whose prediction it takes straight from P1 in whatever cycle P1
+sends it. A predictor stall or a full FTQ can hold the block back for any number
+of cycles. While the lookup waits, fills keep off the tag port and nothing else
+reads it, so the tags stay on the RAM outputs and the block is compared in its
+arrival cycle. The first block stays the first block until the fetch side takes
+it or another flush comes. Every later block waits for its own P2 before it is
+accepted, until the first micro-op is delivered. An exception restarts no
+prediction and starts no lookup.
 
-The micro-op cache reads the first block's tags again in the block's P2 cycle, and
-the FTQ copies the P2 block in the same cycle. When that P2 changes the block's
-end, the override flush in the next cycle offers the block again from the copy
-(``refetch_o``). The lookup compares it in the flush cycle against the tags read
-in the P2 cycle, and on a miss its request enters the instruction cache in the
-same cycle, which takes that one request after emptying its queue. The override
-then costs 2 cycles instead of 3. A micro-op cache fill waits while the lookup
-holds the tag port for the first block, and in the redirect cycle its tag read is
-stopped at the arrays. An override of the first block that was held, or that
-follows another flush, reads the tags again in its flush cycle and offers the
-block a cycle later.
+From the take of the first block until its P2 has finished, the FTQ raises
+``first_p2_o`` from a flop. In each of those cycles the micro-op cache reads the
+block's tags again and the FTQ copies the P2 block, so the last read and the last
+copy are those of the P2 cycle, however long P2 was held. When that P2 changes
+the block's end, the override flush in the next cycle offers the block again from
+the copy (``refetch_o``). The lookup compares it in the flush cycle against the
+tags read in the P2 cycle, and on a miss its request enters the instruction cache
+in the same cycle, which takes that one request after emptying its queue. The
+override then costs 2 cycles instead of 3, whenever its P2 finishes. A micro-op
+cache fill waits while the lookup holds the tag port for the first block, from
+the flush until the block's P2 has finished, and in the redirect cycle its tag
+read is stopped at the arrays. A flush between the take and the P2 ends
+``first_p2_o``. An override of the first block after such a flush (a patch
+restart holds P2 for a cycle and flushes) reads the tags again in its flush
+cycle and offers the block a cycle later.
 
 A first block that misses the micro-op cache, is predicted not taken and ends at
 halfword 15 also asks for the next window, so that a 32-bit first instruction

@@ -83,16 +83,29 @@ FTQ write has completed, and its ``p2_done`` bit is set at the end of T+3.
 Until the first micro-op after the redirect is delivered, every later block is
 offered only once its P2 has written its entry. An override of such a block then
 rewrites an offer that fetch has not taken, and the first block is not flushed.
-Only an override of the first block itself can flush it. When that override
-comes in T+3, straight after fetch took the block in T+2, the FTQ copies the P2
-block in T+3, and in the flush cycle T+4 it raises ``refetch_o`` with the copy on
-``first_blk_o`` and moves the fetch pointer past the block. The micro-op cache
-reads the block's tags again in T+3 and takes the block in T+4. Any other
-override of the first block (a held one, or one behind another flush) rewinds to
-the first block's entry and raises ``first_valid_o`` again in the flush cycle,
-with the entry's start on ``first_pc_o`` and the rewritten block on
-``first_blk_o`` a cycle later, so the micro-op cache reads its tags a cycle ahead
-as it did after the redirect. No refetch happens while a routine is claimed.
+Only an override of the first block itself can flush it.
+
+The first block is offered from P1 in the cycle P1 writes it, T+2 or later after
+a stall or a full FTQ. The micro-op cache waits for it with an empty lookup stage
+and takes it in that cycle, so the first block never waits in an entry and
+``first_blk_o``, taken from P1, is the offered block. From that take until the
+block's P2 has finished with no flush in between, ``first_p2_o`` is high. It is
+a flop, set by the take from P1 and cleared by the next P2 write or by any flush
+decision. In each cycle with ``first_p2_o`` the FTQ copies the P2 block,
+and the micro-op cache reads the block's tags. When the P2 that finishes
+overrides the block, the FTQ raises ``refetch_o`` in the flush cycle with the
+copy on ``first_blk_o`` and moves the fetch pointer past the block. The micro-op
+cache takes the block in that cycle against the tags read in the P2 cycle. On
+the undisturbed schedule the take is in T+2, the P2 in T+3 and the flush in T+4.
+A later take or a held P2 moves the flush by as many cycles.
+
+An override of the first block that comes in the cycle of another flush, or
+after one since the take (a patch restart holds P2 for one cycle and flushes),
+rewinds to the first block's entry and raises ``first_valid_o`` again in the
+flush cycle, with the entry's start on ``first_pc_o`` and the rewritten block on
+``first_blk_o`` a cycle later, so the micro-op cache reads its tags a cycle
+ahead as it did after the redirect. No refetch happens while a routine is
+claimed.
 
 We looked at offering the first block from P0 instead. P0 holds the new address
 only in T+1, which is the flush cycle, and every fetch-side unit drops the work

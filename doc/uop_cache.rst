@@ -429,14 +429,27 @@ paths yet.
 halfword 15, and for the first block after a back-end redirect or a refetch when
 it goes to the instruction cache, is predicted not taken and ends at halfword 15.
 
-S1 reads the first block's tags again in the block's P2 cycle, from a held set.
-With ``refetch_i`` in an override flush cycle, S1 takes the block that the FTQ
-offers again and compares it against those tags in that cycle. A hit loads S2 in
-the flush cycle, and a miss raises ``ic_req_valid_o`` with ``ic_req_refetch_o``.
-If the tags were not read in the P2 cycle, S1 holds the block and reads them
-first. Fills keep off the tag port while the lookup holds it for the first block
-(``fill_hold``), and in the redirect cycle the fill's W0 read is stopped at the
-arrays and repeats later, so that ``redirect_i`` stays off the lookup's read path.
+After a flush with ``first_valid_i`` S1 waits for the first block, holding only
+its start, until ``fetch_valid_i`` brings it or another flush ends the wait. It
+is ready for the block in every cycle of the wait, so the block is always taken
+in the cycle the FTQ sends it from P1, with its fields from ``first_blk_i``. The
+tags read from ``first_pc_i`` in the flush cycle stay on the RAM outputs while
+S1 waits. If a fill took the port in the flush cycle, S1 reads them again during
+the wait. The block is compared in its arrival cycle and keeps the rules of the
+first block (the extra window and the tag reads below) until it leaves S1.
+
+From the take until the block's P2 has finished, ``first_p2_i`` is high, and S1
+reads the block's tags again in each of those cycles from a held set, so the last
+read is that of the P2 cycle. A block in S1 then can only be the first block, and
+its own read again serves as well. With ``refetch_i`` in an override flush cycle,
+S1 takes the block that the FTQ offers again and compares it against those tags
+in that cycle. A hit loads S2 in the flush cycle, and a miss raises
+``ic_req_valid_o`` with ``ic_req_refetch_o``. If the tags were not read in the P2
+cycle, S1 holds the block and reads them first. Fills keep off the tag port while
+the lookup holds it for the first block (``fill_hold``), from the flush cycle
+until ``first_p2_i`` falls, and in the redirect cycle the fill's W0 read is
+stopped at the arrays and repeats later, so that ``redirect_i`` stays off the
+lookup's read path.
 
 Fill buffer
 -----------
