@@ -186,7 +186,7 @@ module cfe_ftq
   ptr_t                       be_next;  // write and fetch pointer after a back-end redirect
   ptr_t                       goal_d;
   ptr_t                       goal_passed;  // goal from a report of an entry delivery has passed
-  logic             [N-1:0]   named_mask;
+  logic             [  N-1:0] named_mask;
   logic                       claim_after;
 
   cfe_ftq_redirect #(
@@ -409,8 +409,8 @@ module cfe_ftq
   // Entries older than the delivery point are complete and can be reported.
   // A back-end redirect can also name the entry of the delivery point and the
   // one after it, whose instruction may be partly written.
-  logic [     N-1:0] passed_mask;
-  logic [CntW-1:0]   named_limit;
+  logic [   N-1:0] passed_mask;
+  logic [CntW-1:0] named_limit;
 
   assign named_limit = dp_fresh_q ? dp_age : dp_age + 1'b1;
 
@@ -777,10 +777,10 @@ module cfe_ftq
   // A report counts only for an entry that delivery has passed, or for the
   // entry of a back-end redirect in the same cycle. Any other report repeats
   // the last one, whose freed index may already name a younger entry.
-  logic commit_held;
-  logic commit_passed;
-  logic commit_own;
-  ptr_t commit_goal;
+  logic            commit_held;
+  logic            commit_passed;
+  logic            commit_own;
+  ptr_t            commit_goal;
 
   assign commit_held   = commit_i.valid && in_queue(commit_i.ftq_idx, count, cptr_q);
   assign commit_passed = commit_held && passed_mask[IdxW'(commit_i.ftq_idx)];
@@ -879,8 +879,9 @@ module cfe_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_held && !commit_passed && !commit_own |-> IdxW'(commit_i.ftq_idx) == last_reported);
   a_commit_not_past_redirect :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_held && be_held |-> age_of(IdxW'(commit_i.ftq_idx), cptr_q) <= age_of(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_held && be_held |-> age_of(
+      IdxW'(commit_i.ftq_idx), cptr_q
+  ) <= age_of(
       IdxW'(redirect_i.ftq_idx), cptr_q
   ));
   // Only a full FTQ drops a P1 block outside an override
@@ -921,13 +922,13 @@ module cfe_ftq
   // A claim names an instruction that its entry holds, at or after the delivery
   // point, and falls on a back-end redirect and a patch restart
   a_claim_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      claim_q |-> in_queue(FtqIdxW'(claim_idx_q), count, cptr_q) && p2_done_q[claim_idx_q]
-      && claim_end_q <= {1'b0, entry_q[claim_idx_q].end_slot, 1'b0} + 6'd4);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_q |-> in_queue(
+      FtqIdxW'(claim_idx_q), count, cptr_q
+  ) && p2_done_q[claim_idx_q] && claim_end_q <= {1'b0, entry_q[claim_idx_q].end_slot, 1'b0} + 6'd4);
   a_claim_after_delivery :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      claim_q && !dp_fresh_q |-> ptr_age('{wrap: claim_wrap_q, idx: claim_idx_q}, cptr_q) > dp_age
-      || (claim_idx_q == dp_idx_q && claim_end_q > dp_end_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_q && !dp_fresh_q |-> ptr_age(
+      '{wrap: claim_wrap_q, idx: claim_idx_q}, cptr_q
+  ) > dp_age || (claim_idx_q == dp_idx_q && claim_end_q > dp_end_q));
   // Every lane before the claimed instruction is written, so a pre-decode or
   // micro-op cache redirect that comes later names an instruction after it
   function automatic logic after_claim(logic [IdxW-1:0] idx, logic [SlotW-1:0] slot);
@@ -938,10 +939,15 @@ module cfe_ftq
   a_claim_no_older_redirect :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       claim_q && !flush_q.valid |->
-      (!pd_redirect_i.valid || !in_queue(pd_redirect_i.ftq_idx, count, cptr_q)
-       || after_claim(IdxW'(pd_redirect_i.ftq_idx), pd_redirect_i.slot))
-      && (!uc_redirect_i.valid || !in_queue(uc_redirect_i.ftq_idx, count, cptr_q)
-       || after_claim(IdxW'(uc_redirect_i.ftq_idx), uc_redirect_i.slot)));
+      (!pd_redirect_i.valid || !in_queue(
+      pd_redirect_i.ftq_idx, count, cptr_q
+  ) || after_claim(
+      IdxW'(pd_redirect_i.ftq_idx), pd_redirect_i.slot
+  )) && (!uc_redirect_i.valid || !in_queue(
+      uc_redirect_i.ftq_idx, count, cptr_q
+  ) || after_claim(
+      IdxW'(uc_redirect_i.ftq_idx), uc_redirect_i.slot
+  )));
   a_claim_falls :
   assert property (@(posedge clk_i) disable iff (!rst_ni) be_act || patch_act |=> !claim_q);
   a_claim_no_refetch :
@@ -949,8 +955,9 @@ module cfe_ftq
   // A claimed taken end rewinds to the next entry's own start
   a_claim_taken_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      claim_flush && dp_entry.taken && !rw_inside |-> rewind_ptr == ptr_inc(rw_ptr)
-      && (!rewind_start_valid || rewind_start_cond));
+      claim_flush && dp_entry.taken && !rw_inside |-> rewind_ptr == ptr_inc(
+      rw_ptr
+  ) && (!rewind_start_valid || rewind_start_cond));
   // The block after a back-end redirect is offered two cycles later
   a_redirect_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
