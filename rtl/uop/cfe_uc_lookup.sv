@@ -95,7 +95,7 @@ module cfe_uc_lookup
 
   // LOOKUP STAGE S1
   logic s1_valid_q;
-  logic s1_wait_q;  // S1 holds a redirect target and waits for its block
+  logic s1_wait_q;  // S1 holds the first block's start and waits for the block
   logic s1_here;  // S1 has a block to act on
   logic s1_take;  // the waited-for block arrives
   logic s1_lead_q;  // S1 holds the first block after a redirect or refetch
@@ -111,7 +111,6 @@ module cfe_uc_lookup
   logic halt_q;  // stream check raised a redirect, wait for the flush
   logic s1_halt;
   logic refetch_now;  // the refetched first block arrives in the flush cycle
-  logic first_due_q;  // the first block after a redirect has not arrived yet
   logic first_taken_q;  // S1 took the first block in the cycle before
   logic refetch_tags_q;  // tags of the first block read in its P2 cycle
   logic [SetW-1:0] first_set_q;
@@ -146,10 +145,10 @@ module cfe_uc_lookup
   logic [IdxW-1:0] s1_first;
   logic [CntW-1:0] s1_count;
 
-  // The first block after a redirect is compared in the cycle it arrives, against
-  // tags read from the target in the cycle before. Only its address is in S1 then,
-  // and the rest comes from P1 through the FTQ. A block that comes later is taken
-  // the usual way, because the FTQ may then offer it from an entry.
+  // The first block after a flush is compared in the cycle it arrives, against tags
+  // read from its start in the flush cycle, which stay on the RAM outputs while S1
+  // waits. Only its address is in S1 then, and the rest comes from P1 through the
+  // FTQ, which sends it from P1 because S1 is always ready for it.
   always_comb begin
     s1_blk = s1_blk_q;
     if (refetch_i) begin
@@ -426,9 +425,8 @@ module cfe_uc_lookup
   assign tag_read_o = s1_reread || f0_read || first_read || refetch_read;
 
   // A fill starts its two port cycles only when it leaves the reads of the first
-  // block free, from the redirect to its arrival and in its P2 cycle. A first block
-  // that P1 sends late reads its tags on arrival, so the fills wait for it as well.
-  assign fill_hold_o = first_valid_i || first_due_q || first_taken_q;
+  // block free, from the flush through its arrival and in its P2 cycle.
+  assign fill_hold_o = first_valid_i || s1_wait_q || first_taken_q;
 
   always_comb begin
     tag_read_set_o = set_of(fetch_blk_i.pc);
@@ -478,7 +476,6 @@ module cfe_uc_lookup
       s1_valid_q      <= 1'b0;
       s1_wait_q       <= 1'b0;
       s1_lead_q       <= 1'b0;
-      first_due_q     <= 1'b0;
       first_taken_q   <= 1'b0;
       first_set_q     <= '0;
       s1_blk_q        <= '0;
@@ -501,7 +498,6 @@ module cfe_uc_lookup
     end else if (kill_i && !refetch_now) begin
       s1_valid_q    <= 1'b0;
       s1_wait_q     <= first_valid_i && !redirect_valid_i;
-      first_due_q   <= first_valid_i && !redirect_valid_i;
       s1_lead_q     <= 1'b0;
       first_taken_q <= 1'b0;
       s1_tags_ok_q  <= first_read;
@@ -532,9 +528,6 @@ module cfe_uc_lookup
       s1_tags_ok_q  <= s1_tags_ok_d;
       dec_idle_q    <= dec_idle_i;
       first_taken_q <= s1_take;
-      if (f0_accept) begin
-        first_due_q <= 1'b0;
-      end
 
       if (s1_wait_q || refetch_i) begin
         if (s1_take || refetch_i) begin
@@ -551,8 +544,6 @@ module cfe_uc_lookup
             s1_ic_only_q <= 1'b1;
             s1_blk_q     <= ic_req_blk_o;
           end
-        end else begin
-          s1_wait_q <= 1'b0;
         end
       end else if (s1_leave || !s1_valid_q) begin
         s1_valid_q <= f0_accept;
@@ -719,6 +710,11 @@ module cfe_uc_lookup
 
   a_first_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_take |-> fetch_blk_i == s1_blk);
+
+  // The first block is never refused, so the FTQ always sends it from P1
+  a_first_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_wait_q && !kill_i |-> fetch_ready_o && !s1_valid_q);
 
   a_refetch_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
