@@ -75,6 +75,7 @@ module cfe_fv_ftq
       .first_blk_o    (),
       .first_pc_o     (),
       .refetch_o      (refetch),
+      .first_p2_o     (),
       .flush_o        (flush),
       .p2_done_o      (p2_done),
       .events_o       (events),
@@ -103,7 +104,8 @@ module cfe_fv_ftq
   );
 
   // PREDICTION PIPELINE
-  // P2 follows the block that P1 wrote in the cycle before, unless that block was killed.
+  // P2 holds the block that P1 wrote until the pipeline advances, unless that block
+  // was killed or overridden.
   logic                p1_wrote_q;
   logic [FtqIdxW-1:0]  p1_idx_q;
 
@@ -111,8 +113,10 @@ module cfe_fv_ftq
     if (!rst_ni) begin
       p1_wrote_q <= 1'b0;
       p1_idx_q   <= '0;
-    end else begin
-      p1_wrote_q <= p1_valid_i && adv && !kill && !override;
+    end else if (kill || override) begin
+      p1_wrote_q <= 1'b0;
+    end else if (adv) begin
+      p1_wrote_q <= p1_valid_i;
       p1_idx_q   <= wptr;
     end
   end
@@ -204,6 +208,24 @@ module cfe_fv_ftq
 
   c_refetch :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refetch && !redirect_i.valid);
+
+  // A fast refetch after the first block's P2 was held
+  logic p2_held_q;
+  logic p2_held_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_held_q      <= 1'b0;
+      p2_held_done_q <= 1'b0;
+    end else begin
+      p2_held_q      <= u_dut.first_p2_q && !adv;
+      p2_held_done_q <= p2_held_q && u_dut.first_p2_q;
+    end
+  end
+
+  c_refetch_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      p2_held_done_q && refetch && !redirect_i.valid);
   c_claim_flush :
   cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.claim_flush);
 

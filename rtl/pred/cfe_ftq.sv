@@ -29,6 +29,7 @@ module cfe_ftq
     output cfe_fetch_block_t                       first_blk_o,
     output logic             [            VaW-1:0] first_pc_o,
     output logic                                   refetch_o,
+    output logic                                   first_p2_o,
     input  logic                                   fetch_ready_i,
     output cfe_flush_t                             flush_o,
     output logic                                   flush_keep_o,
@@ -241,6 +242,7 @@ module cfe_ftq
   logic p1_write;
   logic p2_write;
   logic fetch_take;
+  logic fetch_bypass;
 
   assign p1_write = p1_valid_i && adv_o && !kill_o && !override_o;
   assign p2_write = p2_valid_i && adv_o && !kill_o;
@@ -515,7 +517,8 @@ module cfe_ftq
   logic                       lead_q;  // the next block taken is the first after a redirect
   logic                       second_q;  // the next block taken is the second
   logic                       waiting_q;  // nothing delivered since the redirect
-  logic                       first_taken_q;  // fetch took the first block in the cycle before
+  logic                       first_p2_q;  // fetch took the first block, its P2 is still to finish
+  logic                       first_p2_d;
   logic                       refetch;  // override flush that sends the first block again
   logic                       refetch_fast;  // ... in the flush cycle itself
   logic                       refetch_q;
@@ -528,17 +531,22 @@ module cfe_ftq
   assign refetch = flush_d.valid && (flush_d.src == FlushOverride) && waiting_q && dp_fresh_q
       && !deliver_i.valid && !claim_q;
 
-  // The micro-op cache reads the first block's tags again in its P2 cycle, and the
-  // copy is made from the P2 block in the same cycle. Both hold only for an override
-  // that flushes straight after that P2. A held or later override reads the tags in
-  // the flush cycle and sends the block a cycle later.
-  assign refetch_fast = refetch && first_taken_q && !flush_q.valid;
+  // From the take of the first block until its P2 finishes, the micro-op cache reads
+  // the block's tags and the copy follows the P2 block, so both are those of the P2
+  // cycle however long P2 is held. They serve only an override flush straight after
+  // that P2 with no flush since the take. Any other override reads the tags in its
+  // flush cycle and sends the block a cycle later.
+  assign refetch_fast = refetch && first_p2_q;
+
+  // The first block leaves from P1, so the next P2 to finish is its own
+  assign first_p2_d = !flush_d.valid
+      && ((first_p2_q && !p2_write) || (lead_q && fetch_take && fetch_bypass));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q        <= 1'b0;
       first_pc_q     <= '0;
-      first_taken_q  <= 1'b0;
+      first_p2_q     <= 1'b0;
       refetch_q      <= 1'b0;
       refetch_fast_q <= 1'b0;
       from_copy_q    <= 1'b0;
@@ -549,7 +557,7 @@ module cfe_ftq
     end else begin
       first_q        <= (be_act && restart_valid_o) || (refetch && !refetch_fast);
       first_pc_q     <= refetch ? dp_entry.pc : restart_pc_o;
-      first_taken_q  <= lead_q && fetch_take && !be_act;
+      first_p2_q     <= first_p2_d;
       refetch_q      <= refetch && !refetch_fast;
       refetch_fast_q <= refetch_fast;
 
@@ -562,7 +570,7 @@ module cfe_ftq
         first_copy_q.taken_rvc  <= dp_entry.taken_rvc;
         first_copy_q.taken_kind <= dp_entry.taken_kind;
         first_copy_q.target     <= {target_q[dp_idx_q], 1'b0};
-      end else if (first_taken_q) begin
+      end else if (first_p2_q) begin
         first_copy_q.ftq_idx    <= p2_idx_i;
         first_copy_q.pc         <= p2_old.pc;
         first_copy_q.end_slot   <= p2_blk_i.end_slot;
@@ -596,6 +604,7 @@ module cfe_ftq
 
   assign first_valid_o = first_q;
   assign refetch_o     = refetch_fast_q;
+  assign first_p2_o    = first_p2_q;
 
   // The first block comes from P1 or a copy alone, so the micro-op cache's compare
   // in its arrival cycle does not wait for the entry read
@@ -618,7 +627,6 @@ module cfe_ftq
   logic                     fstart_valid_q;
   logic                     fstart_cond_q;
   logic           [VaW-1:0] fstart_pc_q;
-  logic                     fetch_bypass;
   logic                     fetch_idle;
   // verilator lint_off UNUSEDSIGNAL
   cfe_ftq_entry_t           fetch_entry;
@@ -919,6 +927,35 @@ module cfe_ftq
       && (first_copy_q.taken_rvc == dp_entry.taken_rvc)
       && (first_copy_q.taken_kind == dp_entry.taken_kind)
       && (!first_copy_q.taken || (first_copy_q.target[VaW-1:1] == target_q[dp_idx_q])));
+  // Only an override in the P2 cycle that ends the first block's P2 flag refetches fast
+  a_refetch_after_p2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refetch_o |-> $past(first_p2_q));
+  // The first block is first offered from P1, so only a refused offer leaves it in an
+  // entry, and its P2 flag then stays low. While the flag is high, P2 holds the block
+  // and nothing has flushed since the take.
+  logic            lead_refused_q;
+  logic [IdxW-1:0] lead_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_refused_q <= 1'b0;
+      lead_idx_q     <= '0;
+    end else begin
+      lead_refused_q <= lead_q && !be_act && !flush_q.valid
+          && (lead_refused_q || (fetch_valid_o && !fetch_ready_i));
+      if (lead_q && fetch_take) begin
+        lead_idx_q <= fptr_q.idx;
+      end
+    end
+  end
+
+  a_first_offer_from_p1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lead_q && fetch_valid_o && !lead_refused_q |-> fetch_bypass);
+  a_first_p2_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_p2_q |-> !flush_q.valid && p2_valid_i && (IdxW'(p2_idx_i) == lead_idx_q)
+      && !p2_done_q[lead_idx_q]);
   // A claim names an instruction that its entry holds, at or after the delivery
   // point, and falls on a back-end redirect and a patch restart
   a_claim_held :

@@ -36,6 +36,7 @@ module cfe_ifu_top
   cfe_fetch_block_t                        first_blk;
   logic              [            VaW-1:0] first_pc;
   logic                                    refetch;
+  logic                                    first_p2;
   cfe_flush_t                              fetch_flush;
   cfe_flush_t                              back_flush;
   logic                                    flush_keep;
@@ -202,6 +203,7 @@ module cfe_ifu_top
       .first_blk_o    (first_blk),
       .first_pc_o     (first_pc),
       .refetch_o      (refetch),
+      .first_p2_o     (first_p2),
       .flush_o        (fetch_flush),
       .flush_keep_o   (flush_keep),
       .keep_idx_o     (keep_idx),
@@ -378,6 +380,7 @@ module cfe_ifu_top
       .first_blk_i     (first_blk),
       .first_pc_i      (first_pc),
       .refetch_i       (refetch),
+      .first_p2_i      (first_p2),
       .ic_req_valid_o  (ic_req_valid),
       .ic_req_blk_o    (ic_req_blk),
       .ic_req_extra_o  (ic_req_extra),

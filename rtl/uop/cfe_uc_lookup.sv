@@ -22,6 +22,7 @@ module cfe_uc_lookup
     input  cfe_fetch_block_t                                             first_blk_i,
     input  logic             [                VaW-1:0]                   first_pc_i,
     input  logic                                                         refetch_i,
+    input  logic                                                         first_p2_i,
     output logic                                                         ic_req_valid_o,
     output cfe_fetch_block_t                                             ic_req_blk_o,
     output logic                                                         ic_req_extra_o,
@@ -111,7 +112,6 @@ module cfe_uc_lookup
   logic halt_q;  // stream check raised a redirect, wait for the flush
   logic s1_halt;
   logic refetch_now;  // the refetched first block arrives in the flush cycle
-  logic first_taken_q;  // S1 took the first block in the cycle before
   logic refetch_tags_q;  // tags of the first block read in its P2 cycle
   logic [SetW-1:0] first_set_q;
   logic carry_q;  // last streamed instruction ended 2 bytes into the next window
@@ -413,20 +413,20 @@ module cfe_uc_lookup
   assign f0_accept = fetch_valid_i && fetch_ready_o;
   assign s1_take = s1_wait_q && f0_accept;
   assign s1_reread = s1_here && !s1_tags_ok && !s1_ic_only && !port_busy_i && !s1_halt;
-  assign f0_read = f0_accept && (!port_busy_i || tag_shared_i) && !s1_wait_q && !first_taken_q;
+  assign f0_read = f0_accept && (!port_busy_i || tag_shared_i) && !s1_wait_q && !first_p2_i;
   assign first_read = first_valid_i && !port_busy_i;
 
-  // The first block's tags are read again in its P2 cycle for a refetch in the
-  // flush cycle after it. A block fetched in that cycle reads its own tags later.
-  // S1 can then hold only the first block, so a read again of its own tags serves
-  // the refetch as well.
-  assign refetch_read = first_taken_q && !port_busy_i && !first_read && !s1_reread;
+  // The first block's tags are read again in every cycle until its P2 finishes, for
+  // a refetch in the flush cycle after that P2. A block fetched then reads its own
+  // tags later. S1 can then hold only the first block, so a read again of its own
+  // tags serves the refetch as well.
+  assign refetch_read = first_p2_i && !port_busy_i && !first_read && !s1_reread;
 
   assign tag_read_o = s1_reread || f0_read || first_read || refetch_read;
 
   // A fill starts its two port cycles only when it leaves the reads of the first
-  // block free, from the flush through its arrival and in its P2 cycle.
-  assign fill_hold_o = first_valid_i || s1_wait_q || first_taken_q;
+  // block free, from the flush through its arrival to the end of its P2.
+  assign fill_hold_o = first_valid_i || s1_wait_q || first_p2_i;
 
   always_comb begin
     tag_read_set_o = set_of(fetch_blk_i.pc);
@@ -443,7 +443,7 @@ module cfe_uc_lookup
     if (!rst_ni) begin
       refetch_tags_q <= 1'b0;
     end else begin
-      refetch_tags_q <= first_taken_q && !port_busy_i && !first_read;
+      refetch_tags_q <= first_p2_i && !port_busy_i && !first_read;
     end
   end
 
@@ -476,7 +476,6 @@ module cfe_uc_lookup
       s1_valid_q      <= 1'b0;
       s1_wait_q       <= 1'b0;
       s1_lead_q       <= 1'b0;
-      first_taken_q   <= 1'b0;
       first_set_q     <= '0;
       s1_blk_q        <= '0;
       s1_translated_q <= 1'b0;
@@ -499,7 +498,6 @@ module cfe_uc_lookup
       s1_valid_q    <= 1'b0;
       s1_wait_q     <= first_valid_i && !redirect_valid_i;
       s1_lead_q     <= 1'b0;
-      first_taken_q <= 1'b0;
       s1_tags_ok_q  <= first_read;
       s1_ic_only_q  <= 1'b0;
       carry_q       <= 1'b0;
@@ -527,7 +525,6 @@ module cfe_uc_lookup
       route_build_q <= route_build_d;
       s1_tags_ok_q  <= s1_tags_ok_d;
       dec_idle_q    <= dec_idle_i;
-      first_taken_q <= s1_take;
 
       if (s1_wait_q || refetch_i) begin
         if (s1_take || refetch_i) begin
@@ -711,10 +708,19 @@ module cfe_uc_lookup
   a_first_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_take |-> fetch_blk_i == s1_blk);
 
-  // The first block is never refused, so the FTQ always sends it from P1
+  // The first block is never refused, so the FTQ always sends it from P1, and only
+  // a read again of its own tags uses the port while S1 waits for it
   a_first_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s1_wait_q && !kill_i |-> fetch_ready_o && !s1_valid_q);
+  a_first_wait_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_wait_q |-> !f0_read && !refetch_read && fill_hold_o);
+
+  // A fast refetch always finds the tags of the P2 cycle, because fills keep off the
+  // port from the flush to the end of that P2
+  a_refetch_tags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refetch_now |-> refetch_tags_q);
 
   a_refetch_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -329,6 +329,7 @@ module tb_pred_side
       .first_blk_o    (first_blk),
       .first_pc_o     (),
       .refetch_o      (refetch),
+      .first_p2_o     (),
       .flush_o        (flush),
       .p2_done_o      (p2_done),
       .events_o       (events),

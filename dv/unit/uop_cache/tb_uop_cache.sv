@@ -52,6 +52,7 @@ module tb_uop_cache;
   cfe_fetch_block_t              first_blk;
   logic             [   VaW-1:0] first_pc;
   logic                          refetch;
+  logic                          first_p2;
   cfe_binv_t                     binv;
   logic                          fill_valid;
   cfe_uc_fill_t                  fill;
@@ -90,6 +91,7 @@ module tb_uop_cache;
       .first_blk_i   (first_blk),
       .first_pc_i    (first_pc),
       .refetch_i     (refetch),
+      .first_p2_i    (first_p2),
       .ic_req_valid_o(ic_req_valid),
       .ic_req_blk_o  (ic_req_blk),
       .ic_req_extra_o(ic_req_extra),
@@ -880,6 +882,7 @@ module tb_uop_cache;
     first_blk = '0;
     first_pc = '0;
     refetch = 1'b0;
+    first_p2 = 1'b0;
     ic_req_ready = 1'b0;
     binv = '0;
     fill_valid = 1'b0;
@@ -1076,6 +1079,7 @@ module tb_uop_cache;
     first_blk    = '0;
     first_pc     = '0;
     refetch      = 1'b0;
+    first_p2     = 1'b0;
     binv         = '0;
     fill_valid   = 1'b0;
     fill         = '0;
@@ -1256,15 +1260,19 @@ module tb_uop_cache;
   // First block after a redirect, taken in +2 with the micro-BTB's end and offered
   // again in the override flush cycle +4 with its P2 end. It streams in +2 and in +4,
   // against the tags read in +1 and +3, when its window is cached, and goes to the
-  // instruction cache in +4 with the refetch flag when it is not. A fill that would
-  // take the tag port from fill_lead cycles after its group, counted back from the
-  // redirect, writes only after the early reads (no fill below zero).
-  task automatic dir_refetch_first(logic cached, int fill_lead);
+  // instruction cache in +4 with the refetch flag when it is not. A missing block runs
+  // to the window end, so it asks for the next window. A fill that would take the tag
+  // port from fill_lead cycles after its group, counted back from the redirect,
+  // writes only after the reads of the first block (no fill below zero). With late,
+  // P1 sends the block that many cycles later, and with held its P2 takes that many
+  // more cycles, which moves the take and the flush but changes nothing else.
+  task automatic dir_refetch_first(logic cached, int fill_lead, int late, int held);
     int w;
     int fills;
     int misses;
     logic taken_first;
     logic hit_first;
+    logic extra_first;
     logic acted;
     logic group_seen;
     cfe_fetch_block_t blk;
@@ -1275,6 +1283,12 @@ module tb_uop_cache;
     if (fill_lead >= 0) begin
       name = {name, $sformatf(" with a fill %0d cycles ahead", fill_lead)};
     end
+    if (late > 0) begin
+      name = {name, $sformatf(" sent %0d cycles late", late)};
+    end
+    if (held > 0) begin
+      name = {name, $sformatf(" with its P2 held %0d cycles", held)};
+    end
     dir_reset();
     w = 70;
     if (cached) begin
@@ -1282,7 +1296,7 @@ module tb_uop_cache;
     end
     dir_flush();
     fills = dir_fills;
-    blk = dir_block(w, 0, 1);
+    blk = dir_block(w, 0, cached ? 1 : 15);
     blk.taken_rvc = 1'b1;
 
     // Fill, redirect and flush
@@ -1300,20 +1314,24 @@ module tb_uop_cache;
     first_valid = 1'b1;
     first_pc    = blk.pc;
     dir_step(1);
-
-    // First block, then its P2 cycle
     flush       = '0;
     first_valid = 1'b0;
+    dir_step(late);
+
+    // First block, then its P2 cycles
     first_blk   = blk;
     fetch_blk   = blk;
     fetch_valid = 1'b1;
     @(posedge clk);
     taken_first = fetch_ready;
     hit_first   = events.hit;
+    extra_first = ic_req_valid && ic_req_ready && ic_req_extra;
     #1;
     fetch_valid  = 1'b0;
     blk.end_slot = SlotW'(3);
-    dir_step(1);
+    first_p2     = 1'b1;
+    dir_step(1 + held);
+    first_p2     = 1'b0;
 
     // Override flush with the refetched block
     misses    = dir_misses;
@@ -1341,12 +1359,16 @@ module tb_uop_cache;
       #1;
     end
 
-    if (!taken_first || (cached && !hit_first)) begin
-      fail($sformatf(
-           "%s: the first block was not %s in its arrival cycle",
-           name,
-           taken_first ? "streamed" : "taken"
-           ));
+    if (!taken_first || (cached && !hit_first) || (!cached && !extra_first)) begin
+      string missed;
+      if (!taken_first) begin
+        missed = "taken";
+      end else if (cached) begin
+        missed = "streamed";
+      end else begin
+        missed = "sent with the next window";
+      end
+      fail($sformatf("%s: the first block was not %s in its arrival cycle", name, missed));
     end
     if (!acted) begin
       fail($sformatf("%s: the refetched block was not %s in the flush cycle", name, action));
@@ -2097,10 +2119,15 @@ module tb_uop_cache;
     end
     dir_halt_after_redirect();
     dir_branch_at_end();
-    dir_refetch_first(1'b1, -1);
-    dir_refetch_first(1'b0, -1);
+    for (int late = 0; late <= 3; late++) begin
+      for (int held = 0; held <= 2; held++) begin
+        dir_refetch_first(1'b1, -1, late, held);
+        dir_refetch_first(1'b0, -1, late, held);
+      end
+    end
     for (int lead = 0; lead <= 3; lead++) begin
-      dir_refetch_first(1'b1, lead);
+      dir_refetch_first(1'b1, lead, 0, 0);
+      dir_refetch_first(1'b1, lead, 2, 1);
     end
     // Not-taken ends at a conditional branch fall through to byte 6, and taken
     // ends at a call keep the block's own target
