@@ -147,7 +147,9 @@ the flush until the block's P2 has finished, and in the redirect cycle its tag
 read is stopped at the arrays. A flush between the take and the P2 ends
 ``first_p2_o``. An override of the first block after such a flush (a patch
 restart holds P2 for a cycle and flushes) reads the tags again in its flush
-cycle and offers the block a cycle later.
+cycle and offers the block a cycle later. A patch restart before the take ends
+the first-block handling too. Its rewind offers the block from its entry once
+its P2 has written it, as a later block.
 
 A first block that misses the micro-op cache, is predicted not taken and ends at
 halfword 15 also asks for the next window, so that a 32-bit first instruction

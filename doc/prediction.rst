@@ -104,8 +104,9 @@ after one since the take (a patch restart holds P2 for one cycle and flushes),
 rewinds to the first block's entry and raises ``first_valid_o`` again in the
 flush cycle, with the entry's start on ``first_pc_o`` and the rewritten block on
 ``first_blk_o`` a cycle later, so the micro-op cache reads its tags a cycle
-ahead as it did after the redirect. No refetch happens while a routine is
-claimed.
+ahead as it did after the redirect. A patch restart before the take ends the
+first-block handling, so its rewind offers the block from its entry once its P2
+has written it, as a later block. No refetch happens while a routine is claimed.
 
 We looked at offering the first block from P0 instead. P0 holds the new address
 only in T+1, which is the flush cycle, and every fetch-side unit drops the work
