@@ -29,6 +29,7 @@ module cfe_ftq
     output cfe_fetch_block_t                       first_blk_o,
     output logic             [            VaW-1:0] first_pc_o,
     output logic                                   refetch_o,
+    output logic                                   first_p2_o,
     input  logic                                   fetch_ready_i,
     output cfe_flush_t                             flush_o,
     output logic                                   flush_keep_o,
@@ -186,7 +187,7 @@ module cfe_ftq
   ptr_t                       be_next;  // write and fetch pointer after a back-end redirect
   ptr_t                       goal_d;
   ptr_t                       goal_passed;  // goal from a report of an entry delivery has passed
-  logic             [N-1:0]   named_mask;
+  logic             [  N-1:0] named_mask;
   logic                       claim_after;
 
   cfe_ftq_redirect #(
@@ -241,6 +242,7 @@ module cfe_ftq
   logic p1_write;
   logic p2_write;
   logic fetch_take;
+  logic fetch_bypass;
 
   assign p1_write = p1_valid_i && adv_o && !kill_o && !override_o;
   assign p2_write = p2_valid_i && adv_o && !kill_o;
@@ -409,8 +411,8 @@ module cfe_ftq
   // Entries older than the delivery point are complete and can be reported.
   // A back-end redirect can also name the entry of the delivery point and the
   // one after it, whose instruction may be partly written.
-  logic [     N-1:0] passed_mask;
-  logic [CntW-1:0]   named_limit;
+  logic [   N-1:0] passed_mask;
+  logic [CntW-1:0] named_limit;
 
   assign named_limit = dp_fresh_q ? dp_age : dp_age + 1'b1;
 
@@ -515,7 +517,8 @@ module cfe_ftq
   logic                       lead_q;  // the next block taken is the first after a redirect
   logic                       second_q;  // the next block taken is the second
   logic                       waiting_q;  // nothing delivered since the redirect
-  logic                       first_taken_q;  // fetch took the first block in the cycle before
+  logic                       first_p2_q;  // fetch took the first block, its P2 is still to finish
+  logic                       first_p2_d;
   logic                       refetch;  // override flush that sends the first block again
   logic                       refetch_fast;  // ... in the flush cycle itself
   logic                       refetch_q;
@@ -528,17 +531,22 @@ module cfe_ftq
   assign refetch = flush_d.valid && (flush_d.src == FlushOverride) && waiting_q && dp_fresh_q
       && !deliver_i.valid && !claim_q;
 
-  // The micro-op cache reads the first block's tags again in its P2 cycle, and the
-  // copy is made from the P2 block in the same cycle. Both hold only for an override
-  // that flushes straight after that P2. A held or later override reads the tags in
-  // the flush cycle and sends the block a cycle later.
-  assign refetch_fast = refetch && first_taken_q && !flush_q.valid;
+  // From the take of the first block until its P2 finishes, the micro-op cache reads
+  // the block's tags and the copy follows the P2 block, so both are those of the P2
+  // cycle however long P2 is held. They serve only an override flush straight after
+  // that P2 with no flush since the take. Any other override reads the tags in its
+  // flush cycle and sends the block a cycle later.
+  assign refetch_fast = refetch && first_p2_q;
+
+  // The first block leaves from P1, so the next P2 to finish is its own
+  assign first_p2_d = !flush_d.valid
+      && ((first_p2_q && !p2_write) || (lead_q && fetch_take && fetch_bypass));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q        <= 1'b0;
       first_pc_q     <= '0;
-      first_taken_q  <= 1'b0;
+      first_p2_q     <= 1'b0;
       refetch_q      <= 1'b0;
       refetch_fast_q <= 1'b0;
       from_copy_q    <= 1'b0;
@@ -549,7 +557,7 @@ module cfe_ftq
     end else begin
       first_q        <= (be_act && restart_valid_o) || (refetch && !refetch_fast);
       first_pc_q     <= refetch ? dp_entry.pc : restart_pc_o;
-      first_taken_q  <= lead_q && fetch_take && !be_act;
+      first_p2_q     <= first_p2_d;
       refetch_q      <= refetch && !refetch_fast;
       refetch_fast_q <= refetch_fast;
 
@@ -562,7 +570,7 @@ module cfe_ftq
         first_copy_q.taken_rvc  <= dp_entry.taken_rvc;
         first_copy_q.taken_kind <= dp_entry.taken_kind;
         first_copy_q.target     <= {target_q[dp_idx_q], 1'b0};
-      end else if (first_taken_q) begin
+      end else if (first_p2_q) begin
         first_copy_q.ftq_idx    <= p2_idx_i;
         first_copy_q.pc         <= p2_old.pc;
         first_copy_q.end_slot   <= p2_blk_i.end_slot;
@@ -596,6 +604,7 @@ module cfe_ftq
 
   assign first_valid_o = first_q;
   assign refetch_o     = refetch_fast_q;
+  assign first_p2_o    = first_p2_q;
 
   // The first block comes from P1 or a copy alone, so the micro-op cache's compare
   // in its arrival cycle does not wait for the entry read
@@ -618,7 +627,6 @@ module cfe_ftq
   logic                     fstart_valid_q;
   logic                     fstart_cond_q;
   logic           [VaW-1:0] fstart_pc_q;
-  logic                     fetch_bypass;
   logic                     fetch_idle;
   // verilator lint_off UNUSEDSIGNAL
   cfe_ftq_entry_t           fetch_entry;
@@ -777,10 +785,10 @@ module cfe_ftq
   // A report counts only for an entry that delivery has passed, or for the
   // entry of a back-end redirect in the same cycle. Any other report repeats
   // the last one, whose freed index may already name a younger entry.
-  logic commit_held;
-  logic commit_passed;
-  logic commit_own;
-  ptr_t commit_goal;
+  logic            commit_held;
+  logic            commit_passed;
+  logic            commit_own;
+  ptr_t            commit_goal;
 
   assign commit_held   = commit_i.valid && in_queue(commit_i.ftq_idx, count, cptr_q);
   assign commit_passed = commit_held && passed_mask[IdxW'(commit_i.ftq_idx)];
@@ -879,8 +887,9 @@ module cfe_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_held && !commit_passed && !commit_own |-> IdxW'(commit_i.ftq_idx) == last_reported);
   a_commit_not_past_redirect :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_held && be_held |-> age_of(IdxW'(commit_i.ftq_idx), cptr_q) <= age_of(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_held && be_held |-> age_of(
+      IdxW'(commit_i.ftq_idx), cptr_q
+  ) <= age_of(
       IdxW'(redirect_i.ftq_idx), cptr_q
   ));
   // Only a full FTQ drops a P1 block outside an override
@@ -918,16 +927,45 @@ module cfe_ftq
       && (first_copy_q.taken_rvc == dp_entry.taken_rvc)
       && (first_copy_q.taken_kind == dp_entry.taken_kind)
       && (!first_copy_q.taken || (first_copy_q.target[VaW-1:1] == target_q[dp_idx_q])));
+  // Only an override in the P2 cycle that ends the first block's P2 flag refetches fast
+  a_refetch_after_p2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refetch_o |-> $past(first_p2_q));
+  // The first block is first offered from P1, so only a refused offer leaves it in an
+  // entry, and its P2 flag then stays low. While the flag is high, P2 holds the block
+  // and nothing has flushed since the take.
+  logic            lead_refused_q;
+  logic [IdxW-1:0] lead_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_refused_q <= 1'b0;
+      lead_idx_q     <= '0;
+    end else begin
+      lead_refused_q <= lead_q && !be_act && !flush_q.valid
+          && (lead_refused_q || (fetch_valid_o && !fetch_ready_i));
+      if (lead_q && fetch_take) begin
+        lead_idx_q <= fptr_q.idx;
+      end
+    end
+  end
+
+  a_first_offer_from_p1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lead_q && fetch_valid_o && !lead_refused_q |-> fetch_bypass);
+  a_first_p2_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_p2_q |-> !flush_q.valid && p2_valid_i && (IdxW'(p2_idx_i) == lead_idx_q)
+      && !p2_done_q[lead_idx_q]);
   // A claim names an instruction that its entry holds, at or after the delivery
   // point, and falls on a back-end redirect and a patch restart
   a_claim_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      claim_q |-> in_queue(FtqIdxW'(claim_idx_q), count, cptr_q) && p2_done_q[claim_idx_q]
-      && claim_end_q <= {1'b0, entry_q[claim_idx_q].end_slot, 1'b0} + 6'd4);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_q |-> in_queue(
+      FtqIdxW'(claim_idx_q), count, cptr_q
+  ) && p2_done_q[claim_idx_q] && claim_end_q <= {1'b0, entry_q[claim_idx_q].end_slot, 1'b0} + 6'd4);
   a_claim_after_delivery :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      claim_q && !dp_fresh_q |-> ptr_age('{wrap: claim_wrap_q, idx: claim_idx_q}, cptr_q) > dp_age
-      || (claim_idx_q == dp_idx_q && claim_end_q > dp_end_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_q && !dp_fresh_q |-> ptr_age(
+      '{wrap: claim_wrap_q, idx: claim_idx_q}, cptr_q
+  ) > dp_age || (claim_idx_q == dp_idx_q && claim_end_q > dp_end_q));
   // Every lane before the claimed instruction is written, so a pre-decode or
   // micro-op cache redirect that comes later names an instruction after it
   function automatic logic after_claim(logic [IdxW-1:0] idx, logic [SlotW-1:0] slot);
@@ -938,10 +976,15 @@ module cfe_ftq
   a_claim_no_older_redirect :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       claim_q && !flush_q.valid |->
-      (!pd_redirect_i.valid || !in_queue(pd_redirect_i.ftq_idx, count, cptr_q)
-       || after_claim(IdxW'(pd_redirect_i.ftq_idx), pd_redirect_i.slot))
-      && (!uc_redirect_i.valid || !in_queue(uc_redirect_i.ftq_idx, count, cptr_q)
-       || after_claim(IdxW'(uc_redirect_i.ftq_idx), uc_redirect_i.slot)));
+      (!pd_redirect_i.valid || !in_queue(
+      pd_redirect_i.ftq_idx, count, cptr_q
+  ) || after_claim(
+      IdxW'(pd_redirect_i.ftq_idx), pd_redirect_i.slot
+  )) && (!uc_redirect_i.valid || !in_queue(
+      uc_redirect_i.ftq_idx, count, cptr_q
+  ) || after_claim(
+      IdxW'(uc_redirect_i.ftq_idx), uc_redirect_i.slot
+  )));
   a_claim_falls :
   assert property (@(posedge clk_i) disable iff (!rst_ni) be_act || patch_act |=> !claim_q);
   a_claim_no_refetch :
@@ -949,8 +992,9 @@ module cfe_ftq
   // A claimed taken end rewinds to the next entry's own start
   a_claim_taken_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      claim_flush && dp_entry.taken && !rw_inside |-> rewind_ptr == ptr_inc(rw_ptr)
-      && (!rewind_start_valid || rewind_start_cond));
+      claim_flush && dp_entry.taken && !rw_inside |-> rewind_ptr == ptr_inc(
+      rw_ptr
+  ) && (!rewind_start_valid || rewind_start_cond));
   // The block after a back-end redirect is offered two cycles later
   a_redirect_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
