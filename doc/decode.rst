@@ -169,59 +169,88 @@ the BTB with the right length. The rule covers every halfword of the window
 and both lengths. A 32-bit instruction at halfword 15 predicted as 16-bit is
 cut as not taken instead, as the table gives, because it needs the next window.
 
-The instructions of the offending window up to the redirect slot are offered
-to decode with the redirect when they fit one decode group. They are kept
-(``pd_keep_o`` set with ``pd_redirect_o``) only when decode takes them in the
-redirect cycle. A head that decode does not take then is still offered,
-unchanged, until decode takes it or the flush comes. The redirect then goes
-out without ``pd_keep_o``, so the full flush discards the head in decode and
-the FTQ fetches the block again. The instruction at the slot carries the
-corrected prediction and ends its block. For a missed return the
-instructions before the return are handed over and ``pd_keep_o`` is set, but
-the return is not, because its target comes from the return stack. The FTQ
-fetches the block again from the return. Otherwise no instruction of the offending window is handed over.
-A straddling jump or return at halfword 15 is checked when its upper half
-arrives, and the instructions of its block before it have been handed over by
-then. ``pd_keep_o`` is low whenever the instruction at the redirect slot is
-not part of the head, except for the missed return. This covers the 32-bit
-instruction at halfword 15 that was predicted as 16-bit and the straddling
-missed jump, whose block the full flush then fetches again from the
-straddler. After raising the redirect the pre-decode drops every window until
+The head of a redirect is the block's instructions before the redirect slot
+and the instruction at the slot, which carries the corrected prediction and
+ends its block. For a missed return the head stops before the return, because
+its target comes from the return stack, and the FTQ fetches the block again
+from the return. The check is made when the window enters the align stage,
+but the redirect is raised only once the head has gone to decode. While it
+waits, the window hands its head to decode in groups of up to 6, as any window
+does, and no lane past the head is valid. The redirect goes out in the cycle in
+which decode takes the last group of the head, or in the window's first align
+cycle when nothing of the head is left to hand over. Decode back-pressure
+therefore only delays the redirect, and nothing past the head is ever offered.
+After raising the redirect the pre-decode drops every window until
 ``flush_i.valid``. Instructions handed over before the redirect are on the
 correct path and stay valid.
 
+``pd_keep_o`` is set with the redirect whenever the FTQ can go on behind the
+head without fetching any of it again:
+
+* for a missed jump, a wrong end or a no-branch, when the instruction at the
+  slot is part of the head,
+* for a missed return, when the block has an instruction before the return,
+  all of which decode has taken by then.
+
+It is low for a return that is the first instruction of its block, for a
+redirect slot that holds no instruction start of the block (an end before the
+block's first instruction, or a window with no start of the block), and for a
+32-bit instruction at halfword 15 that was predicted as 16-bit, because that
+instruction needs the next window. The full flush then fetches the block again
+from the delivery point, and a head that decode took first is discarded with
+it.
+
+A flush can come at any time before the redirect. It discards the window,
+and the FTQ presents the blocks again from the delivery point, so a head group
+that decode has taken but not delivered is fetched once more and none is lost.
+
+A straddling jump or return at halfword 15 is checked when its upper half
+arrives, and the instructions of its block before it have been handed over by
+then. A straddling ``jal`` is handed over with its new prediction as the whole
+head of its own redirect, which goes out with ``pd_keep_o`` when decode takes
+it. A straddling return is not handed over. Its redirect goes out in the first
+align cycle of the completing window, with ``pd_keep_o`` when its block has an
+instruction before halfword 15, and the FTQ fetches the block again from the
+return. A straddler whose next window does not follow is not handed over
+either and raises its wrong end without ``pd_keep_o``.
+
 A window that completes a straddler of the block before it can also need a
-redirect of its own block. A group holds one block, so the straddler is offered
-as the head in the redirect cycle instead of the window's own instructions, with
-the fields of its own block. When decode takes it in that cycle, the redirect
-goes out with ``pd_keep_o`` and ``pd_straddler_o`` set, and nothing of the
-redirected block is handed over. The FTQ then fetches the redirected block
-again from its first instruction after the straddler. The straddler thus
-reaches decode once and ahead of everything that follows it. It is handed
-over with ``installed`` low, so the micro-op cache never takes its block.
-Otherwise that block would be cached whole, and on its next pass the cached
-part of the redirected block would stream after it from the micro-op cache,
-which does not check for missed jumps. A missed jump there would then reach
-the back end as a mispredict on every pass. A straddler that decode does not take in the redirect cycle is held and then discarded like any
-other head, and the FTQ fetches both blocks again from the delivery point. A
-straddler that needs a redirect itself (a missed jump or return, or a window
-that does not follow) is not handed over, and the redirect names its own block.
-The matched straddler predicted taken is the exception. It is the head of its
-own ``PdNoBranch``, without a prediction, and when decode takes it in the
-redirect cycle the redirect goes out with ``pd_keep_o`` and without
+redirect of its own block. A group holds one block, so the straddler is then
+the whole head, with the fields of its own block, and none of the window's own
+instructions is handed over. When decode takes the straddler, the redirect goes
+out with ``pd_keep_o`` and ``pd_straddler_o`` set. The FTQ then fetches the
+redirected block again from its first instruction after the straddler. The
+straddler thus reaches decode once and ahead of everything that follows it. It
+is handed over with ``installed`` low, so the micro-op cache never takes its
+block. Otherwise that block would be cached whole, and on its next pass the
+cached part of the redirected block would stream after it from the micro-op
+cache, which does not check for missed jumps. A missed jump there would then
+reach the back end as a mispredict on every pass. The matched straddler
+predicted taken is the head of its own ``PdNoBranch``, without a prediction,
+and when decode takes it the redirect goes out with ``pd_keep_o`` and without
 ``pd_straddler_o``, so its block goes on at pc + 4 and is not fetched again.
 
+``inst_valid_o`` does not wait for the redirect check. A window offers a group
+when it holds an instruction start not yet handed over, except in two cases
+decided from flops loaded with the window: its first instruction is a missed
+return (a per-slot return mask against the first-start mask), or the
+straddler it completes is not handed over (a straddling return or a window
+that does not follow). In every other case the first remaining instruction
+lies in the head, so the check reaches only the lane valids of
+``inst_group_o`` and the registered redirect outputs.
+
 ``slot_wb_o`` pulses once for every block whose window was checked without a
-redirect (not for extra windows or faulting windows), with the conditional
-branches (``cond_mask``), the compressed ones among them (``cond_rvc``) and
-the other control transfers (``other_mask``) among the block's instruction
-starts, leaving out matched instructions. It also pulses with a redirect
-whose head is kept (``pd_keep_o``), covering the slots up to the redirect
-slot, because that block is not fetched again. A redirect that keeps only the
-straddler of the block before writes nothing back, because its block is
-fetched again, and a matched straddler kept with its own redirect was written
-back with its window. A straddler at halfword 15 is classified by its lower
-half, which holds the opcode.
+redirect (not for extra windows or faulting windows), in the window's first
+align cycle, with the conditional branches (``cond_mask``), the compressed
+ones among them (``cond_rvc``) and the other control transfers
+(``other_mask``) among the block's instruction starts, leaving out matched
+instructions. It also pulses with a redirect whose head is kept
+(``pd_keep_o``), covering the slots up to the redirect slot, because that block
+is not fetched again. A redirect that keeps only the straddler of the block
+before writes nothing back, because its block is fetched again, and a
+straddler kept with its own redirect was written back with its window. A
+straddler at halfword 15 is classified by its lower half, which holds the
+opcode.
 
 Decode
 ------
@@ -297,11 +326,12 @@ Port               Dir Use
                        before, drops the carried end
 ``inst_*``         out instruction group, valid prefix, one block, held
                        while ``inst_ready_i`` is low, driven from the
-                       align stage registers, ``inst_valid_o`` independent
-                       of ``inst_ready_i``
-``pd_redirect_o``  out one-cycle pulse, registered
-``pd_keep_o``      out with ``pd_redirect_o``, decode took the head up to
-                       the redirect slot in the redirect cycle
+                       align stage registers, ``inst_valid_o`` from flops
+                       and independent of ``inst_ready_i``
+``pd_redirect_o``  out one-cycle pulse, registered, in the cycle after
+                       decode took the last group of the head
+``pd_keep_o``      out with ``pd_redirect_o``, the FTQ goes on behind the
+                       head, which decode has taken whole
 ``pd_straddler_o`` out with ``pd_keep_o``, the head that decode took is
                        the straddler of the block before the redirected one,
                        and nothing of the redirected block
@@ -375,10 +405,14 @@ lists in the form of the table, and a compressed expansion that takes its
 immediate scrambles as written in the table. The testbench checks every
 pre-decode instruction, every micro-op field, each sequencer start against
 its placeholder, every fill, every redirect and every slot write-back, and
-the group rules. It fails when a listed case (straddlers, upper-half faults,
-each redirect and fusion kind, a straddler kept with the redirect of its
-completing window, matched ends of each kind and a matched transfer inside a
-block, the carry after a streamed block, placeholders, a group of 6
+the group rules. With every redirect that has ``pd_keep_o`` set, the
+instructions handed over must end exactly at the redirect slot, or right
+before the return of a missed return, and nothing may be offered after any
+redirect. It fails when a listed case (straddlers, upper-half faults,
+each redirect and fusion kind, a kept head of more than one group, a head that
+waits for decode, a kept straddling jump and return, a straddler kept with the
+redirect of its completing window, matched ends of each kind and a matched
+transfer inside a block, the carry after a streamed block, placeholders, a group of 6
 placeholders, a
 start accepted after its group has left the pre-decode, matches, cracks, a
 reset in mid-traffic) was never reached.

@@ -113,14 +113,22 @@ override and patch cases simple at the cost of refetching the few blocks that
 were in flight behind the delivery point. Because a block's micro-ops enter the
 queue only after its P2, an override never has to take back a queued micro-op.
 
-A further exception saves a refetch on the instruction cache path. When a pre-decode
-redirect is raised in its window's first align cycle and the instructions up to
-the redirecting slot fit one decode group, pre-decode hands them to decode with
-the redirect, the slot carrying the new prediction. The flush that follows then
-reaches only the micro-op cache front end, the instruction cache and pre-decode.
-A missed return is cut before the return, whose block is fetched again from it,
-because its target comes from the return stack. A straddler at halfword 15
-always takes the full flush.
+A further exception saves a refetch on the instruction cache path. Pre-decode
+raises its redirect only after it has handed decode the block's instructions up
+to the redirecting slot, in as many decode groups as they need, the slot
+carrying the new prediction. The flush that follows then reaches only the
+micro-op cache front end, the instruction cache and pre-decode, so none of
+those instructions is fetched again. A missed return is cut before the return,
+whose block is fetched again from it, because its target comes from the return
+stack. The full flush remains for a missed return that is its block's first
+instruction, for a redirect slot with no instruction of the block, and for a
+32-bit instruction at halfword 15 that was predicted as 16-bit.
+
+The micro-op cache raises its redirect when the compaction buffer takes the
+last part of the block up to the cut, so that part is offered to the queue in
+the cycle the FTQ first sees the redirect. The full flush follows two cycles
+later, and with the queue taking a group per cycle the block has been written
+by then, so the delivery point lies past it and nothing of it is fetched again.
 
 After a back-end redirect that restarts prediction the micro-op cache reads its
 tags in the next cycle from the registered restart address and takes the first

@@ -776,8 +776,13 @@ picked redirect may wait behind a patch restart.
 
 Against the direct version this costs one cycle on every pre-decode redirect,
 and the flush follows two cycles after the redirect arrives. This is safe
-because pre-decode and the micro-op cache hand over nothing after raising a
-redirect until the flush.
+because pre-decode and the micro-op cache hand over nothing past the
+redirecting instruction until the flush. Both raise their redirect only once
+the block up to that instruction has left them, pre-decode when decode takes
+the last group of the head and the micro-op cache when its compaction buffer
+takes the last part of the cut block. The instruction is therefore never
+delivered before its redirect reaches the FTQ, and a redirect that the FTQ
+ignores in a flush cycle is raised again by the refetch.
 
 A back-end redirect counts as held when its entry lies between the commit and
 write pointers, has passed P2, lies at most one entry past the entry of the last
@@ -835,7 +840,7 @@ rewinds from the claim instead of the delivery point, by the rules above, and
 takes the queue's delivery in its own cycle.
 
 A pre-decode redirect with ``pd_keep_i`` set keeps its block's head, which
-pre-decode has already handed to decode. The FTQ rewrites the entry as for any
+pre-decode has already handed to decode, in one or more groups. The FTQ rewrites the entry as for any
 pre-decode redirect and raises ``FlushPredecode`` with ``flush_keep_o``, which
 names the entry and the last kept slot. That flush does not reach decode, the
 sequencer or the queue, and the delivery point goes on from ``deliver_i`` in its

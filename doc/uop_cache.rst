@@ -407,6 +407,15 @@ jump), and the flush sets the fetch pointer from the delivery point. Nothing
 younger than the cut reaches the queue, and the front end takes no block
 until the flush, as after any stream redirect.
 
+S2 finds the redirect in its first cycle, which also stops S1, and holds it
+until the compaction buffer takes the last part of the block up to the cut.
+``uc_redirect_o`` goes out in the next cycle, when that part is first offered
+to the queue, and the end check's redirect waits in the same way. The flush
+comes two cycles later, so a block of several stream groups, or one held
+behind a routine, reaches the queue before it and is not fetched again. Only a
+queue that takes no group in those two cycles leaves part of the block to the
+flush, and the FTQ then presents it again from the delivery point.
+
 A split block can carry a missed jump in its streamed head, which the end
 check never did, because that needs a group that covers the end. S1 passes
 the head to S2 in one cycle and raises ``ic_req_valid_o`` for the rest from
@@ -421,8 +430,8 @@ available slots that S2 hands the compaction buffer, and the placeholders
 that may start. Its valid joins the existing redirect valid into S1's leave
 and ``ic_req_valid_o``, as the end check did before. The target adder feeds
 ``uc_redirect_q`` and the block fields of the compaction output and carry,
-never the handshake. The target is read from the jump's lane, which holds it
-as long as the jump has not been handed on. No synthesis run covers these
+never the handshake. The target is read from the jump's lane in S2's first
+cycle, before anything of the packet has been handed on. No synthesis run covers these
 paths yet.
 
 ``ic_req_extra_o`` is set for a block predicted taken at a 32-bit instruction at
