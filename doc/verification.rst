@@ -296,6 +296,18 @@ Directed programs
        indirect jump then goes once to each skipped line, whose first window
        starts with ``vlseg8e32.v`` (an ``addi`` in the first four groups) and whose
        second starts with a jump back
+   * - ``latency_late_jump``
+     - 164 groups of five lines as in ``latency_skipped_line``, whose skipped line
+       holds ``vlseg4e8.v``, five 32-bit ``addi`` and a jump back at halfword 12,
+       the 7th instruction. It is built with a plain ``addi`` at the head
+       (``_plain``), with a sixth ``addi`` that moves the jump to halfword 14
+       (``_last``), with six ``c.addi`` that move it to halfword 8 (``_short``),
+       with an ``addi`` that starts at byte 62 of the line before and straddles
+       into the window, the jump being the 8th instruction (``_straddler``), and
+       with a call to the line and a return in place of the jump
+       (``latency_late_return``). The ``_last``, ``_short`` and return builds come
+       with a segment load or a plain ``addi`` at the head. The first four groups
+       hold an ``addi`` and the jump right behind it
    * - ``fault_follow``
      - a 32-byte window of an ``addi``, the illegal word ``0xffffffff`` and six
        ``addi``, called 400 times, with an M handler that steps over the word
@@ -1731,6 +1743,16 @@ indices wrap, and pass, because no seed tried reached that alias at full size.
        the segment load that the BTB does not hold, so that a missed-jump redirect
        from the micro-op cache or from pre-decode follows the routine on every
        sample. The plain code keeps P2 overrides out of the samples
+   * - ``latency_late_jump_ic``, ``latency_late_jump_plain_ic``,
+       ``latency_late_jump_last_ic``, ``latency_late_jump_last_plain_ic``,
+       ``latency_late_jump_short_ic``, ``latency_late_jump_short_plain_ic``,
+       ``latency_late_jump_straddler_ic``, ``latency_late_return_ic``,
+       ``latency_late_return_plain_ic``
+     - ``latency_late_jump`` and its builds
+     - as ``latency_skipped_line_ic``, with a jump or a return that the BTB does
+       not hold past the first decode group of the first block, so that
+       pre-decode redirects at it on every sample. The head's own kind
+       (microcoded, plain or straddler) needs 120 samples
 
 First blocks and claimed routines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2013,12 +2035,13 @@ general checks. The targets that a test only prints as met or missed (see
        ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``,
        ``latency_refetch_uc``, ``latency_refetch_ic``, ``latency_override_uc``,
        ``latency_override_ic``, ``latency_window_end_*``, ``latency_fifth_jump_uc``,
-       ``latency_skipped_line_ic``
+       ``latency_skipped_line_ic``, ``latency_late_jump_*``, ``latency_late_return_*``
      - worst case per path against 9 and 13 cycles, at least 200 samples of every
        target kind on each path in ``latency_targets_*``, microcoded targets
        refetched behind 50/50 branches, first blocks that P2 ends elsewhere than
-       the micro-BTB, at least 300 samples of targets at byte 30 of a window, and
-       microcoded targets followed by a missed jump
+       the micro-BTB, at least 300 samples of targets at byte 30 of a window,
+       microcoded targets followed by a missed jump, and missed jumps and returns
+       past the first decode group of the first block
      - tested
    * - Target 3, patched entry cost
      - ``patch_cost``, ``patch_detour_w1``, their ``target_met_NAME`` tests

@@ -149,3 +149,26 @@ $(PROG_DIR)/latency_override_hot.elf: $(PROG_SRC)/latency_override.S $(PROG_DEPS
 	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
 
 programs: $(PROG_DIR)/latency_override_hot.hex $(PROG_DIR)/latency_override_hot.trace
+
+# latency_late_jump with a plain addi head, with a head that straddles into the
+# window, with the jump at halfword 14 or behind c.addi, and with a missed return in
+# place of the jump
+LATE_JUMP_BUILDS := latency_late_jump_plain:-DPLAIN_HEAD \
+                    latency_late_jump_straddler:-DSTRADDLE_HEAD,-DLAST_SLOT \
+                    latency_late_jump_last:-DLAST_SLOT \
+                    latency_late_jump_last_plain:-DLAST_SLOT,-DPLAIN_HEAD \
+                    latency_late_jump_short:-DSHORT_FILL \
+                    latency_late_jump_short_plain:-DSHORT_FILL,-DPLAIN_HEAD \
+                    latency_late_return:-DMISSED_RETURN \
+                    latency_late_return_plain:-DMISSED_RETURN,-DPLAIN_HEAD
+
+define late_jump_build
+$(PROG_DIR)/$(1).elf: $(PROG_SRC)/latency_late_jump.S $(PROG_DEPS)
+	@mkdir -p $$(@D)
+	$(PROG_CC) $(PROG_CFLAGS) $(subst $(comma), ,$(2)) $(PROG_LIB)/crt0.S $$< -o $$@
+
+programs: $(PROG_DIR)/$(1).hex $(PROG_DIR)/$(1).trace
+endef
+
+$(foreach b,$(LATE_JUMP_BUILDS),\
+  $(eval $(call late_jump_build,$(word 1,$(subst :, ,$(b))),$(word 2,$(subst :, ,$(b))))))

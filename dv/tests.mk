@@ -670,6 +670,36 @@ TEST_ARGS_latency_skipped_line_ic += +target_path=ic
 $(foreach t,latency_fifth_jump_uc latency_skipped_line_ic,\
   $(eval TEST_ARGS_$(t) += +min_target_samples=0 +mispredict_delay_min=2))
 
+# TARGET 2 WITH A MISSED JUMP PAST THE FIRST DECODE GROUP
+# Skipped lines as in latency_skipped_line, whose first window holds the head, five
+# 32-bit adds and a jump back that the BTB does not hold, at halfword 12 as the 7th
+# instruction. The builds put a plain addi at the head or one that straddles into the
+# window, move the jump to halfword 14 behind six adds or to halfword 8 behind six
+# c.addi, or call the line and end it in a missed return. The head's kind needs 120
+# samples.
+LATE_JUMP_PROG = $(call REVIEW_PROG,latency_late_jump)
+LATE_JUMP_TESTS := latency_late_jump_ic latency_late_jump_plain_ic \
+  latency_late_jump_straddler_ic latency_late_jump_last_ic latency_late_jump_last_plain_ic \
+  latency_late_jump_short_ic latency_late_jump_short_plain_ic latency_late_return_ic \
+  latency_late_return_plain_ic
+$(eval $(call top_test,latency_late_jump_ic,latency_targets,$(LATE_JUMP_PROG),741))
+$(eval $(call top_test,latency_late_jump_plain_ic,latency_targets,latency_late_jump_plain,741))
+$(eval $(call top_test,latency_late_jump_straddler_ic,latency_targets,latency_late_jump_straddler,741))
+$(eval $(call top_test,latency_late_jump_last_ic,latency_targets,latency_late_jump_last,743))
+$(eval $(call top_test,latency_late_jump_last_plain_ic,latency_targets,latency_late_jump_last_plain,743))
+$(eval $(call top_test,latency_late_jump_short_ic,latency_targets,latency_late_jump_short,747))
+$(eval $(call top_test,latency_late_jump_short_plain_ic,latency_targets,latency_late_jump_short_plain,747))
+$(eval $(call top_test,latency_late_return_ic,latency_targets,latency_late_return,751))
+$(eval $(call top_test,latency_late_return_plain_ic,latency_targets,latency_late_return_plain,751))
+$(foreach t,latency_late_jump_ic latency_late_jump_last_ic latency_late_jump_short_ic \
+  latency_late_return_ic,$(eval TEST_ARGS_$(t) += +target_kind=microcoded))
+$(foreach t,latency_late_jump_plain_ic latency_late_jump_last_plain_ic \
+  latency_late_jump_short_plain_ic latency_late_return_plain_ic,\
+  $(eval TEST_ARGS_$(t) += +target_kind=plain))
+TEST_ARGS_latency_late_jump_straddler_ic += +target_kind=straddler
+$(foreach t,$(LATE_JUMP_TESTS),\
+  $(eval TEST_ARGS_$(t) += +target_path=ic +min_target_samples=120 +mispredict_delay_min=2))
+
 # CARRIED ENDS UNDER FTQ WRAPS
 # A loop over three windows, each with a branch in its first half taken forward every
 # third pass and a straddler between the second and third, so that streamed heads end
