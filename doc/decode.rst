@@ -197,8 +197,8 @@ redirect slot that holds no instruction start of the block (an end before the
 block's first instruction, or a window with no start of the block), and for a
 32-bit instruction at halfword 15 that was predicted as 16-bit, because that
 instruction needs the next window. The full flush then fetches the block again
-from the delivery point, and a head that decode took first is discarded with
-it.
+from the delivery point. A head that decode took first stays as far as it was
+written into the queue before the flush, and the rest of it is discarded.
 
 A flush can come at any time before the redirect. It discards the window,
 and the FTQ presents the blocks again from the delivery point, so a head group
@@ -232,25 +232,29 @@ and when decode takes it the redirect goes out with ``pd_keep_o`` and without
 
 ``inst_valid_o`` does not wait for the redirect check. A window offers a group
 when it holds an instruction start not yet handed over, except in two cases
-decided from flops loaded with the window: its first instruction is a missed
-return (a per-slot return mask against the first-start mask), or the
-straddler it completes is not handed over (a straddling return or a window
-that does not follow). In every other case the first remaining instruction
-lies in the head, so the check reaches only the lane valids of
-``inst_group_o`` and the registered redirect outputs.
+decided from flops loaded with the window. Either its first instruction is a
+return at the redirect slot, a missed one or a predicted-taken end of the other
+length, or the straddler it completes is not handed over (a straddling return
+or a window that does not follow). The first case uses per-slot masks of the
+return forms against the first-start mask and the jump or transfer mask, and
+those two leave out matched instructions as the checks do. In every other case
+the first remaining instruction lies in the head, so the check reaches only
+the lane valids of ``inst_group_o`` and the registered redirect outputs.
 
-``slot_wb_o`` pulses once for every block whose window was checked without a
-redirect (not for extra windows or faulting windows), in the window's first
-align cycle, with the conditional branches (``cond_mask``), the compressed
-ones among them (``cond_rvc``) and the other control transfers
-(``other_mask``) among the block's instruction starts, leaving out matched
-instructions. It also pulses with a redirect whose head is kept
-(``pd_keep_o``), covering the slots up to the redirect slot, because that block
-is not fetched again. A redirect that keeps only the straddler of the block
-before writes nothing back, because its block is fetched again, and a
-straddler kept with its own redirect was written back with its window. A
-straddler at halfword 15 is classified by its lower half, which holds the
-opcode.
+``slot_wb_o`` pulses in the first align cycle of every checked window (not for
+extra windows or faulting windows), with the conditional branches
+(``cond_mask``), the compressed ones among them (``cond_rvc``) and the other
+control transfers (``other_mask``) among the block's instruction starts,
+leaving out matched instructions. With a redirect it covers only the slots
+before the redirect slot, because a head that reaches the queue before a full
+flush is not fetched again. It pulses once more with a redirect whose head is
+kept (``pd_keep_o``), covering the slots up to the redirect slot, because that
+block is not fetched again. A window that completes a straddler and has a
+redirect, of its own block or of the straddler's, writes nothing back for its
+own block, which is fetched again or lies on the wrong path, and the
+straddler's block was written back with its own window. A straddler at
+halfword 15 is classified by its lower half, which holds the opcode. The FTQ
+ORs every pulse into its entry.
 
 Decode
 ------
@@ -406,11 +410,15 @@ immediate scrambles as written in the table. The testbench checks every
 pre-decode instruction, every micro-op field, each sequencer start against
 its placeholder, every fill, every redirect and every slot write-back, and
 the group rules. With every redirect that has ``pd_keep_o`` set, the
-instructions handed over must end exactly at the redirect slot, or right
-before the return of a missed return, and nothing may be offered after any
-redirect. It fails when a listed case (straddlers, upper-half faults,
-each redirect and fusion kind, a kept head of more than one group, a head that
-waits for decode, a kept straddling jump and return, a straddler kept with the
+instructions handed over must end exactly at the redirect slot, right before
+the return of a missed return, or, with ``pd_straddler_o``, at the straddler
+of the block before, and nothing may be offered after any redirect. A missed
+return is never handed over. Segment ends include returns, and directed cases
+put a matched ``ret`` and a matched ``c.jr ra`` first in a block, predicted
+taken there and not. It fails when a listed case (straddlers, upper-half
+faults, each redirect and fusion kind, missed returns, a kept head of more than
+one group, a head that waits for decode, a kept straddling jump and return,
+slot write-backs before a redirect, a matched first return, a straddler kept with the
 redirect of its completing window, matched ends of each kind and a matched
 transfer inside a block, the carry after a streamed block, placeholders, a group of 6
 placeholders, a
@@ -420,20 +428,24 @@ reset in mid-traffic) was never reached.
 ============================== ========================================
 Run                            Result
 ============================== ========================================
-``make unit-decode``           PASS, 7 programs, 10,374 cycles,
-                               534 flushes, 62 groups of 6 placeholders,
-                               96 of 96 slot program cases, 77 heads
-                               offered past their redirect cycle, 46
-                               straddlers kept with the redirect of
-                               their completing window, 97 ends before
-                               the first instruction (40 of them right
-                               after a straddler), 42 matched ends
-                               predicted taken (16 straddlers, 6
-                               branches), 31 matched transfers inside a
-                               block
-seeds 9, 11 and 22             PASS, 10,334, 10,754 and 10,337 cycles
+``make unit-decode``           PASS, 7 programs, 10,891 cycles,
+                               518 flushes, 68 groups of 6 placeholders,
+                               96 of 96 slot program cases, 76 kept
+                               heads of more than one group, 53 kept
+                               heads that waited for decode, 39 kept
+                               returns, 5 kept straddling jumps and 6
+                               kept straddling returns, 47 straddlers
+                               kept with the redirect of their
+                               completing window, 107 ends before the
+                               first instruction (51 of them right
+                               after a straddler), 17 matched ends
+                               predicted taken (2 straddlers, 7
+                               branches), 13 matched transfers inside
+                               a block, 4 of 4 matched first returns
+seeds 9, 11 and 22             PASS, 10,957, 11,484 and 11,074 cycles
                                (``unit_decode_seed*`` in ``make test``)
-seeds 2 to 8, 10, 12 and 13    PASS, 10,177 to 11,635 cycles each
+seeds 2 to 8, 10, 12, 13, 31   PASS, 10,439 to 11,642 cycles each
+and 47
 the same testbench with the    FAIL, first error 3,145 ns in, a block
 taken-end length check         delivered past its missing redirect
 removed from pre-decode

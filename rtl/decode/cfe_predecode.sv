@@ -102,6 +102,8 @@ module cfe_predecode
   slot_mask_t s1_cond_q;
   slot_mask_t s1_cti_q;
   slot_mask_t s1_jump_q;  // direct jump or return
+  slot_mask_t s1_ret_q;  // return form, not the predicted-taken end
+  slot_mask_t s1_tret_q;  // predicted-taken return end of the other length
   slot_mask_t s1_sent_q;
   logic s1_strad_q;  // a 32-bit instruction at the last slot waits for its upper half
   logic s1_lead_valid_q;  // the block's first instruction starts in this window
@@ -111,6 +113,7 @@ module cfe_predecode
   logic sg_valid_q;
   cfe_inst_t sg_inst_q;
   logic sg_redir_q;
+  logic sg_block_q;  // its redirect does not hand the straddler over
   cfe_pd_redirect_t sg_redirect_q;
 
   // Lower half of a straddler
@@ -132,9 +135,8 @@ module cfe_predecode
   logic [FtqIdxW-1:0] carry_idx_q;  // FTQ entry of the carrying block
 
   logic drop_q;
-  logic hold_q;  // kept head of a redirect still offered to decode
   cfe_pd_redirect_t redirect_q;
-  logic redirect_keep_q;  // the instructions up to the redirect slot went to decode
+  logic redirect_keep_q;  // the FTQ goes on behind the head that went to decode
   logic redirect_straddler_q;  // only the straddler of the block before went to decode
   cfe_slot_wb_t slot_wb_q;
 
@@ -159,6 +161,8 @@ module cfe_predecode
   slot_mask_t             in_cti;
   slot_mask_t             in_jump;
   slot_mask_t             in_match;
+  slot_mask_t             in_ret;
+  slot_mask_t             in_tret;
   logic                   in_strad;
   logic       [ EndW-1:0] in_end;
   logic       [     31:0] sg_bits;
@@ -245,6 +249,11 @@ module cfe_predecode
       logic cjalr;
       h = hw[k];
       rs1_32 = {hw[k+1][3:0], h[15]};
+      in_ret[k] = (in_len32[k] ? (h[6:0] != OpJal) : (h[15:13] != 3'b101))
+          && !(win_i.blk.taken && (win_i.blk.end_slot == SlotW'(k)));
+      in_tret[k] = win_i.blk.taken && (win_i.blk.end_slot == SlotW'(k))
+          && (win_i.blk.taken_kind == BrRet) && (in_len32[k] == win_i.blk.taken_rvc)
+          && !(in_len32[k] && (k == WinSlots - 1));
       jal = (h[6:0] == OpJal);
       jalr = (h[6:0] == OpJalr);
       cj = (h[1:0] == 2'b01) && (h[15:13] == 3'b101);
@@ -286,7 +295,6 @@ module cfe_predecode
   logic                          redirect_now;
   logic                          offer;
   logic                          emit;
-  logic                          can_emit;
   logic                          last_emit;
   logic                          s1_done;
   cfe_pd_redirect_t              win_redirect;
@@ -384,46 +392,79 @@ module cfe_predecode
     end
   end
 
-  assign redirect_now = s1_valid_q && s1_fresh_q && !drop_q
-                      && ((sg_valid_q && sg_redir_q) || win_redirect_valid);
-
-  // Instructions before the redirect slot, and the instruction there with the new
-  // prediction, go to decode with the redirect when they fit in one group. The flush
-  // that follows then spares decode. A return's target is not known here, so a
-  // return stays behind and is fetched again. A straddler needs the next window and
-  // redirects the whole block.
-  logic keep_fits;
-  logic straddler_fits;
-  logic own_fits;
-  logic head_fits;
-  logic keep;
-  logic keep_ret;
-  logic head_wait;
+  // HEAD OF THE REDIRECT
+  // The head is the block up to the redirect slot, the instruction there with its new
+  // prediction, or up to the instruction before a return, whose target is not known
+  // here. It goes to decode in groups like any window, and the redirect is raised
+  // once decode has taken all of it, so that the flush after it spares decode.
+  logic       win_ret;
+  logic       slot_in_head;
+  slot_mask_t before_slot;
+  slot_mask_t head_mask;
+  slot_mask_t head_left;
   slot_mask_t keep_mask;
+  logic       first_ret;
+  logic       sg_pending;
+  logic       pending;
+  logic       raise;
+  logic       keep;
+  logic       keep_straddler;
 
-  assign keep_ret = win_redirect.taken && (win_redirect.br_kind == BrRet);
-  assign keep_fits = win_redirect_valid && !sg_valid_q
-      && s1_starts_q[win_redirect.slot] && (rank[win_redirect.slot] < CountW'(DecodeW))
-      && !(keep_ret && (rank[win_redirect.slot] == '0))
+  assign win_ret = win_redirect.taken && (win_redirect.br_kind == BrRet);
+  assign slot_in_head = s1_starts_q[win_redirect.slot] && !win_ret
       && !((win_redirect.slot == LastSlot) && s1_len32_q[LastSlot]);
+  assign before_slot = ~(slot_mask_t'('1) << win_redirect.slot);
+  assign head_mask = before_slot | (slot_in_head ? slot_mask_t'(1) << win_redirect.slot : '0);
+  assign head_left = remaining & head_mask;
   assign keep_mask = ~((slot_mask_t'('1) << win_redirect.slot) << 1);
 
-  // A straddler of the block before is the head of its completing window's own
-  // redirect, because a group holds one block. The redirected block is then
-  // fetched again from its start after the straddler.
-  assign straddler_fits = win_redirect_valid && sg_valid_q && !sg_redir_q;
+  // A return at the redirect slot as the window's first instruction leaves nothing to
+  // offer: a missed one, or a predicted one of the other length. It comes from flops
+  // loaded with the window, so inst_valid_o does not wait for the end checks.
+  assign first_ret = s1_check_q
+      && ((s1_first_q & ((s1_jump_q & s1_ret_q) | (s1_cti_q & s1_tret_q))) != '0);
 
-  // A matched straddler that was predicted taken is the head of its own redirect,
-  // so its block goes on at the fall-through without being fetched again
-  assign own_fits = sg_valid_q && sg_redir_q && (sg_redirect_q.kind == PdNoBranch);
-  assign head_fits = keep_fits || straddler_fits || own_fits;
+  // A window that completes a straddler offers it first. The straddler is the whole
+  // head of its own redirect and of the window's, because a group holds one block.
+  assign sg_pending = sg_valid_q && (sg_redir_q || win_redirect_valid);
+  assign pending = s1_valid_q && !drop_q && (sg_pending || win_redirect_valid);
 
-  // The head is offered whatever decode's ready is, and counts as kept only if
-  // decode takes it in the redirect cycle. A head not taken then is still offered
-  // until decode takes it or the flush comes, and the full flush that follows the
-  // redirect without keep discards it in decode.
-  assign keep = redirect_now && head_fits && inst_ready_i;
-  assign head_wait = redirect_now && head_fits && !inst_ready_i;
+  // The group goes to decode 1 straight from the align stage. Decode takes it into
+  // its skid register when it cannot start on it, so the ready comes from a register.
+  assign offer = s1_valid_q && !drop_q
+      && (sg_valid_q ? !sg_block_q : ((remaining != '0) && !first_ret));
+  assign emit = offer && inst_ready_i;
+  always_comb begin
+    for (int k = 0; k < WinSlots; k++) begin
+      pick[k] = remaining[k] && (rank[k] < CountW'(DecodeW));
+    end
+  end
+
+  always_comb begin
+    if (sg_pending) begin
+      raise = sg_block_q || emit;
+    end else begin
+      raise = (head_left == '0) || (emit && ((head_left & ~pick) == '0));
+    end
+  end
+  assign redirect_now = pending && raise;
+
+  // The FTQ goes on behind the head when the instruction at the slot is part of it,
+  // or, for a return, when the block has an instruction before the return. A
+  // straddling return keeps the instructions its block handed over before it.
+  always_comb begin
+    keep_straddler = 1'b0;
+    if (sg_valid_q && sg_redir_q) begin
+      keep = !sg_block_q || ((sg_redirect_q.br_kind == BrRet) && !sg_inst_q.block_first);
+    end else if (sg_valid_q) begin
+      keep = 1'b1;
+      keep_straddler = 1'b1;
+    end else if (win_ret) begin
+      keep = (s1_starts_q & before_slot) != '0;
+    end else begin
+      keep = slot_in_head;
+    end
+  end
 
   // Slot write-back of the window's branches within mask
   function automatic cfe_slot_wb_t slot_wb_of(slot_mask_t mask);
@@ -436,26 +477,9 @@ module cfe_predecode
     return wb;
   endfunction
 
-  // The group goes to decode 1 straight from the align stage. Decode takes it into
-  // its skid register when it cannot start on it, so the ready comes from a register.
-  assign can_emit = s1_valid_q && (hold_q || (!drop_q && (!redirect_now || head_fits)));
-  assign offer = can_emit && (sg_valid_q || (|remaining));
-  assign emit = offer && inst_ready_i;
-  always_comb begin
-    for (int k = 0; k < WinSlots; k++) begin
-      pick[k] = remaining[k] && (rank[k] < CountW'(DecodeW));
-    end
-  end
-
   assign last_emit = sg_valid_q ? (remaining == '0) : ((remaining & ~pick) == '0);
-  always_comb begin
-    if (hold_q) begin
-      s1_done = s1_valid_q && inst_ready_i;
-    end else begin
-      s1_done = s1_valid_q && ((redirect_now && !head_wait) || drop_q
-                               || (can_emit && last_emit && (inst_ready_i || !offer)));
-    end
-  end
+  assign s1_done = s1_valid_q && (drop_q || redirect_now
+                                  || (!pending && last_emit && (inst_ready_i || !offer)));
 
   // Group of the straddler or of up to six instructions of the window
   always_comb begin
@@ -466,13 +490,14 @@ module cfe_predecode
       // A straddler handed over with its completing window's redirect is not cached.
       // Its block would otherwise stream from the micro-op cache together with the
       // cached start of the redirected block, whose missed jumps it does not check.
-      if ((redirect_now || hold_q) && !sg_redir_q) begin
+      if (win_redirect_valid && !sg_redir_q) begin
         group.inst[0].installed = 1'b0;
       end
-      // Only a matched straddler goes out with its own redirect, which ends its block
+      // A straddler that goes out with its own redirect ends its block with the
+      // redirect's prediction
       if (sg_redir_q) begin
-        group.inst[0].pred_taken  = 1'b0;
-        group.inst[0].pred_target = '0;
+        group.inst[0].pred_taken  = sg_redirect_q.taken;
+        group.inst[0].pred_target = sg_redirect_q.taken ? sg_redirect_q.target : '0;
       end
     end else begin
       for (int lane = 0; lane < DecodeW; lane++) begin
@@ -503,11 +528,11 @@ module cfe_predecode
           group.inst[lane].inst = '0;
         end
       end
-      // Kept part of a redirecting window
-      if (redirect_now || hold_q) begin
+      // Head of a redirecting window
+      if (win_redirect_valid) begin
         for (int lane = 0; lane < DecodeW; lane++) begin
           if ((group.inst[lane].slot > win_redirect.slot)
-              || (keep_ret && (group.inst[lane].slot == win_redirect.slot))) begin
+              || (win_ret && (group.inst[lane].slot == win_redirect.slot))) begin
             group.valid[lane] = 1'b0;
           end
           if (group.inst[lane].slot == win_redirect.slot) begin
@@ -533,7 +558,6 @@ module cfe_predecode
       ph_valid_q <= 1'b0;
       carry_valid_q <= 1'b0;
       drop_q <= 1'b0;
-      hold_q <= 1'b0;
       redirect_q <= '0;
       redirect_keep_q <= 1'b0;
       redirect_straddler_q <= 1'b0;
@@ -546,7 +570,6 @@ module cfe_predecode
       ph_valid_q <= 1'b0;
       carry_valid_q <= 1'b0;
       drop_q <= 1'b0;
-      hold_q <= 1'b0;
       redirect_q <= '0;
       redirect_keep_q <= 1'b0;
       redirect_straddler_q <= 1'b0;
@@ -562,17 +585,20 @@ module cfe_predecode
         redirect_q <= sg_valid_q && sg_redir_q ? sg_redirect_q : win_redirect;
         redirect_q.valid <= 1'b1;
         redirect_keep_q <= keep;
-        redirect_straddler_q <= keep && sg_valid_q && !sg_redir_q;
+        redirect_straddler_q <= keep_straddler;
         drop_q <= 1'b1;
-        hold_q <= head_wait;
         ph_valid_q <= 1'b0;
         carry_valid_q <= 1'b0;
-        // A kept head is not fetched again, so its slots are written back now
-        if (keep && !sg_valid_q) begin
+        // A kept head is not fetched again, so its slots are written back now. A head
+        // delivered ahead of a full flush is not fetched again either, so the slots
+        // before the redirect go back in the first align cycle.
+        if (!sg_valid_q && keep) begin
           slot_wb_q <= slot_wb_of(keep_mask);
+        end else if (!sg_valid_q && s1_fresh_q) begin
+          slot_wb_q <= slot_wb_of(before_slot);
         end
-      end else if (s1_valid_q && s1_fresh_q && s1_check_q && !drop_q) begin
-        slot_wb_q <= slot_wb_of('1);
+      end else if (s1_valid_q && s1_fresh_q && s1_check_q && !drop_q && !sg_pending) begin
+        slot_wb_q <= slot_wb_of(win_redirect_valid ? before_slot : '1);
       end
 
       // Window stage progress
@@ -592,7 +618,6 @@ module cfe_predecode
       end
       if (s1_done) begin
         s1_valid_q <= 1'b0;
-        hold_q <= 1'b0;
       end
 
       if (streamed_i) begin
@@ -610,7 +635,7 @@ module cfe_predecode
           carry_valid_q <= !in_fault && !win_i.blk.taken && (|in_starts);
         end
       end
-      if (drop_q && !hold_q) begin
+      if (drop_q) begin
         s1_valid_q <= 1'b0;
       end
     end
@@ -639,6 +664,8 @@ module cfe_predecode
       s1_cond_q <= in_cond;
       s1_cti_q <= in_cti;
       s1_jump_q <= in_jump;
+      s1_ret_q <= in_ret;
+      s1_tret_q <= in_tret;
       s1_strad_q <= in_strad;
       s1_lead_valid_q <= !start[EndW-1];
       s1_lead_q <= start[SlotW-1:0];
@@ -663,6 +690,7 @@ module cfe_predecode
       sg_inst_q.epoch <= ph_epoch_q;
 
       sg_redir_q <= strad_bad;
+      sg_block_q <= strad_bad;
       sg_redirect_q <= '0;
       sg_redirect_q.ftq_idx <= ph_ftq_q;
       sg_redirect_q.slot <= LastSlot;
@@ -691,6 +719,7 @@ module cfe_predecode
               sg_bits[11:7]
           )) begin
         sg_redir_q <= 1'b1;
+        sg_block_q <= 1'b1;
         sg_redirect_q.kind <= PdMissedJump;
         sg_redirect_q.br_kind <= BrRet;
         sg_redirect_q.taken <= 1'b1;
@@ -749,16 +778,20 @@ module cfe_predecode
   a_redirect_pulse :
   assert property (pd_redirect_o.valid |=> !pd_redirect_o.valid);
   a_quiet_while_dropping :
-  assert property (drop_q && !hold_q |-> !emit);
-  a_hold_after_redirect :
-  assert property (hold_q |-> drop_q && s1_valid_q && inst_valid_o);
+  assert property (drop_q |-> !emit);
   a_straddler_kept :
   assert property (pd_straddler_o |-> pd_keep_o && pd_redirect_o.valid);
   // The straddler's block is the FTQ entry right before the redirected one
   a_straddler_entry :
-  assert property (redirect_now && straddler_fits |->
+  assert property (redirect_now && keep_straddler |->
       (s1_ftq_q == sg_inst_q.ftq_idx + 1'b1) ||
       (sg_inst_q.ftq_idx == FtqIdxW'(Cfg.ftq_entries - 1) && s1_ftq_q == '0));
+  // A group offered while a redirect waits is part of its head
+  a_offer_in_head :
+  assert property (inst_valid_o && !sg_valid_q && win_redirect_valid |-> head_left != '0);
+  // A window that offers nothing raises its redirect at once
+  a_blocked_raises :
+  assert property (pending && !offer |-> redirect_now);
   a_sent_subset :
   assert property (s1_valid_q |-> (s1_sent_q & ~s1_starts_q) == '0);
 `endif

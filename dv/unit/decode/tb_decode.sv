@@ -1382,6 +1382,10 @@ module tb_decode;
           place(pc, enc_b(13'd4, 5'($urandom), 5'($urandom), $urandom_range(1) ? 3'd0 : 3'd1), 0, 1,
                 next);
         end
+      end else if ($urandom_range(landed ? 1 : 5) == 0) begin
+        // A return to the next segment, as a routine called from there would end, more
+        // often as a straddler
+        place(pc, short_jump ? 32'h0000_8082 : 32'h0000_8067, short_jump, 1, next);
       end else if (short_jump) begin
         logic [11:0] o;
         logic [15:0] h;
@@ -1462,6 +1466,8 @@ module tb_decode;
     bit fault;
     bit next_fault;  // the window after this block's window faulted
     bit fall_extra;  // not taken at the window end, with the extra window
+    int groups;  // pre-decode groups handed over
+    bit waited;  // a group of the block was offered and not taken
     logic [WinSlots-1:0] cond_mask;
     logic [WinSlots-1:0] cond_rvc;
     logic [WinSlots-1:0] other_mask;
@@ -1659,10 +1665,12 @@ module tb_decode;
         blk[ftq].exp_redirect.kind = PdMissedJump;
         blk[ftq].exp_redirect.slot = prog[last].pc[4:1];
         blk[ftq].exp_redirect.rvc = prog[last].rvc;
-        blk[ftq].exp_redirect.br_kind =
+        blk[ftq].exp_redirect.br_kind = is_return(prog[last].bits, prog[last].rvc) ? BrRet :
             (!prog[last].rvc && prog[last].bits[11:7] == 5'd1) ? BrCall : BrJump;
         blk[ftq].exp_redirect.taken = 1;
-        blk[ftq].exp_redirect.target = prog[last].target;
+        blk[ftq].exp_redirect.target =
+            is_return(prog[last].bits, prog[last].rvc) ? '0 : prog[last].target;
+        if (is_return(prog[last].bits, prog[last].rvc)) hit("inject_missed_return");
         b.taken = 0;
         b.end_slot = 4'hF;
         b.target = '0;
@@ -2056,6 +2064,9 @@ module tb_decode;
       // A redirecting window may send the block on up to the redirect slot, where the
       // block then ends with the redirect's prediction
       if (blk[exp_ftq[pd_ptr]].inject != 0 && in.slot == blk[exp_ftq[pd_ptr]].exp_redirect.slot) begin
+        if (blk[exp_ftq[pd_ptr]].exp_redirect.br_kind == BrRet
+            && blk[exp_ftq[pd_ptr]].exp_redirect.taken)
+          fail($sformatf("missed return at %x handed over", in.pc));
         hit("redirect_keep");
         exp_taken = blk[exp_ftq[pd_ptr]].exp_redirect.taken;
         exp_target = blk[exp_ftq[pd_ptr]].exp_redirect.target;
@@ -2100,6 +2111,36 @@ module tb_decode;
       pd_ptr++;
     end
     expect_group(g, idx);
+  endfunction
+
+  // KEPT HEAD
+  // With pd_keep_o the instructions handed over end at the redirect slot, or right
+  // before a missed return, whose block has handed over an instruction before it.
+  // A kept straddler of the block before ends that block.
+  function automatic void check_kept_head(cfe_pd_redirect_t r, bit strad);
+    int f;
+    int at;
+    bit ret;
+    bit ok;
+    f = int'(r.ftq_idx);
+    ret = !strad && r.taken && (r.br_kind == BrRet);
+    at = ret ? pd_ptr : pd_ptr - 1;
+    ok = (at >= 0) && (at < prog.size()) && exp_ftq.exists(at);
+    if (ok && strad) begin
+      ok = (exp_ftq[at] == (f + 63) % 64) && (prog[at].pc[4:1] == 4'hF) && !prog[at].rvc;
+    end else if (ok) begin
+      ok = (exp_ftq[at] == f) && (prog[at].pc[4:1] == r.slot);
+      if (ret) ok = ok && (at > 0) && exp_ftq.exists(at - 1) && (exp_ftq[at-1] == f);
+    end
+    if (!ok) begin
+      fail($sformatf("kept head of block %0d does not end at its redirect, %s slot %0d, next %x",
+                     f, r.kind.name(), r.slot, (pd_ptr < prog.size()) ? prog[pd_ptr].pc : '0));
+      return;
+    end
+    if (ret) hit("kept_return");
+    if (!strad && r.slot == 4'hF && !r.rvc) hit(ret ? "kept_straddle_return" : "kept_straddle_jump");
+    else if (!strad && blk[f].groups > 1) hit("kept_multi_group");
+    if (!strad && blk[f].waited) hit("kept_head_waited");
   endfunction
 
   // SEQUENCER AND QUEUE MODEL
@@ -2324,6 +2365,85 @@ module tb_decode;
     start_ready = 0;
   endtask
 
+  // MATCHED RETURN AS THE FIRST INSTRUCTION
+  // An encoding-match entry turns a return into a routine, which is no control
+  // transfer for the end checks. A block that starts at it hands it over at once,
+  // kept with a PdNoBranch where the block is predicted taken there.
+  task automatic matched_return_case(bit rvc, bit predicted);
+    logic [VaW-1:0] base;
+    cfe_fetch_block_t b;
+    cfe_enc_match_t [EncMatchN-1:0] saved;
+    bit seen;
+    bit redirected;
+    bit kept;
+    base = 48'h8100_0080;
+    mem.delete();
+    mem[base>>1] = 16'h8082;
+    if (!rvc) begin
+      mem[base>>1] = 16'h8067;
+      mem[(base>>1)+1] = 16'h0000;
+    end
+    for (int k = rvc ? 1 : 2; k < WinSlots; k++) mem[(base>>1)+k] = 16'h0001;  // c.nop
+    saved = enc_match;
+    enc_match = '0;
+    enc_match[0].valid = 1;
+    enc_match[0].mask = 32'hffff_ffff;
+    enc_match[0].value = 32'h0000_8067;  // ret, and c.jr ra as decode expands it
+    enc_match[0].entry = 12'h123;
+    @(negedge clk);
+    flush.valid = 1;
+    flush.src = FlushBackend;
+    dec_ready = 1;
+    start_ready = 1;
+    win_valid = 0;
+    @(negedge clk);
+    flush.valid = 0;
+    b = '0;
+    b.ftq_idx = 6'd30;
+    b.pc = base;
+    b.end_slot = 4'hF;
+    if (predicted) begin
+      b.taken = 1;
+      b.end_slot = 4'd0;
+      b.taken_rvc = rvc;
+      b.taken_kind = BrRet;
+      b.target = 48'h8100_1000;
+    end
+    last_win_ftq = -1;
+    win = make_window(base, b, 0, int'(b.ftq_idx), 0);
+    win_valid = 1;
+    do @(posedge clk); while (!win_ready);
+    @(negedge clk);
+    win_valid = 0;
+    seen = 0;
+    redirected = 0;
+    kept = 0;
+    for (int c = 0; c < 8; c++) begin
+      @(posedge clk);
+      if (pd_valid && pd_ready && pd_group.valid[0] && pd_group.inst[0].pc == base) seen = 1;
+      if (pd_redirect.valid) begin
+        redirected = 1;
+        kept = pd_keep;
+        if (pd_redirect.kind != PdNoBranch || pd_redirect.slot != 4'd0 || pd_redirect.rvc != rvc)
+          fail($sformatf("matched return at a predicted end: %s at slot %0d",
+                         pd_redirect.kind.name(), pd_redirect.slot));
+      end
+    end
+    @(negedge clk);
+    if (!seen) fail($sformatf("matched return as the first instruction never handed over, rvc %0d",
+                              rvc));
+    if (redirected != predicted || (predicted && !kept))
+      fail($sformatf("matched return, predicted %0d: redirect %0d keep %0d", predicted, redirected,
+                     kept));
+    if (seen && redirected == predicted) hit(predicted ? "match_return_first_end" : "match_return_first");
+    flush.valid = 1;
+    @(negedge clk);
+    flush.valid = 0;
+    dec_ready = 0;
+    start_ready = 0;
+    enc_match = saved;
+  endtask
+
   initial begin
     flush = '0;
     win_valid = 0;
@@ -2542,6 +2662,9 @@ module tb_decode;
               && !pd_group.inst[0].rvc && pd_group.inst[0].slot == 4'hF
               && pd_group.inst[0].fault == FaultNone;
           lone_straddler_ftq = int'(pd_group.inst[0].ftq_idx);
+          if (pd_valid && !pd_ready) blk[int'(pd_group.inst[0].ftq_idx)].waited = 1;
+          if (pd_valid && pd_ready) blk[int'(pd_group.inst[0].ftq_idx)].groups++;
+          if (pd_redirect.valid && pd_keep && !pd_ignore) check_kept_head(pd_redirect, pd_straddler);
           if (pd_valid && pd_ready) check_pd_group(pd_group);
           if (dec_valid && dec_ready) check_dec_group(dec_group, fill, fill_valid);
           else if (fill_valid) fail("fill without a decode handshake");
@@ -2568,10 +2691,9 @@ module tb_decode;
               flush_delay = $urandom_range(2);
             end
           end
-          // A head not taken in the redirect cycle is still offered, and not kept
-          if (pd_redirect.valid && pd_valid && !pd_keep) hit("held_head");
-          if (pd_redirect.valid && pd_valid && pd_keep)
-            fail("a kept head is offered again after its redirect");
+          // The head has gone to decode before its redirect, and nothing follows it
+          if (pd_redirect.valid && pd_valid)
+            fail($sformatf("group offered after the redirect of block %0d", pd_redirect.ftq_idx));
           // A kept head writes back its slots up to the redirect slot, a kept straddler
           // nothing, because its completing block is fetched again
           // A matched straddler kept with its own redirect was written back with its
@@ -2585,16 +2707,20 @@ module tb_decode;
           if (slot_wb.valid) begin
             int f;
             bit kept;
+            bit strad_end;
             logic [WinSlots-1:0] upto;
             f = int'(slot_wb.ftq_idx);
             kept = pd_redirect.valid && pd_keep && !pd_straddler
                 && (pd_redirect.ftq_idx == slot_wb.ftq_idx);
-            upto = kept ? ~(16'hffff << pd_redirect.slot << 1) : 16'hffff;
-            hit(kept ? "slot_wb_kept" : "slot_wb");
-            if (!blk[f].used || blk[f].wrong || blk[f].fault
-                || !(blk[f].inject == 0 || kept || ((blk[f].inject == 1 || blk[f].inject == 8)
-                                           && blk[f].exp_redirect.slot == 4'hF
-                                           && !blk[f].exp_redirect.rvc))) begin
+            // A straddling redirect is raised after its block's window was written back
+            strad_end = (blk[f].inject == 1 || blk[f].inject == 8)
+                && blk[f].exp_redirect.slot == 4'hF && !blk[f].exp_redirect.rvc;
+            // A redirecting window writes back the slots before its redirect first
+            upto = kept ? ~(16'hffff << pd_redirect.slot << 1) :
+                (blk[f].inject != 0 && !strad_end) ? ~(16'hffff << blk[f].exp_redirect.slot) :
+                16'hffff;
+            hit(kept ? "slot_wb_kept" : (blk[f].inject != 0 && !strad_end) ? "slot_wb_head" : "slot_wb");
+            if (!blk[f].used || blk[f].wrong || blk[f].fault) begin
               fail($sformatf("unexpected slot write-back for block %0d", f));
             end else if (slot_wb.cond_mask != (blk[f].cond_mask & upto)
                          || slot_wb.other_mask != (blk[f].other_mask & upto)
@@ -2635,6 +2761,7 @@ module tb_decode;
     if (errors <= 20 && !stuck) begin
       carry_case(0);
       carry_case(1);
+      for (int k = 0; k < 4; k++) matched_return_case(k[0], k[1]);
     end
 
     // Reset in mid-traffic, then one more short check of idle
@@ -2685,10 +2812,16 @@ module tb_decode;
           "inject_taken_length_return",
           "inject_end_before_start",
           "inject_end_before_start_straddle",
-          "held_head",
+          "inject_missed_return",
+          "kept_multi_group",
+          "kept_head_waited",
+          "kept_return",
+          "kept_straddle_jump",
+          "kept_straddle_return",
           "redirect",
           "slot_wb",
           "slot_wb_kept",
+          "slot_wb_head",
           "straddler_kept",
           "random_flush",
           "decode_group_full",
@@ -2704,7 +2837,9 @@ module tb_decode;
           "match_end_branch",
           "match_end_straddle",
           "match_inside",
-          "carry_after_stream"
+          "carry_after_stream",
+          "match_return_first",
+          "match_return_first_end"
       };
       foreach (need[k])
       if (!cov.exists(need[k])) fail($sformatf("case never reached: %s", need[k]));
