@@ -409,12 +409,17 @@ until the flush, as after any stream redirect.
 
 S2 finds the redirect in its first cycle, which also stops S1, and holds it
 until the compaction buffer takes the last part of the block up to the cut.
-``uc_redirect_o`` goes out in the next cycle, when that part is first offered
-to the queue, and the end check's redirect waits in the same way. The flush
-comes two cycles later, so a block of several stream groups, or one held
-behind a routine, reaches the queue before it and is not fetched again. Only a
-queue that takes no group in those two cycles leaves part of the block to the
-flush, and the FTQ then presents it again from the delivery point.
+``uc_redirect_o`` goes out in the next cycle, and the end check's redirect waits
+in the same way. That part is then offered to the queue in the same cycle, or a
+cycle later when it went into the compaction carry, and never before the FTQ
+sees the redirect. The flush comes two cycles after it, so a block of several
+stream groups, or one whose routine lies in an earlier S2 group than the cut,
+reaches the queue before the flush and is not fetched again. A block that the
+queue does not take in those cycles loses its rest to the flush, and the FTQ
+presents it again from the delivery point or after a claimed routine. This
+happens behind a rename stall, and when the routine and the cut share the last
+S2 group and the rest behind the placeholder waits in the carry while the queue
+writes the routine.
 
 A split block can carry a missed jump in its streamed head, which the end
 check never did, because that needs a group that covers the end. S1 passes
@@ -904,7 +909,10 @@ sequencer mode and ``part_q``, and lets the routine write in the flush cycle.
 The source group that held the placeholder is gone after such a flush, so a
 routine that ends in the flush cycle takes no placeholder with it. A patch
 restart or a back-end redirect clears the claim first, so those flushes drop the
-routine as before.
+routine as before. A pre-decode flush that keeps its head reaches neither the
+queue nor the sequencer. It raises no ``seq_keep_o``, delays no write and keeps
+the start buffer, whether a routine is claimed or not, so a keeping flush in the
+cycle of a claimed routine's last write changes nothing.
 
 .. list-table::
    :header-rows: 1

@@ -244,8 +244,10 @@ module cfe_uc_stream
   assign start_valid_o = s2_valid_q && !kill_i && (s2_ph != '0);
 
   // STREAM CHECK OF THE BLOCK END
-  cfe_pd_redirect_t uc_redirect_d;
+  cfe_pd_redirect_t uc_redirect_d;  // found in S2's first cycle
   cfe_pd_redirect_t uc_redirect_q;
+  cfe_pd_redirect_t uc_pend_q;  // found, waits for the block to leave S2
+  cfe_pd_redirect_t uc_raise;
 
   // A taken end of the wrong length keeps its prediction. A taken end with no
   // branch there stays a PdNoBranch.
@@ -253,7 +255,7 @@ module cfe_uc_stream
 
   assign s2_len_fix = s2_len_wrong_q && !s2_wrong_end_q && (!s2_blk_q.taken || s2_branch_at_end);
 
-  // The missed jump's own fields, from its lane. S2 raises the redirect in its first
+  // The missed jump's own fields, from its lane. S2 forms the redirect in its first
   // cycle, when nothing of the packet has been handed on, so the jump is in the lanes.
   logic           [Slots-1:0] jump_lane;
   cfe_uop_store_t             jump_uop;
@@ -300,11 +302,27 @@ module cfe_uc_stream
     end
   end
 
+  // The redirect goes out when the compaction buffer takes the last part of the block,
+  // so that part is offered in the cycle the FTQ first sees the redirect. The flush
+  // then comes two cycles later, and with the queue taking a group per cycle the block
+  // has been written by then, so none of it is fetched again. The jump is never
+  // offered before the FTQ has seen its redirect.
+  always_comb begin
+    uc_raise       = s2_checked_q ? uc_pend_q : uc_redirect_d;
+    uc_raise.valid = uc_raise.valid && s2_release && !kill_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       uc_redirect_q <= '0;
+      uc_pend_q     <= '0;
     end else begin
-      uc_redirect_q <= uc_redirect_d;
+      uc_redirect_q <= uc_raise;
+      if (kill_i || s2_release) begin
+        uc_pend_q <= '0;
+      end else if (s2_valid_q && !s2_checked_q) begin
+        uc_pend_q <= uc_redirect_d;
+      end
     end
   end
 
@@ -430,6 +448,12 @@ module cfe_uc_stream
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && s2_jump_any |-> s2_cut >= CntW'(s2_first_q)
       && s2_cut <= CntW'(s2_first_q) + s2_count_q);
+  // A redirect found in S2 goes out with the release of its block, or not at all
+  a_pend_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i)
+      uc_pend_q.valid && !s2_release |=> uc_pend_q.valid);
+  a_pend_in_s2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uc_pend_q.valid |-> s2_valid_q);
   a_load_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i && !kill_i |-> free_o);
   // verilator lint_on SYNCASYNCNET
