@@ -125,10 +125,12 @@ instruction, for a redirect slot with no instruction of the block, and for a
 32-bit instruction at halfword 15 that was predicted as 16-bit.
 
 The micro-op cache raises its redirect when the compaction buffer takes the
-last part of the block up to the cut, so that part is offered to the queue in
-the cycle the FTQ first sees the redirect. The full flush follows two cycles
-later, and with the queue taking a group per cycle the block has been written
-by then, so the delivery point lies past it and nothing of it is fetched again.
+last part of the block up to the cut, so that part is offered to the queue no
+earlier than the cycle in which the FTQ first sees the redirect. The full flush
+follows two cycles later. With the queue taking a group per cycle the block has
+been written by then, and nothing of it is fetched again, unless a routine
+shares the block's last stream group with the cut (see the micro-op cache
+notes).
 
 After a back-end redirect that restarts prediction the micro-op cache reads its
 tags in the next cycle from the registered restart address and takes the first
@@ -178,7 +180,8 @@ inputs, held or picked) names a later instruction. While the claim is valid, a
 pre-decode, micro-op cache or override flush keeps the routine in the sequencer
 and in the queue, lets it write in the flush cycle, and rewinds fetch to the end
 of the claimed instruction through the same logic as the delivery point. A
-pre-decode flush that keeps its head acts as it always does. The next delivery, a
+pre-decode flush that keeps its head reaches neither the queue nor the sequencer,
+so it leaves a claimed routine, its writes and the start buffer alone. The next delivery, a
 back-end redirect or a patch restart clears the claim, and the last two drop the
 routine, so fetch rewinds from the delivery point and the instruction runs again
 on the image that is then active.
