@@ -308,6 +308,13 @@ Directed programs
        (``latency_late_return``). The ``_last``, ``_short`` and return builds come
        with a segment load or a plain ``addi`` at the head. The first four groups
        hold an ``addi`` and the jump right behind it
+   * - ``latency_stall``
+     - six branches on random bits per iteration, each skipping three ALU
+       instructions of both lengths, two of them taken to a ``vlseg4e8.v``, in a
+       loop of six iterations that an ``sfence.vma`` and a jump back follow, so that
+       the first iteration after the fence misses in the micro-op cache while the
+       instruction cache holds the code (``latency_stall_plain`` has a plain 32-bit
+       ``addi`` in place of each segment load)
    * - ``fault_follow``
      - a 32-byte window of an ``addi``, the illegal word ``0xffffffff`` and six
        ``addi``, called 400 times, with an M handler that steps over the word
@@ -1753,6 +1760,16 @@ indices wrap, and pass, because no seed tried reached that alias at full size.
        not hold past the first decode group of the first block, so that
        pre-decode redirects at it on every sample. The head's own kind
        (microcoded, plain or straddler) needs 120 samples
+   * - ``latency_stall_uc``, ``latency_stall_ic``, ``latency_stall_plain_uc``,
+       ``latency_stall_plain_ic``
+     - ``latency_stall``, ``latency_stall_plain``
+     - ``latency_targets`` on one path each, with the mispredict sent 2 cycles after
+       the branch and an L2 latency of 10 to 30 cycles, over the whole trace of
+       320,461 instructions. The mispredicts train the direction predictor so often that
+       its training buffers are often full when a redirect comes. Every target
+       kind on the path is checked, and the microcoded kind (plain kind in the
+       ``_plain`` tests) needs 2,000 samples on the micro-op cache path, 500 on the
+       instruction cache path (10,000 and 3,000 in the ``_plain`` tests)
 
 First blocks and claimed routines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2035,13 +2052,15 @@ general checks. The targets that a test only prints as met or missed (see
        ``latency_patched``, ``latency_targets_uc``, ``latency_targets_ic``,
        ``latency_refetch_uc``, ``latency_refetch_ic``, ``latency_override_uc``,
        ``latency_override_ic``, ``latency_window_end_*``, ``latency_fifth_jump_uc``,
-       ``latency_skipped_line_ic``, ``latency_late_jump_*``, ``latency_late_return_*``
+       ``latency_skipped_line_ic``, ``latency_late_jump_*``, ``latency_late_return_*``,
+       ``latency_stall_*``
      - worst case per path against 9 and 13 cycles, at least 200 samples of every
        target kind on each path in ``latency_targets_*``, microcoded targets
        refetched behind 50/50 branches, first blocks that P2 ends elsewhere than
        the micro-BTB, at least 300 samples of targets at byte 30 of a window,
-       microcoded targets followed by a missed jump, and missed jumps and returns
-       past the first decode group of the first block
+       microcoded targets followed by a missed jump, missed jumps and returns
+       past the first decode group of the first block, and redirects under heavy
+       predictor training
      - tested
    * - Target 3, patched entry cost
      - ``patch_cost``, ``patch_detour_w1``, their ``target_met_NAME`` tests

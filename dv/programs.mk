@@ -172,3 +172,10 @@ endef
 
 $(foreach b,$(LATE_JUMP_BUILDS),\
   $(eval $(call late_jump_build,$(word 1,$(subst :, ,$(b))),$(word 2,$(subst :, ,$(b))))))
+
+# latency_stall with a plain 32-bit addi in place of each segment load
+$(PROG_DIR)/latency_stall_plain.elf: $(PROG_SRC)/latency_stall.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DPLAIN_HEAD $(PROG_LIB)/crt0.S $< -o $@
+
+programs: $(PROG_DIR)/latency_stall_plain.hex $(PROG_DIR)/latency_stall_plain.trace

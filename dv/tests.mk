@@ -700,6 +700,26 @@ TEST_ARGS_latency_late_jump_straddler_ic += +target_kind=straddler
 $(foreach t,$(LATE_JUMP_TESTS),\
   $(eval TEST_ARGS_$(t) += +target_path=ic +min_target_samples=120 +mispredict_delay_min=2))
 
+# TARGET 2 BEHIND RANDOM BRANCHES WITH A FENCE EVERY SIX ITERATIONS
+# Six branches on random bits, each skipping three ALU instructions of both lengths,
+# two of them taken to segment loads, in a loop of six iterations followed by an
+# sfence.vma and a jump back, so that one run samples both paths. The L2 answers in 10
+# to 30 cycles and the mispredict is sent 2 cycles after the branch. The training
+# traffic of so many mispredicts often finds the predictor's training buffers full
+# when a redirect comes. latency_stall_plain has no microcoded target.
+STALL_PROG     = $(call REVIEW_PROG,latency_stall)
+$(eval $(call top_test,latency_stall_uc,latency_targets,$(STALL_PROG),743))
+$(eval $(call top_test,latency_stall_ic,latency_targets,$(STALL_PROG),743))
+$(eval $(call top_test,latency_stall_plain_uc,latency_targets,latency_stall_plain,743))
+$(eval $(call top_test,latency_stall_plain_ic,latency_targets,latency_stall_plain,743))
+TEST_ARGS_latency_stall_uc += +target_path=uc +target_kind=microcoded +min_target_samples=2000
+TEST_ARGS_latency_stall_ic += +target_path=ic +target_kind=microcoded +min_target_samples=500
+TEST_ARGS_latency_stall_plain_uc += +target_path=uc +target_kind=plain +min_target_samples=10000
+TEST_ARGS_latency_stall_plain_ic += +target_path=ic +target_kind=plain +min_target_samples=3000
+$(foreach t,latency_stall_uc latency_stall_ic latency_stall_plain_uc latency_stall_plain_ic,\
+  $(eval TEST_ARGS_$(t) += +mispredict_delay_min=2 +l2_lat_min=10 +l2_lat_max=30 \
+  +max_insts=400000 +max_cycles=1000000))
+
 # CARRIED ENDS UNDER FTQ WRAPS
 # A loop over three windows, each with a branch in its first half taken forward every
 # third pass and a straddler between the second and third, so that streamed heads end
