@@ -60,8 +60,9 @@ Pipeline
        written
 
 The pipeline moves as a whole. It stalls when the FTQ is full and P1 holds a
-block while P2 is empty, when a table gives its port to a forced training write,
-and for one cycle when a patch restart meets a pending override. When the FTQ is
+block while P2 is empty, when a table gives its port to a forced training write
+(never in the three cycles after a restart, see Tables and write buffers), and
+for one cycle when a patch restart meets a pending override. When the FTQ is
 full and both P1 and P2 hold a block, the P2 block still has to write the
 youngest entry. The FTQ then drops the P0 and P1 blocks with ``override_o``, as
 for an override but with no flush and no count in ``overrides``, and P0 predicts
@@ -866,6 +867,9 @@ blocks ahead. One entry per cycle is read from the
 metadata RAMs and, in the next cycle, sent as a training request to the BTB,
 micro-BTB (corrected entries only), bimodal and tagged tables, loop predictor and
 indirect table, and then freed. Training during the reset sweep is dropped.
+While ``train_hold_i`` is high no entry is read, and a request whose read came
+in the cycle before is not sent. Its entry is not freed and is read again once
+the hold ends (see Tables and write buffers).
 
 A report frees the named entry, so the FTQ relies on the back end reporting a
 block only once a micro-op of a younger block has reached it, or once it has
@@ -893,14 +897,56 @@ Tables and write buffers
 
 Every predictor RAM is single port, split into two banks by the low index bit.
 A training write goes into a two-entry buffer per table and drains when its bank
-is not read. A full buffer forces its oldest write onto its bank. In the BTB it
-stalls the pipeline for that cycle if P0 reads the same bank. The direction
-predictor and the indirect table stall a P0 read on any full buffer of their
-tables, whatever the bank, so that their stalls come from registers alone (see
-Internal ports). A table reads only in a cycle with ``p0_en`` (a P0 request in a cycle
-that advances). Outside the reset sweep a buffered write therefore drains in
-every cycle in which P0 is idle or stalled, or reads the other bank. A buffered
-write is not seen by a lookup, which only affects prediction.
+is not read. A full buffer forces its oldest write onto its bank, except in the
+restart window below. In the BTB the forced write stalls the pipeline for that
+cycle if P0 reads the same bank. The direction predictor and the indirect table
+stall a P0 read on any buffer that forces a write, whatever the bank, so that
+their stalls come from registers alone (see Internal ports). A table reads only
+in a cycle with ``p0_en`` (a P0 request in a cycle that advances). Outside the
+reset sweep a buffered write therefore drains in every cycle in which P0 is idle
+or stalled, or reads the other bank. A buffered write is not seen by a lookup,
+which only affects prediction.
+
+The first block after a restart of prediction reads the tables in P0 in the
+cycle after the restart (T+1), is offered to fetch from P1 in T+2 and reaches P2
+in T+3, where an override of it is decided. A stall in any of these cycles makes
+the block late, and fetch then takes it as a later block, without the extra
+window and the tag read in its P2 cycle that a first block gets. We therefore
+keep training off the tables for these three cycles. The top holds
+``restart_window_q`` high in T+1 to T+3 after a cycle T with any of:
+
+- ``kill_o`` with ``restart_valid_o`` (back-end redirect other than an
+  exception, pre-decode or micro-op cache redirect in its act cycle, the first
+  cycle after reset),
+- an override that acts (``override_o`` with ``p2_override``), which restarts P0
+  at the P2 block's next address. The drop of a full FTQ does not count,
+- a patch restart, whose rewind can offer the P1 block directly.
+
+A restart inside the window starts it again, so after an override of the first
+block in T+3 the window runs on to T+6. While the window is high:
+
+- the FTQ reads no training metadata (``train_hold_i``). The request read in T
+  is not sent in T+1, and the return stack skips its commit in that cycle as
+  well. The entry stays allocated and is read again after the window,
+- the BTB holds its registered request and its merged entries in place,
+- no buffer forces a write, and no table stalls P0. Buffered writes still drain
+  when their bank is not read.
+
+No write can reach a buffer during the window, so a buffer holds at most two
+writes without forcing one and none is lost. In T+4 training goes on from the
+held entry, the BTB stages move on, and a buffer that is still full forces its
+write as usual, which can stall P0 for a cycle behind the first block. The
+window costs three flops in the top (the window and a two-bit count) and no
+buffer entry. Each restart delays training by three cycles and repeats one
+metadata read. When overrides follow each other every three cycles the window
+stays high and training waits until they stop or the FTQ fills.
+
+We looked at giving every buffer spare entries for the writes already in
+flight when the window opens instead of sending the request in T+1 again. The
+direction predictor and the indirect table would need one spare entry per
+table and the BTB three per way, because its training takes two cycles more.
+That is about 2,000 flops at full size, or about 900 with one spare entry per
+BTB way and its stages held.
 
 After reset the FTQ counts ``sweep_cycles`` (1,024) cycles. During the sweep
 every table writes its reset value into one row of each bank per cycle, no table
@@ -921,7 +967,7 @@ block to ``cfe_rasind``. ``cfe_dirp`` returns the exit mark and the loop slot
 (``p0_loop_exit``, ``p0_loop_slot``) to the micro-BTB, and ``cfe_nfp`` tells the
 loop predictor whether the P0 block holds that slot (``p0_loop_reach``).
 
-Two ports of ``cfe_dirp`` and one of ``cfe_rasind`` meet logic in the top:
+These ports of the prediction units meet logic in the top:
 
 .. list-table::
    :header-rows: 1
@@ -929,13 +975,20 @@ Two ports of ``cfe_dirp`` and one of ``cfe_rasind`` meet logic in the top:
    * - Port
      - Meaning
    * - ``stall_o`` of ``cfe_dirp``
-     - some training buffer of the direction predictor is full. The top ORs
-       it with the stall of ``cfe_rasind``, ANDs the two with ``p0_req`` and
-       ORs the result with the stall of ``cfe_nfp`` into the FTQ's
-       ``stall_i``.
+     - some training buffer of the direction predictor is full and
+       ``restart_window_i`` is low. The top ORs it with the stall of
+       ``cfe_rasind``, ANDs the two with ``p0_req`` and ORs the result with
+       the stall of ``cfe_nfp`` into the FTQ's ``stall_i``.
    * - ``stall_o`` of ``cfe_rasind``
-     - the training buffer of the indirect table is full. It joins the
-       direction predictor's stall in the top.
+     - the training buffer of the indirect table is full and
+       ``restart_window_i`` is low. It joins the direction predictor's stall
+       in the top.
+   * - ``restart_window_i`` of ``cfe_dirp``, ``cfe_rasind`` and ``cfe_nfp``
+     - ``restart_window_q`` of the top. No buffer forces a write, the BTB
+       holds its training stages and the return stack skips a commit.
+   * - ``train_hold_i`` of ``cfe_ftq``
+     - ``restart_window_q`` of the top. No metadata read, and the request
+       read in the cycle before is dropped and read again.
    * - ``flush_i`` of ``cfe_dirp``
      - ``kill_o`` or ``override_o`` of the FTQ, registered in the top, so it
        is high in the cycle after the one that dropped the P0 and P1 blocks.
