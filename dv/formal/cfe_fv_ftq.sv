@@ -16,6 +16,7 @@ module cfe_fv_ftq
     input cfe_deliver_t     claim_offer_i,
     input logic             fetch_ready_i,
     input logic             stall_i,
+    input logic             train_hold_i,
     input logic             p1_valid_i,
     input cfe_pred_blk_t    p1_blk_i,
     input logic             p2_valid_i,
@@ -87,6 +88,7 @@ module cfe_fv_ftq
       .sweep_o        (sweep),
       .sweep_addr_o   (sweep_addr),
       .stall_i        (stall_i),
+      .train_hold_i   (train_hold_i),
       .p1_valid_i     (p1_valid_i),
       .p1_blk_i       (p1_blk_i),
       .p2_valid_i     (p2_valid_i),
@@ -209,6 +211,10 @@ module cfe_fv_ftq
 
   c_ftq_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) events.ftq_full);
+
+  // Training goes on through a hold while P1 waits for a full FTQ
+  c_train_through_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) train_hold_i && train_rd);
 
   // A back-end redirect on the youngest entry of a full FTQ, then its flush
   logic full_redirect_q;

@@ -57,6 +57,7 @@ module cfe_ftq
     output logic                                   ckpt_rd_o,
     output logic             [        FtqIdxW-1:0] ckpt_rd_idx_o,
     input  logic             [            VaW-1:0] ckpt_top_i,
+    input  logic                                   train_hold_i,
     output logic                                   train_rd_o,
     output logic             [        FtqIdxW-1:0] train_rd_idx_o,
     output cfe_train_t                             train_o
@@ -797,7 +798,9 @@ module cfe_ftq
     end
   end
 
-  assign train_go       = (tptr_q != goal_q);
+  // A hold gives way while P1 waits for a full FTQ, whose entries training frees
+  assign train_go       = (tptr_q != goal_q) &&
+                          (!train_hold_i || (full && p1_valid_i && !p2_valid_i));
   assign train_rd_o     = train_go;
   assign train_rd_idx_o = FtqIdxW'(tptr_q.idx);
 
@@ -855,6 +858,9 @@ module cfe_ftq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_train_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      train_hold_i && !(full && p1_valid_i && !p2_valid_i) |-> !train_rd_o);
   // Pointer order: commit, train and fetch stay within the written entries
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count <= CntW'(N));

@@ -217,6 +217,7 @@ module cfe_ifu_top
       .sweep_o        (pred_sweep),
       .sweep_addr_o   (pred_sweep_addr),
       .stall_i        (pred_stall),
+      .train_hold_i   (1'b0),
       .p1_valid_i     (p1_valid),
       .p1_blk_i       (p1_blk),
       .p2_valid_i     (p2_valid),

@@ -341,6 +341,7 @@ module tb_pred_side
       .sweep_o        (pred_sweep),
       .sweep_addr_o   (pred_sweep_addr),
       .stall_i        (nfp_stall || ((dirp_stall || rasind_stall) && p0_req)),
+      .train_hold_i   (1'b0),
       .p1_valid_i     (p1_valid),
       .p1_blk_i       (p1_blk),
       .p2_valid_i     (p2_valid),
