@@ -14,6 +14,8 @@ module cfe_btb
     input  logic                                      sweep_i,
     input  logic          [ SweepW-1:0]               sweep_addr_i,
     output logic                                      stall_o,
+    input  logic                                      read_first_i,
+    output logic                                      train_busy_o,
     // P0 read and P1 tag match
     input  logic          [    VaW-1:0]               p0_pc_i,
     input  logic                                      p0_req_i,
@@ -154,6 +156,8 @@ module cfe_btb
 
   // BTB READ
   logic       [Ways-1:0] btb_block;
+  logic       [Ways-1:0] btb_room;
+  logic       [Ways-1:0] btb_busy;
   btb_entry_t [Ways-1:0] btb_rdata;
   logic       [Ways-1:0] btb_wr;
   logic       [SetW-1:0] btb_wr_set;
@@ -173,13 +177,17 @@ module cfe_btb
         .rd_addr_i   (btb_set(p0_pc_i)),
         .rd_data_o   (btb_rdata[w]),
         .rd_block_o  (btb_block[w]),
+        .read_first_i(read_first_i),
         .wr_valid_i  (btb_wr[w]),
         .wr_addr_i   (btb_wr_set),
-        .wr_data_i   (btb_wr_entry[w])
+        .wr_data_i   (btb_wr_entry[w]),
+        .wr_room_o   (btb_room[w]),
+        .wr_busy_o   (btb_busy[w])
     );
   end
 
-  assign stall_o = |btb_block;
+  assign stall_o      = |btb_block;
+  assign train_busy_o = |btb_busy;
 
   // P1 TAG MATCH
   btb_meta_t            p2_btb_q;
@@ -390,6 +398,7 @@ module cfe_btb
   // The training request and the metadata read for it are registered first,
   // because the chained inserts of the merge do not fit behind the FTQ's
   // request logic in one cycle.
+  logic       train_wait;  // the merged entries wait for a way buffer
   logic       train_req_valid_q;
   // verilator lint_off UNUSEDSIGNAL
   cfe_train_t train_req_q;
@@ -399,7 +408,7 @@ module cfe_btb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       train_req_valid_q <= 1'b0;
-    end else begin
+    end else if (!train_wait) begin
       train_req_valid_q <= train_i.valid;
     end
   end
@@ -536,6 +545,11 @@ module cfe_btb
   end
 
   // Merged entries
+  // After a restart a way buffer can fill, because no write is forced. The
+  // merged entries then wait in place, and the request stage waits behind
+  // them. No request arrives while they wait, because a buffer fills only
+  // after a cycle of the restart window in which P0 read the tables while
+  // some buffer was busy, and the FTQ reads no training in such a cycle.
   logic                  train_valid_q;
   logic                  train_hit_q;
   logic                  train_second_hit_q;
@@ -549,16 +563,18 @@ module cfe_btb
   logic                  train_write;
   logic                  train_second_write;
 
+  assign train_wait = train_valid_q && (!btb_room[train_way_q] || !btb_room[train_second_way_q]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       train_valid_q <= 1'b0;
-    end else begin
+    end else if (!train_wait) begin
       train_valid_q <= train_req_valid_q && !sweep_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (train_req_valid_q) begin
+    if (train_req_valid_q && !train_wait) begin
       train_hit_q        <= train_read_q.hit;
       train_second_hit_q <= train_read_q.second_hit;
       train_way_q        <= train_read_q.way;
@@ -572,10 +588,10 @@ module cfe_btb
   end
 
   // Write back
-  assign train_write = train_valid_q && !sweep_i &&
+  assign train_write = train_valid_q && !sweep_i && !train_wait &&
                        (train_first_q != train_first_old_q || !train_hit_q) &&
                        (train_first_q.br[0].valid || train_hit_q);
-  assign train_second_write = train_valid_q && !sweep_i && Ways > 1 &&
+  assign train_second_write = train_valid_q && !sweep_i && !train_wait && Ways > 1 &&
                               (train_second_q != train_second_old_q || !train_second_hit_q) &&
                               (train_second_q.valid || train_second_hit_q);
 
@@ -603,6 +619,10 @@ module cfe_btb
       train_write && train_second_write |-> train_way_q != train_second_way_q);
   a_btb_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(btb_wr) <= 2);
+  a_btb_no_request_in_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) train_wait |-> !train_i.valid);
+  a_btb_no_stall_read_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_first_i |-> !stall_o);
 `endif
 
 endmodule

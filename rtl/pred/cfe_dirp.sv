@@ -13,6 +13,8 @@ module cfe_dirp
     input  logic                                     sweep_i,
     input  logic        [  SweepW-1:0]               sweep_addr_i,
     output logic                                     stall_o,
+    input  logic                                     read_first_i,
+    output logic                                     train_busy_o,
     // P0
     input  logic        [     VaW-1:0]               p0_pc_i,
     input  logic                                     p0_req_i,
@@ -51,7 +53,8 @@ module cfe_dirp
   localparam int unsigned LoopIdxW = $clog2(LoopEntries);
   localparam int unsigned ProvW = $clog2(TageMaxTables + 1);
   localparam int unsigned TableBanks = 2;
-  localparam int unsigned TableBufDepth = 2;
+  localparam int unsigned TableBufDepth = 3;
+  localparam int unsigned TableForceFrom = 2;
   localparam int unsigned BufCountW = $clog2(TableBufDepth + 1);
   localparam int unsigned BufSlotW = $clog2(TableBufDepth);
 
@@ -163,6 +166,8 @@ module cfe_dirp
 
   // TABLES
   logic      [         Tables:0] table_block;
+  logic      [         Tables:0] table_room;
+  logic      [         Tables:0] table_busy;
   bim_row_t                      bim_rdata;
   logic                          bim_wr;
   logic      [      BimRowW-1:0] bim_wr_idx;
@@ -177,6 +182,7 @@ module cfe_dirp
       .Width    ($bits(bim_row_t)),
       .Banks    (TableBanks),
       .BufDepth (TableBufDepth),
+      .ForceFrom(TableForceFrom),
       .SweepData({8{2'b01}})
   ) u_bimodal (
       .clk_i       (clk_i),
@@ -188,9 +194,12 @@ module cfe_dirp
       .rd_addr_i   (p0_bim_idx),
       .rd_data_o   (bim_rdata),
       .rd_block_o  (table_block[Tables]),
+      .read_first_i(read_first_i),
       .wr_valid_i  (bim_wr),
       .wr_addr_i   (bim_wr_idx),
-      .wr_data_i   (bim_wr_row)
+      .wr_data_i   (bim_wr_row),
+      .wr_room_o   (table_room[Tables]),
+      .wr_busy_o   (table_busy[Tables])
   );
 
   for (genvar t = 0; t < TageMaxTables; t++) begin : g_tage
@@ -199,7 +208,8 @@ module cfe_dirp
           .Depth   (Rows),
           .Width   (TageRowBits),
           .Banks   (TableBanks),
-          .BufDepth(TableBufDepth)
+          .BufDepth (TableBufDepth),
+          .ForceFrom(TableForceFrom)
       ) u_table (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
@@ -210,9 +220,12 @@ module cfe_dirp
           .rd_addr_i   (p0_idx[t]),
           .rd_data_o   (tage_rdata[t]),
           .rd_block_o  (table_block[t]),
+          .read_first_i(read_first_i),
           .wr_valid_i  (tage_wr[t]),
           .wr_addr_i   (train_meta.idx[t]),
-          .wr_data_i   (tage_wr_row[t])
+          .wr_data_i   (tage_wr_row[t]),
+          .wr_room_o   (table_room[t]),
+          .wr_busy_o   (table_busy[t])
       );
     end else begin : g_absent
       assign tage_rdata[t] = '0;
@@ -220,15 +233,18 @@ module cfe_dirp
   end
 
   // TRAINING BUFFER STATE
-  // A table forces the oldest write of a full training buffer onto its port.
-  // The read stalls on any full buffer whatever its bank, at the cost of a
+  // A table forces the oldest write of a buffer with two writes onto its port.
+  // The read stalls on any such buffer whatever its bank, at the cost of a
   // cycle on some reads of the other bank. stall_o then comes from registers
-  // alone, and the top qualifies it with the P0 request. The buffers are
-  // followed here from the pushes and drains that the tables see, with the
-  // bank of each write in order.
+  // alone, and the top qualifies it with the P0 request. No write is forced
+  // after a restart (read_first_i), and the third entry takes a request that
+  // arrives then. The buffers are followed here from the pushes and drains
+  // that the tables see, with the bank of each write in order.
   logic [Tables:0]                    buf_push;
   logic [Tables:0]                    buf_drain;
   logic [Tables:0]                    buf_full;
+  logic [Tables:0]                    buf_busy;
+  logic [Tables:0]                    buf_force;
   logic [Tables:0]                    rd_bank;
   logic [Tables:0]                    wr_bank;
   logic [Tables:0][    BufCountW-1:0] buf_count_q;
@@ -246,8 +262,10 @@ module cfe_dirp
     end
 
     assign buf_full[t] = buf_count_q[t] == BufCountW'(TableBufDepth);
+    assign buf_busy[t] = buf_count_q[t] >= BufCountW'(TableForceFrom);
+    assign buf_force[t] = buf_busy[t] && !read_first_i;
     assign buf_drain[t] = buf_count_q[t] != '0 && !sweep_i &&
-                          (buf_full[t] || !p0_en_i || buf_bank_q[t][0] != rd_bank[t]);
+                          (buf_force[t] || !p0_en_i || buf_bank_q[t][0] != rd_bank[t]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -273,7 +291,8 @@ module cfe_dirp
     end
   end
 
-  assign stall_o = |buf_full;
+  assign stall_o      = |buf_force;
+  assign train_busy_o = |buf_busy;
 
   // P1 AND P2 REGISTERS
   logic                                p1_sweep_q;
@@ -518,9 +537,18 @@ module cfe_dirp
   initial assert (TableBanks == 2);
   // A table's own stall must be covered by the tracked state
   for (genvar t = 0; t <= Tables; t++) begin : g_buf_check
-    a_block_when_full :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) table_block[t] |-> buf_full[t]);
+    a_block_when_forced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) table_block[t] |-> buf_force[t]);
+    a_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        buf_push[t] && buf_full[t] |-> buf_drain[t]);
+    a_room_tracked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        table_room[t] == !buf_full[t] && table_busy[t] == buf_busy[t]);
   end
+
+  a_no_stall_read_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_first_i |-> !stall_o);
 
   // Tracked counts against the tables' own
   a_bimodal_count :

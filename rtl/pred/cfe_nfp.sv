@@ -20,6 +20,8 @@ module cfe_nfp
     input  logic                                       sweep_i,
     input  logic          [  SweepW-1:0]               sweep_addr_i,
     output logic                                       stall_o,
+    input  logic                                       read_first_i,
+    output logic                                       train_busy_o,
     // P1 write and P2 result
     output logic                                       p1_valid_o,
     output cfe_pred_blk_t                              p1_blk_o,
@@ -205,6 +207,8 @@ module cfe_nfp
       .sweep_i        (sweep_i),
       .sweep_addr_i   (sweep_addr_i),
       .stall_o        (stall_o),
+      .read_first_i   (read_first_i),
+      .train_busy_o   (train_busy_o),
       .p0_pc_i        (p0_pc_q),
       .p0_req_i       (p0_req_o),
       .p0_en_i        (p0_en_o),

@@ -3,7 +3,8 @@ module cfe_pred_table #(
     parameter int unsigned             Depth     = 1024,
     parameter int unsigned             Width     = 64,
     parameter int unsigned             Banks     = 2,
-    parameter int unsigned             BufDepth  = 2,
+    parameter int unsigned             BufDepth  = 3,
+    parameter int unsigned             ForceFrom = 2,     // buffered writes that force the oldest
     parameter logic        [Width-1:0] SweepData = '0
 ) (
     input  logic                     clk_i,
@@ -18,9 +19,12 @@ module cfe_pred_table #(
     input  logic [$clog2(Depth)-1:0] rd_addr_i,
     output logic [        Width-1:0] rd_data_o,
     output logic                     rd_block_o,    // a forced write takes the bank this cycle
+    input  logic                     read_first_i,  // no write is forced
     input  logic                     wr_valid_i,
     input  logic [$clog2(Depth)-1:0] wr_addr_i,
-    input  logic [        Width-1:0] wr_data_i
+    input  logic [        Width-1:0] wr_data_i,
+    output logic                     wr_room_o,     // the buffer has a free entry
+    output logic                     wr_busy_o      // ForceFrom or more writes are buffered
 );
 
   localparam int unsigned AddrW = $clog2(Depth);
@@ -48,6 +52,7 @@ module cfe_pred_table #(
   logic   [BufPtrW-1:0] tail_q;
   logic   [BufCntW-1:0] count_q;
   logic                 buf_full;
+  logic                 buf_force;
   logic                 buf_empty;
   write_t               head;
   logic                 drain;
@@ -57,10 +62,15 @@ module cfe_pred_table #(
   assign buf_empty = (count_q == '0);
   assign head = buf_q[head_q];
 
-  // A full buffer forces its oldest write onto the port, so a read of that
-  // bank stalls the prediction pipeline for one cycle.
-  assign rd_block_o = rd_req_i && buf_full && (bank_of(head.addr) == bank_of(rd_addr_i));
-  assign drain = !buf_empty && !sweep_i && (buf_full || !rd_en_i || (bank_of(
+  // A buffer that holds ForceFrom or more writes forces its oldest write onto
+  // the port, so a read of that bank stalls the prediction pipeline for one
+  // cycle. The entries above ForceFrom take the writes that arrive while no
+  // write is forced.
+  assign wr_busy_o = count_q >= BufCntW'(ForceFrom);
+  assign buf_force = wr_busy_o && !read_first_i;
+  assign rd_block_o = rd_req_i && buf_force && (bank_of(head.addr) == bank_of(rd_addr_i));
+  assign wr_room_o = !buf_full;
+  assign drain = !buf_empty && !sweep_i && (buf_force || !rd_en_i || (bank_of(
       head.addr
   ) != bank_of(
       rd_addr_i
@@ -139,10 +149,17 @@ module cfe_pred_table #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial assert (Depth % Banks == 0);
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= BufCntW'(BufDepth));
-  a_full_drains :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_full && !sweep_i |-> drain);
+  initial assert (ForceFrom >= 1 && ForceFrom <= BufDepth);
+  if (2 ** BufCntW - 1 > BufDepth) begin : g_count_bound
+    a_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= BufCntW'(BufDepth));
+  end
+  a_force_drains :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_force && !sweep_i |-> drain);
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push && buf_full |-> drain);
+  a_no_block_read_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_first_i |-> !rd_block_o);
   a_no_read_when_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_block_o |-> !rd_en_i);
   a_no_read_in_sweep :

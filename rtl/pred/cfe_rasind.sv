@@ -13,6 +13,8 @@ module cfe_rasind
     input  logic                        sweep_i,
     input  logic          [ SweepW-1:0] sweep_addr_i,
     output logic                        stall_o,
+    input  logic                        read_first_i,
+    output logic                        train_busy_o,
     // P0
     input  logic          [    VaW-1:0] p0_pc_i,
     input  logic                        p0_req_i,
@@ -51,7 +53,8 @@ module cfe_rasind
   localparam int unsigned IttTagW = 10;
   localparam int unsigned FtqW = $clog2(Cfg.ftq_entries);
   localparam int unsigned IttBanks = 2;
-  localparam int unsigned IttBufDepth = 2;
+  localparam int unsigned IttBufDepth = 3;
+  localparam int unsigned IttForceFrom = 2;
   localparam int unsigned BufCountW = $clog2(IttBufDepth + 1);
   localparam int unsigned BufSlotW = $clog2(IttBufDepth);
 
@@ -424,6 +427,8 @@ module cfe_rasind
   itt_entry_t               itt_wr_entry;
   itt_meta_t                train_meta;
   logic                     itt_block;
+  logic                     itt_room;
+  logic                     itt_busy;
 
   // The block's start slot enters index and tag, so that calls that end
   // blocks of one window under the same history keep their own targets
@@ -436,7 +441,8 @@ module cfe_rasind
       .Depth   (IttN),
       .Width   ($bits(itt_entry_t)),
       .Banks   (IttBanks),
-      .BufDepth(IttBufDepth)
+      .BufDepth (IttBufDepth),
+      .ForceFrom(IttForceFrom)
   ) u_itt (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -447,28 +453,36 @@ module cfe_rasind
       .rd_addr_i   (p0_itt_idx),
       .rd_data_o   (itt_rdata),
       .rd_block_o  (itt_block),
+      .read_first_i(read_first_i),
       .wr_valid_i  (itt_wr),
       .wr_addr_i   (train_meta.idx),
-      .wr_data_i   (itt_wr_entry)
+      .wr_data_i   (itt_wr_entry),
+      .wr_room_o   (itt_room),
+      .wr_busy_o   (itt_busy)
   );
 
   // ITT BUFFER STATE
-  // A full training buffer forces its oldest write onto the port. The read
-  // stalls on a full buffer whatever the bank it reads, at the cost of a cycle
-  // on some reads of the other bank, so that stall_o comes from registers
-  // alone. The top qualifies it with the P0 request. The buffer is followed
-  // here from the pushes and drains that the table sees, with the bank of
-  // each write in order.
+  // A training buffer with two writes forces its oldest onto the port. The
+  // read stalls on such a buffer whatever the bank it reads, at the cost of a
+  // cycle on some reads of the other bank, so that stall_o comes from
+  // registers alone. The top qualifies it with the P0 request. No write is
+  // forced after a restart (read_first_i), and the third entry takes a
+  // request that arrives then. The buffer is followed here from the pushes
+  // and drains that the table sees, with the bank of each write in order.
   logic                   buf_push;
   logic                   buf_drain;
   logic                   buf_full;
+  logic                   buf_busy;
+  logic                   buf_force;
   logic [  BufCountW-1:0] buf_count_q;
   logic [IttBufDepth-1:0] buf_bank_q;  // oldest write in bit 0
 
   assign buf_push = itt_wr && !sweep_i;
   assign buf_full = buf_count_q == BufCountW'(IttBufDepth);
+  assign buf_busy = buf_count_q >= BufCountW'(IttForceFrom);
+  assign buf_force = buf_busy && !read_first_i;
   assign buf_drain = buf_count_q != '0 && !sweep_i &&
-                     (buf_full || !p0_en_i || buf_bank_q[0] != p0_itt_idx[0]);
+                     (buf_force || !p0_en_i || buf_bank_q[0] != p0_itt_idx[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -493,7 +507,8 @@ module cfe_rasind
     buf_bank_q <= banks;
   end
 
-  assign stall_o = buf_full;
+  assign stall_o      = buf_force;
+  assign train_busy_o = buf_busy;
 
   logic      [IttIdxW-1:0] p1_idx_q;
   logic      [IttTagW-1:0] p1_tag_q;
@@ -584,12 +599,19 @@ module cfe_rasind
       push_wr_q |-> window_q[0].live && window_q[0].index == push_index_q);
 
   // Tracked buffer against the table's own
-  a_itt_block_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) itt_block |-> buf_full);
+  a_itt_block_when_forced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) itt_block |-> buf_force);
   a_itt_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_count_q == u_itt.count_q);
-  a_itt_no_read_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_full |-> !p0_en_i);
+  a_itt_no_read_when_forced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_force |-> !p0_en_i);
+  a_itt_no_stall_read_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_first_i |-> !stall_o);
+  a_itt_room_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      itt_room == !buf_full && itt_busy == buf_busy);
+  a_itt_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_push && buf_full |-> buf_drain);
 `endif
 
 endmodule

@@ -130,6 +130,8 @@ module cfe_ifu_top
 
   // PREDICTION AND FETCH TARGET QUEUE
   localparam int unsigned PredSweepW = $clog2(Cfg.sweep_cycles);
+  localparam int unsigned RestartWindow = 3;  // P0 to P2 of the first block
+  localparam int unsigned WindowLeftW = $clog2(RestartWindow);
 
   logic                                                                  pred_adv;
   logic                                                                  pred_kill;
@@ -144,6 +146,14 @@ module cfe_ifu_top
   logic                                                                  rasind_stall;
   logic                                                                  pred_stall;
   logic                                                                  pred_flush_q;
+  logic                                                                  pred_restart;
+  logic                                                                  p1_wait_full;
+  logic                                                                  restart_window_q;
+  logic                                                                  nfp_busy;
+  logic                                                                  dirp_busy;
+  logic                                                                  rasind_busy;
+  logic                                                                  train_hold;
+  logic                        [          WindowLeftW-1:0]               window_left_q;
   logic                                                                  p1_valid;
   cfe_pred_pkg::cfe_pred_blk_t                                           p1_blk;
   logic                                                                  p2_valid;
@@ -217,7 +227,7 @@ module cfe_ifu_top
       .sweep_o        (pred_sweep),
       .sweep_addr_o   (pred_sweep_addr),
       .stall_i        (pred_stall),
-      .train_hold_i   (1'b0),
+      .train_hold_i   (train_hold),
       .p1_valid_i     (p1_valid),
       .p1_blk_i       (p1_blk),
       .p2_valid_i     (p2_valid),
@@ -247,6 +257,8 @@ module cfe_ifu_top
       .sweep_i        (pred_sweep),
       .sweep_addr_i   (pred_sweep_addr),
       .stall_o        (nfp_stall),
+      .read_first_i   (restart_window_q),
+      .train_busy_o   (nfp_busy),
       .p1_valid_o     (p1_valid),
       .p1_blk_o       (p1_blk),
       .p2_valid_o     (p2_valid),
@@ -291,6 +303,33 @@ module cfe_ifu_top
     end
   end
 
+  // Restart window
+  // The first block after a restart takes P0 to P2 in the next three cycles
+  // that advance. No training buffer may stall it there, so no write is
+  // forced, and training waits while some buffer holds two writes. A cycle in
+  // which P1 waits for a full FTQ does not count, and training goes on in it
+  // to free an entry. An override opens no window, because an overridden first
+  // block is sent again from the FTQ, and a window on every override would
+  // hold training while overrides follow each other.
+  assign pred_restart = (pred_kill && pred_restart_valid) || patch_restart;
+  assign p1_wait_full = p1_valid && !p2_valid && pred_events.ftq_full;
+  assign train_hold   = restart_window_q && (nfp_busy || dirp_busy || rasind_busy);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_window_q <= 1'b0;
+      window_left_q    <= '0;
+    end else if (pred_restart) begin
+      restart_window_q <= 1'b1;
+      window_left_q    <= WindowLeftW'(RestartWindow - 1);
+    end else if (!(restart_window_q && p1_wait_full)) begin
+      restart_window_q <= window_left_q != '0;
+      if (window_left_q != '0) begin
+        window_left_q <= window_left_q - 1'b1;
+      end
+    end
+  end
+
   cfe_dirp #(
       .Cfg(Cfg)
   ) u_dirp (
@@ -299,6 +338,8 @@ module cfe_ifu_top
       .sweep_i        (pred_sweep),
       .sweep_addr_i   (pred_sweep_addr),
       .stall_o        (dirp_stall),
+      .read_first_i   (restart_window_q),
+      .train_busy_o   (dirp_busy),
       .p0_pc_i        (p0_pc),
       .p0_req_i       (p0_req),
       .p0_en_i        (p0_en),
@@ -330,6 +371,8 @@ module cfe_ifu_top
       .sweep_i       (pred_sweep),
       .sweep_addr_i  (pred_sweep_addr),
       .stall_o       (rasind_stall),
+      .read_first_i  (restart_window_q),
+      .train_busy_o  (rasind_busy),
       .p0_pc_i       (p0_pc),
       .p0_req_i      (p0_req),
       .p0_en_i       (p0_en),
@@ -690,6 +733,10 @@ module cfe_ifu_top
   // The FTQ's patch restart is the swap outside a back-end redirect cycle
   a_patch_restart :
   assert property (!redirect_i.valid |-> patch_restart == patch_swap);
+
+  // No training buffer stalls the first block after a restart
+  a_no_train_stall_in_window :
+  assert property (restart_window_q |-> !pred_stall);
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module cfe_eqv_rasind_env
     input  logic          [ FtqIdxW-1:0]               wptr_i,
     input  logic                                       sweep_i,
     input  logic          [  SweepW-1:0]               sweep_addr_i,
+    input  logic                                       read_first_i,
     input  logic                                       p0_loop_exit_i,
     input  logic          [   SlotW-1:0]               p0_loop_slot_i,
     input  logic          [ PushMax-1:0][WinSlots-1:0] p2_slot_taken_i,
@@ -37,6 +38,7 @@ module cfe_eqv_rasind_env
     input  logic                                       ckpt_rd_i,
     input  logic          [ FtqIdxW-1:0]               ckpt_rd_idx_i,
     output logic                                       stall_o,
+    output logic                                       train_busy_o,
     output logic          [     VaW-1:0]               ras_top_o,
     output logic          [     VaW-1:0]               ras_below_o,
     output logic          [     VaW-1:0]               ras_third_o,
@@ -58,6 +60,7 @@ module cfe_eqv_rasind_env
   ) u_nfp (
       .*,
       .stall_o(),
+      .train_busy_o(),
       .p1_valid_o(),
       .p1_blk_o(),
       .p2_valid_o(),

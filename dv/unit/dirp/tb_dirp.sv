@@ -51,6 +51,13 @@ module tb_dirp;
   cfe_train_t                               train;
   logic                                     p0_want;
   logic                                     p0_reach;
+  logic                                     read_first;
+  logic                                     train_busy;
+  logic                                     held_lookup;  // window read with a busy buffer
+  logic                                     held_lookup_q;
+  int                                       window_left;
+  int                                       n_window_force;  // window cycles that would force
+  int                                       n_spare;  // cycles with a buffer in its third entry
 
   assign p0_req = p0_want && !sweep;
   assign p0_en  = p0_req && !stall;
@@ -73,6 +80,8 @@ module tb_dirp;
       .sweep_i        (sweep),
       .sweep_addr_i   (sweep_addr),
       .stall_o        (buf_full),
+      .read_first_i   (read_first),
+      .train_busy_o   (train_busy),
       .p0_pc_i        (p0_pc),
       .p0_req_i       (p0_req),
       .p0_en_i        (p0_en),
@@ -580,6 +589,12 @@ module tb_dirp;
     p2_idx     = '0;
     sweep      = 1'b1;
     sweep_addr = '0;
+    read_first = 1'b0;
+    held_lookup = 1'b0;
+    held_lookup_q = 1'b0;
+    window_left = 0;
+    n_window_force = 0;
+    n_spare = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -591,10 +606,27 @@ module tb_dirp;
     sweep = 1'b0;
     check_state("after sweep");
 
+    // Repairs and overrides open a window of three cycles with reads first, as
+    // the top does after a restart. The unit must not stall in it. As from the
+    // FTQ, no request follows a window cycle in which P0 read the tables while
+    // a buffer was busy.
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       idle_inputs();
+      read_first = (window_left > 0);
+      for (int t = 0; t <= Tables; t++) begin
+        if (read_first && u_dut.buf_count_q[t] >= 2) begin
+          n_window_force++;
+        end
+      end
+      if (|u_dut.buf_full) begin
+        n_spare++;
+      end
+      if (window_left > 0) begin
+        window_left--;
+      end
       p0_want = ($urandom_range(0, 3) != 0);
       p0_reach = ($urandom_range(0, 1) != 0);
+      held_lookup = read_first && train_busy && p0_want;  // no stall in the window
       p0_pc = {$urandom_range(0, 32'hffff), 5'($urandom_range(0, 31) & ~1)};
 
       if (quiet > 0) begin
@@ -621,12 +653,16 @@ module tb_dirp;
         p0_go = 1'b0;
       end
 
+      if (flush) begin
+        window_left = 3;
+      end
+
       // Training traffic to exercise the write buffers
-      if ($urandom_range(0, 3) == 0) begin
+      if (!read_first && $urandom_range(0, 3) == 0) begin
         train_rd     = 1'b1;
         train_rd_idx = FtqIdxW'($urandom_range(0, FtqN - 1));
       end
-      if ($urandom_range(0, 3) == 0) begin
+      if (!held_lookup_q && $urandom_range(0, 3) == 0) begin
         train.valid = 1'b1;
         train.blk.pc = {$urandom_range(0, 32'hffff), 5'd0};
         train.blk.cond_valid = 2'b01;
@@ -638,6 +674,7 @@ module tb_dirp;
       end
 
       @(posedge clk);
+      held_lookup_q = held_lookup;
       #1;
       if (repair.valid) begin
         check_bypass();
@@ -647,8 +684,11 @@ module tb_dirp;
       @(negedge clk);
     end
 
+    read_first = 1'b0;
     $display("fires %0d repairs %0d overrides %0d commits %0d checks %0d errors %0d", n_fire,
              n_repair, n_override, n_commit, checks, errors);
+    $display("restart window: table cycles that would force %0d, cycles with a third entry %0d",
+             n_window_force, n_spare);
     loop_directed_errors = 0;
     loop_directed();
     loop_two_in_window();
@@ -663,7 +703,8 @@ module tb_dirp;
              side_mispredicts, side_retired), per_thousand(loop_mispredicts, loop_retired));
     $display("call kernel: retired %0d, mispredicts %0d, return overrides after warm-up %0d",
              call_retired, call_mispredicts, call_ret_overrides);
-    if (errors == 0 && n_repair > 1000 && n_fire > 10000 && side_errors == 0 &&
+    if (errors == 0 && n_repair > 1000 && n_fire > 10000 && n_window_force > 50 && n_spare > 0 &&
+        side_errors == 0 &&
         side_retired > 10000 && small_errors == 0 && small_retired > 10000 &&
         len_errors == 0 && len_retired > 10000 &&
         pair_errors == 0 && pair_retired > 1000 &&

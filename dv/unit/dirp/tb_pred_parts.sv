@@ -57,6 +57,8 @@ module tb_pred_parts
       .sweep_i       (sweep),
       .sweep_addr_i  (sweep_addr),
       .stall_o       (),
+      .read_first_i  (1'b0),
+      .train_busy_o  (),
       .p0_pc_i       (p0_pc),
       .p0_req_i      (p0_req),
       .p0_en_i       (p0_en),
@@ -673,7 +675,10 @@ module tb_pred_parts
   // BANKED TABLE
   // Reads run beside the training writes so that the write buffer fills and
   // drains in every order. After each round the table is left idle until the
-  // buffer is empty and every row is read back against the model.
+  // buffer is empty and every row is read back against the model. Short
+  // windows with reads first stand for the restart window, and no read may be
+  // blocked in them. As from the FTQ, no write follows a window cycle with a
+  // read while the buffer was busy.
   logic                  tbl_sweep;
   logic [TableAddrW-1:0] tbl_sweep_addr;
   logic                  tbl_rd_req;
@@ -681,6 +686,13 @@ module tb_pred_parts
   logic [TableAddrW-1:0] tbl_rd_addr;
   logic [    TableW-1:0] tbl_rd_data;
   logic                  tbl_rd_block;
+  logic                  tbl_read_first;
+  logic                  tbl_held_read;  // a read in a window cycle
+  logic                  tbl_wr_room;
+  logic                  tbl_wr_busy;
+  int                    tbl_window;
+  int                    tbl_force_windows;  // window cycles that would force a write
+  int                    tbl_spare;  // cycles with the third entry in use
   logic                  tbl_wr;
   logic [TableAddrW-1:0] tbl_wr_addr;
   logic [    TableW-1:0] tbl_wr_data;
@@ -701,15 +713,19 @@ module tb_pred_parts
       .rd_addr_i   (tbl_rd_addr),
       .rd_data_o   (tbl_rd_data),
       .rd_block_o  (tbl_rd_block),
+      .read_first_i(tbl_read_first),
       .wr_valid_i  (tbl_wr),
       .wr_addr_i   (tbl_wr_addr),
-      .wr_data_i   (tbl_wr_data)
+      .wr_data_i   (tbl_wr_data),
+      .wr_room_o   (tbl_wr_room),
+      .wr_busy_o   (tbl_wr_busy)
   );
 
   task automatic table_idle();
-    tbl_rd_req = 1'b0;
-    tbl_rd_en  = 1'b0;
-    tbl_wr     = 1'b0;
+    tbl_rd_req     = 1'b0;
+    tbl_rd_en      = 1'b0;
+    tbl_wr         = 1'b0;
+    tbl_read_first = 1'b0;
   endtask
 
   task automatic table_round();
@@ -719,7 +735,21 @@ module tb_pred_parts
       table_idle();
       tbl_rd_req  = ($urandom_range(0, 3) != 0);
       tbl_rd_addr = TableAddrW'($urandom_range(0, TableDepth - 1));
-      if ($urandom_range(0, 1) == 0) begin
+      if (tbl_window == 0 && $urandom_range(0, 7) == 0) begin
+        tbl_window = 3;
+      end
+      if (tbl_window > 0) begin
+        tbl_window--;
+        tbl_read_first = 1'b1;
+        tbl_rd_req     = ($urandom_range(0, 7) != 0);
+        if (u_table.count_q >= 2) begin
+          tbl_force_windows++;
+        end
+      end
+      if (!tbl_wr_room) begin
+        tbl_spare++;
+      end
+      if (!tbl_held_read && $urandom_range(0, 1) == 0) begin
         tbl_wr                 = 1'b1;
         tbl_wr_addr            = TableAddrW'($urandom_range(0, TableDepth - 1));
         tbl_wr_data            = TableW'($urandom());
@@ -727,9 +757,16 @@ module tb_pred_parts
       end
       #1;
       tbl_rd_en = tbl_rd_req && !tbl_rd_block;
+      if (tbl_read_first && tbl_rd_block) begin
+        errors++;
+        $display("ERROR banked table: read blocked with reads first");
+      end
+      tbl_held_read = tbl_read_first && tbl_wr_busy && tbl_rd_en;
       @(negedge clk_i);
     end
     table_idle();
+    tbl_window = 0;
+    tbl_held_read = 1'b0;
     repeat (3) @(negedge clk_i);
     for (int a = 0; a < int'(TableDepth); a++) begin
       tbl_rd_req  = 1'b1;
@@ -753,6 +790,10 @@ module tb_pred_parts
     errors = 0;
     done_o = 1'b0;
     tbl_checks = 0;
+    tbl_window = 0;
+    tbl_held_read = 1'b0;
+    tbl_force_windows = 0;
+    tbl_spare = 0;
     rst_n = 1'b0;
     sweep = 1'b1;
     sweep_addr = '0;
@@ -797,10 +838,14 @@ module tb_pred_parts
     for (int r = 0; r < int'(TableRounds); r++) begin
       table_round();
     end
+    if (tbl_force_windows == 0 || tbl_spare == 0) begin
+      errors++;
+      $display("ERROR banked table: no window met a buffer that forces, or no third entry used");
+    end
 
     $display(
-        "pred parts: indirect table lookups 3, return stack checks %0d, banked table rows checked %0d, errors %0d",
-        ras_checks, tbl_checks, errors);
+        "pred parts: indirect table lookups 3, return stack checks %0d, banked table rows checked %0d, window cycles that would force %0d, cycles with a third entry %0d, errors %0d",
+        ras_checks, tbl_checks, tbl_force_windows, tbl_spare, errors);
     $display(
         "pred parts: return stack repairs replaying nothing, a call, a return %0d %0d %0d, three returns and a call %0d, nested %0d, deep %0d, without repair %0d, checkpoint reads %0d",
         ras_first_checks[0], ras_first_checks[1], ras_first_checks[2], ras_three_ret_call,

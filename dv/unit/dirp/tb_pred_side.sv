@@ -268,6 +268,12 @@ module tb_pred_side
   logic                                                 dirp_stall;
   logic                                                 rasind_stall;
   logic                                                 pred_flush_q;
+  logic                                                 restart_window_q;
+  logic                                                 nfp_busy;
+  logic                                                 dirp_busy;
+  logic                                                 rasind_busy;
+  logic                                                 train_hold;
+  logic             [                1:0]               window_left_q;
   logic                                                 p1_valid;
   cfe_pred_blk_t                                        p1_blk;
   logic                                                 p2_valid;
@@ -341,7 +347,7 @@ module tb_pred_side
       .sweep_o        (pred_sweep),
       .sweep_addr_o   (pred_sweep_addr),
       .stall_i        (nfp_stall || ((dirp_stall || rasind_stall) && p0_req)),
-      .train_hold_i   (1'b0),
+      .train_hold_i   (train_hold),
       .p1_valid_i     (p1_valid),
       .p1_blk_i       (p1_blk),
       .p2_valid_i     (p2_valid),
@@ -371,6 +377,8 @@ module tb_pred_side
       .sweep_i        (pred_sweep),
       .sweep_addr_i   (pred_sweep_addr),
       .stall_o        (nfp_stall),
+      .read_first_i   (restart_window_q),
+      .train_busy_o   (nfp_busy),
       .p1_valid_o     (p1_valid),
       .p1_blk_o       (p1_blk),
       .p2_valid_o     (p2_valid),
@@ -410,6 +418,24 @@ module tb_pred_side
     end
   end
 
+  // Restart window and training hold, as in the top
+  assign train_hold = restart_window_q && (nfp_busy || dirp_busy || rasind_busy);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_window_q <= 1'b0;
+      window_left_q    <= '0;
+    end else if ((pred_kill && pred_restart_valid) || patch_restart) begin
+      restart_window_q <= 1'b1;
+      window_left_q    <= 2'd2;
+    end else if (!(restart_window_q && p1_valid && !p2_valid && events.ftq_full)) begin
+      restart_window_q <= window_left_q != '0;
+      if (window_left_q != '0) begin
+        window_left_q <= window_left_q - 1'b1;
+      end
+    end
+  end
+
   cfe_dirp #(
       .Cfg(Cfg)
   ) u_dirp (
@@ -418,6 +444,8 @@ module tb_pred_side
       .sweep_i        (pred_sweep),
       .sweep_addr_i   (pred_sweep_addr),
       .stall_o        (dirp_stall),
+      .read_first_i   (restart_window_q),
+      .train_busy_o   (dirp_busy),
       .p0_pc_i        (p0_pc),
       .p0_req_i       (p0_req),
       .p0_en_i        (p0_en),
@@ -449,6 +477,8 @@ module tb_pred_side
       .sweep_i       (pred_sweep),
       .sweep_addr_i  (pred_sweep_addr),
       .stall_o       (rasind_stall),
+      .read_first_i  (restart_window_q),
+      .train_busy_o  (rasind_busy),
       .p0_pc_i       (p0_pc),
       .p0_req_i      (p0_req),
       .p0_en_i       (p0_en),
@@ -653,6 +683,9 @@ module tb_pred_side
   int     idle_from;
   int     idle_checks;
   int     restart_checks;  // cycles with a restart, all inside a kill
+  int     window_cycles;  // cycles of the restart window
+  int     hold_cycles;  // cycles of the training hold in it
+  int     hold_full_reads;  // training reads in the hold while P1 waits for a full FTQ
   int     idle_until;
   finst_t trap_inst;
   logic   trap_free;  // block freed before the resume
@@ -1206,6 +1239,9 @@ module tb_pred_side
     hist_checks         = 0;
     idle_checks         = 0;
     restart_checks      = 0;
+    window_cycles       = 0;
+    hold_cycles         = 0;
+    hold_full_reads     = 0;
     idle_from           = 0;
     ret_checks          = 0;
     ret_targets         = 0;
@@ -1328,6 +1364,16 @@ module tb_pred_side
       fetch_ready = (stim_range(0, 3) != 0) && pend.size() < 48;
       #1;
 
+      if (restart_window_q) begin
+        window_cycles++;
+      end
+      if (train_hold) begin
+        hold_cycles++;
+        if (train_rd) begin
+          hold_full_reads++;
+        end
+      end
+
       // Restart only inside a kill
       if (pred_restart_valid) begin
         restart_checks++;
@@ -1439,6 +1485,8 @@ module tb_pred_side
     end
     $display("pred side: idle cycles checked after exceptions %0d", idle_checks);
     $display("pred side: restarts checked %0d", restart_checks);
+    $display("pred side: restart window cycles %0d, training hold %0d, reads in it for a full FTQ %0d",
+             window_cycles, hold_cycles, hold_full_reads);
     if (CallProg && ubtb_ret_behind_two == 0) begin
       errors++;
       $display("ERROR pred side: no micro-BTB return behind two returns was checked");
