@@ -61,7 +61,7 @@ Pipeline
 
 The pipeline moves as a whole. It stalls when the FTQ is full and P1 holds a
 block while P2 is empty, when a table gives its port to a forced training write
-(never in the three cycles after a restart, see Tables and write buffers), and
+(never while the restart window is high, see Tables and write buffers), and
 for one cycle when a patch restart meets a pending override. When the FTQ is
 full and both P1 and P2 hold a block, the P2 block still has to write the
 youngest entry. The FTQ then drops the P0 and P1 blocks with ``override_o``, as
@@ -867,9 +867,8 @@ blocks ahead. One entry per cycle is read from the
 metadata RAMs and, in the next cycle, sent as a training request to the BTB,
 micro-BTB (corrected entries only), bimodal and tagged tables, loop predictor and
 indirect table, and then freed. Training during the reset sweep is dropped.
-While ``train_hold_i`` is high no entry is read, and a request whose read came
-in the cycle before is not sent. Its entry is not freed and is read again once
-the hold ends (see Tables and write buffers).
+While ``train_hold_i`` is high no entry is read, except in a cycle in which P1
+holds a block against a full FTQ (see Tables and write buffers).
 
 A report frees the named entry, so the FTQ relies on the back end reporting a
 block only once a micro-op of a younger block has reached it, or once it has
@@ -896,57 +895,72 @@ Tables and write buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every predictor RAM is single port, split into two banks by the low index bit.
-A training write goes into a two-entry buffer per table and drains when its bank
-is not read. A full buffer forces its oldest write onto its bank, except in the
-restart window below. In the BTB the forced write stalls the pipeline for that
-cycle if P0 reads the same bank. The direction predictor and the indirect table
-stall a P0 read on any buffer that forces a write, whatever the bank, so that
-their stalls come from registers alone (see Internal ports). A table reads only
-in a cycle with ``p0_en`` (a P0 request in a cycle that advances). Outside the
-reset sweep a buffered write therefore drains in every cycle in which P0 is idle
-or stalled, or reads the other bank. A buffered write is not seen by a lookup,
-which only affects prediction.
+A training write goes into a three-entry buffer per table and drains when its
+bank is not read. A buffer that holds two or more writes forces its oldest
+write onto its bank, except while the restart window below is high. In the BTB
+the forced write stalls the pipeline for that cycle if P0 reads the same bank.
+The direction predictor and the indirect table stall a P0 read on any buffer
+that forces a write, whatever the bank, so that their stalls come from
+registers alone (see Internal ports). A table reads only in a cycle with
+``p0_en`` (a P0 request in a cycle that advances). Outside the reset sweep a
+buffered write therefore drains in every cycle in which P0 is idle or stalled,
+or reads the other bank. A buffered write is not seen by a lookup, which only
+affects prediction.
 
-The first block after a restart of prediction reads the tables in P0 in the
-cycle after the restart (T+1), is offered to fetch from P1 in T+2 and reaches P2
-in T+3, where an override of it is decided. A stall in any of these cycles makes
-the block late, and fetch then takes it as a later block, without the extra
-window and the tag read in its P2 cycle that a first block gets. We therefore
-keep training off the tables for these three cycles. The top holds
-``restart_window_q`` high in T+1 to T+3 after a cycle T with any of:
+The first block after a restart reads the tables in P0 in the cycle after the
+restart (T+1), is offered to fetch from P1 in T+2 and reaches P2 in T+3, where
+an override of it is decided. Every stall in these cycles adds a cycle to the
+first block's schedule. The top therefore holds ``restart_window_q`` high from
+the cycle after a cycle with either of
 
-- ``kill_o`` with ``restart_valid_o`` (back-end redirect other than an
-  exception, pre-decode or micro-op cache redirect in its act cycle, the first
-  cycle after reset),
-- an override that acts (``override_o`` with ``p2_override``), which restarts P0
-  at the P2 block's next address. The drop of a full FTQ does not count,
-- a patch restart, whose rewind can offer the P1 block directly.
+- ``kill_o`` with ``restart_valid_o`` (a back-end redirect other than an
+  exception, a pre-decode or micro-op cache redirect in its act cycle, the
+  first cycle after reset),
+- a patch restart, whose rewind can offer the P1 block directly,
 
-A restart inside the window starts it again, so after an override of the first
-block in T+3 the window runs on to T+6. While the window is high:
+until three cycles that advance have passed. A cycle in which P1 holds a block
+against a full FTQ (no P2 block) does not count, so a first block that waits
+for an entry keeps the window through its own P1 and P2 cycles. A restart
+inside the window starts it again. While the window is high:
 
-- the FTQ reads no training metadata (``train_hold_i``). The request read in T
-  is not sent in T+1, and the return stack skips its commit in that cycle as
-  well. The entry stays allocated and is read again after the window,
-- the BTB holds its registered request and its merged entries in place,
-- no buffer forces a write, and no table stalls P0. Buffered writes still drain
-  when their bank is not read.
+- no buffer forces a write and no table stalls P0. Buffered writes still drain
+  when their bank is not read,
+- while some buffer holds two or more writes (``train_busy_o`` of the units),
+  the FTQ reads no training metadata (``train_hold_i``), except in a cycle in
+  which P1 holds a block against a full FTQ. No table is read in such a cycle,
+  so every buffered write drains, and the request frees the entry that P1
+  waits for.
 
-No write can reach a buffer during the window, so a buffer holds at most two
-writes without forcing one and none is lost. In T+4 training goes on from the
-held entry, the BTB stages move on, and a buffer that is still full forces its
-write as usual, which can stall P0 for a cycle behind the first block. The
-window costs three flops in the top (the window and a two-bit count) and no
-buffer entry. Each restart delays training by three cycles and repeats one
-metadata read. When overrides follow each other every three cycles the window
-stays high and training waits until they stop or the FTQ fills.
+A request read in the window, or in the cycle before it, reaches the tables
+in the next cycle, and the third buffer entry takes its write. A buffer
+reaches three writes only after a cycle of the window in which P0 read the
+tables while it held two, because in any other cycle a buffer with two writes
+drains. Training is held in such a cycle, so no new request reaches a buffer
+that holds three. The BTB's training takes two cycles more (the registered
+request and the merged entries), so its writes can arrive later. The merged
+entries wait in place while a way they name holds three writes, and the
+request stage waits behind them. By the same argument no request arrives
+while they wait. No write is lost and no buffer overflows. When the window
+falls, a buffer with two or three writes forces one write per cycle, which can
+stall P0 for two cycles behind the first block.
 
-We looked at giving every buffer spare entries for the writes already in
-flight when the window opens instead of sending the request in T+1 again. The
-direction predictor and the indirect table would need one spare entry per
-table and the BTB three per way, because its training takes two cycles more.
-That is about 2,000 flops at full size, or about 900 with one spare entry per
-BTB way and its stages held.
+An override opens no window. An overridden first block is sent again from the
+FTQ, from its copy of the P2 block or from the entry, without a new
+prediction. The block that P0 starts after an override is not a first block,
+so a stall there costs one cycle as before. A window on every override would
+hold training for as long as overrides follow each other every three cycles
+(``ras_deep_wrong_path_fast`` took 87,377 cycles with it against 61,569).
+
+The window takes three flops in the top. The third entries take about 900
+flops at full size, 257 in the direction predictor, 72 in the indirect table
+and 568 in the four BTB ways. Training waits in fewer than one window cycle in
+a hundred on the programs of the unit testbench. Holding it through every
+window instead delayed training after each restart and cost an extra
+mispredict in the warm-up of ``loop_alu``. We also looked at sending the
+request of the restart cycle again after the window, which needs no third
+entry. Its entry then stays allocated through the window, and after a
+mispredict on the youngest entry of a full FTQ the first block waited four
+cycles in P1.
 
 After reset the FTQ counts ``sweep_cycles`` (1,024) cycles. During the sweep
 every table writes its reset value into one row of each bank per cycle, no table
@@ -975,20 +989,24 @@ These ports of the prediction units meet logic in the top:
    * - Port
      - Meaning
    * - ``stall_o`` of ``cfe_dirp``
-     - some training buffer of the direction predictor is full and
-       ``restart_window_i`` is low. The top ORs it with the stall of
+     - some training buffer of the direction predictor holds two or more
+       writes and ``read_first_i`` is low. The top ORs it with the stall of
        ``cfe_rasind``, ANDs the two with ``p0_req`` and ORs the result with
        the stall of ``cfe_nfp`` into the FTQ's ``stall_i``.
    * - ``stall_o`` of ``cfe_rasind``
-     - the training buffer of the indirect table is full and
-       ``restart_window_i`` is low. It joins the direction predictor's stall
+     - the training buffer of the indirect table holds two or more writes and
+       ``read_first_i`` is low. It joins the direction predictor's stall
        in the top.
-   * - ``restart_window_i`` of ``cfe_dirp``, ``cfe_rasind`` and ``cfe_nfp``
-     - ``restart_window_q`` of the top. No buffer forces a write, the BTB
-       holds its training stages and the return stack skips a commit.
+   * - ``read_first_i`` of ``cfe_dirp``, ``cfe_rasind`` and ``cfe_nfp``
+     - ``restart_window_q`` of the top. No buffer forces a write, and no
+       table stalls P0.
+   * - ``train_busy_o`` of ``cfe_dirp``, ``cfe_rasind`` and ``cfe_nfp``
+     - some training buffer of the unit (the BTB ways for ``cfe_nfp``) holds
+       two or more writes, from registers.
    * - ``train_hold_i`` of ``cfe_ftq``
-     - ``restart_window_q`` of the top. No metadata read, and the request
-       read in the cycle before is dropped and read again.
+     - ``restart_window_q`` of the top ANDed with the OR of the three
+       ``train_busy_o``. No training metadata is read, except while P1 holds
+       a block against a full FTQ.
    * - ``flush_i`` of ``cfe_dirp``
      - ``kill_o`` or ``override_o`` of the FTQ, registered in the top, so it
        is high in the cycle after the one that dropped the P0 and P1 blocks.
@@ -1109,13 +1127,18 @@ checked against models written from this document:
   are compared. The testbench drives the unit as the top does: ``flush_i`` is
   its own kill or override registered, ``stall_o`` is ANDed with its P0
   request, and an override moves no block into P1 or P2 in its cycle or the
-  next.
+  next. Repairs and overrides open a window of three cycles with
+  ``read_first_i`` high. As from the FTQ, no training request follows a
+  window cycle in which P0 read the tables while ``train_busy_o`` was high.
+  The run fails unless at least 50 table cycles of a window meet a buffer
+  with two writes and some buffer uses its third entry.
 - The whole prediction side at full size and at ``CfeSmallCfg``, 30,000 cycles
   each, on a synthetic program of 900 instructions of both lengths: loops,
   forward branches, jumps, indirect jumps alternating between two targets, four
   leaf functions and a chain of 40 nested calls, deeper than the return stack.
-  Models of the fetch side (latency, ``p2_done`` rule, flush), pre-decode
-  (missed jumps, missed returns reported with target 0, taken slots with no
+  The restart window and the training hold are formed as in the top. Models
+  of the fetch side (latency, ``p2_done`` rule, flush), pre-decode (missed
+  jumps, missed returns reported with target 0, taken slots with no
   branch, ends inside an instruction), the queue (random write width, delivery
   point) and the back end (random rate, mispredicts, exceptions with resume,
   commits) run around it, with random patch restarts and one reset halfway
@@ -1170,15 +1193,20 @@ checked against models written from this document:
   commit must hit under the same history and miss under another. A 16-row
   ``cfe_pred_table`` gets random writes beside reads that hold its buffer full,
   and after each of 200 such rounds every row is read back against a model once
-  the buffer has drained.
+  the buffer has drained. Windows of three cycles with ``read_first_i`` stand
+  for the restart window, with writes as the FTQ sends them, and no read may
+  be blocked in them. The run fails unless a window meets a buffer with two
+  writes and the third entry is used.
 - The assertions of the modules: pointer order, no write into a full FTQ, one
   redirect per cycle, ``p2_done`` only on written entries, an offered block held
   until taken, a picked pre-decode redirect acting in the next cycle unless an
   older redirect wins, a stored pre-decode redirect leaving only by acting, a
   back-end redirect or the loss of its entry, the new block offered two cycles after a back-end
   redirect, write
-  buffer bounds, one micro-BTB entry per slot, BTB branch order, the exit mark
-  passing over the loop branch, the exit mark only on a loop predictor hit.
+  buffer bounds, no training stall while the restart window is high, no BTB
+  training request while its merged entries wait, one micro-BTB entry per
+  slot, BTB branch order, the exit mark passing over the loop branch, the exit
+  mark only on a loop predictor hit.
 
 The testbench counts the blocks that leave P2 after the sweep and prints the
 overrides per thousand blocks of each program. With seeds 1 to 10 all six
