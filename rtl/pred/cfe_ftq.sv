@@ -441,19 +441,26 @@ module cfe_ftq
       && !patch_restart_i && !(ov_act && dp_fresh_q) && !deliver_i.valid && claim_entry
       && claim_after;
 
+  // The claim's fields follow every offer while no claim is held, and are read
+  // only under claim_q, so the late delivery and redirect inputs reach only the
+  // one flag.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_q      <= 1'b0;
       claim_idx_q  <= '0;
       claim_wrap_q <= 1'b0;
       claim_end_q  <= '0;
-    end else if (be_act || patch_act || deliver_i.valid) begin
-      claim_q <= 1'b0;
-    end else if (claim_take) begin
-      claim_q      <= 1'b1;
-      claim_idx_q  <= IdxW'(claim_offer_i.ftq_idx);
-      claim_wrap_q <= ptr_of(IdxW'(claim_offer_i.ftq_idx), cptr_q).wrap;
-      claim_end_q  <= claim_offer_i.end_byte;
+    end else begin
+      if (be_act || patch_act || deliver_i.valid) begin
+        claim_q <= 1'b0;
+      end else if (claim_take) begin
+        claim_q <= 1'b1;
+      end
+      if (claim_offer_i.valid && !claim_q) begin
+        claim_idx_q  <= IdxW'(claim_offer_i.ftq_idx);
+        claim_wrap_q <= ptr_of(IdxW'(claim_offer_i.ftq_idx), cptr_q).wrap;
+        claim_end_q  <= claim_offer_i.end_byte;
+      end
     end
   end
 
@@ -807,9 +814,8 @@ module cfe_ftq
   end
 
   // A hold gives way while P1 waits for a full FTQ, whose entries training frees
-  assign train_go       = (tptr_q != goal_q) &&
-                          (!train_hold_i || (full && p1_valid_i && !p2_valid_i));
-  assign train_rd_o     = train_go;
+  assign train_go = (tptr_q != goal_q) && (!train_hold_i || (full && p1_valid_i && !p2_valid_i));
+  assign train_rd_o = train_go;
   assign train_rd_idx_o = FtqIdxW'(tptr_q.idx);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
