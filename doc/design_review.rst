@@ -1296,18 +1296,18 @@ crossing on it.
        the tags read in +3 stale, and a refetch that acted later from them could
        stream a line of the old image.
      - high
-     - The tags read in +3 and the copy of the P2 block serve only an override
-       flush in +4 that follows the block's own P2 with no flush in between.
-       Any other override of the first block reads the tags again in its flush
-       cycle, as before.
+     - The tags read in the first block's P2 cycle and the copy of its P2 block
+       serve only an override flush that follows that P2 cycle with no flush
+       in between. Any other override of the first block reads the tags again
+       in its flush cycle, as before.
      - ``first_block_swaps``, ``first_block_swaps_random``,
        ``first_block_patch`` with ``+strict_stale``; assertion ``a_refetch_copy``
    * - A micro-op cache fill that takes the tag port in +3 moves the refetch's
        compare to +5 and its first micro-op to +10.
      - medium
      - A fill waits while the lookup holds the tag port for the first block
-       after a redirect, and in the redirect cycle its tag read is stopped at
-       the arrays.
+       after a flush, from the flush until the block's P2 cycle has passed,
+       and in the redirect cycle its tag read is stopped at the arrays.
      - ``first_block_fills``, ``first_block_fills_random``,
        ``first_block_swaps_fence``, ``latency_override_uc``
    * - The 2 carried bytes of a straddler completed by the extra window could be
@@ -1323,3 +1323,116 @@ crossing on it.
      - ``latency_override_uc``, ``latency_override_ic``,
        ``latency_window_end_*``, ``latency_fifth_jump_uc``,
        ``latency_skipped_line_ic``
+
+Review of the restart window, the late first block, multi-group heads and the early-shown routine
+-------------------------------------------------------------------------------------------------
+
+Four changes were made to meet the redirect latency limits whatever delays the
+first block, and the notes of each were reviewed before its RTL by a reviewer
+who had only the requirements, the interface notes and those notes. The
+predictor tables keep their training writes off the port while the first block
+after a restart passes P0 to P2, the first block after a flush stays the first
+block until it is taken and its override takes the fast refetch whenever its P2
+ends, a pre-decode redirect keeps its head over as many decode groups as it
+spans, and the queue shows the routine at a redirect target at its first write
+(see the microarchitecture notes). Every finding below was taken into the
+design except where the fix column says otherwise. The review found no fault in
+the traced cases of a stall in +1 to +4, a patch restart that holds P2, the
+repeated training read, kills and patch restarts between the take and P2,
+invalidations during a long wait, back-end, override and patch restart flushes
+in each cycle of a multi-group head, missed returns at ranks 0 and 6, the
+straddler cases, claims on a routine in an earlier head group, or faults,
+interrupts and patch commits around an early-shown routine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The FTQ is full and the back end mispredicts its youngest entry. With
+       training held for the whole window, no entry is freed until +5, so the
+       first block leaves P1 in +6, misses every limit, and its P2 falls
+       outside the window.
+     - medium
+     - The window counts only cycles in which the pipeline advances, so a P1
+       block waiting for a full FTQ keeps it open. Training is held only
+       while a buffer already holds two writes, and never while P1 waits for
+       a full FTQ.
+     - FTQ proof (cover of a training read through a hold),
+       ``latency_stall_*``, ``restart_training_*``
+   * - Code whose every block is overridden keeps a window that overrides
+       reopen high, so nothing trains and prediction slows by about a third.
+     - low
+     - Overrides open no window. An overridden first block is sent again
+       from the FTQ and is not predicted again.
+     - ``ras_deep_wrong_path_fast`` (cycle count as before), the ``loop_*``
+       target 1 tests
+   * - The prediction notes gave the stall's cost in terms that the late
+       first block change makes untrue, and a window length that a reload
+       makes longer.
+     - low
+     - The notes give the cost as cycles added to the first block's schedule.
+     - notes
+   * - A patch restart before the first block is taken ends its first-block
+       handling, so the rewound block is fetched as an ordinary one, 3 cycles
+       late on a micro-op cache hit and without the extra window.
+     - low
+     - Not built. Keeping the handling would need a kept restart address and a
+       copy that follows P2 into an entry that fetch has not taken. It costs
+       cycles only, after a patch commit written right after a mispredict, and
+       is listed in the known issues.
+     - ``first_block_patch``, ``first_block_swaps`` (correctness only)
+   * - The first block's invariants had no assertion, and the refetch copy
+       assertion was thought to encode the +3 and +4 schedule.
+     - low
+     - Assertions on the P2 flag, the first offer from P1, the wait and the
+       tags found by every fast refetch. ``a_refetch_copy`` holds unchanged.
+     - ``make unit-uop_cache`` (first blocks 0 to 3 cycles late with P2 held
+       0 to 2 cycles), FTQ proof, ``latency_stall_*``
+   * - A return covered by an encoding entry, first in its block, was thought
+       to block the window with nothing offered and no redirect.
+     - high
+     - No change needed, because a matched start is no jump or transfer in the
+       window's masks. The check found a predicted return end of the other
+       length as a second case that offers nothing, which now raises its
+       redirect at once.
+     - ``make unit-decode`` (matched ``ret`` and ``c.jr ra`` first in a block),
+       assertion ``a_blocked_raises``
+   * - A flush that keeps a multi-group head lands in the cycle of a claimed
+       routine's last write, which was thought to delay the write or drop a
+       second routine's start.
+     - medium
+     - No change needed, because a keeping flush never reaches the queue,
+       decode or the sequencer. The notes now say so.
+     - ``latency_late_jump_ic``, ``head_kept_*``
+   * - A head handed over ahead of a redirect without keep reaches the queue,
+       and its conditional branches were never written back.
+     - low
+     - A redirecting window writes back the slots before its redirect in its
+       first align cycle.
+     - ``make unit-decode``, ``head_kept_*``
+   * - On the micro-op cache path, a cut block whose routine and jump share the
+       last stream group still loses its rest to the flush.
+     - low
+     - Not built, because the compaction stage holds the rest behind the
+       routine. Listed in the known issues.
+     - ``missed_jump_*`` (correctness only)
+   * - The decode testbench rule that a kept head ends at the redirect slot
+       fails on the straddler of the block before.
+     - low
+     - The rule allows the straddler with ``pd_straddler_o``.
+     - ``make unit-decode``
+   * - An exception redirect right after another redirect would leave the
+       early-show flag set for the trap-entry routine in the notes as written.
+     - low
+     - An exception redirect clears the flag, as built. The notes say so.
+     - queue proof, ``make unit-uop_cache``
+   * - The notes did not say which write shows the routine, and a show at the
+       placeholder's take could hang behind a pending patch commit.
+     - low
+     - The show is the routine's first sequencer write, and the rule is gated
+       with the sequencer source.
+     - queue assertions, ``latency_stall_uc``
