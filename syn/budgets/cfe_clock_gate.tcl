@@ -1,5 +1,5 @@
 set port_times {
+  en_i                           1327
   test_en_i                      1280
-  clk_o                          5332
-  en_i                           1471
+  clk_o                          5355
 }

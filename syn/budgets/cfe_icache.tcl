@@ -3,28 +3,28 @@ set port_times {
   axi_resp_i                     1900
   csr_i                           602
   data_en_i                      1809
-  events_o                       2582
-  flush_i                         635
+  events_o                       2578
+  flush_i                         580
   ptw_req_o                       586
   ptw_resp_i                     1726
-  redirect_i                     1123
-  req_blk_i                      1625
-  req_extra_i                    2564
-  req_ready_o                    1346
-  req_refetch_i                   947
-  req_valid_i                    2370
-  win_o                          1622
-  win_ready_i                    2557
-  win_valid_o                    1656
-  {binv_o[0]}                    1321
-  {binv_o[1]}                    1320
-  {binv_o[2]}                    1150
-  {binv_o[3]}                    1108
-  {binv_o[4]}                    1108
-  {binv_o[5]}                    1065
-  {binv_o[6]}                    1098
-  {binv_o[7]}                    1121
-  {binv_o[8]}                    1091
-  {binv_o[9]}                    1125
-  {binv_o[10]}                   1521
+  redirect_i                     1109
+  req_blk_i                      1485
+  req_extra_i                    2493
+  req_ready_o                    1283
+  req_refetch_i                   987
+  req_valid_i                    2376
+  win_o                          1591
+  win_ready_i                    2550
+  win_valid_o                    1687
+  {binv_o[0]}                    1323
+  {binv_o[1]}                    1306
+  {binv_o[2]}                    1139
+  {binv_o[3]}                    1099
+  {binv_o[4]}                    1098
+  {binv_o[5]}                    1056
+  {binv_o[6]}                    1089
+  {binv_o[7]}                    1104
+  {binv_o[8]}                    1090
+  {binv_o[9]}                    1107
+  {binv_o[10]}                   1506
 }

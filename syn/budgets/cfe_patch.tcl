@@ -3,12 +3,12 @@ set port_times {
   apb_resp_o                     1315
   cam_addr_i                      932
   cam_result_o                   2007
-  commit_boundary_i              2708
-  commit_pending_o                472
-  enc_match_o                     743
-  gen_o                           611
-  patch_swap_o                   1505
-  pram_en_i                      2598
+  commit_boundary_i              2706
+  commit_pending_o                504
+  enc_match_o                     753
+  gen_o                           610
+  patch_swap_o                   1488
+  pram_en_i                      2599
   pram_rdata_o                    878
-  redirect_i                     1167
+  redirect_i                     1164
 }

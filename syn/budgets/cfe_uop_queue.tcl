@@ -1,41 +1,41 @@
 set port_times {
-  claim_i                         491
-  claim_offer_o                  1983
-  commit_boundary_o              1331
-  commit_pending_i                472
-  dec_group_i                     399
-  dec_ready_o                    1683
+  claim_i                         516
+  claim_offer_o                  2043
+  commit_boundary_o              1402
+  commit_pending_i                504
+  dec_clk_en_o                   1327
+  dec_group_i                     397
+  dec_idle_i                      961
+  dec_ready_o                    1758
   dec_valid_i                     496
   deliver_o                      2273
   events_o                        528
-  fe_build_i                      488
-  flush_i                         677
-  ic_data_en_o                   1036
+  fe_build_i                      490
+  flush_i                         640
+  ic_data_en_o                   1037
   insts_out_o                     528
-  p2_done_i                       946
+  p2_done_i                       977
   redirect_i                     1226
-  seq_idle_i                      675
-  seq_keep_o                     1245
-  seq_ready_o                    1490
-  seq_valid_i                    1021
+  seq_idle_i                      707
+  seq_keep_o                     1193
+  seq_ready_o                    1565
+  seq_valid_i                    1071
   stream_o                        375
-  uc_group_i                      558
-  uc_idle_i                      2228
-  uc_ready_o                     1695
-  uc_valid_i                      626
+  uc_group_i                      542
+  uc_idle_i                      2257
+  uc_ready_o                     1762
+  uc_valid_i                      609
   uop_o                          1210
   uop_ready_i                    1576
   uops_out_o                      528
-  dec_clk_en_o                   1471
-  dec_idle_i                     1392
-  {seq_group_i[0]}               1100
-  {seq_group_i[1]}               1063
-  {seq_group_i[2]}               1088
-  {seq_group_i[3]}               1068
-  {seq_group_i[4]}               1099
-  {seq_group_i[5]}               1091
-  {seq_group_i[6]}               1051
-  {seq_group_i[7]}               1025
+  {seq_group_i[0]}               1099
+  {seq_group_i[1]}               1062
+  {seq_group_i[2]}               1087
+  {seq_group_i[3]}               1067
+  {seq_group_i[4]}               1098
+  {seq_group_i[5]}               1090
+  {seq_group_i[6]}               1050
+  {seq_group_i[7]}               1024
   {seq_group_i[8]}               1549
   {seq_group_i[9]}                645
   {seq_group_i[10]}               645
@@ -93,18 +93,18 @@ set port_times {
   {seq_group_i[62]}              2244
   {seq_group_i[63]}              2221
   {seq_group_i[64]}              1549
-  {seq_group_i[65]}              1013
+  {seq_group_i[65]}              1074
   {seq_group_i[66]}              1747
   {seq_group_i[67]}               981
   {seq_group_i[68]}              1007
   {seq_group_i[69]}              1018
-  {seq_group_i[70]}              1192
-  {seq_group_i[71]}               750
-  {seq_group_i[72]}               761
-  {seq_group_i[73]}               761
-  {seq_group_i[74]}               799
-  {seq_group_i[75]}               808
-  {seq_group_i[76]}               861
+  {seq_group_i[70]}              1191
+  {seq_group_i[71]}               787
+  {seq_group_i[72]}               799
+  {seq_group_i[73]}               800
+  {seq_group_i[74]}               842
+  {seq_group_i[75]}               853
+  {seq_group_i[76]}               909
   {seq_group_i[77]}              1064
   {seq_group_i[79]}              1749
   {seq_group_i[80]}              1749
@@ -246,14 +246,14 @@ set port_times {
   {seq_group_i[216]}             2202
   {seq_group_i[217]}             2233
   {seq_group_i[218]}             2239
-  {seq_group_i[219]}             1193
-  {seq_group_i[220]}             1154
-  {seq_group_i[221]}             1181
-  {seq_group_i[222]}             1160
-  {seq_group_i[223]}             1194
-  {seq_group_i[224]}             1184
-  {seq_group_i[225]}             1143
-  {seq_group_i[226]}             1115
+  {seq_group_i[219]}             1192
+  {seq_group_i[220]}             1153
+  {seq_group_i[221]}             1180
+  {seq_group_i[222]}             1159
+  {seq_group_i[223]}             1193
+  {seq_group_i[224]}             1183
+  {seq_group_i[225]}             1142
+  {seq_group_i[226]}             1114
   {seq_group_i[227]}             1738
   {seq_group_i[228]}              689
   {seq_group_i[229]}              689
@@ -311,18 +311,18 @@ set port_times {
   {seq_group_i[281]}             2323
   {seq_group_i[282]}             2280
   {seq_group_i[283]}             1738
-  {seq_group_i[284]}              995
+  {seq_group_i[284]}             1055
   {seq_group_i[285]}             1886
   {seq_group_i[286]}              994
   {seq_group_i[287]}              996
   {seq_group_i[288]}             1021
-  {seq_group_i[289]}             1151
-  {seq_group_i[290]}              721
-  {seq_group_i[291]}              729
-  {seq_group_i[292]}              759
-  {seq_group_i[293]}              764
-  {seq_group_i[294]}              771
-  {seq_group_i[295]}              772
+  {seq_group_i[289]}             1150
+  {seq_group_i[290]}              757
+  {seq_group_i[291]}              766
+  {seq_group_i[292]}              799
+  {seq_group_i[293]}              805
+  {seq_group_i[294]}              814
+  {seq_group_i[295]}              816
   {seq_group_i[296]}              990
   {seq_group_i[298]}             1727
   {seq_group_i[299]}             1727
@@ -464,14 +464,14 @@ set port_times {
   {seq_group_i[435]}             2300
   {seq_group_i[436]}             2314
   {seq_group_i[437]}             2322
-  {seq_group_i[438]}             1108
-  {seq_group_i[439]}             1070
-  {seq_group_i[440]}             1097
-  {seq_group_i[441]}             1077
-  {seq_group_i[442]}             1109
-  {seq_group_i[443]}             1099
-  {seq_group_i[444]}             1060
-  {seq_group_i[445]}             1034
+  {seq_group_i[438]}             1107
+  {seq_group_i[439]}             1069
+  {seq_group_i[440]}             1096
+  {seq_group_i[441]}             1075
+  {seq_group_i[442]}             1108
+  {seq_group_i[443]}             1098
+  {seq_group_i[444]}             1059
+  {seq_group_i[445]}             1033
   {seq_group_i[446]}             1626
   {seq_group_i[447]}              691
   {seq_group_i[448]}              691
@@ -529,18 +529,18 @@ set port_times {
   {seq_group_i[500]}             2266
   {seq_group_i[501]}             2249
   {seq_group_i[502]}             1626
-  {seq_group_i[503]}             1024
+  {seq_group_i[503]}             1086
   {seq_group_i[504]}             1816
   {seq_group_i[505]}              982
   {seq_group_i[506]}              984
   {seq_group_i[507]}             1003
-  {seq_group_i[508]}             1102
-  {seq_group_i[509]}              692
-  {seq_group_i[510]}              699
-  {seq_group_i[511]}              726
-  {seq_group_i[512]}              730
-  {seq_group_i[513]}              739
-  {seq_group_i[514]}              741
+  {seq_group_i[508]}             1101
+  {seq_group_i[509]}              726
+  {seq_group_i[510]}              734
+  {seq_group_i[511]}              764
+  {seq_group_i[512]}              767
+  {seq_group_i[513]}              777
+  {seq_group_i[514]}              782
   {seq_group_i[515]}              972
   {seq_group_i[517]}             1587
   {seq_group_i[518]}             1587
@@ -682,29 +682,29 @@ set port_times {
   {seq_group_i[654]}             2259
   {seq_group_i[655]}             2260
   {seq_group_i[656]}             2265
-  {seq_group_i[657]}             1109
-  {seq_group_i[658]}             1071
-  {seq_group_i[659]}             1097
-  {seq_group_i[660]}             1077
-  {seq_group_i[661]}             1110
-  {seq_group_i[662]}             1099
-  {seq_group_i[663]}             1060
-  {seq_group_i[664]}             1034
-  {seq_group_i[718]}              992
+  {seq_group_i[657]}             1108
+  {seq_group_i[658]}             1070
+  {seq_group_i[659]}             1096
+  {seq_group_i[660]}             1076
+  {seq_group_i[661]}             1109
+  {seq_group_i[662]}             1098
+  {seq_group_i[663]}             1059
+  {seq_group_i[664]}             1033
+  {seq_group_i[718]}             1050
   {seq_group_i[719]}             2247
   {seq_group_i[720]}             2249
-  {seq_group_i[722]}              986
+  {seq_group_i[722]}             1045
   {seq_group_i[723]}             1797
   {seq_group_i[724]}              583
   {seq_group_i[725]}              583
   {seq_group_i[726]}              596
   {seq_group_i[727]}              677
-  {seq_group_i[728]}              423
-  {seq_group_i[729]}              427
-  {seq_group_i[730]}              441
-  {seq_group_i[731]}              444
-  {seq_group_i[732]}              447
-  {seq_group_i[733]}              448
+  {seq_group_i[728]}              440
+  {seq_group_i[729]}              445
+  {seq_group_i[730]}              461
+  {seq_group_i[731]}              465
+  {seq_group_i[732]}              469
+  {seq_group_i[733]}              470
   {seq_group_i[734]}              584
   {seq_group_i[736]}             1000
   {seq_group_i[737]}             1000

@@ -1,22 +1,22 @@
 set port_times {
   cam_addr_o                      908
   cam_result_i                   2007
-  commit_pending_i               1059
-  dec_start_i                    1997
-  dec_start_ready_o              2632
-  dec_start_valid_i              1523
+  commit_pending_i               1079
+  dec_start_i                    1977
+  dec_start_ready_o              2645
+  dec_start_valid_i              1573
   events_o                       2803
-  flush_i                        1116
-  idle_o                          675
-  keep_i                         1245
-  pram_en_o                      2598
+  flush_i                        1060
+  idle_o                          707
+  keep_i                         1193
+  pram_en_o                      2599
   pram_rdata_i                    878
   redirect_i                     1790
-  seq_ready_i                    1993
-  seq_valid_o                    1021
-  uc_start_i                     2472
-  uc_start_ready_o                856
-  uc_start_valid_i               2323
+  seq_ready_i                    1994
+  seq_valid_o                    1071
+  uc_start_i                     2482
+  uc_start_ready_o                869
+  uc_start_valid_i               2328
   {seq_group_o[8]}               1549
   {seq_group_o[9]}                645
   {seq_group_o[10]}               645
@@ -74,18 +74,18 @@ set port_times {
   {seq_group_o[62]}              2244
   {seq_group_o[63]}              2221
   {seq_group_o[64]}              1549
-  {seq_group_o[65]}              1013
+  {seq_group_o[65]}              1074
   {seq_group_o[66]}              1747
   {seq_group_o[67]}               981
   {seq_group_o[68]}              1007
   {seq_group_o[69]}              1018
-  {seq_group_o[70]}              1192
-  {seq_group_o[71]}               750
-  {seq_group_o[72]}               761
-  {seq_group_o[73]}               761
-  {seq_group_o[74]}               799
-  {seq_group_o[75]}               808
-  {seq_group_o[76]}               861
+  {seq_group_o[70]}              1191
+  {seq_group_o[71]}               787
+  {seq_group_o[72]}               799
+  {seq_group_o[73]}               800
+  {seq_group_o[74]}               842
+  {seq_group_o[75]}               853
+  {seq_group_o[76]}               909
   {seq_group_o[77]}              1064
   {seq_group_o[79]}              1749
   {seq_group_o[80]}              1749
@@ -284,18 +284,18 @@ set port_times {
   {seq_group_o[281]}             2323
   {seq_group_o[282]}             2280
   {seq_group_o[283]}             1738
-  {seq_group_o[284]}              995
+  {seq_group_o[284]}             1055
   {seq_group_o[285]}             1886
   {seq_group_o[286]}              994
   {seq_group_o[287]}              996
   {seq_group_o[288]}             1021
-  {seq_group_o[289]}             1151
-  {seq_group_o[290]}              721
-  {seq_group_o[291]}              729
-  {seq_group_o[292]}              759
-  {seq_group_o[293]}              764
-  {seq_group_o[294]}              771
-  {seq_group_o[295]}              772
+  {seq_group_o[289]}             1150
+  {seq_group_o[290]}              757
+  {seq_group_o[291]}              766
+  {seq_group_o[292]}              799
+  {seq_group_o[293]}              805
+  {seq_group_o[294]}              814
+  {seq_group_o[295]}              816
   {seq_group_o[296]}              990
   {seq_group_o[298]}             1727
   {seq_group_o[299]}             1727
@@ -494,18 +494,18 @@ set port_times {
   {seq_group_o[500]}             2266
   {seq_group_o[501]}             2249
   {seq_group_o[502]}             1626
-  {seq_group_o[503]}             1024
+  {seq_group_o[503]}             1086
   {seq_group_o[504]}             1816
   {seq_group_o[505]}              982
   {seq_group_o[506]}              984
   {seq_group_o[507]}             1003
-  {seq_group_o[508]}             1102
-  {seq_group_o[509]}              692
-  {seq_group_o[510]}              699
-  {seq_group_o[511]}              726
-  {seq_group_o[512]}              730
-  {seq_group_o[513]}              739
-  {seq_group_o[514]}              741
+  {seq_group_o[508]}             1101
+  {seq_group_o[509]}              726
+  {seq_group_o[510]}              734
+  {seq_group_o[511]}              764
+  {seq_group_o[512]}              767
+  {seq_group_o[513]}              777
+  {seq_group_o[514]}              782
   {seq_group_o[515]}              972
   {seq_group_o[517]}             1587
   {seq_group_o[518]}             1587
@@ -647,21 +647,21 @@ set port_times {
   {seq_group_o[654]}             2259
   {seq_group_o[655]}             2260
   {seq_group_o[656]}             2265
-  {seq_group_o[718]}              992
+  {seq_group_o[718]}             1050
   {seq_group_o[719]}             2226
   {seq_group_o[720]}             2249
-  {seq_group_o[722]}              986
+  {seq_group_o[722]}             1045
   {seq_group_o[723]}             1797
   {seq_group_o[724]}              524
   {seq_group_o[725]}              535
   {seq_group_o[726]}              540
   {seq_group_o[727]}              601
-  {seq_group_o[728]}              415
-  {seq_group_o[729]}              419
-  {seq_group_o[730]}              429
-  {seq_group_o[731]}              434
-  {seq_group_o[732]}              438
-  {seq_group_o[733]}              439
+  {seq_group_o[728]}              431
+  {seq_group_o[729]}              436
+  {seq_group_o[730]}              447
+  {seq_group_o[731]}              453
+  {seq_group_o[732]}              458
+  {seq_group_o[733]}              460
   {seq_group_o[734]}              532
   {seq_group_o[735]}             1728
   {seq_group_o[736]}              920
