@@ -790,7 +790,7 @@ One source writes entries per cycle, and only while its turn has come:
    * - Delivery point
      - ``deliver_o`` names the youngest instruction whose last micro-op was
        written this cycle, end byte = 2 x slot + 2 or 4. The write that shows a
-       long routine early also names its instruction (see Partial writes)
+       routine early also names its instruction (see Partial writes)
 
 Partial writes
 ~~~~~~~~~~~~~~
@@ -849,7 +849,8 @@ group on the cache or decode output, so the count stays valid across it.
        a decoder group is written in part, whatever ``fe_build_i`` shows
    * - Sequencer
      - groups of up to 4 micro-ops split in the same way. Their entries are
-       hidden until the routine's last micro-op is written anyway. The routine
+       hidden until the routine's last micro-op is written anyway, unless the
+       routine is shown early. The routine
        ends, and a group that holds only a placeholder is taken beside it, only
        in the cycle that takes the group with ``last``
    * - Commit boundary
@@ -879,9 +880,45 @@ The sequencer drops its routine on a fetch-side flush, unless the FTQ has claime
 it (below). To keep the stream free of duplicates, the micro-ops of a routine are hidden from rename until its last
 micro-op is written, and a fetch-side flush that meets a partly written routine
 removes those micro-ops again. The refetched instruction then starts its routine
-anew. No ROM routine is long enough to reach the limit below at full size (the
-longest, trap entry, has 13 micro-ops), so only a patched routine meets the
-rest of this section.
+anew. Two kinds of routine are shown early instead: the first routine after a
+back-end redirect, when it belongs to the redirect target, and a routine too
+long to hide. No ROM routine is long enough to reach the limit below at full
+size (the longest, trap entry, has 13 micro-ops), so only a patched routine is
+shown for its length.
+
+We show the first routine after a redirect at its first write, because a
+fetch-side flush never has to remove it and hiding it costs a cycle of the
+redirect latency. A flag (``fresh_q``) is set by a back-end redirect of any kind
+but ``RedirException`` and cleared by the first write of an entry. A
+placeholder-only group writes no entry, and fetch-side flushes leave the flag
+alone. When a routine opens with the flag set, its placeholder is the oldest
+lane written since the redirect, so the routine belongs to the instruction at
+the redirect target. The reasons it never has to be dropped are these:
+
+* That instruction is on the correct path, and every fetch-side flush rewinds to
+  the delivery point, which the show has moved past it, or to a later claim.
+* No pre-decode or micro-op cache redirect can name an older instruction. One
+  that names this instruction (a wrong or missing branch at a taken end) leaves
+  it in its block, because a placeholder is never taken for a missed jump or
+  return.
+* The placeholder is taken only once its block has passed P2. The override flush
+  of that block comes in the cycle its ``p2_done_i`` bit rises, and the queue
+  writes nothing in a flush cycle, so the override has acted before the
+  placeholder is taken.
+  Later blocks are fetched again after the routine.
+* The commit boundary needs an idle sequencer and no open routine, so no patch
+  swap falls inside the routine and ``FlushPatch`` never meets it. A flush before
+  the first write writes nothing, and the FTQ, whose delivery point is still
+  fresh, presents the redirect target again, so the flag stays valid.
+
+The show then works as for a long routine (below). ``deliver_o`` names the
+instruction in the show write, ``seq_keep_o`` is high from the next cycle until
+the group with ``last`` is taken, and the claim offer falls. The queue is empty at
+the show, so the first group is written whole and reaches rename in the next
+cycle. A routine of one sequencer group is written whole anyway and is not
+affected. Every other routine, and every trap-entry routine, is hidden as before.
+A patched routine with no end word that is shown this way holds a pending commit
+until the next back-end redirect, as a long one does once shown.
 
 A routine with more than ``uop_queue_entries`` - 4 micro-ops hidden (60 at full
 size, 12 in ``CfeSmallCfg``) is shown early to avoid a deadlock. The write that
@@ -977,7 +1014,7 @@ leaves the queue in trap mode, so the routine is still taken from the
 sequencer when it begins.
 
 Because a routine is hidden until its last write, a routine of more than 8
-micro-ops needs two output groups after that write. It reaches rename one cycle
+micro-ops needs two output groups after that write, unless it is shown early. It reaches rename one cycle
 later than ceil(n/4) cycles after the instruction before it, even when the
 sequencer and the queue write it without a gap.
 
