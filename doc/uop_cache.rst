@@ -886,14 +886,17 @@ long to hide. No ROM routine is long enough to reach the limit below at full
 size (the longest, trap entry, has 13 micro-ops), so only a patched routine is
 shown for its length.
 
-We show the first routine after a redirect at its first write, because a
-fetch-side flush never has to remove it and hiding it costs a cycle of the
-redirect latency. A flag (``fresh_q``) is set by a back-end redirect of any kind
-but ``RedirException`` and cleared by the first write of an entry. A
+We show the first routine after a redirect at its first sequencer write, the
+write that leaves it partly written, because a fetch-side flush never has to
+remove it and hiding it costs a cycle of the redirect latency. A flag
+(``fresh_q``) is set by a back-end redirect of any kind but ``RedirException``,
+cleared by an exception redirect and cleared by the first write of an entry. A
 placeholder-only group writes no entry, and fetch-side flushes leave the flag
-alone. When a routine opens with the flag set, its placeholder is the oldest
-lane written since the redirect, so the routine belongs to the instruction at
-the redirect target. The reasons it never has to be dropped are these:
+alone. The show takes the flag only in sequencer mode, so the cycle that takes
+the placeholder never shows anything. When the routine's first sequencer write
+finds the flag set, its placeholder is the oldest lane taken since the redirect,
+so the routine belongs to the instruction at the redirect target. The reasons it
+never has to be dropped are these:
 
 * That instruction is on the correct path, and every fetch-side flush rewinds to
   the delivery point, which the show has moved past it, or to a later claim.
@@ -1014,9 +1017,9 @@ leaves the queue in trap mode, so the routine is still taken from the
 sequencer when it begins.
 
 Because a routine is hidden until its last write, a routine of more than 8
-micro-ops needs two output groups after that write, unless it is shown early. It reaches rename one cycle
-later than ceil(n/4) cycles after the instruction before it, even when the
-sequencer and the queue write it without a gap.
+micro-ops that is not shown early needs two output groups after that write. It
+reaches rename one cycle later than ceil(n/4) cycles after the instruction
+before it, even when the sequencer and the queue write it without a gap.
 
 Power enables
 -------------
@@ -1286,7 +1289,11 @@ serializing or fault micro-op or after the commit boundary, the source of each
 mode, the delivery point, and the PC and predicted target of every micro-op
 against the values the testbench gave it. Blocks of the queue's stimulus share a
 window now and then, and trap-entry routines carry a PC whose bits 4 to 1 differ
-from their slot.
+from their slot. Half the redirects that restart fetch land on a routine of 5 to
+10 micro-ops, which the queue shows at its first write, and a flush follows
+such a show more often than the base rate. While ``seq_keep_o`` is high a flush
+leaves the routine with the sequencer model, which presents again from the
+instruction after it. The run fails when no flush keeps a shown routine.
 
 After the random run the queue test runs 20,000 cycles more with rename stalled
 in runs of 1 to 120 cycles, between runs of 1 to 40 cycles of the random ready,
@@ -1297,8 +1304,8 @@ fetch-side flush the testbench presents again from the first instruction that
 the delivery point does not cover, as the FTQ does. The phase counts part
 writes, those of the sequencer, those that end inside an instruction (from the
 queue's write counts against the finished instructions), and the flushes and
-back-end redirects in the cycle after a part write. It fails when any of these
-counts but the last is zero.
+back-end redirects in the cycle after a part write, which the phase raises on
+purpose now and then. It fails when any of these counts is zero.
 
 Then the test fills the queue behind a rename stall of 200 cycles, from empty,
 with windows of one or two micro-ops that each have an FTQ entry and a
@@ -1325,33 +1332,43 @@ compares the micro-ops at rename with the program order of each scene:
   placeholder alone in a decoder group. That group must be taken in the cycle
   that takes the rest of the routine.
 
+The directed test of a routine shown early (see the verification notes) also
+works the first routine after a redirect. A 6-micro-op routine whose placeholder
+is the first lane after a resume must raise ``deliver_o`` in its first write and
+reach rename in the next cycle, and a ``FlushOverride`` one or three cycles later
+must keep it, in build and in stream mode, also after a patch restart between
+the placeholder and the first write. With a plain instruction ahead of the
+placeholder the routine stays hidden, and the flush removes its first group. An
+exception redirect in the cycle after a resume must leave its trap-entry routine
+hidden, with no ``deliver_o`` and no ``seq_keep_o``.
+
 .. list-table::
    :header-rows: 1
 
    * - Run (40,000 cycles, seed 1)
      - Result
    * - Cache blocks, streamed micro-ops, build blocks
-     - 14,995, 23,709, 10,213
+     - 14,433, 26,953, 9,288
    * - Pair phase: blocks after warm-up, blocks sent to the instruction cache
-     - 783, 0
+     - 771, 0
    * - Fill groups, back-invalidations, flashes
-     - 12,847, 1,150, 101
+     - 11,696, 1,040, 73
    * - Stream redirects, microcode starts, fill and lookup clashes on one set
-     - 59, 718, 165
+     - 50, 800, 141
    * - Queue (20,000 cycles): micro-ops delivered, boundaries, redirects,
-       fetch-side flushes
-     - 56,202, 79, 343, 414
+       fetch-side flushes, flushes that keep a shown routine
+     - 55,351, 73, 344, 424, 39
    * - Queue stall runs (20,000 cycles): part writes, of the sequencer, inside
        an instruction. Flushes and redirects in the next cycle, flushes with a
        hidden first half
-     - 294, 80, 118. 3, 2, 44
+     - 292, 74, 105. 6, 61, 35
    * - Queue fill: micro-ops written with windows of one micro-op in groups of
        1, 8 and 3 windows, with windows of two in groups of 1, 4 and 3, and with
        a first window of one in groups of 4 and 3
      - 64, 64, 64 and 64, 64, 64 and 64, 64 (before part writes 64, 64, 63
        and 64, 64, 60)
-   * - Queue split scenes
-     - 5 scenes, no error
+   * - Queue split scenes, scenes of a routine shown early
+     - 5 and 21 scenes, no error
    * - Directed tests
      - 65 runs, no error
    * - Errors

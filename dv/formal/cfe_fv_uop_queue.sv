@@ -204,6 +204,14 @@ module cfe_fv_uop_queue
   c_release :
   cover property (@(posedge clk_i) disable iff (!rst_ni) u_dut.release_now);
 
+  c_fresh_show :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.show_now && u_dut.fresh_q && !u_dut.written_over);
+
+  c_fresh_kept_flush :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.released_q && !u_dut.written_over && flush_i.valid && (flush_i.src != FlushBackend));
+
   c_kept_flush :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       u_dut.released_q && flush_i.valid && (flush_i.src != FlushBackend));

@@ -427,6 +427,24 @@ module cfe_uop_queue
       && (state_q.wr_ptr != state_q.vis_ptr);
   assign open_next = (routine_open_q || (do_write && sel_seq)) && !(take_seq && seq_has_last);
 
+  // FIRST ROUTINE AFTER A REDIRECT
+  // While nothing has been written since a back-end redirect that restarts fetch,
+  // a routine belongs to the instruction at the redirect target. No fetch-side
+  // flush has to remove it, so it is shown at its first sequencer write rather
+  // than with its last group. An exception redirect clears the flag.
+  logic fresh_q;
+  logic fresh_show;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= 1'b0;
+    end else if (redirect_i.valid) begin
+      fresh_q <= (redirect_i.kind != RedirException);
+    end else if (do_write && (wr_mask != '0)) begin
+      fresh_q <= 1'b0;
+    end
+  end
+
   // A routine too long to hide in the queue is shown early to avoid a deadlock.
   // From then on only a back-end redirect drops it. Both hidden counts are
   // compared ahead of do_write, which comes late and also sets the count of the
@@ -437,7 +455,8 @@ module cfe_uop_queue
   assign hidden_over = (state_q.wr_ptr - state_q.vis_ptr) > ptr_t'(Entries - SeqLanes);
   assign written_over = (state_q.wr_ptr + ptr_t'(wr_count) - state_q.vis_ptr)
       > ptr_t'(Entries - SeqLanes);
-  assign release_now = open_next && !rollback && (do_write ? written_over : hidden_over);
+  assign fresh_show = fresh_q && sel_seq;
+  assign release_now = open_next && !rollback && (do_write ? (written_over || fresh_show) : hidden_over);
   assign released_d = open_next && (released_q || release_now);
   assign show_now = release_now && !released_q;
   assign seq_keep_o = released_q || claim_keep;
@@ -853,6 +872,30 @@ module cfe_uop_queue
 
   a_boundary_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_boundary_o |=> !commit_boundary_o);
+
+  // The first routine after a redirect is shown only while the queue is still
+  // empty from that redirect and nothing has been delivered since, so its
+  // placeholder was the oldest lane taken and the routine is the target's own.
+  logic undelivered_q;  // no delivery since a redirect that restarts fetch
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      undelivered_q <= 1'b0;
+    end else if (redirect_i.valid) begin
+      undelivered_q <= (redirect_i.kind != RedirException);
+    end else if (deliver_o.valid) begin
+      undelivered_q <= 1'b0;
+    end
+  end
+
+  a_fresh_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fresh_q |-> (state_q == EmptyQueue) && !released_q && !trap_mode_q && (part_q == '0));
+
+  a_fresh_show_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      show_now && !written_over |-> fresh_q && undelivered_q && take_seq && !routine_open_q
+      && deliver_o.valid && (deliver_o.ftq_idx == routine_idx_q));
 `endif
 
 endmodule

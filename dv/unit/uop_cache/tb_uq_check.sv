@@ -99,6 +99,10 @@ module tb_uq_check
     return m;
   endfunction
 
+  // Half the redirects that restart fetch land on a routine of two or more
+  // sequencer groups, which the queue shows at its first write.
+  logic target_ucode;
+
   task automatic gen_inst();
     inst_t in;
     int r;
@@ -127,6 +131,11 @@ module tb_uq_check
     end
     in.stops = !fill_mode && ($urandom_range(0, 999) < 8);
     in.trap  = 1'b0;
+    if (target_ucode) begin
+      in.ucode = 1'b1;
+      in.uops  = $urandom_range(SeqLanes + 1, 10);
+      target_ucode = 1'b0;
+    end
     in.taken = fill_mode || (!in.ucode && ($urandom_range(0, 99) < 15));
     if (fill_mode) begin
       in.target = VaW'({fill_random(), fill_random()});
@@ -150,6 +159,7 @@ module tb_uq_check
   int   routine_uop;
   int   routine_take;
   logic seq_held;  // the offered sequencer group holds until taken or flushed
+  logic sampled_keep;  // seq_keep in the last cycle
   logic pending_mode_build;
   logic stopped;
   logic boundary_seen;
@@ -244,6 +254,7 @@ module tb_uq_check
   // only at a back-end redirect, which empties the queue.
   task automatic restart_program(logic trap);
     prog.delete();
+    target_ucode = !trap && !fill_mode && ($urandom_range(0, 1) == 0);
     present = 0;
     group_n = 0;
     group_done = 0;
@@ -287,9 +298,10 @@ module tb_uq_check
   int stat_part_redirects;
   int stat_crack_parts;  // part writes that end inside an instruction
   int stat_crack_flushes;  // fetch-side flushes while such a half is hidden
+  int stat_kept_flushes;  // fetch-side flushes that keep a shown routine
   logic stall_bursts;  // rename stalls in runs of cycles
   int stall_left;
-  logic part_last;  // the last cycle wrote part of a group
+  logic part_last;  // the last cycle wrote part of a fetch group
 
   initial begin
     done_o = 1'b0;
@@ -335,6 +347,8 @@ module tb_uq_check
     stat_part_redirects = 0;
     stat_crack_parts = 0;
     stat_crack_flushes = 0;
+    stat_kept_flushes = 0;
+    sampled_keep = 1'b0;
     resume_at = -1;
     delivered = 0;
     restart_program(1'b0);
@@ -346,10 +360,11 @@ module tb_uq_check
       step();
     end
     $display(
-        "queue test: %0d micro-ops delivered, writes uc %0d dec %0d seq %0d, redirects %0d, flushes %0d, boundaries %0d",
+        "queue test: %0d micro-ops delivered, writes uc %0d dec %0d seq %0d, redirects %0d, flushes %0d (%0d keep a shown routine), boundaries %0d",
         delivered, stat_writes[0], stat_writes[1], stat_writes[2], stat_redirects, stat_flushes,
-        stat_boundaries);
-    if (delivered < 20000 || stat_boundaries == 0 || stat_writes[2] == 0) begin
+        stat_kept_flushes, stat_boundaries);
+    if (delivered < 20000 || stat_boundaries == 0 || stat_writes[2] == 0 || stat_kept_flushes == 0)
+        begin
       fail("queue test did not reach its stimulus targets");
     end
 
@@ -486,10 +501,18 @@ module tb_uq_check
     end else if (boundary_seen) begin
       flush.valid = 1'b1;
       flush.src   = FlushPatch;
+    end else if (stall_bursts && part_last && ($urandom_range(0, 9) < 3)) begin
+      // A redirect right behind a part write of a fetch group
+      redirect.valid = 1'b1;
+      redirect.kind  = RedirMispredict;
     end else if ($urandom_range(0, 999) < 5) begin
       redirect.valid = 1'b1;
       redirect.kind  = RedirMispredict;
     end else if (((routine < 0) || !prog[routine].trap) && ($urandom_range(0, 999) < 15)) begin
+      flush.valid = 1'b1;
+      flush.src   = ($urandom_range(0, 1) == 0) ? FlushPredecode : FlushOverride;
+    end else if (sampled_keep && ((routine < 0) || !prog[routine].trap)
+        && ($urandom_range(0, 99) < 30)) begin
       flush.valid = 1'b1;
       flush.src   = ($urandom_range(0, 1) == 0) ? FlushPredecode : FlushOverride;
     end
@@ -629,8 +652,10 @@ module tb_uq_check
     sampled_out = uop;
     sampled_take = uop_ready;
     sampled_deliver = deliver;
+    sampled_keep = seq_keep;
     part_fetch = ((uc_valid && !uc_ready) || (dec_valid && !dec_ready)) && !fire_seq
         && deliver.valid;
+    part_last = part_fetch;
     if (deliver.valid && (stopped || boundary_seen || commit_boundary)) begin
       fail("instruction written after a serializing or fault micro-op or the commit boundary");
     end
@@ -775,13 +800,25 @@ module tb_uq_check
         commit_pending = 1'b0;
         boundary_seen  = 1'b0;
       end
-      if ((routine >= 0) && (routine_uop != 0) && !prog[routine].trap) begin
+      if ((routine >= 0) && (routine_uop != 0) && !prog[routine].trap && !sampled_keep) begin
         stat_rollbacks++;
       end
       if ((group_n != 0) && (group_lanes > lanes_done())) begin
         stat_crack_flushes++;
       end
-      if ((routine < 0) || !prog[routine].trap) begin
+      // A routine shown to rename stays with the sequencer, and fetch presents
+      // again from the instruction after it. Only the first routine after a
+      // redirect is shown here, and nothing older is left to write.
+      if (sampled_keep && (routine >= 0) && !prog[routine].trap) begin
+        stat_kept_flushes++;
+        if ((routine != 0) || (routine_uop == 0)) begin
+          fail("flush kept a routine that is not the oldest or not yet written");
+        end
+        present = routine + 1;
+        group_n = 0;
+        group_done = 0;
+        group_lanes = 0;
+      end else if ((routine < 0) || !prog[routine].trap) begin
         // Instructions that part writes finished stay written
         for (int i = 0; i < group_done; i++) begin
           prog.delete(present);

@@ -1,4 +1,4 @@
-// Directed test of the micro-op queue: fetch-side flushes after a long routine is shown early.
+// Directed test of the micro-op queue: fetch-side flushes after a routine is shown early.
 module tb_uq_long_show
   import cfe_pkg::*;
 (
@@ -393,6 +393,225 @@ module tb_uq_long_show
     end
   endtask
 
+  // SCENE AFTER A REDIRECT
+  // The first routine after a back-end redirect is shown at its first write when
+  // its placeholder is the first lane taken, and a flush in the next cycle keeps
+  // it. With a plain instruction ahead of the placeholder the routine stays hidden,
+  // and the flush removes its first group.
+  localparam int unsigned FirstLength = 6;
+
+  function automatic cfe_uop_t first_uop(int u);
+    cfe_uop_t m;
+    m       = window_uop(2, u, UcodeSlot);
+    m.first = (u == 0);
+    m.last  = (u == FirstLength - 1);
+    return m;
+  endfunction
+
+  task automatic offer_first(int from);
+    seq_valid = 1'b1;
+    seq_group = '0;
+    for (int k = 0; k < SeqLanes && from + k < FirstLength; k++) begin
+      seq_group.valid[k] = 1'b1;
+      seq_group.uop[k]   = first_uop(from + k);
+    end
+  endtask
+
+  task automatic take_group(cfe_uop_group_t g, logic build, string what);
+    int waited;
+    waited = 0;
+    while (waited < WaitBound) begin
+      dec_valid = build;
+      uc_valid  = !build;
+      dec_group = g;
+      uc_group  = g;
+      @(negedge clk_i);
+      if (dec_ready || uc_ready) begin
+        finish_step();
+        return;
+      end
+      waited++;
+      finish_step();
+    end
+    fail($sformatf("%s not taken", what));
+  endtask
+
+  task automatic scene_after_redirect(logic build, logic head, int flush_at, logic pending);
+    cfe_uop_group_t g;
+    int u;
+    int waited;
+    logic [31:0] want[$];
+    scene = $sformatf("first routine after a redirect, %s, %s, flush %0d after the first write%s",
+                      build ? "build" : "stream", head ? "plain instruction ahead" :
+                      "placeholder first", flush_at, pending ? ", patch restart before it" : "");
+    reset_scene(build);
+    redirect.valid = 1'b1;
+    redirect.kind  = RedirResume;
+    finish_step();
+    flush.valid = 1'b1;
+    flush.src   = FlushBackend;
+    finish_step();
+    deliveries.delete();
+    seen_imm.delete();
+
+    // A commit that swaps while the sequencer holds the start drops the taken
+    // placeholder, and the flag must survive that flush.
+    if (pending) begin
+      g = '0;
+      g.valid[0] = 1'b1;
+      g.uop[0] = placeholder(2);
+      take_group(g, build, "placeholder before the swap");
+      commit_pending = 1'b1;
+      waited = 0;
+      while (boundaries == 0 && waited < 8) begin
+        @(negedge clk_i);
+        waited++;
+        finish_step();
+      end
+      if (boundaries == 0) begin
+        fail("no commit boundary while the start is held");
+      end
+      commit_pending = 1'b0;
+      flush.valid = 1'b1;
+      flush.src = FlushPatch;
+      finish_step();
+      if (deliveries.size() != 0) begin
+        fail("delivery before the routine's first write");
+      end
+    end
+    seq_idle = 1'b0;
+
+    g = '0;
+    g.valid[0] = 1'b1;
+    g.uop[0] = head ? plain_uop(1, PlainSlot) : placeholder(2);
+    g.valid[1] = head;
+    g.uop[1] = placeholder(2);
+    take_group(g, build, "group with the placeholder");
+
+    // First group, then a flush in the next cycle
+    offer_first(0);
+    @(negedge clk_i);
+    if (!seq_ready) begin
+      fail("first group not taken");
+    end
+    if (deliver.valid != !head) begin
+      fail($sformatf("delivery %0d in the first write", deliver.valid));
+    end
+    finish_step();
+    // The sequencer holds back the last group until the flush
+    for (int c = 1; c <= flush_at; c++) begin
+      if (c == flush_at) begin
+        flush.valid = 1'b1;
+        flush.src   = FlushOverride;
+        offer_first(SeqLanes);
+      end
+      @(negedge clk_i);
+      if ((seq_keep != !head) || ((c == 1) && (uop.valid[0] != !head))) begin
+        fail($sformatf("seq_keep %0d and output %0d %0d cycles after the first write", seq_keep,
+                       uop.valid[0], c));
+      end
+      finish_step();
+    end
+
+    // The rest of the routine, or all of it again from the refetch
+    if (head) begin
+      g = '0;
+      g.valid[0] = 1'b1;
+      g.uop[0] = placeholder(2);
+      take_group(g, build, "refetched placeholder");
+    end
+    u = head ? 0 : SeqLanes;
+    waited = 0;
+    while (u < FirstLength && waited < WaitBound) begin
+      offer_first(u);
+      @(negedge clk_i);
+      if (seq_ready) begin
+        u = u + SeqLanes;
+      end else begin
+        waited++;
+      end
+      finish_step();
+    end
+    seq_idle = 1'b1;
+    g = '0;
+    g.valid[0] = 1'b1;
+    g.uop[0] = plain_uop(3, NextSlot);
+    take_group(g, build, "instruction after the routine");
+    repeat (8) finish_step();
+
+    if (head) begin
+      want.push_back({24'd1, 8'd0});
+    end
+    for (int i = 0; i < FirstLength; i++) begin
+      want.push_back({24'd2, 8'(i)});
+    end
+    want.push_back({24'd3, 8'd0});
+    if (seen_imm != want) begin
+      fail($sformatf("micro-ops at rename %p, expected %p", seen_imm, want));
+    end
+    if (deliveries.size() == 0 || deliveries[deliveries.size()-1] != 2 * NextSlot + 4) begin
+      fail($sformatf("deliveries %p", deliveries));
+    end
+  endtask
+
+  // An exception redirect right behind a resume clears the flag, so its trap-entry
+  // routine is hidden until its end and delivers nothing.
+  localparam int unsigned TrapLength = 13;
+
+  task automatic scene_trap_after_resume();
+    int u;
+    int waited;
+    int keeps;
+    scene = "exception redirect in the cycle after a resume";
+    reset_scene(1'b1);
+    redirect.valid = 1'b1;
+    redirect.kind  = RedirResume;
+    finish_step();
+    redirect.valid = 1'b1;
+    redirect.kind  = RedirException;
+    finish_step();
+    flush.valid = 1'b1;
+    flush.src   = FlushBackend;
+    finish_step();
+    deliveries.delete();
+    seen_imm.delete();
+    seq_idle = 1'b0;
+    u = 0;
+    waited = 0;
+    keeps = 0;
+    while (u < TrapLength && waited < WaitBound) begin
+      seq_valid = 1'b1;
+      seq_group = '0;
+      for (int k = 0; k < SeqLanes && u + k < TrapLength; k++) begin
+        seq_group.valid[k] = 1'b1;
+        seq_group.uop[k]   = window_uop(5, u + k, UcodeSlot);
+        seq_group.uop[k].first = (u + k == 0);
+        seq_group.uop[k].last = (u + k == TrapLength - 1);
+      end
+      @(negedge clk_i);
+      if (seq_keep) begin
+        keeps++;
+      end
+      if ((u + SeqLanes < TrapLength) && (uop.valid != '0)) begin
+        fail("trap-entry routine visible before its last write");
+      end
+      if (seq_ready) begin
+        u = u + SeqLanes;
+      end else begin
+        waited++;
+      end
+      finish_step();
+    end
+    seq_idle = 1'b1;
+    repeat (8) finish_step();
+    if (keeps != 0 || deliveries.size() != 0) begin
+      fail($sformatf("seq_keep in %0d cycles and %0d deliveries", keeps, deliveries.size()));
+    end
+    if (seen_imm.size() != TrapLength) begin
+      fail($sformatf("%0d micro-ops at rename, expected %0d", seen_imm.size(), TrapLength));
+    end
+  endtask
+
   // MAIN
   initial begin
     start_test();
@@ -412,7 +631,14 @@ module tb_uq_long_show
     run_scene("no flush", 1, EvNone, FlushPredecode, 0, 0, 0, -1, 1);
     scene_beside_end(FlushOverride, 0);
     scene_beside_end(FlushPredecode, 1);
-    end_test("long show", 14);
+    scene_after_redirect(1'b1, 1'b0, 1, 1'b0);
+    scene_after_redirect(1'b0, 1'b0, 1, 1'b0);
+    scene_after_redirect(1'b0, 1'b0, 3, 1'b0);
+    scene_after_redirect(1'b1, 1'b0, 1, 1'b1);
+    scene_after_redirect(1'b1, 1'b1, 1, 1'b0);
+    scene_after_redirect(1'b0, 1'b1, 1, 1'b0);
+    scene_trap_after_resume();
+    end_test("long show", 21);
   end
 
 endmodule
