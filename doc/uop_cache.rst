@@ -850,9 +850,9 @@ group on the cache or decode output, so the count stays valid across it.
    * - Sequencer
      - groups of up to 4 micro-ops split in the same way. Their entries are
        hidden until the routine's last micro-op is written anyway, unless the
-       routine is shown early. The routine
-       ends, and a group that holds only a placeholder is taken beside it, only
-       in the cycle that takes the group with ``last``
+       routine is shown early. The routine ends, and a group that holds only a
+       placeholder is taken beside it, only in the cycle that takes the group
+       with ``last``
    * - Commit boundary
      - nothing is written from the boundary cycle on, and the ``FlushPatch``
        flush drops the rest of the group like any fetch-side flush
@@ -907,8 +907,7 @@ never has to be dropped are these:
 * The placeholder is taken only once its block has passed P2. The override flush
   of that block comes in the cycle its ``p2_done_i`` bit rises, and the queue
   writes nothing in a flush cycle, so the override has acted before the
-  placeholder is taken.
-  Later blocks are fetched again after the routine.
+  placeholder is taken. Later blocks are fetched again after the routine.
 * The commit boundary needs an idle sequencer and no open routine, so no patch
   swap falls inside the routine and ``FlushPatch`` never meets it. A flush before
   the first write writes nothing, and the FTQ, whose delivery point is still
