@@ -472,6 +472,33 @@ Directed programs
        halfwords, with 0 to 3 adds, one or two microcoded instructions and adds up to a
        32-bit add at halfword 15, left by a ``c.jr ra`` or a ``c.j`` at halfword 1 of the
        next window, which the BTB never keeps behind the straddler
+   * - ``head_kept_cold``
+     - 576 cold sites of 128 bytes, each entered once by an indirect call whose
+       target is new on every call, with a direct jump, a ``jal ra`` call or a return
+       as the 1st to 16th instruction from the target, behind a 32-bit ``addi``, a
+       ``c.addi``, a straddler at byte 30, ``vlseg4e8.v``, ``vl1re8.v`` or
+       ``vmv1r.v`` and adds, 16-bit in half of the sites and every other one 32-bit
+       in the rest
+   * - ``head_kept_hot``
+     - 900 indirect calls on random bits, each behind four branches on random bits,
+       to 270 sites entered after 0 to 15 halfwords, with one of the first
+       instructions of ``head_kept_cold`` (or the straddler itself) and adds up to a
+       32-bit add at halfword 15, and a jump, call or return at halfword 1 of the next
+       window, the 2nd to 17th instruction from the target; an ``sfence.vma`` every 8
+       calls (``head_kept_hot_uc`` is built without it)
+   * - ``head_kept_length``
+     - six rounds of 192 indirect calls on random bits to 192 sites with a ``c.j`` or
+       ``jal``, a ``c.jalr`` or ``jalr ra``, or a ``c.jr ra`` or ``ret`` as the 1st to
+       16th instruction behind a ``c.addi``, an ``addi``, ``vlseg4e8.v`` or
+       ``vl1re8.v``; after each round the four bytes of every transfer are swapped
+       with a shadow copy of the other length at the same halfword, then
+       ``fence.i`` (full trace)
+   * - ``restart_training``
+     - 400 passes of six inner loops of six branches on random bits, each skipping
+       three 16- and 32-bit adds to a target that starts with ``vlseg4e8.v``,
+       ``vl1re8.v`` or an add, then an indirect jump on two random bits to one of
+       four tails; the inner loop branch is taken five times in six and each pass
+       ends with an ``sfence.vma`` (``restart_training_uc`` is built without it)
 
 The two ASID programs take their page tables and the M-mode code that switches
 ``satp`` between runs from ``lib/asid_switch.inc``, and each adds its own code for
@@ -792,8 +819,9 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
    * - ``+trace_swap``
      - print every redirect, swap and commit event with its cycle, for debugging
    * - ``+patch_entry=H``
-     - in the ``latency_targets`` test, patch the routine at entry H (hexadecimal) in
-       place before the program's calls start
+     - in the ``latency_targets`` and ``drop_sweep`` tests, patch the routine at entry
+       H (hexadecimal) in place before the program's calls start (in ``drop_sweep``
+       every later swap turns the patch off or on again)
    * - ``+target_path=uc``, ``+target_path=ic``
      - in the ``latency_targets`` test, check and print only the micro-op cache hit
        path or only the instruction cache hit path
@@ -828,6 +856,14 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - the run fails with fewer than N swaps in +1 to +4 after a back-end redirect,
        P2 overrides in +3 to +8 behind such a swap, or micro-op cache fills in +1 to
        +8
+   * - ``+min_first_pd=N``, ``+min_busy_pd=N``, ``+min_met_pd=N``
+     - the run fails with fewer than N back-end redirects followed by a pre-decode
+       redirect in +2 to +24, pre-decode redirects in a cycle with rename not ready,
+       or pre-decode redirects within two cycles of a back-end redirect or a swap
+   * - ``+min_full_overrides=N``
+     - the run fails with fewer than N P2 overrides in +3 to +8 after a back-end
+       redirect that found the FTQ full in -4 to +8 or 40 delivered blocks not yet
+       reported
 
 Back-end model
 --------------
@@ -1829,6 +1865,87 @@ the known issues). On one pass of the design with the full refetch:
 - ``claim_mix`` gave 46 to 66 micro-op cache redirects and about 50 pre-decode
   redirects in 1,500 calls, so most of its returns and jumps behind the straddler
   are predicted once the BTB has seen them.
+
+Heads kept and restarts under load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests guard three mechanisms around a predictor restart: the training reads
+after a redirect, override or flush, the first-block handling of a first block that
+arrives late or whose P2 is held, and a pre-decode redirect that keeps a head longer
+than one decode group. Each can lose, repeat or leave stale micro-ops, or hang, so the
+tests check the delivered stream against the model, with ``+strict_stale`` where patch
+swaps run and ``+max_missed_jumps=0`` in every test. The missed transfer sits at every
+position from 1 to 16 of the first block after a back-end redirect, behind each kind
+of first instruction, and its pre-decode redirect meets rename stalls, injected
+redirects and swaps that toggle an in-place patch of the ``vmv<nr>r.v`` (0x140) or
+whole-register load (0x100) routine. Commits held for up to 400 cycles and let go in
+one report keep training busy, or leave the FTQ nearly full, when mispredicts restart
+the predictor.
+
+Every test prints the back-end redirects with a P0 stall (``stall_i`` of the FTQ) in
++1 to +4 and the overrides in +3 to +8 after one, and the pre-decode redirects that
+follow a back-end redirect, meet rename not ready, or come within two cycles of a
+back-end redirect or a swap. The stall count has no floor, because a design that holds
+training after a restart has none. Each test stops after 8,500 to 43,000
+instructions, or at the end of its trace, in 31,000 to 60,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program
+     - Stimulus
+   * - ``head_kept_cold_fast``, ``head_kept_cold_stalls``, ``head_kept_cold_bursts``
+     - ``head_kept_cold``
+     - as ``smoke``, ``random`` with ``+stall_run=10`` and a stall starting in half of
+       the ready cycles, and ``stall_bursts``
+   * - ``head_kept_cold_slow``, ``head_kept_cold_redirects``
+     - ``head_kept_cold``
+     - as ``random`` with L2 latency of 30 to 90 cycles, and ``redirects`` with 60
+       resumes and 20 interrupts per thousand instructions and ``+wrong_path=50``
+   * - ``head_kept_cold_swaps``, ``head_kept_cold_detour``
+     - ``head_kept_cold``
+     - ``drop_sweep`` under ``random`` with 400 swaps and ``+patch_entry=140``, and
+       ``stall_bursts`` with a detour patch of the routine at 0x140
+   * - ``head_kept_hot_stalls``, ``head_kept_hot_bursts``, ``head_kept_hot_redirects``,
+       ``head_kept_hot_swaps``, ``head_kept_hot_detour``
+     - ``head_kept_hot``
+     - as the ``head_kept_cold`` tests of the same names, the swaps with commits held
+       for up to 60 cycles
+   * - ``head_kept_hot_uc_stalls``, ``head_kept_hot_uc_swaps``
+     - ``head_kept_hot_uc``
+     - as ``head_kept_hot_stalls`` and ``head_kept_hot_swaps`` without commit bursts
+   * - ``head_kept_length_fast``, ``head_kept_length_stalls``,
+       ``head_kept_length_swaps``
+     - ``head_kept_length``
+     - as ``smoke``, ``random`` with ``+stall_run=10``, and ``drop_sweep`` under
+       ``random`` with 400 swaps and ``+patch_entry=100``
+   * - ``restart_training_fast``, ``restart_training_bursts``, ``restart_training_hold``
+     - ``restart_training``
+     - ``drop_sweep`` with commits held for up to 40 cycles under ``smoke``, for up to
+       60 under ``random``, and for up to 400 under ``smoke`` with at least 50 overrides
+       after a back-end redirect with the FTQ nearly full
+   * - ``restart_training_swaps``, ``restart_training_redirects``,
+       ``restart_training_uc_bursts``
+     - ``restart_training``, ``restart_training_uc``
+     - as ``restart_training_bursts`` with 400 swaps and ``+patch_entry=100``, as
+       ``redirects`` with 60 resumes per thousand instructions and
+       ``+wrong_path=50``, and as ``restart_training_bursts`` on the build without the
+       fence
+   * - ``first_override_full``, ``first_override_full_ic``,
+       ``first_override_full_random``
+     - ``latency_override_hot``, ``latency_override``
+     - ``drop_sweep`` with ``+patch_entry=100`` and commits held for up to 400 cycles,
+       the last under ``random`` with 400 swaps, with at least 50 overrides after a
+       back-end redirect with the FTQ nearly full
+
+The ``head_kept`` tests need 150 to 300 back-end redirects followed by a pre-decode
+redirect, the stall tests 100 pre-decode redirects with rename not ready, and the
+redirect and swap tests 50 beside a back-end redirect or swap. Every test passes on
+the current design. There the ``head_kept`` tests have 154 to 653 back-end redirects
+followed by a pre-decode redirect, and ``restart_training_hold`` has 134 back-end
+redirects with a P0 stall in +1 to +4 among its 2,171 and 116 overrides with the
+FTQ nearly full.
 
 Requirements trace
 ------------------

@@ -26,7 +26,7 @@ RANDOM_PROGS  := $(addprefix rand_s,$(RANDOM_SEEDS))
 # Programs that store to code or page tables, or write satp, need the register dumps
 FULL_TRACE    := smc_fencei page_split_sv39 page_split_sv48 user_kernel_window asid_stale_btb \
                  sfence_select walk_access_fault walk_faults page_split_mega itlb_capacity \
-                 end_length_swap asid_call_length satp_chain
+                 end_length_swap asid_call_length satp_chain head_kept_length
 
 CASE_PROGS    := $(sort $(basename $(notdir $(wildcard $(PROG_SRC)/*.c $(PROG_SRC)/*.S))))
 PROGRAMS      := $(CASE_PROGS) $(RANDOM_PROGS)
@@ -149,3 +149,15 @@ $(PROG_DIR)/latency_override_hot.elf: $(PROG_SRC)/latency_override.S $(PROG_DEPS
 	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
 
 programs: $(PROG_DIR)/latency_override_hot.hex $(PROG_DIR)/latency_override_hot.trace
+
+# head_kept_hot and restart_training without their fences, so that the micro-op cache
+# holds their code
+$(PROG_DIR)/head_kept_hot_uc.elf: $(PROG_SRC)/head_kept_hot.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
+
+$(PROG_DIR)/restart_training_uc.elf: $(PROG_SRC)/restart_training.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
+
+programs: $(foreach p,head_kept_hot_uc restart_training_uc,$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)

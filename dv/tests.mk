@@ -753,6 +753,101 @@ $(foreach s,$(CLAIM_MIX_SEEDS),$(eval TEST_ARGS_claim_mix_random_$(s) += $(STALL
 $(foreach s,$(CLAIM_MIX_SEEDS),$(eval TEST_ARGS_claim_mix_redirects_$(s) += $(STALL_RUN_ARGS) \
   +max_insts=40000 +max_ret_excess=0 +min_seq_flushes=100))
 
+# HEADS KEPT AND PREDICTOR RESTARTS UNDER LOAD
+# Missed jumps, calls and returns as the 1st to 16th instruction of a redirect target,
+# behind a plain, compressed, straddling, microcoded or patched first instruction, in
+# cold sites entered once (head_kept_cold), behind a straddler that the BTB often
+# misses (head_kept_hot), and block ends of the wrong length after the code is rewritten
+# (head_kept_length), under rename stalls, L2 latency, injected redirects and patch
+# swaps. Loops of random branches and indirect jumps whose commits are held and let go
+# in bursts, so that training is busy when mispredicts restart the predictor. P2
+# overrides of first blocks with the FTQ nearly full behind held commits.
+HEAD_COLD_PROG = $(call REVIEW_PROG,head_kept_cold)
+HEAD_HOT_PROG  = $(call REVIEW_PROG,head_kept_hot)
+HEAD_LENGTH_PROG = $(call REVIEW_PROG,head_kept_length)
+TRAINING_PROG  = $(call REVIEW_PROG,restart_training)
+HEAD_TESTS     :=
+
+define head_test
+$(eval $(call top_test,$(1),$(2),$(3),$(4)))
+HEAD_TESTS += $(1)
+endef
+
+$(eval $(call head_test,head_kept_cold_fast,smoke,$(HEAD_COLD_PROG),4001))
+$(eval $(call head_test,head_kept_cold_stalls,random,$(HEAD_COLD_PROG),4003))
+$(eval $(call head_test,head_kept_cold_bursts,stall_bursts,$(HEAD_COLD_PROG),4007))
+$(eval $(call head_test,head_kept_cold_slow,random,$(HEAD_COLD_PROG),4013))
+$(eval $(call head_test,head_kept_cold_redirects,redirects,$(HEAD_COLD_PROG),4019))
+$(eval $(call head_test,head_kept_cold_swaps,drop_sweep,$(HEAD_COLD_PROG),4021))
+$(eval $(call head_test,head_kept_cold_detour,stall_bursts,$(HEAD_COLD_PROG),4027))
+TEST_ARGS_head_kept_cold_stalls += $(STALL_RUN_ARGS) +stall_pct=50 +min_busy_pd=100 \
+  +min_first_pd=150
+TEST_ARGS_head_kept_cold_bursts += +max_insts=10000 +min_first_pd=150
+TEST_ARGS_head_kept_cold_slow += $(STALL_RUN_ARGS) +l2_lat_min=30 +l2_lat_max=90 \
+  +max_insts=8500 +min_first_pd=150
+TEST_ARGS_head_kept_cold_redirects += +inject_resume=60 +inject_interrupt=20 +wrong_path=50 \
+  +min_met_pd=50 +min_first_pd=300
+TEST_ARGS_head_kept_cold_swaps += +drop_random +swaps=400 +patch_entry=140 +strict_stale \
+  +min_met_pd=50 +min_first_pd=300
+TEST_ARGS_head_kept_cold_detour += +stall_detour +detour_entry=140 +max_insts=8500 \
+  +min_first_pd=250
+TEST_ARGS_head_kept_cold_fast += +min_first_pd=300
+
+$(eval $(call head_test,head_kept_hot_stalls,random,$(HEAD_HOT_PROG),4031))
+$(eval $(call head_test,head_kept_hot_bursts,stall_bursts,$(HEAD_HOT_PROG),4033))
+$(eval $(call head_test,head_kept_hot_redirects,redirects,$(HEAD_HOT_PROG),4037))
+$(eval $(call head_test,head_kept_hot_swaps,drop_sweep,$(HEAD_HOT_PROG),4039))
+$(eval $(call head_test,head_kept_hot_detour,stall_bursts,$(HEAD_HOT_PROG),4049))
+$(eval $(call head_test,head_kept_hot_uc_stalls,random,head_kept_hot_uc,4051))
+$(eval $(call head_test,head_kept_hot_uc_swaps,drop_sweep,head_kept_hot_uc,4057))
+TEST_ARGS_head_kept_hot_stalls += $(STALL_RUN_ARGS) +stall_pct=50 +min_busy_pd=100
+TEST_ARGS_head_kept_hot_redirects += +inject_resume=60 +inject_interrupt=20 +wrong_path=50 \
+  +min_met_pd=50
+TEST_ARGS_head_kept_hot_swaps += +drop_random +swaps=400 +commit_bursts=60 +patch_entry=140 \
+  +strict_stale +min_met_pd=50
+TEST_ARGS_head_kept_hot_detour += +stall_detour +detour_entry=140
+TEST_ARGS_head_kept_hot_uc_stalls += $(STALL_RUN_ARGS) +stall_pct=50
+TEST_ARGS_head_kept_hot_uc_swaps += +drop_random +swaps=400 +patch_entry=140 +strict_stale
+$(foreach t,head_kept_hot_stalls head_kept_hot_bursts head_kept_hot_redirects head_kept_hot_detour \
+  head_kept_hot_uc_stalls,$(eval TEST_ARGS_$(t) += +max_insts=15000))
+$(foreach t,head_kept_hot_stalls head_kept_hot_bursts head_kept_hot_redirects head_kept_hot_swaps \
+  head_kept_hot_detour head_kept_hot_uc_stalls head_kept_hot_uc_swaps,\
+  $(eval TEST_ARGS_$(t) += +min_first_pd=200))
+
+$(eval $(call head_test,head_kept_length_fast,smoke,$(HEAD_LENGTH_PROG),4081))
+$(eval $(call head_test,head_kept_length_stalls,random,$(HEAD_LENGTH_PROG),4083))
+$(eval $(call head_test,head_kept_length_swaps,drop_sweep,$(HEAD_LENGTH_PROG),4087))
+TEST_ARGS_head_kept_length_stalls += $(STALL_RUN_ARGS) +max_insts=33000
+TEST_ARGS_head_kept_length_swaps += +drop_random +swaps=400 +patch_entry=100 +strict_stale \
+  +max_insts=36000
+$(foreach t,head_kept_length_fast head_kept_length_stalls head_kept_length_swaps,\
+  $(eval TEST_ARGS_$(t) += +min_first_pd=300 +max_insts=50000))
+
+$(eval $(call head_test,restart_training_fast,drop_sweep,$(TRAINING_PROG),4061))
+$(eval $(call head_test,restart_training_bursts,drop_sweep,$(TRAINING_PROG),4063))
+$(eval $(call head_test,restart_training_hold,drop_sweep,$(TRAINING_PROG),4067))
+$(eval $(call head_test,restart_training_swaps,drop_sweep,$(TRAINING_PROG),4073))
+$(eval $(call head_test,restart_training_redirects,redirects,$(TRAINING_PROG),4079))
+$(eval $(call head_test,restart_training_uc_bursts,drop_sweep,restart_training_uc,4091))
+TEST_ARGS_restart_training_fast += +commit_bursts=40
+TEST_ARGS_restart_training_bursts += +drop_random +commit_bursts=60
+TEST_ARGS_restart_training_hold += +commit_bursts=400 +min_full_overrides=50
+TEST_ARGS_restart_training_swaps += +drop_random +commit_bursts=60 +swaps=400 +patch_entry=100 \
+  +strict_stale
+TEST_ARGS_restart_training_redirects += +inject_resume=60 +wrong_path=50 +max_insts=20000
+TEST_ARGS_restart_training_uc_bursts += +drop_random +commit_bursts=60
+
+$(eval $(call head_test,first_override_full,drop_sweep,latency_override_hot,4093))
+$(eval $(call head_test,first_override_full_ic,drop_sweep,$(OVERRIDE_PROG),4099))
+$(eval $(call head_test,first_override_full_random,drop_sweep,latency_override_hot,4111))
+TEST_ARGS_first_override_full += +commit_bursts=400 +patch_entry=100
+TEST_ARGS_first_override_full_ic += +commit_bursts=400 +patch_entry=100
+TEST_ARGS_first_override_full_random += +drop_random +commit_bursts=400 +swaps=400 \
+  +patch_entry=100 +strict_stale
+$(foreach t,first_override_full first_override_full_ic first_override_full_random,\
+  $(eval TEST_ARGS_$(t) += +min_full_overrides=50))
+$(foreach t,$(HEAD_TESTS),$(eval TEST_ARGS_$(t) += +max_missed_jumps=0 +max_insts=25000))
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails

@@ -8,7 +8,9 @@ module cfe_tb_first_block
     input cfe_uop_group_t uop_i,
     input logic           uop_ready_i,
     input cfe_events_t    events_i,
-    input logic           uc_redirect_i  // micro-op cache redirect, which events_i does not count
+    input logic           uc_redirect_i,  // micro-op cache redirect, which events_i does not count
+    input logic           p0_stall_i,  // stall_i of the FTQ
+    input int unsigned    live_blocks_i  // blocks delivered after the last reported one
 );
 
   localparam int unsigned NearCycles = 6;
@@ -43,6 +45,28 @@ module cfe_tb_first_block
   longint unsigned first_fills = 0;  // fills in +1 to +8
 
   initial foreach (swap_near[d]) swap_near[d] = 0;
+
+  // PREDICTOR RESTARTS UNDER LOAD
+  // The FTQ counts as nearly full at a back-end redirect that leaves NearFullBlocks
+  // delivered blocks not yet reported
+  localparam int unsigned MeetCycles = 2;
+  localparam int unsigned NearFullBlocks = 40;
+  int unsigned     live_at_redirect = 0;
+  longint unsigned last_full = 0;
+  bit              full_seen = 0;
+  bit              stall_open = 0;  // the last back-end redirect met a P0 stall
+  bit              pd_open = 0;  // no pre-decode redirect yet since the last back-end redirect
+  longint unsigned last_pd = 0;
+  bit              pd_seen = 0;
+  longint unsigned last_swap = 0;
+  bit              swap_seen = 0;
+  bit              ready_q = 1;
+  longint unsigned stall_redirects = 0;
+  longint unsigned full_overrides = 0;
+  longint unsigned stall_overrides = 0;
+  longint unsigned first_pd = 0;
+  longint unsigned busy_pd = 0;
+  longint unsigned met_pd = 0;
 
   // STALE GENERATION
   // The queue holds at most the micro-ops written since the last back-end redirect and
@@ -92,6 +116,43 @@ module cfe_tb_first_block
       end
       if (events_i.pred.pd_redirect) pd_after_swap++;
 
+      // Restarts under load, from events and the live P0 stall
+      if (events_i.pred.ftq_full) begin
+        last_full = cycle - 1;
+        full_seen = 1;
+      end
+      if (redirect_seen && !stall_open && p0_stall_i && cycle - last_redirect >= 1 &&
+          cycle - last_redirect <= 4) begin
+        stall_open = 1;
+        stall_redirects++;
+      end
+      if (redirect_seen && events_i.pred.overrides && cycle - 1 - last_redirect >= 3 &&
+          cycle - 1 - last_redirect <= 8) begin
+        if ((full_seen && last_full + 4 >= last_redirect) || live_at_redirect >= NearFullBlocks)
+          full_overrides++;
+        if (stall_open) stall_overrides++;
+      end
+      if (events_i.pred.pd_redirect) begin
+        if (redirect_seen && pd_open && cycle - 1 - last_redirect >= 2 &&
+            cycle - 1 - last_redirect <= 24) begin
+          first_pd++;
+          pd_open = 0;
+        end
+        if (!ready_q) busy_pd++;
+        if ((redirect_seen && cycle - 1 - last_redirect <= MeetCycles) ||
+            (swap_seen && cycle - 1 - last_swap <= MeetCycles))
+          met_pd++;
+        last_pd = cycle - 1;
+        pd_seen = 1;
+      end
+      if (events_i.seq.commit) begin
+        if (pd_seen && cycle - 1 - last_pd <= MeetCycles && last_pd != cycle - 1) met_pd++;
+        last_swap = cycle - 1;
+        swap_seen = 1;
+      end
+      if (redirect_i.valid && pd_seen && cycle - last_pd <= MeetCycles) met_pd++;
+      ready_q = uop_ready_i;
+
       // Swaps, overrides and fills after the last back-end redirect
       if (redirect_seen) begin
         longint unsigned distance;
@@ -126,6 +187,9 @@ module cfe_tb_first_block
       if (redirect_i.valid) begin
         last_redirect = cycle;
         redirect_seen = 1;
+        stall_open = 0;
+        pd_open = 1;
+        live_at_redirect = live_blocks_i;
         swap_early = 0;
         held = 0;
         stale_budget = 0;
@@ -173,6 +237,12 @@ module cfe_tb_first_block
         swap_near[0], swap_near[1], swap_near[2], swap_near[3], swap_near[4], swap_near[5],
         swap_near[6], first_overrides, swap_overrides, first_fills);
     $display(
+        "[tb] restarts: %0d back-end redirects with a P0 stall in +1..+4, %0d overrides in +3..+8 with the FTQ full or nearly, %0d behind such a stall",
+        stall_redirects, full_overrides, stall_overrides);
+    $display(
+        "[tb] pre-decode redirects: %0d first in +2..+24 after a back-end redirect, %0d with rename not ready, %0d within %0d cycles of a back-end redirect or swap",
+        first_pd, busy_pd, met_pd, MeetCycles);
+    $display(
         "[tb] %0d swaps, %0d older-generation micro-ops taken after them, past the queue contents: at most %0d%s",
         swaps, stale_total, stale_peak, strict_stale ? " (checked)" : "");
     if (stale_error != "") why = stale_error;
@@ -193,6 +263,28 @@ module cfe_tb_first_block
     else if ($value$plusargs("min_first_fills=%d", bound) && first_fills < bound)
       why = $sformatf(
           "%0d fills in +1..+8 after a back-end redirect, expected at least %0d", first_fills, bound
+      );
+    else if ($value$plusargs("min_first_pd=%d", bound) && first_pd < bound)
+      why = $sformatf(
+          "%0d first pre-decode redirects after a back-end redirect, expected at least %0d",
+          first_pd,
+          bound
+      );
+    else if ($value$plusargs("min_busy_pd=%d", bound) && busy_pd < bound)
+      why = $sformatf(
+          "%0d pre-decode redirects with rename not ready, expected at least %0d", busy_pd, bound
+      );
+    else if ($value$plusargs("min_met_pd=%d", bound) && met_pd < bound)
+      why = $sformatf(
+          "%0d pre-decode redirects beside a back-end redirect or swap, expected at least %0d",
+          met_pd,
+          bound
+      );
+    else if ($value$plusargs("min_full_overrides=%d", bound) && full_overrides < bound)
+      why = $sformatf(
+          "%0d overrides after a back-end redirect with the FTQ nearly full, expected at least %0d",
+          full_overrides,
+          bound
       );
     return why;
   endfunction

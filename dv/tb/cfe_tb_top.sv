@@ -139,10 +139,13 @@ module cfe_tb_top;
 
   // FIRST BLOCK AND ROUTINE COUNTS
   logic uc_redirect_seen;
+  logic p0_stall_seen;
 `ifndef CFE_GATE
   assign uc_redirect_seen = u_dut.u_ftq.uc_redirect_i.valid;
+  assign p0_stall_seen = u_dut.u_ftq.stall_i;
 `else
   assign uc_redirect_seen = 1'b0;
+  assign p0_stall_seen = 1'b0;
 `endif
 
   cfe_tb_first_block u_first_block (
@@ -152,7 +155,9 @@ module cfe_tb_top;
       .uop_i        (uop),
       .uop_ready_i  (uop_ready),
       .events_i     (events),
-      .uc_redirect_i(uc_redirect_seen)
+      .uc_redirect_i(uc_redirect_seen),
+      .p0_stall_i   (p0_stall_seen),
+      .live_blocks_i(u_backend.live_blocks)
   );
 
   // Committed stores and satp changes go to the memory and walker models
@@ -1673,6 +1678,7 @@ module cfe_tb_top;
   endtask
 
   task automatic test_drop_sweep();
+    logic [11:0] entry;
     int unsigned rounds = 0;
     int unsigned hold_max = 0;
     int unsigned bound;
@@ -1682,6 +1688,14 @@ module cfe_tb_top;
     else configure_fast();
     limit_insts();
     start_backend();
+
+    // With +patch_entry the first commit patches that routine in place, and every
+    // swap after it turns the patch off or on again
+    if ($value$plusargs("patch_entry=%h", entry)) begin
+      int unsigned polls;
+      stage_inplace_patch(entry);
+      patch_commit_and_wait(polls);
+    end
     drop_running = 1;
     fork
       if (hold_max != 0) commit_bursts(hold_max);
