@@ -1886,8 +1886,8 @@ Every test prints the back-end redirects with a P0 stall (``stall_i`` of the FTQ
 +1 to +4 and the overrides in +3 to +8 after one, and the pre-decode redirects that
 follow a back-end redirect, meet rename not ready, or come within two cycles of a
 back-end redirect or a swap. The stall count has no floor, because a design that holds
-training after a restart has none. Each test stops after 8,500 to 43,000
-instructions, or at the end of its trace, in 31,000 to 60,000 cycles.
+training after a restart has none. Each test stops after 8,500 to 47,000
+instructions, or at the end of its trace, in 15,000 to 60,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1932,6 +1932,15 @@ instructions, or at the end of its trace, in 31,000 to 60,000 cycles.
        ``redirects`` with 60 resumes per thousand instructions and
        ``+wrong_path=50``, and as ``restart_training_bursts`` on the build without the
        fence
+   * - ``restart_training_returns``, ``restart_training_calls``
+     - ``ras_deep_wrong_path``, ``call_heavy``
+     - ``drop_sweep`` under ``random`` with commits held for up to 60 cycles, and
+       ``+wrong_path=50`` or 40 resumes per thousand instructions, with
+       ``+exact_returns`` and ``+max_ret_excess=0``
+   * - ``restart_training_trip``, ``restart_training_pattern``
+     - ``trip_count``, ``branch_pattern``
+     - as ``trip_count_fast`` and ``branch_pattern_fast``, under ``drop_sweep`` with
+       commits held for up to 60 cycles
    * - ``first_override_full``, ``first_override_full_ic``,
        ``first_override_full_random``
      - ``latency_override_hot``, ``latency_override``

@@ -760,8 +760,9 @@ $(foreach s,$(CLAIM_MIX_SEEDS),$(eval TEST_ARGS_claim_mix_redirects_$(s) += $(ST
 # misses (head_kept_hot), and block ends of the wrong length after the code is rewritten
 # (head_kept_length), under rename stalls, L2 latency, injected redirects and patch
 # swaps. Loops of random branches and indirect jumps whose commits are held and let go
-# in bursts, so that training is busy when mispredicts restart the predictor. P2
-# overrides of first blocks with the FTQ nearly full behind held commits.
+# in bursts, so that training is busy when mispredicts restart the predictor, and the
+# return stack, loop and pattern programs under the same bursts with their own bounds.
+# P2 overrides of first blocks with the FTQ nearly full behind held commits.
 HEAD_COLD_PROG = $(call REVIEW_PROG,head_kept_cold)
 HEAD_HOT_PROG  = $(call REVIEW_PROG,head_kept_hot)
 HEAD_LENGTH_PROG = $(call REVIEW_PROG,head_kept_length)
@@ -836,6 +837,19 @@ TEST_ARGS_restart_training_swaps += +drop_random +commit_bursts=60 +swaps=400 +p
   +strict_stale
 TEST_ARGS_restart_training_redirects += +inject_resume=60 +wrong_path=50 +max_insts=20000
 TEST_ARGS_restart_training_uc_bursts += +drop_random +commit_bursts=60
+
+$(eval $(call head_test,restart_training_returns,drop_sweep,$(RAS_DEEP_PROG),4113))
+$(eval $(call head_test,restart_training_calls,drop_sweep,$(call REVIEW_PROG,call_heavy),4117))
+$(eval $(call head_test,restart_training_trip,drop_sweep,$(call REVIEW_PROG,trip_count),4119))
+$(eval $(call head_test,restart_training_pattern,drop_sweep,$(call REVIEW_PROG,branch_pattern),4127))
+TEST_ARGS_restart_training_returns += +drop_random +commit_bursts=60 +wrong_path=50
+TEST_ARGS_restart_training_calls += +drop_random +commit_bursts=60 +inject_resume=40
+$(foreach t,restart_training_returns restart_training_calls,\
+  $(eval TEST_ARGS_$(t) += +exact_returns +max_ret_excess=0))
+TEST_ARGS_restart_training_trip += +commit_bursts=60 +max_insts=100000 +mispredict_from=18000 \
+  +max_mispredicts=4
+TEST_ARGS_restart_training_pattern += +commit_bursts=60 +max_insts=100000 \
+  +mispredict_from=20000 +max_mispredicts=160
 
 $(eval $(call head_test,first_override_full,drop_sweep,latency_override_hot,4093))
 $(eval $(call head_test,first_override_full_ic,drop_sweep,$(OVERRIDE_PROG),4099))
