@@ -1947,6 +1947,15 @@ instructions, or at the end of its trace, in 15,000 to 60,000 cycles.
      - ``drop_sweep`` with ``+patch_entry=100`` and commits held for up to 400 cycles,
        the last under ``random`` with 400 swaps, with at least 50 overrides after a
        back-end redirect with the FTQ nearly full
+   * - ``first_block_late_window_end``, ``first_block_late_refetch``
+     - ``latency_window_end``, ``latency_refetch``
+     - ``drop_sweep`` with commits held for up to 400 cycles, so that first blocks at a
+       window end or at a segment load wait for a free entry, with at least 20
+       overrides after a back-end redirect with the FTQ nearly full
+   * - ``first_block_late_window_end_uc``
+     - ``latency_window_end_hot``
+     - ``drop_sweep`` under ``random`` with commits held for up to 60 cycles and 400
+       swaps, with ``+strict_stale``
 
 The ``head_kept`` tests need 150 to 300 back-end redirects followed by a pre-decode
 redirect, the stall tests 100 pre-decode redirects with rename not ready, and the

@@ -818,7 +818,7 @@ $(foreach t,head_kept_hot_stalls head_kept_hot_bursts head_kept_hot_redirects he
 $(eval $(call head_test,head_kept_length_fast,smoke,$(HEAD_LENGTH_PROG),4081))
 $(eval $(call head_test,head_kept_length_stalls,random,$(HEAD_LENGTH_PROG),4083))
 $(eval $(call head_test,head_kept_length_swaps,drop_sweep,$(HEAD_LENGTH_PROG),4087))
-TEST_ARGS_head_kept_length_stalls += $(STALL_RUN_ARGS) +max_insts=33000
+TEST_ARGS_head_kept_length_stalls += $(STALL_RUN_ARGS) +max_insts=32000
 TEST_ARGS_head_kept_length_swaps += +drop_random +swaps=400 +patch_entry=100 +strict_stale \
   +max_insts=36000
 $(foreach t,head_kept_length_fast head_kept_length_stalls head_kept_length_swaps,\
@@ -860,6 +860,14 @@ TEST_ARGS_first_override_full_random += +drop_random +commit_bursts=400 +swaps=4
   +patch_entry=100 +strict_stale
 $(foreach t,first_override_full first_override_full_ic first_override_full_random,\
   $(eval TEST_ARGS_$(t) += +min_full_overrides=50))
+
+$(eval $(call head_test,first_block_late_window_end,drop_sweep,$(WINDOW_END_PROG),4129))
+$(eval $(call head_test,first_block_late_window_end_uc,drop_sweep,latency_window_end_hot,4133))
+$(eval $(call head_test,first_block_late_refetch,drop_sweep,$(call REVIEW_PROG,latency_refetch),4139))
+TEST_ARGS_first_block_late_window_end += +commit_bursts=400 +min_full_overrides=20
+TEST_ARGS_first_block_late_window_end_uc += +drop_random +commit_bursts=60 +swaps=400 \
+  +strict_stale
+TEST_ARGS_first_block_late_refetch += +commit_bursts=400 +min_full_overrides=20
 $(foreach t,$(HEAD_TESTS),$(eval TEST_ARGS_$(t) += +max_missed_jumps=0 +max_insts=25000))
 
 # SEED SWEEPS
