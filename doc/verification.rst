@@ -1957,9 +1957,11 @@ instructions, or at the end of its trace, in 15,000 to 60,000 cycles.
      - ``drop_sweep`` under ``random`` with commits held for up to 60 cycles and 400
        swaps, with ``+strict_stale``
 
-The ``head_kept`` tests need 150 to 300 back-end redirects followed by a pre-decode
-redirect, the stall tests 100 pre-decode redirects with rename not ready, and the
-redirect and swap tests 50 beside a back-end redirect or swap. Every test passes on
+The ``head_kept`` tests need 500 to 800 pre-decode redirects, 100 to 200 of them
+right after a back-end redirect, the stall tests 100 with rename not ready, and the
+redirect and swap tests 50 beside a back-end redirect or swap. The floors leave room
+for a design that mispredicts less often after a kept head, and so has fewer
+back-end redirects to count from. Every test passes on
 the current design. There the ``head_kept`` tests have 154 to 653 back-end redirects
 followed by a pre-decode redirect, and ``restart_training_hold`` has 134 back-end
 redirects with a P0 stall in +1 to +4 among its 2,171 and 116 overrides with the

@@ -781,18 +781,17 @@ $(eval $(call head_test,head_kept_cold_slow,random,$(HEAD_COLD_PROG),4013))
 $(eval $(call head_test,head_kept_cold_redirects,redirects,$(HEAD_COLD_PROG),4019))
 $(eval $(call head_test,head_kept_cold_swaps,drop_sweep,$(HEAD_COLD_PROG),4021))
 $(eval $(call head_test,head_kept_cold_detour,stall_bursts,$(HEAD_COLD_PROG),4027))
-TEST_ARGS_head_kept_cold_stalls += $(STALL_RUN_ARGS) +stall_pct=50 +min_busy_pd=100 \
-  +min_first_pd=150
-TEST_ARGS_head_kept_cold_bursts += +max_insts=10000 +min_first_pd=150
+TEST_ARGS_head_kept_cold_stalls += $(STALL_RUN_ARGS) +stall_pct=50 +min_busy_pd=100
+TEST_ARGS_head_kept_cold_bursts += +max_insts=10000
 TEST_ARGS_head_kept_cold_slow += $(STALL_RUN_ARGS) +l2_lat_min=30 +l2_lat_max=90 \
-  +max_insts=8500 +min_first_pd=150
+  +max_insts=8500
 TEST_ARGS_head_kept_cold_redirects += +inject_resume=60 +inject_interrupt=20 +wrong_path=50 \
-  +min_met_pd=50 +min_first_pd=300
+  +min_met_pd=50
 TEST_ARGS_head_kept_cold_swaps += +drop_random +swaps=400 +patch_entry=140 +strict_stale \
-  +min_met_pd=50 +min_first_pd=300
-TEST_ARGS_head_kept_cold_detour += +stall_detour +detour_entry=140 +max_insts=8500 \
-  +min_first_pd=250
-TEST_ARGS_head_kept_cold_fast += +min_first_pd=300
+  +min_met_pd=50
+TEST_ARGS_head_kept_cold_detour += +stall_detour +detour_entry=140 +max_insts=8500
+$(foreach t,$(filter head_kept_cold_%,$(HEAD_TESTS)),\
+  $(eval TEST_ARGS_$(t) += +min_first_pd=100 +min_pd_redirects=800))
 
 $(eval $(call head_test,head_kept_hot_stalls,random,$(HEAD_HOT_PROG),4031))
 $(eval $(call head_test,head_kept_hot_bursts,stall_bursts,$(HEAD_HOT_PROG),4033))
@@ -811,9 +810,8 @@ TEST_ARGS_head_kept_hot_uc_stalls += $(STALL_RUN_ARGS) +stall_pct=50
 TEST_ARGS_head_kept_hot_uc_swaps += +drop_random +swaps=400 +patch_entry=140 +strict_stale
 $(foreach t,head_kept_hot_stalls head_kept_hot_bursts head_kept_hot_redirects head_kept_hot_detour \
   head_kept_hot_uc_stalls,$(eval TEST_ARGS_$(t) += +max_insts=15000))
-$(foreach t,head_kept_hot_stalls head_kept_hot_bursts head_kept_hot_redirects head_kept_hot_swaps \
-  head_kept_hot_detour head_kept_hot_uc_stalls head_kept_hot_uc_swaps,\
-  $(eval TEST_ARGS_$(t) += +min_first_pd=200))
+$(foreach t,$(filter head_kept_hot_%,$(HEAD_TESTS)),\
+  $(eval TEST_ARGS_$(t) += +min_first_pd=200 +min_pd_redirects=500))
 
 $(eval $(call head_test,head_kept_length_fast,smoke,$(HEAD_LENGTH_PROG),4081))
 $(eval $(call head_test,head_kept_length_stalls,random,$(HEAD_LENGTH_PROG),4083))
@@ -822,7 +820,7 @@ TEST_ARGS_head_kept_length_stalls += $(STALL_RUN_ARGS) +max_insts=32000
 TEST_ARGS_head_kept_length_swaps += +drop_random +swaps=400 +patch_entry=100 +strict_stale \
   +max_insts=36000
 $(foreach t,head_kept_length_fast head_kept_length_stalls head_kept_length_swaps,\
-  $(eval TEST_ARGS_$(t) += +min_first_pd=300 +max_insts=50000))
+  $(eval TEST_ARGS_$(t) += +min_first_pd=200 +min_pd_redirects=600 +max_insts=50000))
 
 $(eval $(call head_test,restart_training_fast,drop_sweep,$(TRAINING_PROG),4061))
 $(eval $(call head_test,restart_training_bursts,drop_sweep,$(TRAINING_PROG),4063))
