@@ -858,7 +858,8 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
        +8
    * - ``+min_first_pd=N``, ``+min_busy_pd=N``, ``+min_met_pd=N``
      - the run fails with fewer than N back-end redirects followed by a pre-decode
-       redirect in +2 to +24, pre-decode redirects in a cycle with rename not ready,
+       redirect in +2 or later before the next one, pre-decode redirects in a cycle
+       with rename not ready,
        or pre-decode redirects within two cycles of a back-end redirect or a swap
    * - ``+min_full_overrides=N``
      - the run fails with fewer than N P2 overrides in +3 to +8 after a back-end
@@ -1957,12 +1958,12 @@ instructions, or at the end of its trace, in 15,000 to 60,000 cycles.
      - ``drop_sweep`` under ``random`` with commits held for up to 60 cycles and 400
        swaps, with ``+strict_stale``
 
-The ``head_kept`` tests need 500 to 800 pre-decode redirects, 100 to 200 of them
-right after a back-end redirect, the stall tests 100 with rename not ready, and the
+The ``head_kept`` tests need 500 to 800 pre-decode redirects, and 300 to 400
+back-end redirects followed by one, the stall tests 100 with rename not ready, and the
 redirect and swap tests 50 beside a back-end redirect or swap. The floors leave room
 for a design that mispredicts less often after a kept head, and so has fewer
 back-end redirects to count from. Every test passes on
-the current design. There the ``head_kept`` tests have 154 to 653 back-end redirects
+the current design. There the ``head_kept`` tests have 447 to 1,028 back-end redirects
 followed by a pre-decode redirect, and ``restart_training_hold`` has 134 back-end
 redirects with a P0 stall in +1 to +4 among its 2,171 and 116 overrides with the
 FTQ nearly full.

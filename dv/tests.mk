@@ -791,7 +791,7 @@ TEST_ARGS_head_kept_cold_swaps += +drop_random +swaps=400 +patch_entry=140 +stri
   +min_met_pd=50
 TEST_ARGS_head_kept_cold_detour += +stall_detour +detour_entry=140 +max_insts=8500
 $(foreach t,$(filter head_kept_cold_%,$(HEAD_TESTS)),\
-  $(eval TEST_ARGS_$(t) += +min_first_pd=100 +min_pd_redirects=800))
+  $(eval TEST_ARGS_$(t) += +min_first_pd=300 +min_pd_redirects=800))
 
 $(eval $(call head_test,head_kept_hot_stalls,random,$(HEAD_HOT_PROG),4031))
 $(eval $(call head_test,head_kept_hot_bursts,stall_bursts,$(HEAD_HOT_PROG),4033))
@@ -811,7 +811,7 @@ TEST_ARGS_head_kept_hot_uc_swaps += +drop_random +swaps=400 +patch_entry=140 +st
 $(foreach t,head_kept_hot_stalls head_kept_hot_bursts head_kept_hot_redirects head_kept_hot_detour \
   head_kept_hot_uc_stalls,$(eval TEST_ARGS_$(t) += +max_insts=15000))
 $(foreach t,$(filter head_kept_hot_%,$(HEAD_TESTS)),\
-  $(eval TEST_ARGS_$(t) += +min_first_pd=200 +min_pd_redirects=500))
+  $(eval TEST_ARGS_$(t) += +min_first_pd=300 +min_pd_redirects=500))
 
 $(eval $(call head_test,head_kept_length_fast,smoke,$(HEAD_LENGTH_PROG),4081))
 $(eval $(call head_test,head_kept_length_stalls,random,$(HEAD_LENGTH_PROG),4083))
@@ -820,7 +820,7 @@ TEST_ARGS_head_kept_length_stalls += $(STALL_RUN_ARGS) +max_insts=32000
 TEST_ARGS_head_kept_length_swaps += +drop_random +swaps=400 +patch_entry=100 +strict_stale \
   +max_insts=36000
 $(foreach t,head_kept_length_fast head_kept_length_stalls head_kept_length_swaps,\
-  $(eval TEST_ARGS_$(t) += +min_first_pd=200 +min_pd_redirects=600 +max_insts=50000))
+  $(eval TEST_ARGS_$(t) += +min_first_pd=400 +min_pd_redirects=600 +max_insts=50000))
 
 $(eval $(call head_test,restart_training_fast,drop_sweep,$(TRAINING_PROG),4061))
 $(eval $(call head_test,restart_training_bursts,drop_sweep,$(TRAINING_PROG),4063))

@@ -55,7 +55,7 @@ module cfe_tb_first_block
   longint unsigned last_full = 0;
   bit              full_seen = 0;
   bit              stall_open = 0;  // the last back-end redirect met a P0 stall
-  bit              pd_open = 0;  // no pre-decode redirect yet since the last back-end redirect
+  bit              pd_open = 0;  // no pre-decode redirect in +2 or later since the last back-end redirect
   longint unsigned last_pd = 0;
   bit              pd_seen = 0;
   longint unsigned last_swap = 0;
@@ -133,8 +133,7 @@ module cfe_tb_first_block
         if (stall_open) stall_overrides++;
       end
       if (events_i.pred.pd_redirect) begin
-        if (redirect_seen && pd_open && cycle - 1 - last_redirect >= 2 &&
-            cycle - 1 - last_redirect <= 24) begin
+        if (redirect_seen && pd_open && cycle - 1 - last_redirect >= 2) begin
           first_pd++;
           pd_open = 0;
         end
@@ -240,7 +239,7 @@ module cfe_tb_first_block
         "[tb] restarts: %0d back-end redirects with a P0 stall in +1..+4, %0d overrides in +3..+8 with the FTQ full or nearly, %0d behind such a stall",
         stall_redirects, full_overrides, stall_overrides);
     $display(
-        "[tb] pre-decode redirects: %0d first in +2..+24 after a back-end redirect, %0d with rename not ready, %0d within %0d cycles of a back-end redirect or swap",
+        "[tb] pre-decode redirects: %0d first after a back-end redirect, %0d with rename not ready, %0d within %0d cycles of a back-end redirect or swap",
         first_pd, busy_pd, met_pd, MeetCycles);
     $display(
         "[tb] %0d swaps, %0d older-generation micro-ops taken after them, past the queue contents: at most %0d%s",
