@@ -45,6 +45,7 @@ module cfe_tb_first_block
   longint unsigned first_fills = 0;  // fills in +1 to +8
 
   initial foreach (swap_near[d]) swap_near[d] = 0;
+  initial foreach (stall_near[d]) stall_near[d] = 0;
 
   // PREDICTOR RESTARTS UNDER LOAD
   // The FTQ counts as nearly full at a back-end redirect that leaves NearFullBlocks
@@ -62,6 +63,7 @@ module cfe_tb_first_block
   bit              swap_seen = 0;
   bit              ready_q = 1;
   longint unsigned stall_redirects = 0;
+  longint unsigned stall_near[5];  // P0 stall cycles by distance
   longint unsigned full_overrides = 0;
   longint unsigned stall_overrides = 0;
   longint unsigned first_pd = 0;
@@ -121,10 +123,11 @@ module cfe_tb_first_block
         last_full = cycle - 1;
         full_seen = 1;
       end
-      if (redirect_seen && !stall_open && p0_stall_i && cycle - last_redirect >= 1 &&
+      if (redirect_seen && p0_stall_i && cycle - last_redirect >= 1 &&
           cycle - last_redirect <= 4) begin
+        stall_near[3'(cycle - last_redirect)]++;
+        if (!stall_open) stall_redirects++;
         stall_open = 1;
-        stall_redirects++;
       end
       if (redirect_seen && events_i.pred.overrides && cycle - 1 - last_redirect >= 3 &&
           cycle - 1 - last_redirect <= 8) begin
@@ -236,8 +239,9 @@ module cfe_tb_first_block
         swap_near[0], swap_near[1], swap_near[2], swap_near[3], swap_near[4], swap_near[5],
         swap_near[6], first_overrides, swap_overrides, first_fills);
     $display(
-        "[tb] restarts: %0d back-end redirects with a P0 stall in +1..+4, %0d overrides in +3..+8 with the FTQ full or nearly, %0d behind such a stall",
-        stall_redirects, full_overrides, stall_overrides);
+        "[tb] restarts: %0d back-end redirects with a P0 stall in +1..+4 (stall cycles in +1..+4 %0d %0d %0d %0d), %0d overrides in +3..+8 with the FTQ full or nearly, %0d behind such a stall",
+        stall_redirects, stall_near[1], stall_near[2], stall_near[3], stall_near[4],
+        full_overrides, stall_overrides);
     $display(
         "[tb] pre-decode redirects: %0d first after a back-end redirect, %0d with rename not ready, %0d within %0d cycles of a back-end redirect or swap",
         first_pd, busy_pd, met_pd, MeetCycles);
