@@ -1884,10 +1884,11 @@ one report keep training busy, or leave the FTQ nearly full, when mispredicts re
 the predictor.
 
 Every test prints the back-end redirects with a P0 stall (``stall_i`` of the FTQ) in
-+1 to +4 and the overrides in +3 to +8 after one, and the pre-decode redirects that
-follow a back-end redirect, meet rename not ready, or come within two cycles of a
-back-end redirect or a swap. The stall count has no floor, because a design that holds
-training after a restart has none. Each test stops after 8,500 to 47,000
++1 to +4, the stall cycles at each of those distances and the overrides in +3 to +8
+after such a redirect, and the pre-decode redirects that follow a back-end redirect,
+meet rename not ready, or come within two cycles of a back-end redirect or a swap.
+The stall counts have no floor, because a design that keeps training off the tables
+after a restart has no stall in +1 to +3. Each test stops after 8,500 to 47,000
 instructions, or at the end of its trace, in 15,000 to 60,000 cycles.
 
 .. list-table::
