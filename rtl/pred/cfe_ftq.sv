@@ -536,8 +536,19 @@ module cfe_ftq
 
   // An override of the first block before delivery rewinds to its entry. Its
   // start is known then, so the tags are read early again as after the redirect.
-  assign refetch = flush_d.valid && (flush_d.src == FlushOverride) && waiting_q && dp_fresh_q
-      && !deliver_i.valid && !claim_q;
+  logic                       refetch_base;  // every term of refetch but the override flush
+  logic                       ov_first;  // an override flush would have the top priority
+  logic             [VaW-1:0] first_pc_take;
+  logic             [VaW-1:0] first_pc_stay;
+
+  assign refetch_base = waiting_q && dp_fresh_q && !deliver_i.valid && !claim_q;
+  assign refetch = flush_d.valid && (flush_d.src == FlushOverride) && refetch_base;
+
+  // The restart address takes both outcomes of the fetch handshake, because
+  // fetch_ready_i arrives late
+  assign ov_first = !be_act && !patch_act && !pd_act && !boot_q && refetch_base;
+  assign first_pc_take = (ov_first && ov_flush_take) ? dp_entry.pc : restart_pc_o;
+  assign first_pc_stay = (ov_first && ov_flush_stay) ? dp_entry.pc : restart_pc_o;
 
   // From the take of the first block until its P2 finishes, the micro-op cache reads
   // the block's tags and the copy follows the P2 block, so both are those of the P2
@@ -564,7 +575,7 @@ module cfe_ftq
       waiting_q      <= 1'b0;
     end else begin
       first_q        <= (be_act && restart_valid_o) || (refetch && !refetch_fast);
-      first_pc_q     <= refetch ? dp_entry.pc : restart_pc_o;
+      first_pc_q     <= fetch_take ? first_pc_take : first_pc_stay;
       first_p2_q     <= first_p2_d;
       refetch_q      <= refetch && !refetch_fast;
       refetch_fast_q <= refetch_fast;
@@ -964,6 +975,10 @@ module cfe_ftq
   a_first_offer_from_p1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lead_q && fetch_valid_o && !lead_refused_q |-> fetch_bypass);
+  // The split restart address is the one the flush decision picks
+  a_first_pc_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (fetch_take ? first_pc_take : first_pc_stay) == (refetch ? dp_entry.pc : restart_pc_o));
   a_first_p2_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       first_p2_q |-> !flush_q.valid && p2_valid_i && (IdxW'(p2_idx_i) == lead_idx_q)

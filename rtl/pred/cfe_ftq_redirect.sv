@@ -281,13 +281,18 @@ module cfe_ftq_redirect
   // and predicted again. Both come from flops alone.
   logic full_hold;
   logic full_drop;
+  logic ov_enable;  // an override in P2 would act
+  logic drop_act;
 
+  // p2_override_i arrives late, so it meets the rest of the override in one gate
   assign full_hold  = p1_valid_i && full_i && !p2_valid_i;
   assign full_drop  = p1_valid_i && full_i && p2_valid_i;
   assign adv_o      = !stall_i && !full_hold && !patch_act;
-  assign ov_act     = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
   assign kill_o     = be_act || pd_act || boot_i;
-  assign override_o = (ov_act || (full_drop && adv_o)) && !kill_o;
+  assign ov_enable  = p2_valid_i && adv_o && !kill_o;
+  assign drop_act   = full_drop && adv_o && !kill_o;
+  assign ov_act     = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
+  assign override_o = (p2_override_i && ov_enable) || drop_act;
 
   // REWRITE OF THE REDIRECTED ENTRY
   // The fields follow any back-end redirect, else the registered one, and only
@@ -463,6 +468,9 @@ module cfe_ftq_redirect
       patch_act || ov_flush_i |=> !pd_held_keep_q);
   a_picked_no_keep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pd_rw_hold |=> !pd_rw_q.keep);
+  a_override_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      override_o == ((ov_act || (full_drop && adv_o)) && !kill_o));
 `endif
 
 endmodule
