@@ -187,7 +187,7 @@ bind cfe_ftq cfe_ftq_props #(
     .p1_blk_i       (p1_blk_i),
     .adv_o          (adv_o),
     .kill_o         (kill_o),
-    .override_o     (override_o),
+    .override_o     (override),
     .wptr_o         (wptr_o),
     .flush_o        (flush_o),
     .restart_valid_o(restart_valid_o),

@@ -37,6 +37,10 @@ module cfe_fv_ftq
   logic                         restart_valid;
   logic [VaW-1:0]               restart_pc;
   logic                         override;
+  logic                         ov_enable;
+  logic                         ov_drop;
+
+  assign override = (p2_override_i && ov_enable) || ov_drop;
   logic [FtqIdxW-1:0]           wptr;
   logic                         sweep;
   logic [$clog2(Cfg.sweep_cycles)-1:0] sweep_addr;
@@ -84,7 +88,8 @@ module cfe_fv_ftq
       .kill_o         (kill),
       .restart_valid_o(restart_valid),
       .restart_pc_o   (restart_pc),
-      .override_o     (override),
+      .ov_enable_o    (ov_enable),
+      .ov_drop_o      (ov_drop),
       .wptr_o         (wptr),
       .sweep_o        (sweep),
       .sweep_addr_o   (sweep_addr),

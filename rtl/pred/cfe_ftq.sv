@@ -9,59 +9,60 @@ module cfe_ftq
 ) (
     // Shared structs are read in part
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic             [            VaW-1:0] boot_addr_i,
-    input  cfe_redirect_t                          redirect_i,
-    input  cfe_commit_t                            commit_i,
-    input  cfe_pd_redirect_t                       pd_redirect_i,
-    input  logic                                   pd_keep_i,
-    input  logic                                   pd_straddler_i,
-    input  cfe_pd_redirect_t                       uc_redirect_i,
-    input  cfe_slot_wb_t                           slot_wb_i,
-    input  logic                                   patch_restart_i,
-    input  cfe_deliver_t                           deliver_i,
-    input  cfe_deliver_t                           claim_offer_i,
-    output logic                                   claim_o,
-    output logic                                   fetch_valid_o,
-    output cfe_fetch_block_t                       fetch_blk_o,
-    output logic                                   first_valid_o,
-    output cfe_fetch_block_t                       first_blk_o,
-    output logic             [            VaW-1:0] first_pc_o,
-    output logic                                   refetch_o,
-    output logic                                   first_p2_o,
-    input  logic                                   fetch_ready_i,
-    output cfe_flush_t                             flush_o,
-    output logic                                   flush_keep_o,
-    output logic             [        FtqIdxW-1:0] keep_idx_o,
-    output logic             [          SlotW-1:0] keep_slot_o,
-    output logic             [Cfg.ftq_entries-1:0] p2_done_o,
-    output cfe_pred_events_t                       events_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [VaW-1:0] boot_addr_i,
+    input cfe_redirect_t redirect_i,
+    input cfe_commit_t commit_i,
+    input cfe_pd_redirect_t pd_redirect_i,
+    input logic pd_keep_i,
+    input logic pd_straddler_i,
+    input cfe_pd_redirect_t uc_redirect_i,
+    input cfe_slot_wb_t slot_wb_i,
+    input logic patch_restart_i,
+    input cfe_deliver_t deliver_i,
+    input cfe_deliver_t claim_offer_i,
+    output logic claim_o,
+    output logic fetch_valid_o,
+    output cfe_fetch_block_t fetch_blk_o,
+    output logic first_valid_o,
+    output cfe_fetch_block_t first_blk_o,
+    output logic [VaW-1:0] first_pc_o,
+    output logic refetch_o,
+    output logic first_p2_o,
+    input logic fetch_ready_i,
+    output cfe_flush_t flush_o,
+    output logic flush_keep_o,
+    output logic [FtqIdxW-1:0] keep_idx_o,
+    output logic [SlotW-1:0] keep_slot_o,
+    output logic [Cfg.ftq_entries-1:0] p2_done_o,
+    output cfe_pred_events_t events_o,
     // Prediction pipeline
-    output logic                                   adv_o,
-    output logic                                   kill_o,
-    output logic                                   restart_valid_o,
-    output logic             [            VaW-1:0] restart_pc_o,
-    output logic                                   override_o,
-    output logic             [        FtqIdxW-1:0] wptr_o,
-    output logic                                   sweep_o,
-    output logic             [         SweepW-1:0] sweep_addr_o,
-    input  logic                                   stall_i,
-    input  logic                                   p1_valid_i,
-    input  cfe_pred_blk_t                          p1_blk_i,
-    input  logic                                   p2_valid_i,
-    input  logic             [        FtqIdxW-1:0] p2_idx_i,
-    input  cfe_pred_blk_t                          p2_blk_i,
-    input  logic                                   p2_override_i,
+    output logic adv_o,
+    output logic kill_o,
+    output logic restart_valid_o,
+    output logic [VaW-1:0] restart_pc_o,
+    output logic ov_enable_o,  // a P2 override acts
+    output logic ov_drop_o,  // a full FTQ drops the P1 block
+    output logic [FtqIdxW-1:0] wptr_o,
+    output logic sweep_o,
+    output logic [SweepW-1:0] sweep_addr_o,
+    input logic stall_i,
+    input logic p1_valid_i,
+    input cfe_pred_blk_t p1_blk_i,
+    input logic p2_valid_i,
+    input logic [FtqIdxW-1:0] p2_idx_i,
+    input cfe_pred_blk_t p2_blk_i,
+    input logic p2_override_i,
     // Repair and training
-    output cfe_repair_t                            repair_o,
-    output logic                                   ckpt_rd_o,
-    output logic             [        FtqIdxW-1:0] ckpt_rd_idx_o,
-    input  logic             [            VaW-1:0] ckpt_top_i,
-    input  logic                                   train_hold_i,
-    output logic                                   train_rd_o,
-    output logic             [        FtqIdxW-1:0] train_rd_idx_o,
-    output cfe_train_t                             train_o
+    output cfe_repair_t repair_o,
+    output logic ckpt_rd_o,
+    output logic [FtqIdxW-1:0] ckpt_rd_idx_o,
+    input logic [VaW-1:0] ckpt_top_i,
+    input logic train_hold_i,
+    output logic train_rd_o,
+    output logic [FtqIdxW-1:0] train_rd_idx_o,
+    output cfe_train_t train_o
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -175,6 +176,7 @@ module cfe_ftq
   logic                       be_act;
   logic                       be_held;
   logic                       patch_act;
+  logic                       override;  // P2 override or full-FTQ drop
   logic                       pd_act;
   logic                       ov_act;
   logic                       ov_flush;
@@ -220,7 +222,9 @@ module cfe_ftq
       .p2_override_i  (p2_override_i),
       .adv_o          (adv_o),
       .kill_o         (kill_o),
-      .override_o     (override_o),
+      .override_o     (override),
+      .ov_enable_o    (ov_enable_o),
+      .ov_drop_o      (ov_drop_o),
       .be_act_o       (be_act),
       .be_held_o      (be_held),
       .patch_act_o    (patch_act),
@@ -245,7 +249,7 @@ module cfe_ftq
   logic fetch_take;
   logic fetch_bypass;
 
-  assign p1_write = p1_valid_i && adv_o && !kill_o && !override_o;
+  assign p1_write = p1_valid_i && adv_o && !kill_o && !override;
   assign p2_write = p2_valid_i && adv_o && !kill_o;
   assign wptr_o   = FtqIdxW'(wptr_q.idx);
 
@@ -875,7 +879,7 @@ module cfe_ftq
   // EVENTS
   always_comb begin
     events_o               = '0;
-    events_o.overrides     = override_o && ov_act;
+    events_o.overrides     = override && ov_act;
     events_o.ftq_full      = full;
     events_o.pd_redirect   = pd_act;
     events_o.be_mispredict = be_act && (redirect_i.kind == RedirMispredict);
@@ -918,7 +922,7 @@ module cfe_ftq
   // Only a full FTQ drops a P1 block outside an override
   a_drop_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      override_o && !ov_act |-> full && p1_valid_i && p2_valid_i);
+      override && !ov_act |-> full && p1_valid_i && p2_valid_i);
   a_no_write_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p1_write |-> !full);
   a_p2_done_written :

@@ -37,6 +37,8 @@ module cfe_ftq_redirect
     output logic                                   adv_o,
     output logic                                   kill_o,
     output logic                                   override_o,
+    output logic                                   ov_enable_o,
+    output logic                                   ov_drop_o,
     // Winners
     output logic                                   be_act_o,
     output logic                                   be_held_o,
@@ -284,15 +286,18 @@ module cfe_ftq_redirect
   logic ov_enable;  // an override in P2 would act
   logic drop_act;
 
-  // p2_override_i arrives late, so it meets the rest of the override in one gate
-  assign full_hold  = p1_valid_i && full_i && !p2_valid_i;
-  assign full_drop  = p1_valid_i && full_i && p2_valid_i;
-  assign adv_o      = !stall_i && !full_hold && !patch_act;
-  assign kill_o     = be_act || pd_act || boot_i;
-  assign ov_enable  = p2_valid_i && adv_o && !kill_o;
-  assign drop_act   = full_drop && adv_o && !kill_o;
-  assign ov_act     = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
-  assign override_o = (p2_override_i && ov_enable) || drop_act;
+  // p2_override_i arrives late, so the FTQ's users form the override from it and
+  // the two terms here, and it does not pass through the unit
+  assign full_hold   = p1_valid_i && full_i && !p2_valid_i;
+  assign full_drop   = p1_valid_i && full_i && p2_valid_i;
+  assign adv_o       = !stall_i && !full_hold && !patch_act;
+  assign kill_o      = be_act || pd_act || boot_i;
+  assign ov_enable   = p2_valid_i && adv_o && !kill_o;
+  assign drop_act    = full_drop && adv_o && !kill_o;
+  assign ov_act      = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
+  assign override_o  = (p2_override_i && ov_enable) || drop_act;
+  assign ov_enable_o = ov_enable;
+  assign ov_drop_o   = drop_act;
 
   // REWRITE OF THE REDIRECTED ENTRY
   // The fields follow any back-end redirect, else the registered one, and only

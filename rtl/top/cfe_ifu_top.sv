@@ -139,6 +139,8 @@ module cfe_ifu_top
   logic                                                                  pred_restart_valid;
   logic                        [                  VaW-1:0]               pred_restart_pc;
   logic                                                                  pred_override;
+  logic                                                                  pred_ov_enable;
+  logic                                                                  pred_ov_drop;
   logic                        [              FtqIdxW-1:0]               pred_wptr;
   logic                                                                  pred_sweep;
   logic                        [           PredSweepW-1:0]               pred_sweep_addr;
@@ -224,7 +226,8 @@ module cfe_ifu_top
       .kill_o         (pred_kill),
       .restart_valid_o(pred_restart_valid),
       .restart_pc_o   (pred_restart_pc),
-      .override_o     (pred_override),
+      .ov_enable_o    (pred_ov_enable),
+      .ov_drop_o      (pred_ov_drop),
       .wptr_o         (pred_wptr),
       .sweep_o        (pred_sweep),
       .sweep_addr_o   (pred_sweep_addr),
@@ -290,6 +293,9 @@ module cfe_ifu_top
       .train_rd_idx_i (train_rd_idx),
       .train_i        (pred_train)
   );
+
+  // The override meets the late P2 decision here, outside the FTQ
+  assign pred_override = (p2_override && pred_ov_enable) || pred_ov_drop;
 
   // The stalls of the direction predictor and the indirect table come from
   // their buffer state alone and are qualified with the P0 request here. The

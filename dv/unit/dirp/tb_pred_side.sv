@@ -261,6 +261,8 @@ module tb_pred_side
   logic                                                 pred_restart_valid;
   logic             [            VaW-1:0]               pred_restart_pc;
   logic                                                 pred_override;
+  logic                                                 pred_ov_enable;
+  logic                                                 pred_ov_drop;
   logic             [        FtqIdxW-1:0]               pred_wptr;
   logic                                                 pred_sweep;
   logic             [         SweepW-1:0]               pred_sweep_addr;
@@ -343,7 +345,8 @@ module tb_pred_side
       .kill_o         (pred_kill),
       .restart_valid_o(pred_restart_valid),
       .restart_pc_o   (pred_restart_pc),
-      .override_o     (pred_override),
+      .ov_enable_o    (pred_ov_enable),
+      .ov_drop_o      (pred_ov_drop),
       .wptr_o         (pred_wptr),
       .sweep_o        (pred_sweep),
       .sweep_addr_o   (pred_sweep_addr),
@@ -411,6 +414,9 @@ module tb_pred_side
   );
 
   // Flush of the direction predictor, registered as in the top
+  // The override meets the late P2 decision here, outside the FTQ
+  assign pred_override = (p2_override && pred_ov_enable) || pred_ov_drop;
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       pred_flush_q <= 1'b0;
