@@ -15,25 +15,6 @@ Missed targets
    * - Target
      - Best figure
      - Reason
-   * - Target 2, micro-op cache hit
-     - microcoded worst 11 cycles against 9 on one of 2,397 samples
-       (``latency_window_end_uc``, ``make test``); every other latency test
-       and class meets 9
-     - A full training buffer of the direction predictor stalls P0 in +2 to +4
-       after the redirect, so the first block leaves P1 three cycles late. The
-       buffers drain one write per cycle while commit training keeps pushing.
-       This sample appeared when the refetch and claim changes moved the run's
-       timing, and it is not mended.
-   * - Target 2, instruction cache hit
-     - microcoded worst 21 cycles against 13 on one sample (``latency_patched``,
-       resume redirect at cycle 1,468); every other latency test and class
-       meets 13
-     - A return that the BTB misses lies at slot 12 of the first block, past its
-       first decode group, so pre-decode cannot keep the head. The full flush
-       fetches the block again before its segment load has reached the
-       sequencer, so no claim protects it, and a missed jump in the next block
-       follows. Keeping the head of a redirect in a later decode group is not
-       built.
    * - Count loops at 4 micro-ops per cycle
      - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
        4.9 in 1.9 cycles after the previous instruction, against 2.5 and 1.5
@@ -147,8 +128,6 @@ input delay from the unit's own clock tree.
 Failing tests
 -------------
 
-- ``latency_window_end_uc`` and ``latency_patched`` (``make test``): the
-  target 2 misses above.
 - ``first_block_fills``: 11 of its 2,584 redirects meet a micro-op cache fill
   cycle, against the 20 the test asks for. Fills now wait while the lookup
   holds the tag port for the first block after a redirect, so they meet fewer
@@ -196,9 +175,27 @@ Weaknesses found
 - A first block that falls through at the window end after a redirect reads
   the next window even when halfword 15 holds no straddler, which costs one
   instruction cache data read per such redirect.
-- A micro-op cache fill waits from a back-end redirect until the first block's
-  P2 cycle has passed, so fills behind frequent mispredicts are installed a few
-  cycles later than before.
+- A micro-op cache fill waits from a flush that sends a first block until that
+  block's P2 cycle has passed, so fills behind frequent mispredicts, or behind a
+  first block that arrives late, are installed a few cycles later.
+- A patch restart before the first block after a back-end redirect is taken
+  ends that block's first-block handling. The rewind sends it again as an
+  ordinary block, which costs 3 cycles on a micro-op cache hit and the extra
+  window at a window end. It needs a patch commit written within about two
+  cycles of a mispredict. Keeping the handling would need a kept restart
+  address and a copy that follows P2 into an entry that fetch has not taken.
+- On the micro-op cache path, a block cut by a missed jump whose routine and
+  jump share the last stream group loses its rest to the flush and is fetched
+  again after the routine, because the compaction stage holds that rest behind
+  the routine.
+- Each predictor table's training buffer has a third entry, about 900 flops at
+  full size. Inside the restart window a full buffer does not take the port,
+  and the FTQ holds its training reads while a buffer holds two writes. A
+  buffer still full when the window closes takes the port once, behind the
+  first block.
+- The first routine at a back-end redirect target is shown to rename at its
+  first sequencer write, so rename may see it split over groups. Every other
+  routine of up to 60 hidden micro-ops is shown whole.
 - The claim offer in the cycle that takes a placeholder runs from the queue's
   take decision into the FTQ's claim flop. The full-size synthesis meets it,
   with the FTQ's worst end point at +201.8 ps (``make synth``).
