@@ -128,6 +128,21 @@ input delay from the unit's own clock tree.
 Failing tests
 -------------
 
+- ``latency_straddler``: 2 of its 2,122 plain micro-op cache samples take 12
+  cycles against at most 9 (``make test``), so target 2 is missed there.
+  Pre-decode now keeps the head of a missed return past the first decode group
+  and the FTQ sends the return again on its own. A resume redirect in that gap
+  lands on the return, the predictor holds no block starting there, and the
+  micro-op cache redirects on the return as the block's first instruction. The
+  same gap existed for a return kept in the first group. Delivering the return
+  with the return stack's target would remove it and is not built. The test
+  passed before the change.
+- ``queue_fill_mixed``: one of 13 rename stalls ends with 57 micro-ops held
+  against 60. A missed return kept behind a head of two decode groups is sent
+  again without a micro-op cache lookup, so the short loop after it runs from
+  decode during that stall. A lookup of the block after a kept flush was tried
+  and taken out, because it lost micro-ops on ``latency_fifth_jump_uc`` and
+  ``redirects_patch_midflight``. The test passed before the change.
 - ``first_block_fills``: 11 of its 2,584 redirects meet a micro-op cache fill
   cycle, against the 20 the test asks for. Fills now wait while the lookup
   holds the tag port for the first block after a redirect, so they meet fewer
