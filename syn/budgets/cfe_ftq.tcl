@@ -1,54 +1,55 @@
 set port_times {
   adv_o                          1725
-  boot_addr_i                    2377
-  ckpt_rd_idx_o                  1925
-  ckpt_rd_o                      2312
+  boot_addr_i                    2385
+  ckpt_rd_idx_o                  1966
+  ckpt_rd_o                      2323
   ckpt_top_i                     1633
-  claim_o                         516
-  claim_offer_i                  2043
-  commit_i                       1675
-  deliver_i                      2471
-  fetch_blk_o                    1870
-  fetch_ready_i                  2600
-  fetch_valid_o                  1940
-  first_blk_o                     728
-  first_p2_o                      884
+  claim_o                         503
+  claim_offer_i                  2123
+  commit_i                       1695
+  deliver_i                      2495
+  fetch_blk_o                    1858
+  fetch_ready_i                  2638
+  fetch_valid_o                  2011
+  first_blk_o                     703
+  first_p2_o                      918
   first_pc_o                      783
-  first_valid_o                   649
-  flush_keep_o                    519
-  flush_o                         532
+  first_valid_o                   679
+  flush_keep_o                    538
+  flush_o                         544
   keep_idx_o                     1044
   keep_slot_o                     949
-  kill_o                         1776
-  override_o                     2356
-  p1_blk_i                        385
-  p1_valid_i                      610
-  p2_blk_i                       2403
-  p2_done_o                       977
-  p2_idx_i                        826
-  p2_override_i                  2201
-  p2_valid_i                      608
+  kill_o                         1802
+  ov_drop_o                      2120
+  ov_enable_o                    2072
+  p1_blk_i                        384
+  p1_valid_i                      611
+  p2_blk_i                       2418
+  p2_done_o                       939
+  p2_idx_i                        822
+  p2_override_i                  2347
+  p2_valid_i                      603
   patch_restart_i                 635
-  pd_keep_i                      1295
-  pd_redirect_i                   493
-  pd_straddler_i                 1599
-  redirect_i                     1278
-  refetch_o                       429
-  repair_o                       2312
-  restart_pc_o                   2703
-  restart_valid_o                2671
-  slot_wb_i                       757
-  stall_i                         984
+  pd_keep_i                      1167
+  pd_redirect_i                   491
+  pd_straddler_i                 1597
+  redirect_i                     1314
+  refetch_o                       422
+  repair_o                       2274
+  restart_pc_o                   2687
+  restart_valid_o                2665
+  slot_wb_i                       762
+  stall_i                         979
   sweep_addr_o                   1437
-  sweep_o                         561
-  train_hold_i                   1049
-  train_o                        1146
+  sweep_o                         538
+  train_hold_i                   1046
+  train_o                        1175
   train_rd_idx_o                 1425
-  train_rd_o                     2161
-  uc_redirect_i                   478
-  wptr_o                          548
-  {events_o[0]}                  2500
-  {events_o[1]}                  2462
-  {events_o[2]}                  1005
-  {events_o[3]}                  2814
+  train_rd_o                     2193
+  uc_redirect_i                   503
+  wptr_o                          509
+  {events_o[0]}                  2495
+  {events_o[1]}                  2532
+  {events_o[2]}                  1047
+  {events_o[3]}                  2823
 }

@@ -2,20 +2,20 @@ set port_times {
   axi_req_o                       564
   axi_resp_i                     1900
   csr_i                           602
-  data_en_i                      1809
+  data_en_i                      1736
   events_o                       2578
-  flush_i                         580
+  flush_i                         595
   ptw_req_o                       586
   ptw_resp_i                     1726
   redirect_i                     1109
-  req_blk_i                      1485
-  req_extra_i                    2493
-  req_ready_o                    1283
-  req_refetch_i                   987
+  req_blk_i                      1481
+  req_extra_i                    2491
+  req_ready_o                    1355
+  req_refetch_i                   968
   req_valid_i                    2376
-  win_o                          1591
-  win_ready_i                    2550
-  win_valid_o                    1687
+  win_o                          1574
+  win_ready_i                    2556
+  win_valid_o                    1694
   {binv_o[0]}                    1323
   {binv_o[1]}                    1306
   {binv_o[2]}                    1139

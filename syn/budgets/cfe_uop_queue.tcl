@@ -1,45 +1,45 @@
 set port_times {
-  claim_i                         516
-  claim_offer_o                  2043
-  commit_boundary_o              1402
-  commit_pending_i                504
-  dec_clk_en_o                   1327
-  dec_group_i                     397
+  claim_i                         503
+  claim_offer_o                  2123
+  commit_boundary_o              1384
+  commit_pending_i                491
+  dec_clk_en_o                   1354
+  dec_group_i                     399
   dec_idle_i                      961
-  dec_ready_o                    1758
-  dec_valid_i                     496
-  deliver_o                      2273
+  dec_ready_o                    2191
+  dec_valid_i                     475
+  deliver_o                      2312
   events_o                        528
   fe_build_i                      490
-  flush_i                         640
-  ic_data_en_o                   1037
+  flush_i                         648
+  ic_data_en_o                    974
   insts_out_o                     528
-  p2_done_i                       977
-  redirect_i                     1226
-  seq_idle_i                      707
-  seq_keep_o                     1193
-  seq_ready_o                    1565
-  seq_valid_i                    1071
-  stream_o                        375
-  uc_group_i                      542
+  p2_done_i                       939
+  redirect_i                     1199
+  seq_idle_i                      693
+  seq_keep_o                     1187
+  seq_ready_o                    1661
+  seq_valid_i                    1059
+  stream_o                        386
+  uc_group_i                      543
   uc_idle_i                      2257
-  uc_ready_o                     1762
-  uc_valid_i                      609
-  uop_o                          1210
-  uop_ready_i                    1576
+  uc_ready_o                     1855
+  uc_valid_i                      584
+  uop_o                          1141
+  uop_ready_i                    1556
   uops_out_o                      528
   {seq_group_i[0]}               1099
   {seq_group_i[1]}               1062
   {seq_group_i[2]}               1087
   {seq_group_i[3]}               1067
   {seq_group_i[4]}               1098
-  {seq_group_i[5]}               1090
-  {seq_group_i[6]}               1050
-  {seq_group_i[7]}               1024
-  {seq_group_i[8]}               1549
-  {seq_group_i[9]}                645
-  {seq_group_i[10]}               645
-  {seq_group_i[11]}               646
+  {seq_group_i[5]}               1086
+  {seq_group_i[6]}               1046
+  {seq_group_i[7]}               1019
+  {seq_group_i[8]}               1544
+  {seq_group_i[9]}                648
+  {seq_group_i[10]}               648
+  {seq_group_i[11]}               649
   {seq_group_i[12]}              1549
   {seq_group_i[13]}              1549
   {seq_group_i[14]}              1549
@@ -89,23 +89,23 @@ set port_times {
   {seq_group_i[58]}              1550
   {seq_group_i[59]}              1549
   {seq_group_i[60]}              1549
-  {seq_group_i[61]}               858
+  {seq_group_i[61]}               861
   {seq_group_i[62]}              2244
   {seq_group_i[63]}              2221
   {seq_group_i[64]}              1549
-  {seq_group_i[65]}              1074
-  {seq_group_i[66]}              1747
-  {seq_group_i[67]}               981
-  {seq_group_i[68]}              1007
-  {seq_group_i[69]}              1018
-  {seq_group_i[70]}              1191
-  {seq_group_i[71]}               787
-  {seq_group_i[72]}               799
-  {seq_group_i[73]}               800
-  {seq_group_i[74]}               842
-  {seq_group_i[75]}               853
-  {seq_group_i[76]}               909
-  {seq_group_i[77]}              1064
+  {seq_group_i[65]}              1136
+  {seq_group_i[66]}              1749
+  {seq_group_i[67]}              1020
+  {seq_group_i[68]}              1026
+  {seq_group_i[69]}              1043
+  {seq_group_i[70]}              1246
+  {seq_group_i[71]}               774
+  {seq_group_i[72]}               782
+  {seq_group_i[73]}               779
+  {seq_group_i[74]}               826
+  {seq_group_i[75]}               837
+  {seq_group_i[76]}               892
+  {seq_group_i[77]}              1082
   {seq_group_i[79]}              1749
   {seq_group_i[80]}              1749
   {seq_group_i[81]}              1738
@@ -226,21 +226,21 @@ set port_times {
   {seq_group_i[196]}             2223
   {seq_group_i[197]}             2175
   {seq_group_i[198]}             2164
-  {seq_group_i[199]}             2193
-  {seq_group_i[200]}             2262
-  {seq_group_i[201]}             2229
-  {seq_group_i[202]}             2290
-  {seq_group_i[203]}             2306
-  {seq_group_i[204]}             2225
-  {seq_group_i[205]}             2201
-  {seq_group_i[206]}             2201
-  {seq_group_i[207]}             2203
+  {seq_group_i[199]}             2194
+  {seq_group_i[200]}             2263
+  {seq_group_i[201]}             2230
+  {seq_group_i[202]}             2292
+  {seq_group_i[203]}             2307
+  {seq_group_i[204]}             2224
+  {seq_group_i[205]}             2200
+  {seq_group_i[206]}             2200
+  {seq_group_i[207]}             2202
   {seq_group_i[208]}             2202
   {seq_group_i[209]}             2202
   {seq_group_i[210]}             2218
   {seq_group_i[211]}             2201
   {seq_group_i[212]}             2201
-  {seq_group_i[213]}             2203
+  {seq_group_i[213]}             2202
   {seq_group_i[214]}             2202
   {seq_group_i[215]}             2202
   {seq_group_i[216]}             2202
@@ -251,13 +251,13 @@ set port_times {
   {seq_group_i[221]}             1180
   {seq_group_i[222]}             1159
   {seq_group_i[223]}             1193
-  {seq_group_i[224]}             1183
-  {seq_group_i[225]}             1142
-  {seq_group_i[226]}             1114
-  {seq_group_i[227]}             1738
-  {seq_group_i[228]}              689
-  {seq_group_i[229]}              689
-  {seq_group_i[230]}              697
+  {seq_group_i[224]}             1178
+  {seq_group_i[225]}             1137
+  {seq_group_i[226]}             1109
+  {seq_group_i[227]}             1732
+  {seq_group_i[228]}              693
+  {seq_group_i[229]}              693
+  {seq_group_i[230]}              701
   {seq_group_i[231]}             1726
   {seq_group_i[232]}             1726
   {seq_group_i[233]}             1726
@@ -307,23 +307,23 @@ set port_times {
   {seq_group_i[277]}             1725
   {seq_group_i[278]}             1738
   {seq_group_i[279]}             1738
-  {seq_group_i[280]}              864
+  {seq_group_i[280]}              867
   {seq_group_i[281]}             2323
   {seq_group_i[282]}             2280
   {seq_group_i[283]}             1738
-  {seq_group_i[284]}             1055
+  {seq_group_i[284]}             1118
   {seq_group_i[285]}             1886
-  {seq_group_i[286]}              994
-  {seq_group_i[287]}              996
-  {seq_group_i[288]}             1021
-  {seq_group_i[289]}             1150
-  {seq_group_i[290]}              757
-  {seq_group_i[291]}              766
-  {seq_group_i[292]}              799
-  {seq_group_i[293]}              805
-  {seq_group_i[294]}              814
-  {seq_group_i[295]}              816
-  {seq_group_i[296]}              990
+  {seq_group_i[286]}             1013
+  {seq_group_i[287]}             1015
+  {seq_group_i[288]}             1042
+  {seq_group_i[289]}             1192
+  {seq_group_i[290]}              744
+  {seq_group_i[291]}              749
+  {seq_group_i[292]}              777
+  {seq_group_i[293]}              790
+  {seq_group_i[294]}              799
+  {seq_group_i[295]}              801
+  {seq_group_i[296]}             1009
   {seq_group_i[298]}             1727
   {seq_group_i[299]}             1727
   {seq_group_i[300]}             1727
@@ -439,7 +439,7 @@ set port_times {
   {seq_group_i[410]}             2306
   {seq_group_i[411]}             2343
   {seq_group_i[412]}             2311
-  {seq_group_i[413]}             2349
+  {seq_group_i[413]}             2350
   {seq_group_i[414]}             2335
   {seq_group_i[415]}             2312
   {seq_group_i[416]}             2272
@@ -473,9 +473,9 @@ set port_times {
   {seq_group_i[444]}             1059
   {seq_group_i[445]}             1033
   {seq_group_i[446]}             1626
-  {seq_group_i[447]}              691
-  {seq_group_i[448]}              691
-  {seq_group_i[449]}              691
+  {seq_group_i[447]}              692
+  {seq_group_i[448]}              692
+  {seq_group_i[449]}              693
   {seq_group_i[450]}             1623
   {seq_group_i[451]}             1623
   {seq_group_i[452]}             1623
@@ -525,23 +525,23 @@ set port_times {
   {seq_group_i[496]}             1623
   {seq_group_i[497]}             1626
   {seq_group_i[498]}             1626
-  {seq_group_i[499]}              913
+  {seq_group_i[499]}              916
   {seq_group_i[500]}             2266
   {seq_group_i[501]}             2249
   {seq_group_i[502]}             1626
-  {seq_group_i[503]}             1086
+  {seq_group_i[503]}             1150
   {seq_group_i[504]}             1816
-  {seq_group_i[505]}              982
-  {seq_group_i[506]}              984
-  {seq_group_i[507]}             1003
-  {seq_group_i[508]}             1101
-  {seq_group_i[509]}              726
-  {seq_group_i[510]}              734
-  {seq_group_i[511]}              764
-  {seq_group_i[512]}              767
-  {seq_group_i[513]}              777
-  {seq_group_i[514]}              782
-  {seq_group_i[515]}              972
+  {seq_group_i[505]}             1005
+  {seq_group_i[506]}             1007
+  {seq_group_i[507]}             1025
+  {seq_group_i[508]}             1159
+  {seq_group_i[509]}              714
+  {seq_group_i[510]}              719
+  {seq_group_i[511]}              743
+  {seq_group_i[512]}              755
+  {seq_group_i[513]}              766
+  {seq_group_i[514]}              768
+  {seq_group_i[515]}              994
   {seq_group_i[517]}             1587
   {seq_group_i[518]}             1587
   {seq_group_i[519]}             1587
@@ -687,25 +687,25 @@ set port_times {
   {seq_group_i[659]}             1096
   {seq_group_i[660]}             1076
   {seq_group_i[661]}             1109
-  {seq_group_i[662]}             1098
-  {seq_group_i[663]}             1059
-  {seq_group_i[664]}             1033
-  {seq_group_i[718]}             1050
+  {seq_group_i[662]}             1094
+  {seq_group_i[663]}             1055
+  {seq_group_i[664]}             1028
+  {seq_group_i[718]}             1116
   {seq_group_i[719]}             2247
   {seq_group_i[720]}             2249
-  {seq_group_i[722]}             1045
+  {seq_group_i[722]}             1106
   {seq_group_i[723]}             1797
-  {seq_group_i[724]}              583
-  {seq_group_i[725]}              583
-  {seq_group_i[726]}              596
-  {seq_group_i[727]}              677
-  {seq_group_i[728]}              440
-  {seq_group_i[729]}              445
-  {seq_group_i[730]}              461
-  {seq_group_i[731]}              465
-  {seq_group_i[732]}              469
-  {seq_group_i[733]}              470
-  {seq_group_i[734]}              584
+  {seq_group_i[724]}              584
+  {seq_group_i[725]}              598
+  {seq_group_i[726]}              608
+  {seq_group_i[727]}              691
+  {seq_group_i[728]}              434
+  {seq_group_i[729]}              437
+  {seq_group_i[730]}              450
+  {seq_group_i[731]}              457
+  {seq_group_i[732]}              461
+  {seq_group_i[733]}              462
+  {seq_group_i[734]}              589
   {seq_group_i[736]}             1000
   {seq_group_i[737]}             1000
   {seq_group_i[738]}             1000
@@ -844,8 +844,8 @@ set port_times {
   {seq_group_i[873]}             2267
   {seq_group_i[874]}             2263
   {seq_group_i[875]}             2243
-  {seq_group_i[876]}              878
-  {seq_group_i[877]}              864
-  {seq_group_i[878]}              864
-  {seq_group_i[879]}              776
+  {seq_group_i[876]}              882
+  {seq_group_i[877]}              868
+  {seq_group_i[878]}              868
+  {seq_group_i[879]}              781
 }

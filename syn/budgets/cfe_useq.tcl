@@ -1,26 +1,26 @@
 set port_times {
-  cam_addr_o                      908
-  cam_result_i                   2007
+  cam_addr_o                      912
+  cam_result_i                   2003
   commit_pending_i               1079
   dec_start_i                    1977
   dec_start_ready_o              2645
-  dec_start_valid_i              1573
-  events_o                       2803
-  flush_i                        1060
-  idle_o                          707
-  keep_i                         1193
-  pram_en_o                      2599
+  dec_start_valid_i              1587
+  events_o                       2802
+  flush_i                        1085
+  idle_o                          693
+  keep_i                         1187
+  pram_en_o                      2604
   pram_rdata_i                    878
   redirect_i                     1790
-  seq_ready_i                    1994
-  seq_valid_o                    1071
+  seq_ready_i                    2009
+  seq_valid_o                    1059
   uc_start_i                     2482
   uc_start_ready_o                869
   uc_start_valid_i               2328
-  {seq_group_o[8]}               1549
-  {seq_group_o[9]}                645
-  {seq_group_o[10]}               645
-  {seq_group_o[11]}               646
+  {seq_group_o[8]}               1544
+  {seq_group_o[9]}                648
+  {seq_group_o[10]}               648
+  {seq_group_o[11]}               649
   {seq_group_o[12]}              1549
   {seq_group_o[13]}              1549
   {seq_group_o[14]}              1549
@@ -70,23 +70,23 @@ set port_times {
   {seq_group_o[58]}              1550
   {seq_group_o[59]}              1549
   {seq_group_o[60]}              1549
-  {seq_group_o[61]}               858
+  {seq_group_o[61]}               861
   {seq_group_o[62]}              2244
   {seq_group_o[63]}              2221
   {seq_group_o[64]}              1549
-  {seq_group_o[65]}              1074
-  {seq_group_o[66]}              1747
-  {seq_group_o[67]}               981
-  {seq_group_o[68]}              1007
-  {seq_group_o[69]}              1018
-  {seq_group_o[70]}              1191
-  {seq_group_o[71]}               787
-  {seq_group_o[72]}               799
-  {seq_group_o[73]}               800
-  {seq_group_o[74]}               842
-  {seq_group_o[75]}               853
-  {seq_group_o[76]}               909
-  {seq_group_o[77]}              1064
+  {seq_group_o[65]}              1136
+  {seq_group_o[66]}              1749
+  {seq_group_o[67]}              1020
+  {seq_group_o[68]}              1026
+  {seq_group_o[69]}              1043
+  {seq_group_o[70]}              1246
+  {seq_group_o[71]}               774
+  {seq_group_o[72]}               782
+  {seq_group_o[73]}               779
+  {seq_group_o[74]}               826
+  {seq_group_o[75]}               837
+  {seq_group_o[76]}               892
+  {seq_group_o[77]}              1082
   {seq_group_o[79]}              1749
   {seq_group_o[80]}              1749
   {seq_group_o[81]}              1738
@@ -207,30 +207,30 @@ set port_times {
   {seq_group_o[196]}             2223
   {seq_group_o[197]}             2175
   {seq_group_o[198]}             2164
-  {seq_group_o[199]}             2193
-  {seq_group_o[200]}             2262
-  {seq_group_o[201]}             2229
-  {seq_group_o[202]}             2290
-  {seq_group_o[203]}             2306
-  {seq_group_o[204]}             2225
-  {seq_group_o[205]}             2201
-  {seq_group_o[206]}             2201
-  {seq_group_o[207]}             2203
+  {seq_group_o[199]}             2194
+  {seq_group_o[200]}             2263
+  {seq_group_o[201]}             2230
+  {seq_group_o[202]}             2292
+  {seq_group_o[203]}             2307
+  {seq_group_o[204]}             2224
+  {seq_group_o[205]}             2200
+  {seq_group_o[206]}             2200
+  {seq_group_o[207]}             2202
   {seq_group_o[208]}             2202
   {seq_group_o[209]}             2202
   {seq_group_o[210]}             2218
   {seq_group_o[211]}             2201
   {seq_group_o[212]}             2201
-  {seq_group_o[213]}             2203
+  {seq_group_o[213]}             2202
   {seq_group_o[214]}             2202
   {seq_group_o[215]}             2202
   {seq_group_o[216]}             2202
   {seq_group_o[217]}             2233
   {seq_group_o[218]}             2239
-  {seq_group_o[227]}             1738
-  {seq_group_o[228]}              689
-  {seq_group_o[229]}              689
-  {seq_group_o[230]}              697
+  {seq_group_o[227]}             1732
+  {seq_group_o[228]}              693
+  {seq_group_o[229]}              693
+  {seq_group_o[230]}              701
   {seq_group_o[231]}             1726
   {seq_group_o[232]}             1726
   {seq_group_o[233]}             1726
@@ -280,23 +280,23 @@ set port_times {
   {seq_group_o[277]}             1725
   {seq_group_o[278]}             1738
   {seq_group_o[279]}             1738
-  {seq_group_o[280]}              864
+  {seq_group_o[280]}              867
   {seq_group_o[281]}             2323
   {seq_group_o[282]}             2280
   {seq_group_o[283]}             1738
-  {seq_group_o[284]}             1055
+  {seq_group_o[284]}             1118
   {seq_group_o[285]}             1886
-  {seq_group_o[286]}              994
-  {seq_group_o[287]}              996
-  {seq_group_o[288]}             1021
-  {seq_group_o[289]}             1150
-  {seq_group_o[290]}              757
-  {seq_group_o[291]}              766
-  {seq_group_o[292]}              799
-  {seq_group_o[293]}              805
-  {seq_group_o[294]}              814
-  {seq_group_o[295]}              816
-  {seq_group_o[296]}              990
+  {seq_group_o[286]}             1013
+  {seq_group_o[287]}             1015
+  {seq_group_o[288]}             1042
+  {seq_group_o[289]}             1192
+  {seq_group_o[290]}              744
+  {seq_group_o[291]}              749
+  {seq_group_o[292]}              777
+  {seq_group_o[293]}              790
+  {seq_group_o[294]}              799
+  {seq_group_o[295]}              801
+  {seq_group_o[296]}             1009
   {seq_group_o[298]}             1727
   {seq_group_o[299]}             1727
   {seq_group_o[300]}             1727
@@ -412,7 +412,7 @@ set port_times {
   {seq_group_o[410]}             2306
   {seq_group_o[411]}             2343
   {seq_group_o[412]}             2311
-  {seq_group_o[413]}             2349
+  {seq_group_o[413]}             2350
   {seq_group_o[414]}             2335
   {seq_group_o[415]}             2312
   {seq_group_o[416]}             2272
@@ -438,9 +438,9 @@ set port_times {
   {seq_group_o[436]}             2314
   {seq_group_o[437]}             2322
   {seq_group_o[446]}             1626
-  {seq_group_o[447]}              691
-  {seq_group_o[448]}              691
-  {seq_group_o[449]}              691
+  {seq_group_o[447]}              692
+  {seq_group_o[448]}              692
+  {seq_group_o[449]}              693
   {seq_group_o[450]}             1623
   {seq_group_o[451]}             1623
   {seq_group_o[452]}             1623
@@ -490,23 +490,23 @@ set port_times {
   {seq_group_o[496]}             1623
   {seq_group_o[497]}             1626
   {seq_group_o[498]}             1626
-  {seq_group_o[499]}              913
+  {seq_group_o[499]}              916
   {seq_group_o[500]}             2266
   {seq_group_o[501]}             2249
   {seq_group_o[502]}             1626
-  {seq_group_o[503]}             1086
+  {seq_group_o[503]}             1150
   {seq_group_o[504]}             1816
-  {seq_group_o[505]}              982
-  {seq_group_o[506]}              984
-  {seq_group_o[507]}             1003
-  {seq_group_o[508]}             1101
-  {seq_group_o[509]}              726
-  {seq_group_o[510]}              734
-  {seq_group_o[511]}              764
-  {seq_group_o[512]}              767
-  {seq_group_o[513]}              777
-  {seq_group_o[514]}              782
-  {seq_group_o[515]}              972
+  {seq_group_o[505]}             1005
+  {seq_group_o[506]}             1007
+  {seq_group_o[507]}             1025
+  {seq_group_o[508]}             1159
+  {seq_group_o[509]}              714
+  {seq_group_o[510]}              719
+  {seq_group_o[511]}              743
+  {seq_group_o[512]}              755
+  {seq_group_o[513]}              766
+  {seq_group_o[514]}              768
+  {seq_group_o[515]}              994
   {seq_group_o[517]}             1587
   {seq_group_o[518]}             1587
   {seq_group_o[519]}             1587
@@ -647,22 +647,22 @@ set port_times {
   {seq_group_o[654]}             2259
   {seq_group_o[655]}             2260
   {seq_group_o[656]}             2265
-  {seq_group_o[718]}             1050
+  {seq_group_o[718]}             1116
   {seq_group_o[719]}             2226
   {seq_group_o[720]}             2249
-  {seq_group_o[722]}             1045
+  {seq_group_o[722]}             1106
   {seq_group_o[723]}             1797
-  {seq_group_o[724]}              524
-  {seq_group_o[725]}              535
-  {seq_group_o[726]}              540
-  {seq_group_o[727]}              601
-  {seq_group_o[728]}              431
-  {seq_group_o[729]}              436
-  {seq_group_o[730]}              447
-  {seq_group_o[731]}              453
-  {seq_group_o[732]}              458
-  {seq_group_o[733]}              460
-  {seq_group_o[734]}              532
+  {seq_group_o[724]}              541
+  {seq_group_o[725]}              543
+  {seq_group_o[726]}              552
+  {seq_group_o[727]}              626
+  {seq_group_o[728]}              426
+  {seq_group_o[729]}              428
+  {seq_group_o[730]}              437
+  {seq_group_o[731]}              446
+  {seq_group_o[732]}              451
+  {seq_group_o[733]}              452
+  {seq_group_o[734]}              540
   {seq_group_o[735]}             1728
   {seq_group_o[736]}              920
   {seq_group_o[737]}              920
@@ -802,8 +802,8 @@ set port_times {
   {seq_group_o[873]}             2267
   {seq_group_o[874]}             2263
   {seq_group_o[875]}             2243
-  {seq_group_o[876]}              878
-  {seq_group_o[877]}              864
-  {seq_group_o[878]}              864
-  {seq_group_o[879]}              748
+  {seq_group_o[876]}              882
+  {seq_group_o[877]}              868
+  {seq_group_o[878]}              868
+  {seq_group_o[879]}              752
 }
