@@ -229,11 +229,11 @@ Results
 -------
 
 Figures are from a complete ``make synth`` at full size of the current RTL. The
-design meets the clock with no failing end point, 669,498 cells, 73,305 flops
-and 155 macros. The decode clock gate's latch meets its enable with 41.5 ps to
+design meets the clock with no failing end point, 673,964 cells, 74,303 flops
+and 155 macros. The decode clock gate's latch meets its enable with 274.8 ps to
 spare and borrows nothing (see Closest paths), and the worst flop end point is
-the micro-op cache's data RAM address (+122.7 ps), on a path from ``redirect_i``
-through the instruction cache. The FTQ's worst is +201.8 ps at ``first_pc_o``,
+the micro-op cache's data RAM address (+96.3 ps), on a path from ``redirect_i``
+through the instruction cache. The FTQ's worst is +232.4 ps at ``first_pc_o``,
 on the path from the micro-op cache's data RAM outputs into the FTQ. These
 figures move by tens to hundreds of picoseconds between mappings of the same
 RTL.
@@ -249,94 +249,94 @@ RTL.
      - Total negative slack (ps)
      - Failing end points
    * - ``u_uop_cache``
-     - 148,062
-     - 14,436
+     - 148,696
+     - 14,500
      - 48
-     - +122.7
+     - +96.3
      - 0
      - 0
    * - ``u_ftq``
-     - 89,818
+     - 89,658
      - 8,857
      - 0
-     - +201.8
+     - +232.4
      - 0
      - 0
    * - ``u_rasind``
-     - 96,382
-     - 15,592
+     - 96,856
+     - 15,664
      - 4
-     - +276.5
+     - +412.5
      - 0
      - 0
    * - ``u_icache``
      - 88,926
      - 13,047
      - 16
-     - +626.2
+     - +655.6
      - 0
      - 0
    * - ``u_nfp``
-     - 58,440
-     - 5,994
+     - 61,211
+     - 6,562
      - 21
-     - +372.8
+     - +514.5
      - 0
      - 0
    * - ``u_uop_queue``
-     - 46,969
-     - 1,847
+     - 47,068
+     - 1,848
      - 32
-     - +782.5
+     - +635.8
      - 0
      - 0
    * - ``u_decode``
-     - 43,661
+     - 42,474
      - 4,622
      - 0
-     - +779.5
+     - +661.8
      - 0
      - 0
    * - ``u_patch``
-     - 31,506
+     - 31,505
      - 4,344
      - 8
-     - +1215.3
+     - +1179.5
      - 0
      - 0
    * - ``u_dirp``
-     - 27,751
-     - 2,073
+     - 29,210
+     - 2,330
      - 26
-     - +202.5
+     - +324.5
      - 0
      - 0
    * - ``u_useq``
      - 15,813
      - 1,570
      - 0
-     - +699.9
+     - +713.9
      - 0
      - 0
    * - ``u_predecode``
-     - 22,083
-     - 884
+     - 22,439
+     - 916
      - 0
-     - +1227.7
+     - +1141.5
      - 0
      - 0
    * - ``u_dec_clk_gate``
      - 3
      - 0
      - 0
-     - +41.5
+     - +274.8
      - 0
      - 0
    * - ``cfe_ifu_top``
-     - 84
-     - 39
+     - 105
+     - 43
      - 0
-     - +545.5
+     - +580.2
      - 0
      - 0
 
@@ -618,7 +618,7 @@ Closest paths
   OpenSTA checks its D pin against the opening edge, 1,502.5 ps after the 60 ps
   uncertainty, and the enable from pre-decode's ``s1_end_q`` arrived at 1,498 ps
   in the run before the last changes, which showed as +4.7 ps with no time
-  borrowed (+41.5 ps in the current run). The latch may borrow up to
+  borrowed (+274.8 ps in the current run). The latch may borrow up to
   1,551.4 ps (half the period less its 11.1 ps setup time), so the latest arrival
   it accepts is 3,053.9 ps and the real margin was about 1,556 ps. OpenSTA infers no
   clock gating check on the AND gate behind the latch.
