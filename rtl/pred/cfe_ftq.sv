@@ -168,6 +168,8 @@ module cfe_ftq
   logic       [FtqIdxW-1:0] keep_idx_q;
   logic       [  SlotW-1:0] keep_slot_q;
   logic                     keep_act;  // pre-decode redirect that keeps its block's head
+  logic                     keep_ret;  // ... and fetches its missed return again
+  logic       [    VaW-1:0] keep_ret_pc;
 
   assign flush_o = flush_q;
 
@@ -238,6 +240,8 @@ module cfe_ftq
 
   // A flush already under way drops decode as well, so it ends any keeping
   assign keep_act = pd_act && rewrite.keep && !flush_q.valid;
+  assign keep_ret = keep_act && !rewrite.straddler && (rewrite.kind == BrRet);
+  assign keep_ret_pc = {entry_q[IdxW'(rewrite.idx)].pc[VaW-1:5], rewrite.slot, 1'b0};
 
   // Pipeline writes
   logic p1_write;
@@ -532,6 +536,7 @@ module cfe_ftq
   logic                       refetch_q;
   logic                       refetch_fast_q;
   logic                       from_copy_q;  // first block comes from first_copy_q, not P1
+  logic                       keep_ret_q;
   cfe_fetch_block_t           first_copy_q;
 
   // An override of the first block before delivery rewinds to its entry. Its
@@ -558,19 +563,30 @@ module cfe_ftq
       refetch_q      <= 1'b0;
       refetch_fast_q <= 1'b0;
       from_copy_q    <= 1'b0;
+      keep_ret_q     <= 1'b0;
       first_copy_q   <= '0;
       lead_q         <= 1'b0;
       second_q       <= 1'b0;
       waiting_q      <= 1'b0;
     end else begin
-      first_q        <= (be_act && restart_valid_o) || (refetch && !refetch_fast);
-      first_pc_q     <= refetch ? dp_entry.pc : restart_pc_o;
+      first_q        <= (be_act && restart_valid_o) || (refetch && !refetch_fast) || keep_ret;
+      first_pc_q     <= refetch ? dp_entry.pc : keep_ret ? keep_ret_pc : restart_pc_o;
       first_p2_q     <= first_p2_d;
       refetch_q      <= refetch && !refetch_fast;
       refetch_fast_q <= refetch_fast;
+      keep_ret_q     <= keep_ret;
 
-      // Entry of the refetched block, read in the flush cycle, or the P2 block
-      if (refetch_q) begin
+      // Entry of the refetched block, read in the flush cycle, the rewritten entry of
+      // a kept return, or the P2 block
+      if (keep_ret) begin
+        first_copy_q.ftq_idx    <= FtqIdxW'(rewrite.idx);
+        first_copy_q.pc         <= keep_ret_pc;
+        first_copy_q.end_slot   <= rw_new.end_slot;
+        first_copy_q.taken      <= rw_new.taken;
+        first_copy_q.taken_rvc  <= rw_new.taken_rvc;
+        first_copy_q.taken_kind <= rw_new.taken_kind;
+        first_copy_q.target     <= {rewrite.target[VaW-1:1], 1'b0};
+      end else if (refetch_q) begin
         first_copy_q.ftq_idx    <= FtqIdxW'(dp_idx_q);
         first_copy_q.pc         <= dp_entry.pc;
         first_copy_q.end_slot   <= dp_entry.end_slot;
@@ -588,7 +604,7 @@ module cfe_ftq
         first_copy_q.target     <= p2_blk_i.target;
       end
       if (first_q) begin
-        from_copy_q <= refetch_q;
+        from_copy_q <= refetch_q || keep_ret_q;
       end
 
       if (be_act) begin
@@ -716,11 +732,11 @@ module cfe_ftq
         fstart_valid_q <= 1'b1;
         fstart_cond_q  <= 1'b1;
         fstart_pc_q    <= {entry_q[IdxW'(rewrite.idx)].pc[VaW-1:5], 5'd2};
-      end else if (keep_act && (rewrite.kind == BrRet)) begin
+      end else if (keep_ret) begin
         fptr_q         <= ptr_of(IdxW'(rewrite.idx), cptr_q);
         fstart_valid_q <= 1'b1;
         fstart_cond_q  <= 1'b0;
-        fstart_pc_q    <= {entry_q[IdxW'(rewrite.idx)].pc[VaW-1:5], rewrite.slot, 1'b0};
+        fstart_pc_q    <= keep_ret_pc;
       end else if (keep_act) begin
         fptr_q         <= rewrite_next;
         fstart_valid_q <= 1'b0;

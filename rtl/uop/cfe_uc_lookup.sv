@@ -108,6 +108,7 @@ module cfe_uc_lookup
   logic s1_ic_only_q;  // decided for the instruction cache
   logic s1_ic_only;
   logic route_build_q;  // blocks go to the instruction cache
+  logic kept_q;  // the next block is the first after a flush that keeps
   logic s1_build;
   logic halt_q;  // stream check raised a redirect, wait for the flush
   logic s1_halt;
@@ -355,7 +356,11 @@ module cfe_uc_lookup
         s1_act = (port_busy_i && (wait_q == '0)) ? ActIcache : ActStall;
       end else if (full_hit && drained && !stream_i) begin
         s1_act = ActStream;
-      end else if (full_hit && may_wait) begin
+      end else if (part_hit && kept_q && drained && !stream_i) begin
+        // The block after a flush that keeps is looked up as after any flush once
+        // the kept head has left the build path.
+        s1_act = ActSplit;
+      end else if ((full_hit || (part_hit && kept_q)) && may_wait) begin
         s1_act = ActStall;
       end else begin
         s1_act = ActIcache;
@@ -456,11 +461,11 @@ module cfe_uc_lookup
     if (s1_to_ic) begin
       route_build_d = 1'b1;
     end
-    if (s1_to_s2 && (s1_act == ActSplit)) begin
-      route_build_d = 1'b1;
-    end
     if (s1_to_s2 && s1_build) begin
       route_build_d = 1'b0;
+    end
+    if (s1_to_s2 && (s1_act == ActSplit)) begin
+      route_build_d = 1'b1;
     end
     if (s1_wait_q && !s1_take) begin
       s1_tags_ok_d = (s1_tags_ok_q && !tags_lost_i) || s1_reread;
@@ -484,6 +489,7 @@ module cfe_uc_lookup
       s1_tags_ok_q    <= 1'b0;
       s1_ic_only_q    <= 1'b0;
       route_build_q   <= 1'b0;
+      kept_q          <= 1'b0;
       halt_q          <= 1'b0;
       carry_q         <= 1'b0;
       prev_taken_q    <= 1'b0;
@@ -504,6 +510,7 @@ module cfe_uc_lookup
       prev_taken_q  <= 1'b0;
       ic_last_seq_q <= 1'b0;
       wait_q        <= '0;
+      kept_q        <= keep_i;
       // The build path still owes the redirected block up to its new end
       if (keep_i) begin
         ic_out_q      <= !keep_done_i;
@@ -524,7 +531,10 @@ module cfe_uc_lookup
     end else begin
       route_build_q <= route_build_d;
       s1_tags_ok_q  <= s1_tags_ok_d;
-      dec_idle_q    <= dec_idle_i;
+      if (s1_to_ic || s1_to_s2 || refetch_i) begin
+        kept_q <= 1'b0;
+      end
+      dec_idle_q <= dec_idle_i;
 
       if (s1_wait_q || refetch_i) begin
         if (s1_take || refetch_i) begin
@@ -599,7 +609,8 @@ module cfe_uc_lookup
 
       if (s1_to_ic || s1_to_s2 || refetch_i) begin
         wait_q <= '0;
-      end else if (route_build_q && (full_hit || (wait_q != '0)) && (s1_act == ActStall)) begin
+      end else if (route_build_q && (full_hit || (part_hit && kept_q) || (wait_q != '0))
+                   && (s1_act == ActStall)) begin
         // A delivery starts the count again, so a hit waits as long as the build path
         // moves. A loop of microcoded instructions can hold several iterations there,
         // and a hit that gave up would leave the loop in build mode.
