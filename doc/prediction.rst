@@ -867,8 +867,21 @@ prediction starts at the new target. For a missed return the head ends at the
 slot before the return, and the fetch pointer stays on the rewritten entry with
 its PC at the return, so the return is fetched again and takes its target from
 the return stack. The return then reaches the back end under the same
-entry index, after the head and ahead of every younger block. A flush already under way in the pick cycle ends the keeping,
-and the flush is then a full one.
+entry index, after the head and ahead of every younger block. The FTQ sends the
+return as a first block. In the pick cycle it loads ``first_pc_q`` with the
+return's address and the block copy with the rewritten entry, and in the flush
+cycle it raises ``first_valid_o``, so the micro-op cache reads the return's tags
+then and compares the block in its arrival cycle, the cycle after the flush. A
+flush already under way in the pick cycle ends the keeping, and the flush is
+then a full one.
+
+A back-end redirect can still land on a kept return before it is delivered, for
+example a resume after the last instruction of the head. The BTB does not hold
+the return yet, so the block predicted at its address ends at the window end,
+and the micro-op cache or pre-decode finds the missed return as its first
+instruction and sends the return again. On the micro-op cache hit path the first
+micro-op then comes 12 cycles after the redirect. This holds for a head kept in
+the first decode group as well.
 
 With ``pd_straddler_i`` also set, the kept head is the straddler at slot 15 of
 the entry before the rewritten one, and nothing of the rewritten entry was

@@ -446,7 +446,8 @@ it goes to the instruction cache, is predicted not taken and ends at halfword 15
 After a flush with ``first_valid_i`` S1 waits for the first block, holding only
 its start, until ``fetch_valid_i`` brings it or another flush ends the wait. It
 is ready for the block in every cycle of the wait, so the block is always taken
-in the cycle the FTQ sends it from P1, with its fields from ``first_blk_i``. The
+in the cycle the FTQ sends it (from P1, or from the rewritten entry for a kept
+missed return), with its fields from ``first_blk_i``. The
 tags read from ``first_pc_i`` in the flush cycle stay on the RAM outputs while
 S1 waits. If a fill took the port in the flush cycle, S1 reads them again during
 the wait. The block is compared in its arrival cycle and keeps the rules of the
@@ -618,7 +619,11 @@ mode, which says which source it drains (``stream_o``).
   delivered before any younger block.
 * Any flush or back-end redirect returns both to stream, except a flush that
   keeps (``flush_keep_i``), which reaches neither the queue nor decode and leaves
-  the mode to the drain check.
+  the mode to the drain check. The first block after such a flush is looked up
+  as after any flush once the kept head has drained. A full hit streams and a
+  partial hit is split, and both wait for the drain by the rules above. A kept
+  missed return comes with ``first_valid_i`` (see Redirects in the prediction
+  notes), so its tags are read in the flush cycle.
 * ``fe_build_o`` is registered. A block that switches back to stream followed at
   once by a block that misses then still gives the queue one cycle of stream
   mode, in which it turns to the cache source and drains it before it follows
