@@ -461,11 +461,13 @@ module cfe_uc_lookup
     if (s1_to_ic) begin
       route_build_d = 1'b1;
     end
-    if (s1_to_s2 && s1_build) begin
-      route_build_d = 1'b0;
-    end
     if (s1_to_s2 && (s1_act == ActSplit)) begin
       route_build_d = 1'b1;
+    end
+    // A split in build mode still gives the queue a cycle of stream mode, in which
+    // it turns to the cache path, before its rest goes to the instruction cache.
+    if (s1_to_s2 && s1_build) begin
+      route_build_d = 1'b0;
     end
     if (s1_wait_q && !s1_take) begin
       s1_tags_ok_d = (s1_tags_ok_q && !tags_lost_i) || s1_reread;
