@@ -134,15 +134,12 @@ Failing tests
   and the FTQ sends the return again on its own. A resume redirect in that gap
   lands on the return, the predictor holds no block starting there, and the
   micro-op cache redirects on the return as the block's first instruction. The
-  same gap existed for a return kept in the first group. Delivering the return
-  with the return stack's target would remove it and is not built. The test
-  passed before the change.
-- ``queue_fill_mixed``: one of 13 rename stalls ends with 57 micro-ops held
-  against 60. A missed return kept behind a head of two decode groups is sent
-  again without a micro-op cache lookup, so the short loop after it runs from
-  decode during that stall. A lookup of the block after a kept flush was tried
-  and taken out, because it lost micro-ops on ``latency_fifth_jump_uc`` and
-  ``redirects_patch_midflight``. The test passed before the change.
+  FTQ now sends a kept return as a first block, with its tags read in the flush
+  cycle, which shortens the gap but does not close it, because the resume can
+  come in the cycle the return could first stream. The same gap exists for a
+  return kept in the first group. Delivering the return with the return
+  stack's target would remove it and is not built. The test passed before the
+  change.
 - ``first_block_fills``: 11 of its 2,584 redirects meet a micro-op cache fill
   cycle, against the 20 the test asks for. Fills now wait while the lookup
   holds the tag port for the first block after a redirect, so they meet fewer
