@@ -16,8 +16,8 @@ Missed targets
      - Best figure
      - Reason
    * - Count loops at 4 micro-ops per cycle
-     - segment load routine 7.1 micro-ops in 3.0 cycles, whole-register move
-       4.9 in 1.9 cycles after the previous instruction, against 2.5 and 1.5
+     - segment load routine 7.1 micro-ops in 2.9 cycles, whole-register move
+       4.9 in 1.8 cycles after the previous instruction, against 2.5 and 1.5
        (``make test``, ``routine_rate_*``)
      - The sequencer hands each routine out in ceil(n/4) consecutive cycles
        (0 of 50 instances late in both tests), and once a loop streams from the
@@ -36,11 +36,11 @@ Missed targets
        against 5), and a wrong return address 2. The limit holds only for
        patches that describe their added words in the CAM entry.
    * - Layout at the slow and fast corners
-     - ``cfe_patch`` routed with every net and no DRC, and misses WC setup by
-       4.1 ps on one end point (``make pnr``). ``cfe_predecode``, ``cfe_ftq``
-       and ``cfe_useq`` passed on older RTL. No unit passes on the current RTL.
-       After global routing the FTQ misses WC setup by 107.2 ps and the
-       pre-decoder by 146.0 ps (see below).
+     - ``cfe_predecode`` passes on the current RTL (``make pnr``). ``cfe_ftq``
+       routes every net with no DRC and meets hold and BC setup, and misses WC
+       setup by 49.2 ps on RTL one change before the current one, and by 18.5 to
+       30.5 ps in three earlier runs. ``cfe_patch`` misses WC setup by 4.1 ps
+       on older RTL. The other units were not laid out on the current RTL.
      - See Layout below.
 
 Layout
@@ -53,20 +53,31 @@ layout section of the synthesis notes. Port budgets now come from the
 boundary times of the full-size synthesis (``make budgets``), and the minimum
 input delay from the unit's own clock tree.
 
-- The FTQ and the pre-decoder were laid out again on the current RTL, with the
-  refetch and claim changes, and with the port budgets of its full-size
-  synthesis (``make budgets``, ``make pnr PNR_DESIGNS=...``). After global
-  routing ``cfe_ftq`` (18,210 cells in the flow's synthesis) misses WC setup by
-  107.2 ps (TNS -244.3 ps) on ``patch_restart_i`` to ``adv_o``, the path through
-  the unit from input to output that also failed its earlier runs, and
-  ``cfe_predecode`` (20,906 cells) misses by 146.0 ps (TNS -17,307.1 ps) on
-  ``s1_end_q`` to ``inst_valid_o``. Both were in detailed routing when these
-  notes were written. On the RTL before those changes the routed FTQ had
-  missed WC setup by 80.3 ps (TNS -1,052.8 ps) and BC setup by 8.1 ps on the
-  same path, and the pre-decoder 537.6 ps after global routing on
-  ``s1_starts_q`` to ``inst_group_o``. The instruction cache, the decoder, the
-  queue, the sequencer and the micro-op cache, whose RTL also changed, were not
-  laid out again. No script or patch of an ECO is in the tree.
+- ``cfe_predecode`` was laid out on the current RTL with the budgets of its
+  full-size synthesis and its clock tree figure in the SDC: 24,257 cells, all
+  25,122 nets routed, no DRC violation, WC setup +16.6 ps and hold +54.8 ps, BC
+  setup +395.9 ps and hold +10.3 ps. Its first run on this RTL, without the
+  clock tree figure, missed WC setup by 38.8 ps on ``s1_end_q`` to
+  ``inst_group_o``, and the one after it by 1.9 ps on the same path with the
+  budgets of the synthesis before the last FTQ changes.
+- ``cfe_ftq`` was laid out four times in this round, each run routing every net
+  with no DRC violation and meeting hold at both corners and BC setup. With
+  ``patch_restart_i`` taken from flops in the top, the old ``patch_restart_i``
+  to ``adv_o`` failure is gone and WC setup missed by 18.5 ps on the RTL before
+  the restart window, first block, kept head and early show changes. With
+  those changes and the FTQ's clock tree figure in the SDC it missed by 30.5 ps
+  on ``p2_override_i`` to ``override_o`` and by 27.2 ps after that path was cut
+  to one gate. With the override formed in the top (RTL one change before the
+  current one, 23,362 cells) it misses by 49.2 ps (TNS -519.1 ps) on
+  ``redirect_i`` to ``repair_o``: the return stack bits of the repair compare
+  the redirect's target with the entry read by the redirect's own index. A
+  second read of the entry by ``redirect_i.ftq_idx`` would take the index
+  multiplexer off that path. It is not built, and the kept-return change that
+  followed, which adds a first-block copy of the rewritten entry to the FTQ,
+  was not laid out.
+- The direction predictor, the return stack and indirect table, the next-fetch
+  predictor, the micro-op cache and the micro-op queue changed in this round and
+  were not laid out again. No script or patch of an ECO is in the tree.
 - On older RTL ``cfe_predecode`` (WC setup +166.9 and hold +92.1 ps, BC setup
   +846.5 and hold +13.5 ps), ``cfe_ftq`` (22,147 cells, WC +20.9 and +62.6 ps,
   BC +534.4 and +12.2 ps) and ``cfe_useq`` (26,225 cells, WC +35.1 and +20.0
@@ -205,12 +216,19 @@ Weaknesses found
   and the FTQ holds its training reads while a buffer holds two writes. A
   buffer still full when the window closes takes the port once, behind the
   first block.
+- The FTQ sends a kept missed return as a first block, and the lookup lets the
+  block after a kept flush split once the kept head has drained. These two
+  rules were added after the review of the multi-group head, to win back the
+  micro-op cache path after a kept return, and were not reviewed from their
+  notes before their RTL. Their first version hung fetch on
+  ``latency_fifth_jump_uc`` and delivered a wrong path on
+  ``redirects_patch_midflight``, which the second version mends.
 - The first routine at a back-end redirect target is shown to rename at its
   first sequencer write, so rename may see it split over groups. Every other
   routine of up to 60 hidden micro-ops is shown whole.
 - The claim offer in the cycle that takes a placeholder runs from the queue's
   take decision into the FTQ's claim flop. The full-size synthesis meets it,
-  with the FTQ's worst end point at +201.8 ps (``make synth``).
+  with the FTQ's worst end point at +232.4 ps (``make synth``).
 - A delivery that a claimed routine makes in a flush cycle does not end the
   FTQ's wait after a redirect, so later blocks may still wait for their own P2
   for a few cycles. This costs cycles only.
@@ -327,4 +345,5 @@ Weaknesses found
 - Hold repair still adds thousands of buffers in the direction predictor
   (5,083 at CTS, 8,260 in its first run), and 572 in the patch unit (6,502 in
   its first run with the old 40 ps minimum). The direction predictor, the
-  patch unit and the instruction cache have a clock tree figure in the SDC.
+  patch unit, the instruction cache, the FTQ and the pre-decoder have a clock
+  tree figure in the SDC.

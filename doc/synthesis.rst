@@ -1196,13 +1196,21 @@ setup by 0.8 ps, and the FTQ misses by 37.9 ps on ``patch_restart_i`` to
 the budget of the whole path. Their detailed routing was running when these
 notes were written.
 
-With the refetch and claim changes, the FTQ and the pre-decoder were laid out
-once more, with the budgets of the full-size synthesis of that RTL. After global
-routing the FTQ (18,210 cells in the flow's synthesis) misses WC setup by 107.2 ps
-(TNS -244.3 ps) on the same ``patch_restart_i`` to ``adv_o`` path, and the
-pre-decoder (20,906 cells) misses by 146.0 ps (TNS -17,307.1 ps) on ``s1_end_q``
-to ``inst_valid_o``. Both were in detailed routing when these notes were
-written. The other units that these changes touch were not laid out again.
+The FTQ's ``patch_restart_i`` now comes from flops in the top, and the FTQ and
+the pre-decoder have clock tree figures in the SDC from their own runs. On the
+current RTL the pre-decoder passes: 24,257 cells, all 25,122 nets routed, no
+DRC violation, WC setup +16.6 ps and hold +54.8 ps, BC setup +395.9 ps and hold
++10.3 ps, with a clock tree of 138.5 to 183.5 ps at WC. Its worst path runs
+from ``s1_end_q`` through the missed jump's target adder to the predicted
+target of a lane of ``inst_group_o``. The FTQ, on the RTL one change before the
+current one (23,362 cells), routes every net with no DRC violation and meets
+hold and BC setup, and misses WC setup by 49.2 ps (TNS -519.1 ps) on
+``redirect_i`` to ``repair_o``, where the repair compares the redirect's target
+with the entry read through the rewrite's index multiplexer. The earlier
+failures of this round, ``p2_override_i`` to ``override_o`` (now formed in the
+top) and ``fetch_ready_i`` to ``first_pc_o`` (now a last select between two
+precomputed addresses), are gone from its failing paths. The known issues give
+each run.
 
 The third run of the patch unit, with the RAM rows formed in the unit and its
 macros in two columns facing the core, routed every net with no DRC violation.

@@ -112,40 +112,44 @@ same FTQ index (a cut return, a patch swap). The FTQ checks this with
 
 ## Measured results
 
-The target figures come from the whole test list, run on the current RTL, on the
-programs in `dv/tests/cases`, with the figures of the requirements beside them.
-The list holds 407 tests. In `make coverage` 402 passed, and the five failures
-are listed in `doc/known_issues.rst`: two target 2 samples, a test whose count of
-redirects in a micro-op cache fill cycle falls short, a test of a patch commit
-while rename holds a partly written routine, and a test that asks for 8 L2 reads
-in flight and sees 7.
+The target figures come from the whole test list (`make test`), run on the
+current RTL, on the programs in `dv/tests/cases`, with the figures of the
+requirements beside them. The list holds 465 tests. 461 passed, and the four
+failures are listed in `doc/known_issues.rst`: two target 2 samples of
+`latency_straddler`, a test whose count of redirects in a micro-op cache fill
+cycle falls short, a test of a patch commit while rename holds a partly written
+routine, and a test that asks for 8 L2 reads in flight and sees 7.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
-| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.33 (`loop_alu`), 7.30 (`loop_hash`), 6.32 (`loop_matrix`) | met |
-| 1. Share from the micro-op cache | at least 85% | 99.8%, 99.4%, 99.2% | met |
-| 1. Data-way reads per delivered instruction | below 0.2 | 0.002 to 0.006 | met |
-| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 515 samples a class): plain 7, straddler 5, microcoded and patched 9; `latency_override_uc` (P2 ends the first block elsewhere than the micro-BTB): plain 7, microcoded and patched 9; `latency_refetch_uc` 9, `latency_fifth_jump_uc` 7 (microcoded); `latency_window_end_uc`: microcoded 11 on one of 2,397 samples | missed |
-| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 338 samples a class): plain and straddler 10, microcoded and patched 12; `latency_override_ic`: microcoded and patched 12; `latency_refetch_ic` 12, `latency_skipped_line_ic` 13, `latency_window_end_ic` 11 (microcoded); `latency_window_end_plain_ic`: straddler 13; `latency_patched`: microcoded 21 on one sample | missed |
-| 3. Patched entry cost over unpatched | at most 2 cycles | in place -0.4 and 0.0, jump patch with detour fields 0.7 and 1.0 (`patch_cost`); 3 for a patch that adds a word without detour fields (`make unit-useq`) | met with detour fields |
-| 4. Patch commit to first patched micro-op | at most 64 cycles | 25 (`patch_latency`); a commit waits for the next back-end redirect while a shown routine with no end word runs (up to 112 cycles, `endless_commit_before`) | met but for that case |
+| 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.33 (`loop_alu`), 7.31 (`loop_hash`), 6.36 (`loop_matrix`) | met |
+| 1. Share from the micro-op cache | at least 85% | 99.8%, 99.6%, 99.5% | met |
+| 1. Data-way reads per delivered instruction | below 0.2 | 0.001 to 0.002 | met |
+| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 513 samples a class): plain 7, straddler 5, microcoded and patched 9; `latency_override_uc` (P2 ends the first block elsewhere than the micro-BTB): plain 7, microcoded and patched 9; `latency_refetch_uc` 9, `latency_window_end_uc` 7, `latency_fifth_jump_uc` 7; `latency_stall_uc` and `latency_stall_plain_uc` (redirects under heavy predictor training, 3,515 microcoded and 17,748 plain samples): plain 7, microcoded 9; `latency_straddler`: plain 12 on 2 of 2,217 samples | missed on those 2 samples |
+| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 337 samples a class): plain and straddler 10, microcoded and patched 12; `latency_override_ic`: microcoded and patched 12; `latency_refetch_ic` 12, `latency_skipped_line_ic` 11, `latency_window_end_ic` 11, `latency_window_end_plain_ic` straddler 9; `latency_late_jump_*` and `latency_late_return_*` (a missed jump or return past the first decode group of the first block): plain 10, microcoded 11; `latency_stall_ic` and `latency_stall_plain_ic`: plain 11, microcoded 12 | met |
+| 3. Patched entry cost over unpatched | at most 2 cycles | in place -0.1 and 0.0, jump patch with detour fields 0.9 and 1.0 (`patch_cost`); 3 for a patch that adds a word without detour fields (`make unit-useq`) | met with detour fields |
+| 4. Patch commit to first patched micro-op | at most 64 cycles | 23 (`patch_latency`); a commit waits for the next back-end redirect while a shown routine with no end word runs (up to 112 cycles, `endless_commit_before`) | met but for that case |
 
 A P2 override of the first block after a redirect sends it again in the
-override flush cycle, 2 cycles after its first offer, with its tags read in its
-P2 cycle. A first block that falls through at the window end also asks for the
-next window, so a straddler there does not wait for the next block's P2. A
-routine that the queue waits for is claimed once no older redirect can act, and
-a younger redirect's flush keeps it and fetches again only after it. Target 2
-still misses on two samples, each listed with its cause in the known issues: a
-direction predictor training stall right after a redirect (`latency_window_end_uc`,
-11 cycles) and a missed return past the first decode group of the first block
-(`latency_patched`, 21 cycles). Overrides and mispredicts per
-1,000 instructions on the loop programs are 0.0 to 0.1 and 0.2 to 0.3.
-Microcode count loops deliver a segment load routine in 3.0 cycles and a
-whole-register move in 1.9 after the previous instruction, against 2.5 and 1.5 at
+override flush cycle, with its tags read in its P2 cycle, however late the block
+arrives or however long its P2 is held. A first block that falls through at the
+window end also asks for the next window. While the first block after a restart
+passes P0 to P2, no predictor table lets a training write take its port. A
+pre-decode redirect keeps its head over as many decode groups as it spans, and
+the routine of the instruction at a back-end redirect target is shown to rename
+at its first write. A routine that the queue waits for is claimed once no older
+redirect can act, and a younger redirect's flush keeps it. Target 2 still misses
+on 2 samples of `latency_straddler` (12 cycles), where a resume redirect lands
+on a missed return that pre-decode kept behind its head and that fetch is
+sending again, as the known issues describe. Overrides and mispredicts per
+1,000 instructions on the loop programs are 0.0 to 0.2 and 0.2 to 0.3.
+Microcode count loops deliver a segment load routine in 2.9 cycles and a
+whole-register move in 1.8 after the previous instruction, against 2.5 and 1.5 at
 4 micro-ops per cycle (`routine_rate_*`, missed). Behind 300-cycle rename stalls
 the queue holds 64 of 64 micro-ops in every stall of every `queue_fill_*` test
-but `queue_fill_one`, whose one-micro-op windows the 48-entry FTQ bounds. On
+but `queue_fill_mixed` (at least 63, against its bound of 61) and
+`queue_fill_one`, whose one-micro-op windows the
+48-entry FTQ bounds. On
 every `redirects_*` and `ras_*` test the return stack predicts no more returns to
 a wrong target than a plain 32-entry stack on the correct path. Patched routines
 of 61 to 4,096 micro-ops, shown to rename before their end, are delivered once
@@ -160,12 +164,12 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Check | Make target | Result |
 | --- | --- | --- |
 | Lint and elaboration | `make lint elab` | pass |
-| Full-size timing at 3,125 ps, slow corner | `make synth` | met, no failing end point, the decoder clock gate latch meets its enable by 41.5 ps with no borrow, worst flop end point +122.7 ps (`redirect_i` to a micro-op cache data RAM address), FTQ +201.8 ps, 669,498 cells |
+| Full-size timing at 3,125 ps, slow corner | `make synth` | met, no failing end point, the decoder clock gate latch meets its enable by 274.8 ps with no borrow, worst flop end point +96.3 ps (`redirect_i` to a micro-op cache data RAM address), FTQ +232.4 ps, 673,964 cells (RTL one change before the current one) |
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
 | Mutants | `make mutants` | 40 rows: 36 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
 | Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.2% of branches (at least 90%), 51 of 51 cover points hit |
-| Layout, slow and fast corners | `make pnr` | fails: on the current RTL the FTQ misses WC setup by 107.2 ps on one input-to-output path and the pre-decoder by 146.0 ps after global routing, both still in detailed routing when this was written; the other changed units were not laid out again; the patch unit is routed (every net, no DRC, hold met) and misses WC setup by 4.1 ps on one end point; no unit passes on the current RTL; see the known issues for each unit's best figures |
+| Layout, slow and fast corners | `make pnr` | fails: the pre-decoder passes on the current RTL (every net routed, no DRC, setup and hold met at both corners); the FTQ routes every net with no DRC and meets hold and BC setup, and misses WC setup by 49.2 ps on `redirect_i` to `repair_o` on the RTL one change before the current one; the patch unit misses WC setup by 4.1 ps on older RTL; the other units were not laid out on the current RTL; see the known issues |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL; passed on the RTL before the FTQ, pre-decode, miss register, ITLB and queue changes of this tree |
 | Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL; passed in all eleven unit runs on the RTL before those changes |
 
