@@ -175,7 +175,7 @@ Failing tests
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.
 
-No other test in the list fails (402 of 407 pass in ``make coverage``).
+No other test in the list fails (461 of 465 pass in ``make coverage``).
 
 Features not complete
 ---------------------

@@ -168,18 +168,17 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
 | Mutants | `make mutants` | 40 rows: 36 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
-| Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.2% of branches (at least 90%), 51 of 51 cover points hit |
+| Line and branch coverage, cover points | `make coverage` | 97.8% of lines, 99.3% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | fails: the pre-decoder passes on the current RTL (every net routed, no DRC, setup and hold met at both corners); the FTQ routes every net with no DRC and meets hold and BC setup, and misses WC setup by 49.2 ps on `redirect_i` to `repair_o` on the RTL one change before the current one; the patch unit misses WC setup by 4.1 ps on older RTL; the other units were not laid out on the current RTL; see the known issues |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL; passed on the RTL before the FTQ, pre-decode, miss register, ITLB and queue changes of this tree |
 | Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL; passed in all eleven unit runs on the RTL before those changes |
 
 The local `.ci/run` passed on a clean clone of the RTL and tests of this tree in
-35 minutes, with two layouts sharing the machine: mutants 36 killed, 2 proved, 2
-waived, the five proofs pass, and the coverage build ran the whole list with 402
-passes and the 5 listed failures. The commits after it change documents and the
-spacing of one port list in the top (`make lint` passes on it).
-Because `make pnr` does not pass and target 2 is missed, the block is not
-released yet.
+51 minutes, with layouts sharing the machine: mutants 36 killed, 2 proved, 2
+waived, the five proofs pass, and the coverage build ran the whole list with 461
+passes and the 4 listed failures. The commits after it change documents only.
+Because `make pnr` does not pass and target 2 is missed on two samples, the
+block is not released yet.
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
 timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
