@@ -283,21 +283,18 @@ module cfe_ftq_redirect
   // and predicted again. Both come from flops alone.
   logic full_hold;
   logic full_drop;
-  logic ov_enable;  // an override in P2 would act
-  logic drop_act;
 
   // p2_override_i arrives late, so the FTQ's users form the override from it and
-  // the two terms here, and it does not pass through the unit
+  // the two terms here (an override in P2 would act, a full FTQ drops the P1
+  // block), and it does not pass through the unit
   assign full_hold   = p1_valid_i && full_i && !p2_valid_i;
   assign full_drop   = p1_valid_i && full_i && p2_valid_i;
   assign adv_o       = !stall_i && !full_hold && !patch_act;
   assign kill_o      = be_act || pd_act || boot_i;
-  assign ov_enable   = p2_valid_i && adv_o && !kill_o;
-  assign drop_act    = full_drop && adv_o && !kill_o;
+  assign ov_enable_o = p2_valid_i && adv_o && !kill_o;
+  assign ov_drop_o   = full_drop && adv_o && !kill_o;
   assign ov_act      = p2_valid_i && p2_override_i && adv_o && !be_act && !pd_act;
-  assign override_o  = (p2_override_i && ov_enable) || drop_act;
-  assign ov_enable_o = ov_enable;
-  assign ov_drop_o   = drop_act;
+  assign override_o  = (p2_override_i && ov_enable_o) || ov_drop_o;
 
   // REWRITE OF THE REDIRECTED ENTRY
   // The fields follow any back-end redirect, else the registered one, and only
