@@ -382,9 +382,10 @@ package cfe_pkg;
 
   // Redirect raised by pre-decode, or by the micro-op cache in stream mode
   typedef enum logic [1:0] {
-    PdMissedJump = 2'd0,  // direct jump, call or return the prediction missed
-    PdNoBranch   = 2'd1,  // predicted-taken slot holds no control transfer
-    PdWrongEnd   = 2'd2   // block predicted to end where no instruction ends
+    PdMissedJump  = 2'd0,  // direct jump, call or return the prediction missed
+    PdNoBranch    = 2'd1,  // predicted-taken slot holds no control transfer
+    PdWrongEnd    = 2'd2,  // block predicted to end where no instruction ends
+    PdFirstReturn = 2'd3  // missed return that starts a not-taken block, handed on
   } cfe_pd_kind_e;
 
   typedef struct packed {
