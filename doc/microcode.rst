@@ -291,9 +291,11 @@ in which the queue takes the routine's group with ``last``, so the shown
 routine is then the oldest in the sequencer. A flush in such a cycle keeps
 every stage that holds it (Q0 context, Q1, Q2 and the carry) and the group on
 ``seq_*``, and drops the start buffer and every stage of a younger routine.
-Each begin gives its routine a 2-bit tag that travels with its stages, and a
-stage is kept when its tag equals the tag of the oldest stage that holds work.
-Four routines at most are in flight (one per stage), so 2 bits tell them apart.
+Each begin gives its routine a 2-bit tag that no stage with work holds, and the
+tag travels with the routine's stages. A stage is kept when its tag equals the
+tag of the oldest stage that holds work. At most three routines hold stages when
+one begins, so a tag is always free, and a routine that waits keeps a tag of its
+own however many routines begin and are dropped behind it.
 A routine begun behind the shown one is dropped by any flush, including one in
 the cycle after the shown routine's last group is taken.
 

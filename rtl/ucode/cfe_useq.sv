@@ -36,7 +36,8 @@ module cfe_useq
   localparam int unsigned TrapShift = 4;  // trap routines are 16 words apart
   localparam int unsigned TrapIndexW = 6;  // target privilege, interrupt, code
   localparam int unsigned CtxWords = 4;
-  localparam int unsigned TagW = 2;  // one routine per stage at most
+  localparam int unsigned TagW = 2;
+  localparam int unsigned TagN = 2 ** TagW;
   localparam logic [LaneNumW-1:0] FullGroup = LaneNumW'(UcBanks);
 
   // REGISTER AND FIELD HELPERS
@@ -131,7 +132,7 @@ module cfe_useq
   logic run_q;
   cfe_seq_start_t ctx_q;
   logic ctx_trap_q;
-  tag_t ctx_tag_q;  // counts routine begins
+  tag_t ctx_tag_q;
   logic [UaddrW-1:0] fetch_pc_q;
   logic fetch_first_q;
   logic detour_q;  // next group is a detour of detour_len_q + 1 words
@@ -371,6 +372,36 @@ module cfe_useq
     end
   end
 
+  // ROUTINE TAGS
+  // A begin takes a tag that no stage with work holds, so a routine keeps a tag of
+  // its own for as long as it waits, however many routines begin and are dropped
+  // behind it. A count of begins would come back to the tag of a waiting routine.
+  // At most three routines hold stages when one begins, so a tag is always free.
+  logic [TagN-1:0] tag_held;
+  tag_t            free_tag;
+
+  always_comb begin
+    tag_held = '0;
+    if (run_q) begin
+      tag_held[ctx_tag_q] = 1'b1;
+    end
+    if (q1_valid_q) begin
+      tag_held[q1_tag_q] = 1'b1;
+    end
+    if (q2_valid_q) begin
+      tag_held[q2_tag_q] = 1'b1;
+    end
+    if (carry_count_q != '0) begin
+      tag_held[carry_tag_q] = 1'b1;
+    end
+    free_tag = '0;
+    for (int tag = TagN - 1; tag >= 0; tag--) begin
+      if (!tag_held[tag]) begin
+        free_tag = tag_t'(tag);
+      end
+    end
+  end
+
   // FLUSH SPARES
   // A flush spares trap-entry work, and with keep_i the routine that the queue has
   // shown early or that the FTQ has claimed. That routine is the oldest one here,
@@ -456,7 +487,7 @@ module cfe_useq
       if (begin_trap || begin_start) begin
         run_q         <= 1'b1;
         ctx_trap_q    <= begin_trap;
-        ctx_tag_q     <= ctx_tag_q + 1'b1;
+        ctx_tag_q     <= free_tag;
         fetch_pc_q    <= begin_trap ? trap_start_q.entry : next_start.entry;
         fetch_first_q <= 1'b1;
         detour_q      <= 1'b0;
@@ -756,10 +787,36 @@ module cfe_useq
     end
   end
 
+  a_tag_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    begin_trap || begin_start |-> !(&tag_held));
+
+  // Routine order from the stages alone, without tags. A stage holds a younger
+  // routine than the oldest when an older stage with work holds that routine's end.
+  logic q2_younger;
+  logic q1_younger;
+  logic ctx_younger;
+
+  assign q2_younger  = carry_count_q != '0 && carry_end_q;
+  assign q1_younger  = q2_younger || (q2_valid_q && q2_end_q);
+  assign ctx_younger = q1_younger || (q1_valid_q && !q1_tail_q);
+
   // A kept routine survives the flush, also one that has not left Q0
   a_keep_spares :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_i.valid && keep_i && !redirect_i.valid && !(q2_fire && q2_end_view) |=> !idle_o);
+
+  a_keep_spares_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_i.valid && keep_i && !redirect_i.valid |->
+      (!run_q || ctx_younger || ctx_spare) && (!q1_valid_q || q1_younger || q1_spare) &&
+      (!q2_valid_q || q2_younger || q2_spare) && (carry_count_q == '0 || carry_spare));
+
+  a_keep_drops_younger :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_i.valid && keep_i && !redirect_i.valid |->
+      !(run_q && ctx_younger && ctx_spare) && !(q1_valid_q && q1_younger && q1_spare) &&
+      !(q2_valid_q && q2_younger && q2_spare));
 
   a_keep_one_routine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -868,6 +868,25 @@ module tb_useq;
     else dec_valid = 1'b0;
   endtask
 
+  // A start offered for at most limit cycles, for one that a flush drops anyway
+  task automatic offer_start(input bit use_uc, input cfe_seq_start_t s, input int limit);
+    @(negedge clk_i);
+    if (use_uc) begin
+      uc_valid = 1'b1;
+      uc_start = s;
+    end else begin
+      dec_valid = 1'b1;
+      dec_start = s;
+    end
+    for (int i = 0; i < limit; i++) begin
+      @(posedge clk_i);
+      if (use_uc ? uc_ready : dec_ready) break;
+    end
+    @(negedge clk_i);
+    if (use_uc) uc_valid = 1'b0;
+    else dec_valid = 1'b0;
+  endtask
+
   function automatic cfe_seq_start_t make_start(input logic [11:0] entry, input logic [31:0] inst);
     cfe_seq_start_t s;
     s.entry   = entry;
@@ -1568,6 +1587,31 @@ module tb_useq;
           wait_done(done + 1, "long routine across a flush");
         end
       end
+      // Starts behind the kept routine while rename holds its last groups, each
+      // dropped by a flush. Only the start given after the last flush may follow
+      // the kept routine, however many starts came and went before it.
+      for (int pass = 0; pass < 12; pass++) begin
+        int hold_at;
+        hold_at = LongWords - 4 - 4 * (pass % 3);
+        ready_pct = 100;
+        done = routines_done;
+        send_start(0, make_start(UcVmvr, 32'h9e00_3057));
+        while (!in_routine || routine_uops < hold_at) @(negedge clk_i);
+        hold_ready = 1;
+        for (int round = 0; round < 6; round++) begin
+          offer_start(1, make_start(Entries[(round+pass)%15], $urandom()), 4);
+          offer_start(0, make_start(Entries[(round+pass+7)%15], $urandom()), 4);
+          repeat (pass / 3) @(negedge clk_i);
+          checks++;
+          if (!seq_keep) fail("kept routine not kept while rename holds it");
+          request_flush();
+          repeat (2) @(negedge clk_i);
+        end
+        send_start(1, make_start(UcFence, $urandom()));
+        hold_ready = 0;
+        wait_done(done + 2, "start after flushes behind a kept routine");
+      end
+
       // back-end redirect while the long routine is kept
       ready_pct = 60;
       done = routines_done;
