@@ -848,6 +848,14 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - in the ``latency_targets`` test, only the kind NAME (plain, microcoded, patched,
        straddler) needs ``+min_target_samples``, and the others are checked when they
        have samples
+   * - ``+target_return``
+     - in the ``latency_targets`` test, count only the samples whose target is a
+       return
+   * - ``+force_mispredict_lo=H``, ``+force_mispredict_hi=H``
+     - every correct-path conditional branch from address lo up to hi (hexadecimal,
+       hi excluded) gets a mispredict with its outcome after the mispredict delay,
+       even when it was predicted right. The run fails when none of them was
+       predicted right
    * - ``+slow_shown=N``
      - slow samples printed per path and kind (3)
    * - ``+mispredict_delay_max=N``, ``+serial_delay_max=N``

@@ -62,6 +62,8 @@ module cfe_backend_bfm
   cfe_redirect_t force_sfence;  // fence fields of a forced sfence.vma
   bit record_starts = 0;  // keep the trace line of every instruction start in start_q
   bit satp_detour = 0;  // csr_o shows M mode and satp bare while a satp write serializes
+  logic [VaW-1:0] force_mispredict_lo = '0;  // conditional branches in [lo, hi) always
+  logic [VaW-1:0] force_mispredict_hi = '0;  // mispredict, none while hi is 0
   longint unsigned max_insts = 0;  // stop after this many instructions, 0 for the whole trace
   bit enabled = 0;
   bit verbose = 0;
@@ -158,6 +160,7 @@ module cfe_backend_bfm
   longint unsigned n_ret_mispredicts;  // returns predicted to a wrong target
   longint unsigned n_ret_unpredicted;  // returns the BTB did not find
   longint unsigned n_ind_mispredicts;  // indirect jumps and calls predicted to a wrong target
+  longint unsigned n_forced_mispredicts;  // branches in the forced range predicted right
   longint unsigned n_redirects;
   longint unsigned n_traps;
   longint unsigned n_fused;
@@ -197,6 +200,7 @@ module cfe_backend_bfm
     longint unsigned stop;
     logic [VaW-1:0]  pc;
     int unsigned     len;
+    bit              to_return;
   } lat_detail_t;
   lat_detail_t lat_detail[$];
 
@@ -477,6 +481,7 @@ module cfe_backend_bfm
     logic [VaW-1:0] next_pc = t.next[VaW-1:0];
     bit rvc = model.is_rvc(idx);
     int unsigned forced = force_next;
+    bit forced_range;
 
     // A matched transfer goes on at its fall-through
     if (model.is_ctrl(idx) && model.enc_matched(idx, cur_first.gen) && t.cause == NoTrap) begin
@@ -574,7 +579,11 @@ module cfe_backend_bfm
       if (kind == BrCond && model.branch_target(idx) == model.fallthrough(idx))
         taken = cur_pred_taken;
       if (kind != BrCond) taken = 1;
-      if (cur_pred_taken != taken || (taken && cur_pred_target != next_pc)) begin
+      forced_range = kind == BrCond && t.pc[VaW-1:0] >= force_mispredict_lo &&
+          t.pc[VaW-1:0] < force_mispredict_hi;
+      if (cur_pred_taken != taken || (taken && cur_pred_target != next_pc) || forced_range) begin
+        if (cur_pred_taken == taken && (!taken || cur_pred_target == next_pc))
+          n_forced_mispredicts++;
         schedule(RedirMispredict, last_uop, rvc, taken ? next_pc : model.fallthrough(idx), next_ptr,
                  rand_range(mispredict_delay_min, mispredict_delay_max), "mispredict");
         pend.redir.taken   = taken;
@@ -869,7 +878,8 @@ module cfe_backend_bfm
         lat_class.push_back(lat_source + 4 * target_kind);
         lat_kind_of.push_back(model_kind);
         lat_detail.push_back('{lat_start, cycle, model.trace[cur_idx].pc[VaW-1:0],
-                               model.trace[cur_idx].len});
+                               model.trace[cur_idx].len,
+                               model.transfer_at(cur_idx, u.gen) && model.br_kind(cur_idx) == BrRet});
       end
       lat_open = 0;
     end

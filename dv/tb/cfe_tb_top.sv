@@ -705,6 +705,8 @@ module cfe_tb_top;
       if (u_backend.mispredict_delay_max < value) u_backend.mispredict_delay_max = value;
     end
     if ($value$plusargs("serial_delay_max=%d", value)) u_backend.serial_delay_max = value;
+    if ($value$plusargs("force_mispredict_lo=%h", value)) u_backend.force_mispredict_lo = VaW'(value);
+    if ($value$plusargs("force_mispredict_hi=%h", value)) u_backend.force_mispredict_hi = VaW'(value);
 
     if ($value$plusargs("l2_lat_min=%d", value)) u_l2.lat_min = value;
     if ($value$plusargs("l2_lat_max=%d", value)) u_l2.lat_max = value;
@@ -2251,6 +2253,8 @@ module cfe_tb_top;
     int slow_pd_redirect[2][4];
     int unsigned missed_line = 0;
     int unsigned unclassified = 0;
+    int unsigned not_return = 0;
+    bit return_only = $test$plusargs("target_return");
     int unsigned kind_differs = 0;
     string only = "";
     string floor_name = "";
@@ -2288,6 +2292,10 @@ module cfe_tb_top;
       int kind = u_backend.lat_kind_of[i];
       int latency = u_backend.lat_samples[i];
       int path;
+      if (return_only && !u_backend.lat_detail[i].to_return) begin
+        not_return++;
+        continue;
+      end
       if (kind != u_backend.lat_class[i] / 4) kind_differs++;
       if (source == 1) path = 0;
       else if (source == 2 && target_resident(i)) path = 1;
@@ -2347,6 +2355,7 @@ module cfe_tb_top;
     end
     $display("[tb] %0d samples left out because the target line was read from L2, %0d unclassified",
              missed_line, unclassified);
+    if (return_only) $display("[tb] %0d samples left out because the target is not a return", not_return);
     if (kind_differs != 0)
       $display("[tb] %0d samples where the delivered micro-op gives another target kind than the model",
                kind_differs);
@@ -3667,6 +3676,13 @@ module cfe_tb_top;
           ev_overrides, ev_pd_redirects, u_backend.n_ret_mispredicts, stack_wrong,
           u_backend.n_ret_unpredicted, u_backend.n_ind_mispredicts, u_l2.error_count);
       $display("[tb] %0d missed returns cut from a block and fetched again", ev_cut_returns);
+      if (u_backend.force_mispredict_hi != 0) begin
+        $display("[tb] %0d mispredicts forced on branches predicted right in %0h to %0h",
+                 u_backend.n_forced_mispredicts, u_backend.force_mispredict_lo,
+                 u_backend.force_mispredict_hi);
+        if (u_backend.n_forced_mispredicts == 0)
+          fail("no branch in the forced mispredict range was predicted right");
+      end
     end
 
     $display(
