@@ -1815,6 +1815,16 @@ indices wrap, and pass, because no seed tried reached that alias at full size.
        kind on the path is checked, and the microcoded kind (plain kind in the
        ``_plain`` tests) needs 2,000 samples on the micro-op cache path, 500 on the
        instruction cache path (10,000 and 3,000 in the ``_plain`` tests)
+   * - ``latency_return_uc``, ``latency_return_ic``
+     - ``latency_return_hot``, ``latency_return``
+     - ``latency_targets`` on 600 calls on random bits to 200 functions, each a
+       ``bne`` that is always taken over 2 to 6 adds to its return in the same
+       window. Every such branch gets a mispredict 2 to 14 cycles after it arrives
+       (``+force_mispredict_lo``), and the L2 answers in 10 to 30 cycles. About 190
+       calls are the first of their function, whose return the BTB does not hold
+       yet. Only samples that redirect to a return count (``+target_return``), and
+       each test needs 100 on its path. An ``sfence.vma`` before every call keeps
+       the functions out of the micro-op cache, and the ``_hot`` build leaves it out
 
 First blocks and claimed routines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -191,3 +191,10 @@ $(PROG_DIR)/restart_training_uc.elf: $(PROG_SRC)/restart_training.S $(PROG_DEPS)
 	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
 
 programs: $(foreach p,head_kept_hot_uc restart_training_uc,$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
+
+# latency_return without its fence, so that its returns hit in the micro-op cache
+$(PROG_DIR)/latency_return_hot.elf: $(PROG_SRC)/latency_return.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
+
+programs: $(PROG_DIR)/latency_return_hot.hex $(PROG_DIR)/latency_return_hot.trace

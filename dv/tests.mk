@@ -720,6 +720,23 @@ $(foreach t,latency_stall_uc latency_stall_ic latency_stall_plain_uc latency_sta
   $(eval TEST_ARGS_$(t) += +mispredict_delay_min=2 +l2_lat_min=10 +l2_lat_max=30 \
   +max_insts=400000 +max_cycles=1000000))
 
+# TARGET 2 ON MISPREDICTS TO A RETURN
+# Calls on random bits to 200 functions, each a bne always taken over 2 to 6 adds to
+# its return in the same window. Every such branch gets a mispredict 2 to 14 cycles
+# after it arrives, with the return as target, and the L2 answers in 10 to 30 cycles.
+# About 190 of the 600 calls are the first of their function, whose return the BTB
+# does not hold yet. Only the samples that redirect to a return count, and each test
+# needs 100 of them on its path.
+RETURN_PROG    = $(call REVIEW_PROG,latency_return)
+$(eval $(call top_test,latency_return_uc,latency_targets,latency_return_hot,757))
+$(eval $(call top_test,latency_return_ic,latency_targets,$(RETURN_PROG),757))
+TEST_ARGS_latency_return_uc += +target_path=uc
+TEST_ARGS_latency_return_ic += +target_path=ic
+$(foreach t,latency_return_uc latency_return_ic,\
+  $(eval TEST_ARGS_$(t) += +target_return +target_kind=plain +min_target_samples=100 \
+  +force_mispredict_lo=80002000 +force_mispredict_hi=80004000 +mispredict_delay_min=2 \
+  +mispredict_delay_max=14 +l2_lat_min=10 +l2_lat_max=30))
+
 # CARRIED ENDS UNDER FTQ WRAPS
 # A loop over three windows, each with a branch in its first half taken forward every
 # third pass and a straddler between the second and third, so that streamed heads end
