@@ -312,6 +312,15 @@ module cfe_predecode
     end
   end
 
+  // A missed return that starts a block predicted not taken is handed on with the
+  // block's target, which the predictor fills with the return stack top for such a
+  // block. A window that completes a straddler of the block before keeps the cut,
+  // because the straddler is then the whole head.
+  logic ret_in_head;
+
+  assign ret_in_head = s1_check_q && !s1_taken_q && !sg_valid_q
+      && ((s1_first_q & s1_jump_q & s1_ret_q) != '0);
+
   // Redirect check of the block end
   always_comb begin
     slot_mask_t jumps;
@@ -342,7 +351,7 @@ module cfe_predecode
       if (jumps[k]) sel = SlotW'(k);
     end
     if (|jumps) begin
-      win_redirect.kind = PdMissedJump;
+      win_redirect.kind = ret_in_head ? PdFirstReturn : PdMissedJump;
     end else if (wrong_end) begin
       win_redirect.kind = PdWrongEnd;
       if ((s1_end_q != '0) && s1_starts_q[s1_end_q-1'b1] && s1_len32_q[s1_end_q-1'b1]) begin
@@ -365,7 +374,7 @@ module cfe_predecode
     win_redirect.ftq_idx = s1_ftq_q;
     win_redirect.slot = sel;
     win_redirect.rvc = !s1_len32_q[sel] || (!s1_starts_q[sel] && !lead_cut);
-    if (win_redirect.kind == PdMissedJump) begin
+    if (|jumps) begin
       win_redirect.taken = 1'b1;
       if (!s1_len32_q[sel]) begin
         win_redirect.br_kind = (bits[15:13] == 3'b101) ? BrJump : BrRet;
@@ -376,6 +385,9 @@ module cfe_predecode
       end else begin
         win_redirect.br_kind = BrRet;
         win_redirect.target  = '0;
+      end
+      if (ret_in_head) begin
+        win_redirect.target = s1_target_q;
       end
     end else if (len_taken) begin
       // A taken end of the wrong length keeps its prediction, so that the return
@@ -395,8 +407,9 @@ module cfe_predecode
   // HEAD OF THE REDIRECT
   // The head is the block up to the redirect slot, the instruction there with its new
   // prediction, or up to the instruction before a return, whose target is not known
-  // here. It goes to decode in groups like any window, and the redirect is raised
-  // once decode has taken all of it, so that the flush after it spares decode.
+  // here unless the return starts a block predicted not taken. It goes to decode in
+  // groups like any window, and the redirect is raised once decode has taken all of
+  // it, so that the flush after it spares decode.
   logic       win_ret;
   logic       slot_in_head;
   slot_mask_t before_slot;
@@ -410,7 +423,7 @@ module cfe_predecode
   logic       keep;
   logic       keep_straddler;
 
-  assign win_ret = win_redirect.taken && (win_redirect.br_kind == BrRet);
+  assign win_ret = win_redirect.taken && (win_redirect.br_kind == BrRet) && !ret_in_head;
   assign slot_in_head = s1_starts_q[win_redirect.slot] && !win_ret
       && !((win_redirect.slot == LastSlot) && s1_len32_q[LastSlot]);
   assign before_slot = ~(slot_mask_t'('1) << win_redirect.slot);
@@ -419,10 +432,12 @@ module cfe_predecode
   assign keep_mask = ~((slot_mask_t'('1) << win_redirect.slot) << 1);
 
   // A return at the redirect slot as the window's first instruction leaves nothing to
-  // offer: a missed one, or a predicted one of the other length. It comes from flops
-  // loaded with the window, so inst_valid_o does not wait for the end checks.
+  // offer: a missed one in a block predicted taken, or a predicted one of the other
+  // length. It comes from flops loaded with the window, so inst_valid_o does not wait
+  // for the end checks.
   assign first_ret = s1_check_q
-      && ((s1_first_q & ((s1_jump_q & s1_ret_q) | (s1_cti_q & s1_tret_q))) != '0);
+      && ((s1_first_q & ((s1_jump_q & s1_ret_q) | (s1_cti_q & s1_tret_q))) != '0)
+      && !ret_in_head;
 
   // A window that completes a straddler offers it first. The straddler is the whole
   // head of its own redirect and of the window's, because a group holds one block.
@@ -450,8 +465,8 @@ module cfe_predecode
   assign redirect_now = pending && raise;
 
   // The FTQ goes on behind the head when the instruction at the slot is part of it,
-  // or, for a return, when the block has an instruction before the return. A
-  // straddling return keeps the instructions its block handed over before it.
+  // or, for a return cut from the head, when the block has an instruction before the
+  // return. A straddling return keeps the instructions its block handed over before it.
   always_comb begin
     keep_straddler = 1'b0;
     if (sg_valid_q && sg_redir_q) begin
@@ -718,12 +733,13 @@ module cfe_predecode
           ) && !is_link(
               sg_bits[11:7]
           )) begin
+        // A straddling return that starts its block goes on with the block's target
         sg_redir_q <= 1'b1;
-        sg_block_q <= 1'b1;
-        sg_redirect_q.kind <= PdMissedJump;
+        sg_block_q <= !ph_first_q;
+        sg_redirect_q.kind <= ph_first_q ? PdFirstReturn : PdMissedJump;
         sg_redirect_q.br_kind <= BrRet;
         sg_redirect_q.taken <= 1'b1;
-        sg_redirect_q.target <= '0;
+        sg_redirect_q.target <= ph_first_q ? ph_target_q : '0;
       end
 
       // Lower half of this window's straddler
@@ -794,6 +810,10 @@ module cfe_predecode
   assert property (pending && !offer |-> redirect_now);
   a_sent_subset :
   assert property (s1_valid_q |-> (s1_sent_q & ~s1_starts_q) == '0);
+  // A return handed on with the block's target is the whole head, and the FTQ keeps it
+  a_first_return_kept :
+  assert property (pd_redirect_o.valid && (pd_redirect_o.kind == PdFirstReturn) |-> pd_keep_o
+                   && !pd_straddler_o && (pd_redirect_o.br_kind == BrRet) && pd_redirect_o.taken);
 `endif
 
 endmodule
