@@ -7,6 +7,7 @@ module tb_decode;
   localparam int unsigned CycleLimit = 400000;
   localparam int unsigned StallLimit = 2000;  // cycles without a delivered instruction
   localparam logic [VaW-1:0] JunkBase = 48'h7000_0000_0000;
+  localparam logic [VaW-1:0] HintBase = 48'h6000_0000_0000;  // targets of not-taken blocks
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -1056,6 +1057,13 @@ module tb_decode;
     return (w[6:0] == 7'h67) && (w[19:15] == 1 || w[19:15] == 5) && !(w[11:7] == 1 || w[11:7] == 5);
   endfunction
 
+  // A missed return goes on in its block's head, with the block's target, when it is
+  // the block's first instruction, the block is not predicted taken and its window
+  // does not complete a straddler of the block before
+  function automatic bit return_in_head(bit first, bit blk_taken, bit after_straddler);
+    return first && !blk_taken && !after_straddler;
+  endfunction
+
   function automatic bit is_direct_jump(logic [31:0] w, bit rvc);
     if (rvc) return (w[1:0] == 2'b01) && (w[15:13] == 3'b101);
     return w[6:0] == 7'h6f;
@@ -1495,6 +1503,7 @@ module tb_decode;
   int                          inject_pct;
   int                          fault_pct;
   bit                          slot_prog;
+  bit                          strad_open;  // the next block's window completes a straddler
   bit                          mseg         [int];  // matched segment end to its fall-through
   bit                          mtrained     [int];  // its block end is no longer predicted
   bit                          len_done     [int];
@@ -1545,9 +1554,14 @@ module tb_decode;
     bit extra;
     bit fall_extra;
     int fault_base;
+    bit ret_head;
+    logic [VaW-1:0] hint;
     cfe_fetch_window_t w;
     ftq = ftq_ctr % 64;
     ftq_ctr++;
+    // The predictor sends a block that is not taken with the return stack top as its
+    // target, which any value stands for here
+    hint = HintBase + 48'(ftq_ctr) * 48'd6;
     blk[ftq] = '{default: '0};
     blk[ftq].used = 1;
     b = '0;
@@ -1662,15 +1676,18 @@ module tb_decode;
       1: begin
         hit("inject_missed_jump");
         if (prog[last].pc[4:1] == 4'hF && !prog[last].rvc) hit("inject_missed_jump_straddle");
-        blk[ftq].exp_redirect.kind = PdMissedJump;
+        ret_head = is_return(prog[last].bits, prog[last].rvc)
+            && return_in_head(first == last, 0, strad_open);
+        blk[ftq].exp_redirect.kind = ret_head ? PdFirstReturn : PdMissedJump;
         blk[ftq].exp_redirect.slot = prog[last].pc[4:1];
         blk[ftq].exp_redirect.rvc = prog[last].rvc;
         blk[ftq].exp_redirect.br_kind = is_return(prog[last].bits, prog[last].rvc) ? BrRet :
             (!prog[last].rvc && prog[last].bits[11:7] == 5'd1) ? BrCall : BrJump;
         blk[ftq].exp_redirect.taken = 1;
         blk[ftq].exp_redirect.target =
-            is_return(prog[last].bits, prog[last].rvc) ? '0 : prog[last].target;
+            ret_head ? hint : is_return(prog[last].bits, prog[last].rvc) ? '0 : prog[last].target;
         if (is_return(prog[last].bits, prog[last].rvc)) hit("inject_missed_return");
+        if (ret_head) hit("inject_first_return");
         b.taken = 0;
         b.end_slot = 4'hF;
         b.target = '0;
@@ -1774,6 +1791,7 @@ module tb_decode;
       end
       default: ;
     endcase
+    if (!b.taken) b.target = hint;
 
     for (int k = first; k <= last; k++) begin
       if (mseg.exists(k) && mtrained.exists(k)) hit(k == last ? "match_end_kept" : "match_inside");
@@ -1814,6 +1832,8 @@ module tb_decode;
       cur_idx = last + 1;
       next_pc = b.taken ? b.target : {wa + 1'b1, 5'b0};
     end
+    strad_open = (choice == 0) && !b.taken && !fall_extra && !prog[last].rvc
+        && (prog[last].pc[4:1] == 4'hF);
   endfunction
 
   // REFERENCE DECODE OF AN OBSERVED GROUP
@@ -2065,7 +2085,8 @@ module tb_decode;
       // block then ends with the redirect's prediction
       if (blk[exp_ftq[pd_ptr]].inject != 0 && in.slot == blk[exp_ftq[pd_ptr]].exp_redirect.slot) begin
         if (blk[exp_ftq[pd_ptr]].exp_redirect.br_kind == BrRet
-            && blk[exp_ftq[pd_ptr]].exp_redirect.taken)
+            && blk[exp_ftq[pd_ptr]].exp_redirect.taken
+            && blk[exp_ftq[pd_ptr]].exp_redirect.kind != PdFirstReturn)
           fail($sformatf("missed return at %x handed over", in.pc));
         hit("redirect_keep");
         exp_taken = blk[exp_ftq[pd_ptr]].exp_redirect.taken;
@@ -2115,15 +2136,15 @@ module tb_decode;
 
   // KEPT HEAD
   // With pd_keep_o the instructions handed over end at the redirect slot, or right
-  // before a missed return, whose block has handed over an instruction before it.
-  // A kept straddler of the block before ends that block.
+  // before a missed return that is cut, whose block has handed over an instruction
+  // before it. A kept straddler of the block before ends that block.
   function automatic void check_kept_head(cfe_pd_redirect_t r, bit strad);
     int f;
     int at;
     bit ret;
     bit ok;
     f = int'(r.ftq_idx);
-    ret = !strad && r.taken && (r.br_kind == BrRet);
+    ret = !strad && r.taken && (r.br_kind == BrRet) && (r.kind != PdFirstReturn);
     at = ret ? pd_ptr : pd_ptr - 1;
     ok = (at >= 0) && (at < prog.size()) && exp_ftq.exists(at);
     if (ok && strad) begin
@@ -2138,7 +2159,10 @@ module tb_decode;
       return;
     end
     if (ret) hit("kept_return");
-    if (!strad && r.slot == 4'hF && !r.rvc) hit(ret ? "kept_straddle_return" : "kept_straddle_jump");
+    if (r.kind == PdFirstReturn) hit((r.slot == 4'hF && !r.rvc) ? "kept_straddle_first_return" :
+                                     "kept_first_return");
+    else if (!strad && r.slot == 4'hF && !r.rvc)
+      hit(ret ? "kept_straddle_return" : "kept_straddle_jump");
     else if (!strad && blk[f].groups > 1) hit("kept_multi_group");
     if (!strad && blk[f].waited) hit("kept_head_waited");
   endfunction
@@ -2283,6 +2307,7 @@ module tb_decode;
     wrong_mode = 0;
     cur_idx = deliver_idx;
     next_pc = (deliver_idx < prog.size()) ? prog[deliver_idx].pc : '0;
+    strad_open = 0;
     pd_ptr = deliver_idx;
     pd_ignore = 0;
     last_win_ftq = -1;
@@ -2442,6 +2467,149 @@ module tb_decode;
     dec_ready = 0;
     start_ready = 0;
     enc_match = saved;
+  endtask
+
+  // MISSED RETURN AS THE FIRST INSTRUCTION
+  // Forms: c.jr ra at halfword 0 (0), ret at halfword 5 (1), ret at halfword 15
+  // completed by the extra window (2) or by the next block's window (3), and c.jr ra
+  // right after a straddler of the block before (4). The block is predicted not taken,
+  // or taken at a later branch. The expected outcome comes from return_in_head.
+  task automatic first_return_case(int form, bit predicted);
+    logic [VaW-1:0] base;
+    logic [VaW-1:0] ret_pc;
+    logic [VaW-1:0] hint;
+    cfe_fetch_block_t b;
+    cfe_fetch_block_t prev_blk;
+    cfe_fetch_window_t wins[$];
+    cfe_pd_redirect_t exp;
+    logic [VaW-1:0] exp_pcs[$];
+    logic [VaW-1:0] seen_pcs[$];
+    bit rvc;
+    bit after;
+    bit in_head;
+    bit redirected;
+    bit kept;
+    bit kept_straddler;
+    bit ret_ok;
+    string name;
+    base = 48'h8100_0100;
+    rvc = (form == 0) || (form == 4);
+    after = (form == 4);
+    ret_pc = (form == 0) ? base : (form == 1) ? base + 10 : (form == 4) ? base + 34 : base + 30;
+    hint = HintBase + 48'h1230 + 48'(form * 2);
+    mem.delete();
+    for (int k = 0; k < 3 * WinSlots; k++) mem[(base>>1)+48'(k)] = 16'h0001;  // c.nop
+    if (after) begin
+      mem[(base+30)>>1] = 16'h0513;  // addi a0, x0, 0 across the window end
+      mem[(base+32)>>1] = 16'h0000;
+    end
+    mem[ret_pc>>1] = rvc ? 16'h8082 : 16'h8067;
+    if (!rvc) mem[(ret_pc>>1)+1] = 16'h0000;
+
+    // Blocks as the FTQ presents them
+    b = '0;
+    b.ftq_idx = 6'd40;
+    b.pc = ret_pc;
+    b.end_slot = 4'hF;
+    b.target = hint;
+    if (predicted) begin
+      b.taken = 1;
+      b.end_slot = ret_pc[4:1] + 4'd4;
+      b.taken_rvc = 1;
+      b.taken_kind = BrCond;
+      b.target = 48'h8100_2000;
+    end
+    last_win_ftq = -1;
+    if (after) begin
+      prev_blk = '0;
+      prev_blk.ftq_idx = 6'd39;
+      prev_blk.pc = base + 2;
+      prev_blk.end_slot = 4'hF;
+      prev_blk.target = HintBase;
+      b.pc = base + 32;
+      wins.push_back(make_window(prev_blk.pc, prev_blk, 0, int'(prev_blk.ftq_idx), 0));
+      for (int a = 2; a < 32; a += 2) exp_pcs.push_back(base + 48'(a));
+    end
+    wins.push_back(make_window(b.pc, b, 0, int'(b.ftq_idx), 0));
+    if (form == 2) begin
+      wins.push_back(make_window(base + 32, b, 1, int'(b.ftq_idx), 0));
+    end else if (form == 3) begin
+      cfe_fetch_block_t next;
+      next = '0;
+      next.ftq_idx = 6'd41;
+      next.pc = base + 32;
+      next.end_slot = 4'hF;
+      wins.push_back(make_window(next.pc, next, 0, int'(next.ftq_idx), 0));
+    end
+
+    // Expected outcome from the model
+    in_head = return_in_head(1, predicted, after);
+    if (in_head) exp_pcs.push_back(ret_pc);
+    exp = '0;
+    exp.valid = 1;
+    exp.kind = in_head ? PdFirstReturn : PdMissedJump;
+    exp.ftq_idx = b.ftq_idx;
+    exp.slot = ret_pc[4:1];
+    exp.rvc = rvc;
+    exp.br_kind = BrRet;
+    exp.taken = 1;
+    exp.target = in_head ? hint : '0;
+
+    @(negedge clk);
+    flush.valid = 1;
+    flush.src = FlushBackend;
+    dec_ready = 1;
+    start_ready = 1;
+    win_valid = 0;
+    @(negedge clk);
+    flush.valid = 0;
+    redirected = 0;
+    kept = 0;
+    kept_straddler = 0;
+    ret_ok = 1;
+    for (int c = 0; c < 24; c++) begin
+      win_valid = (wins.size() != 0);
+      if (win_valid) win = wins[0];
+      @(posedge clk);
+      if (win_valid && win_ready) void'(wins.pop_front());
+      if (pd_valid && pd_ready) begin
+        for (int l = 0; l < DecodeW; l++) begin
+          if (!pd_group.valid[l]) continue;
+          seen_pcs.push_back(pd_group.inst[l].pc);
+          if (pd_group.inst[l].pc == ret_pc
+              && (!pd_group.inst[l].pred_taken || pd_group.inst[l].pred_target != hint
+                  || !pd_group.inst[l].block_first || !pd_group.inst[l].block_last))
+            ret_ok = 0;
+        end
+      end
+      if (pd_redirect.valid) begin
+        if (redirected || pd_redirect != exp)
+          fail($sformatf("first return, form %0d, predicted %0d: redirect\n   seen %p\n   exp  %p",
+                         form, predicted, pd_redirect, exp));
+        redirected = 1;
+        kept = pd_keep;
+        kept_straddler = pd_straddler;
+      end
+      @(negedge clk);
+    end
+    win_valid = 0;
+    if (!redirected) fail($sformatf("first return, form %0d, predicted %0d: no redirect", form,
+                                    predicted));
+    if (seen_pcs != exp_pcs)
+      fail($sformatf("first return, form %0d, predicted %0d: handed over %p, expected %p", form,
+                     predicted, seen_pcs, exp_pcs));
+    if (!ret_ok) fail($sformatf("first return, form %0d: prediction or block flags", form));
+    if (kept != (in_head || after) || kept_straddler != after)
+      fail($sformatf("first return, form %0d, predicted %0d: keep %0d straddler %0d", form,
+                     predicted, kept, kept_straddler));
+    name = in_head ? "first_return_head" : after ? "first_return_after_straddler" :
+        "first_return_cut";
+    if (redirected && seen_pcs == exp_pcs && ret_ok) hit($sformatf("%s_%0d", name, form));
+    flush.valid = 1;
+    @(negedge clk);
+    flush.valid = 0;
+    dec_ready = 0;
+    start_ready = 0;
   endtask
 
   initial begin
@@ -2762,6 +2930,10 @@ module tb_decode;
       carry_case(0);
       carry_case(1);
       for (int k = 0; k < 4; k++) matched_return_case(k[0], k[1]);
+      for (int form = 0; form < 5; form++) begin
+        first_return_case(form, 0);
+        if (form < 2) first_return_case(form, 1);
+      end
     end
 
     // Reset in mid-traffic, then one more short check of idle
@@ -2839,7 +3011,14 @@ module tb_decode;
           "match_inside",
           "carry_after_stream",
           "match_return_first",
-          "match_return_first_end"
+          "match_return_first_end",
+          "first_return_head_0",
+          "first_return_head_1",
+          "first_return_head_2",
+          "first_return_head_3",
+          "first_return_cut_0",
+          "first_return_cut_1",
+          "first_return_after_straddler_4"
       };
       foreach (need[k])
       if (!cov.exists(need[k])) fail($sformatf("case never reached: %s", need[k]));
