@@ -116,6 +116,11 @@ PdMissedJump   a direct jump (``jal``, ``c.j``) or a   ``slot`` and ``rvc`` of t
                at ``end_slot`` of a block not          ``jal`` with ``rd`` x1 or x5, BrRet for a
                predicted taken                         return, else BrJump, ``target`` the jump
                                                        target or 0 for a return
+PdFirstReturn  a missed return as above that is the    ``slot`` and ``rvc`` of the return,
+               first instruction of its block, in a    ``taken = 1``, BrRet, ``target`` the
+               block not predicted taken, unless its   block's ``target``
+               window completes a straddler of the
+               block before
 PdNoBranch     predicted taken and the instruction at  ``slot = end_slot``, ``rvc`` of that
                ``end_slot`` is no control transfer     instruction, ``taken = 0``, BrNone,
                                                        ``target`` the end of that instruction
@@ -146,8 +151,12 @@ the slot and ``rvc`` of that instruction and its end as ``target``. Cutting it
 at ``end_slot`` would leave a block that starts after its end, and its
 refetch would raise the same redirect again without end. Only when the
 window holds no start of the block at all is the slot ``end_slot`` with
-``rvc = 1``. The return stack supplies the target of a return,
-so its ``target`` field is 0.
+``rvc = 1``. The return stack supplies the target of a return, so a
+``PdMissedJump`` return has ``target = 0``. For a block not predicted taken
+the predictor sends the return stack top at the block's start in ``target``,
+and a ``PdFirstReturn`` passes it on. The FTQ restarts exactly at the
+redirect's target, so a wrong value costs a back-end mispredict on the return
+and nothing else.
 
 An instruction that an encoding-match entry turns into a placeholder counts as
 no control transfer in these checks, because its routine carries no prediction
@@ -171,28 +180,29 @@ cut as not taken instead, as the table gives, because it needs the next window.
 
 The head of a redirect is the block's instructions before the redirect slot
 and the instruction at the slot, which carries the corrected prediction and
-ends its block. For a missed return the head stops before the return, because
-its target comes from the return stack, and the FTQ fetches the block again
-from the return. The check is made when the window enters the align stage,
-but the redirect is raised only once the head has gone to decode. While it
-waits, the window hands its head to decode in groups of up to 6, as any window
-does, and no lane past the head is valid. The redirect goes out in the cycle in
-which decode takes the last group of the head, or in the window's first align
-cycle when nothing of the head is left to hand over. Decode back-pressure
-therefore only delays the redirect, and nothing past the head is ever offered.
-After raising the redirect the pre-decode drops every window until
-``flush_i.valid``. Instructions handed over before the redirect are on the
-correct path and stay valid.
+ends its block. A ``PdFirstReturn`` is such an instruction. It is the whole
+head, handed over with ``pred_taken`` set and the block's ``target`` as
+``pred_target``. Any other missed return is cut, so the head stops before the
+return and the FTQ fetches the block again from the return. The check is made
+when the window enters the align stage, but the redirect is raised only once
+the head has gone to decode. While it waits, the window hands its head to
+decode in groups of up to 6, as any window does, and no lane past the head is
+valid. The redirect goes out in the cycle in which decode takes the last group
+of the head, or in the window's first align cycle when nothing of the head is
+left to hand over. Decode back-pressure therefore only delays the redirect,
+and nothing past the head is ever offered. After raising the redirect the
+pre-decode drops every window until ``flush_i.valid``. Instructions handed
+over before the redirect are on the correct path and stay valid.
 
 ``pd_keep_o`` is set with the redirect whenever the FTQ can go on behind the
 head without fetching any of it again:
 
-* for a missed jump, a wrong end or a no-branch, when the instruction at the
-  slot is part of the head,
-* for a missed return, when the block has an instruction before the return,
-  all of which decode has taken by then.
+* for a missed jump, a first return, a wrong end or a no-branch, when the
+  instruction at the slot is part of the head,
+* for a missed return that is cut, when the block has an instruction before
+  the return, all of which decode has taken by then.
 
-It is low for a return that is the first instruction of its block, for a
+It is low for a missed return that starts a block predicted taken, for a
 redirect slot that holds no instruction start of the block (an end before the
 block's first instruction, or a window with no start of the block), and for a
 32-bit instruction at halfword 15 that was predicted as 16-bit, because that
@@ -208,10 +218,12 @@ A straddling jump or return at halfword 15 is checked when its upper half
 arrives, and the instructions of its block before it have been handed over by
 then. A straddling ``jal`` is handed over with its new prediction as the whole
 head of its own redirect, which goes out with ``pd_keep_o`` when decode takes
-it. A straddling return is not handed over. Its redirect goes out in the first
-align cycle of the completing window, with ``pd_keep_o`` when its block has an
-instruction before halfword 15, and the FTQ fetches the block again from the
-return. A straddler whose next window does not follow is not handed over
+it. A straddling return that starts its block goes the same way as a
+``PdFirstReturn`` with the block's ``target``, which the held lower half keeps.
+Any other straddling return is not handed over. Its redirect goes out in the
+first align cycle of the completing window, with ``pd_keep_o`` when its block
+has an instruction before halfword 15, and the FTQ fetches the block again from
+the return. A straddler whose next window does not follow is not handed over
 either and raises its wrong end without ``pd_keep_o``.
 
 A window that completes a straddler of the block before it can also need a
@@ -233,13 +245,14 @@ and when decode takes it the redirect goes out with ``pd_keep_o`` and without
 ``inst_valid_o`` does not wait for the redirect check. A window offers a group
 when it holds an instruction start not yet handed over, except in two cases
 decided from flops loaded with the window. Either its first instruction is a
-return at the redirect slot, a missed one or a predicted-taken end of the other
-length, or the straddler it completes is not handed over (a straddling return
-or a window that does not follow). The first case uses per-slot masks of the
-return forms against the first-start mask and the jump or transfer mask, and
-those two leave out matched instructions as the checks do. In every other case
-the first remaining instruction lies in the head, so the check reaches only
-the lane valids of ``inst_group_o`` and the registered redirect outputs.
+return at the redirect slot, a missed one in a block predicted taken or a
+predicted-taken end of the other length, or the straddler it completes is not
+handed over (a straddling return that is cut or a window that does not
+follow). The first case uses per-slot masks of the return forms against the
+first-start mask and the jump or transfer mask, and those two leave out
+matched instructions as the checks do. In every other case the first remaining
+instruction lies in the head, so the check reaches only the lane valids of
+``inst_group_o`` and the registered redirect outputs.
 
 ``slot_wb_o`` pulses in the first align cycle of every checked window (not for
 extra windows or faulting windows), with the conditional branches
@@ -385,6 +398,10 @@ that jump or branch to their own fall-through (straddlers, branches and other
 jumps in turn), and no entry that matches a transfer elsewhere. Such an end is
 predicted taken until its ``PdNoBranch`` is seen, or from the start in one
 case in four, and is then fetched through.
+Every block that is not taken carries a target of its own, which stands for
+the return stack top, and a missed return that starts such a block expects a
+``PdFirstReturn`` with that target unless its window completes a straddler of
+the block before.
 A directed case ends a block at a not-taken branch and presents the next FTQ
 entry at the start of the same window, with and without ``streamed_i`` in
 between. Flushes come at random, after each redirect and after each fetch
@@ -411,41 +428,55 @@ pre-decode instruction, every micro-op field, each sequencer start against
 its placeholder, every fill, every redirect and every slot write-back, and
 the group rules. With every redirect that has ``pd_keep_o`` set, the
 instructions handed over must end exactly at the redirect slot, right before
-the return of a missed return, or, with ``pd_straddler_o``, at the straddler
-of the block before, and nothing may be offered after any redirect. A missed
-return is never handed over. Segment ends include returns, and directed cases
-put a matched ``ret`` and a matched ``c.jr ra`` first in a block, predicted
-taken there and not. It fails when a listed case (straddlers, upper-half
-faults, each redirect and fusion kind, missed returns, a kept head of more than
-one group, a head that waits for decode, a kept straddling jump and return,
-slot write-backs before a redirect, a matched first return, a straddler kept with the
-redirect of its completing window, matched ends of each kind and a matched
-transfer inside a block, the carry after a streamed block, placeholders, a group of 6
-placeholders, a
-start accepted after its group has left the pre-decode, matches, cracks, a
-reset in mid-traffic) was never reached.
+the return of a missed return that is cut, or, with ``pd_straddler_o``, at the
+straddler of the block before, and nothing may be offered after any redirect.
+A missed return is handed over only as a ``PdFirstReturn``. Segment ends
+include returns, and directed cases put a matched ``ret`` and a matched
+``c.jr ra`` first in a block, predicted taken there and not. Further directed
+cases start a block at a missed return:
+
+* ``c.jr ra`` at halfword 0 and ``ret`` at halfword 5, once in a block not
+  predicted taken and once in a block predicted taken at a later branch,
+* ``ret`` at halfword 15, completed once by the extra window and once by the
+  next block's window,
+* ``c.jr ra`` at halfword 1, in the window that completes a straddler of the
+  block before.
+
+It fails when a listed case (straddlers, upper-half faults, each redirect and
+fusion kind, missed returns, a kept head of more than one group, a head that
+waits for decode, a kept straddling jump and return, slot write-backs before a
+redirect, a matched first return, each of the 7 directed first returns, a
+straddler kept with the redirect of its completing window, matched ends of
+each kind and a matched transfer inside a block, the carry after a streamed
+block, placeholders, a group of 6 placeholders, a start accepted after its
+group has left the pre-decode, matches, cracks, a reset in mid-traffic) was
+never reached.
 
 ============================== ========================================
 Run                            Result
 ============================== ========================================
-``make unit-decode``           PASS, 7 programs, 10,891 cycles,
-                               518 flushes, 68 groups of 6 placeholders,
-                               96 of 96 slot program cases, 76 kept
-                               heads of more than one group, 53 kept
-                               heads that waited for decode, 39 kept
-                               returns, 5 kept straddling jumps and 6
-                               kept straddling returns, 47 straddlers
+``make unit-decode``           PASS, 7 programs, 11,110 cycles,
+                               563 flushes, 61 groups of 6 placeholders,
+                               96 of 96 slot program cases, 81 kept
+                               heads of more than one group, 71 kept
+                               heads that waited for decode, 38 kept
+                               returns, 12 kept straddling jumps and 7
+                               kept straddling returns, 2 straddling
+                               first returns handed over, 44 straddlers
                                kept with the redirect of their
-                               completing window, 107 ends before the
-                               first instruction (51 of them right
-                               after a straddler), 17 matched ends
-                               predicted taken (2 straddlers, 7
-                               branches), 13 matched transfers inside
-                               a block, 4 of 4 matched first returns
-seeds 9, 11 and 22             PASS, 10,957, 11,484 and 11,074 cycles
+                               completing window, 105 ends before the
+                               first instruction (42 of them right
+                               after a straddler), 28 matched ends
+                               predicted taken (11 straddlers, 14
+                               branches), 19 matched transfers inside
+                               a block, 4 of 4 matched first returns,
+                               7 of 7 directed first returns
+seeds 9, 11 and 22             PASS, 10,310, 11,484 and 10,997 cycles
                                (``unit_decode_seed*`` in ``make test``)
-seeds 2 to 8, 10, 12, 13, 31   PASS, 10,439 to 11,642 cycles each
-and 47
+seeds 2 to 8, 10, 12, 13, 31   PASS, 10,483 to 11,642 cycles each, a
+and 47                         first return handed over in the window
+                               path on seeds 11, 31 and 47 and a
+                               straddling one on all but seed 5
 the same testbench with the    FAIL, first error 3,145 ns in, a block
 taken-end length check         delivered past its missing redirect
 removed from pre-decode
@@ -455,6 +486,12 @@ until all of its starts are    placeholders
 out
 three hand-made RTL faults     each caught (link length of a compressed
                                jump, carried end, fusion into ``x0``)
+two hand-made faults in the    each caught, the first by its directed
+first-return path              case and an assertion, the second by
+                               random blocks and its directed case (a
+                               first return handed over in the window
+                               that completes a straddler, target 0 on
+                               a straddling first return)
 mutant row 41 (``slli`` never  caught by ``make unit-decode``, first
 marked for fusion)             38 errors, the first a micro-op mismatch
 table decode against the       0 differences in 400,000 random 16-bit,
@@ -513,3 +550,9 @@ Known limits
   instruction of a pair hits. A fill that begins with a fused pair other than
   ``auipc`` + ``addi`` or ``auipc`` + ``jalr`` is not cached, because the first
   instruction's length is not known there.
+* A missed return that starts a block predicted taken (a BTB or micro-BTB
+  entry aliasing onto the block start) is still cut, because ``target`` then
+  holds the predicted target rather than the return stack top. So is one that
+  starts its block in a window that completes a straddler of the block before,
+  because the straddler is then the whole head. Both cost a refetch of the
+  block from the return.
