@@ -148,11 +148,17 @@ module cfe_uc_stream
   // A direct jump, call or return that is not the predicted-taken end. The first one
   // cuts the packet after a jump or call and its link, and before a return, whose
   // target is not known here. No younger slot is handed on.
+  // A return in the first place of a not-taken block is handed on like a jump. The
+  // block's target then holds the return stack top at the block start. The place is
+  // decoded from flops, so the cut select gains one gate and no RAM-output term.
   logic [Slots-1:0] s2_jump;
   logic [Slots-1:0] s2_ret;
   logic [Slots-1:0] s2_call;
+  logic [Slots-1:0] s2_lead;  // first place of a not-taken block
+  logic [Slots-1:0] s2_ret_cut;  // return cut before its slot
   logic [Slots-1:0] s2_jump_first;
   logic             s2_jump_any;
+  logic             s2_lead_ret;  // the first missed jump is a return handed on
   logic [ CntW-1:0] s2_cut;  // places up to the cut
   logic [Slots-1:0] s2_kept;
 
@@ -162,18 +168,21 @@ module cfe_uc_stream
       logic taken_end;
       next_link = (i + 1 < Slots) ? is_link(s2_rd[(i+1)%Slots]) : 1'b0;
       taken_end = s2_blk_q.taken && (s2_off_q[i] == s2_blk_q.end_slot);
+      s2_lead[i] = !s2_blk_q.taken && (s2_first_q == IdxW'(i));
       s2_ret[i] = (s2_op[i] == BrJalr) && is_link(s2_rs1[i]) && (s2_last[i] || !next_link);
+      s2_ret_cut[i] = s2_ret[i] && !s2_lead[i];
       s2_call[i] = (s2_op[i] == BrJal) && !s2_last[i] && next_link;
       s2_jump[i] = s2_sel_q[i] && (s2_unit[i] == UnitBranch) && !taken_end
           && ((s2_op[i] == BrJal) || s2_ret[i]);
     end
+    s2_lead_ret   = (s2_jump & s2_ret & s2_lead) != '0;
     s2_jump_first = '0;
     s2_cut        = CntW'(Slots);
     for (int i = Slots - 1; i >= 0; i--) begin
       if (s2_jump[i]) begin
         s2_jump_first    = '0;
         s2_jump_first[i] = 1'b1;
-        if (s2_ret[i]) begin
+        if (s2_ret_cut[i]) begin
           s2_cut = CntW'(i);
         end else begin
           s2_cut = CntW'(i) + (s2_last[i] ? CntW'(1) : CntW'(2));
@@ -279,7 +288,11 @@ module cfe_uc_stream
       uc_redirect_d.slot    = jump_uop.slot;
       uc_redirect_d.rvc     = jump_uop.rvc;
       uc_redirect_d.taken   = 1'b1;
-      if ((s2_jump_first & s2_ret) != '0) begin
+      if (s2_lead_ret) begin
+        uc_redirect_d.kind    = PdFirstReturn;
+        uc_redirect_d.br_kind = BrRet;
+        uc_redirect_d.target  = s2_blk_q.target;
+      end else if ((s2_jump_first & s2_ret) != '0) begin
         uc_redirect_d.br_kind = BrRet;
         uc_redirect_d.target  = '0;
       end else begin
@@ -335,15 +348,21 @@ module cfe_uc_stream
   logic             compact_idle;
   cfe_fetch_block_t pk_blk;
 
-  // A block cut at a missed jump or call ends taken there, so the jump leaves with
-  // its new prediction. Its target is only needed while the jump is in the lanes.
+  // A block cut at a missed jump, call or handed-on return ends taken there, so the
+  // jump leaves with its new prediction. Its target is only needed while the jump is
+  // in the lanes.
   always_comb begin
     pk_blk = s2_blk_q;
-    if (s2_jump_any && ((s2_jump_first & s2_ret) == '0)) begin
-      pk_blk.taken      = 1'b1;
-      pk_blk.taken_rvc  = jump_uop.rvc;
-      pk_blk.taken_kind = ((s2_jump_first & s2_call) != '0) ? BrCall : BrJump;
-      pk_blk.target     = jump_pc + {{(VaW - 32) {jump_uop.imm[31]}}, jump_uop.imm};
+    if (s2_jump_any && ((s2_jump_first & s2_ret_cut) == '0)) begin
+      pk_blk.taken     = 1'b1;
+      pk_blk.taken_rvc = jump_uop.rvc;
+      if (s2_lead_ret) begin
+        pk_blk.taken_kind = BrRet;
+        pk_blk.target     = s2_blk_q.target;
+      end else begin
+        pk_blk.taken_kind = ((s2_jump_first & s2_call) != '0) ? BrCall : BrJump;
+        pk_blk.target     = jump_pc + {{(VaW - 32) {jump_uop.imm[31]}}, jump_uop.imm};
+      end
       for (int unsigned i = 0; i < Slots; i++) begin
         if (s2_jump_first[i]) begin
           pk_blk.end_slot = s2_off_q[i];
