@@ -1030,6 +1030,7 @@ module tb_uop_cache;
   end
 
   cfe_pd_redirect_t dir_last_redirect;  // latest stream redirect
+  int               dir_last_redirect_cycle;
 
   function automatic string redirect_text(string name, cfe_pd_redirect_t seen);
     return $sformatf(
@@ -1047,7 +1048,8 @@ module tb_uop_cache;
 
   always @(posedge clk) begin
     if (rst_n && dir_active && uc_redirect.valid) begin
-      dir_last_redirect <= uc_redirect;
+      dir_last_redirect       <= uc_redirect;
+      dir_last_redirect_cycle <= cycle;
     end
   end
 
@@ -1701,8 +1703,12 @@ module tb_uop_cache;
   localparam int MissRet15 = 10;
   localparam int SplitJump = 11;
   localparam int SplitJumpBusy = 12;
+  localparam int MissRetAtStartTaken = 13;
+  localparam int MissRetLinkAtStart = 14;
+  localparam int MissRet15AtStart = 15;
 
-  cfe_uop_t dir_seen    [$];  // micro-ops delivered by the cache
+  cfe_uop_t dir_seen      [$];  // micro-ops delivered by the cache
+  int       dir_seen_cycle[$];  // cycle each of them was taken
   int       dir_starts;
   int       dir_ic_reqs;
 
@@ -1714,6 +1720,7 @@ module tb_uop_cache;
         for (int k = 0; k < DeliverW; k++) begin
           if (uc_group.valid[k]) begin
             dir_seen.push_back(uc_group.uop[k]);
+            dir_seen_cycle.push_back(cycle);
           end
         end
       end
@@ -1745,14 +1752,18 @@ module tb_uop_cache;
 
   // A window of 16-bit ALU instructions at slots 0 to 7 holds a control transfer at
   // slot 2 (slots 2 and 3 for a 32-bit one, a jalr through x6 in the OtherJalr
-  // case). Slot 4 holds jalr ra, 0(ra) in the OtherJalr case and a second c.j in
-  // the MissTwo case, and slot 7 a placeholder in the MissCallUcode case. The
-  // straddler cases fill slots 8 to 15 of an upper window instead, with a 32-bit jal
-  // or jalr x0, 0(ra) at slot 15. The block runs from the first slot to slot 7 (15)
-  // not taken, ends taken at slot 2 (TakenJump) or at the ALU instruction of slot 5
-  // (MissBeforeNoBranch), or runs to slot 12 over the group of slots 0 to 7 (split).
+  // case, jalr x6, 0(ra) in the MissRetLinkAtStart case). Slot 4 holds
+  // jalr ra, 0(ra) in the OtherJalr case and a second c.j in the MissTwo case, and
+  // slot 7 a placeholder in the MissCallUcode case. The straddler cases fill slots 8
+  // to 15 of an upper window instead, with a 32-bit jal or jalr x0, 0(ra) at slot
+  // 15. The block runs from the first slot to slot 7 (15) not taken, ends taken at
+  // slot 2 (TakenJump) or at the ALU instruction of slot 5 (MissBeforeNoBranch,
+  // MissRetAtStartTaken), or runs to slot 12 over the group of slots 0 to 7 (split).
+  // A not-taken block carries a return address of its own in its target.
   // Expected: a PdMissedJump redirect for the missed cases, and the micro-ops up to
   // the jump or call, which is predicted taken to its target, or before the return.
+  // A return that starts a not-taken block raises PdFirstReturn instead and is
+  // delivered, predicted taken to the block's target.
   task automatic dir_missed_jump(string name, int shape, int w, int way, logic [31:0] imm);
     cfe_uc_fill_t               g;
     cfe_uop_t                   uops       [$];
@@ -1762,6 +1773,7 @@ module tb_uop_cache;
     logic                       wide;
     logic                       high;
     logic                       split;
+    logic                       lead_ret;
     logic             [VaW-1:0] target;
     cfe_br_e                    kind;
     int                         jump_slot;
@@ -1775,8 +1787,9 @@ module tb_uop_cache;
     int                         n;
 
     dir_reset();
-    wide = (shape == MissCall) || (shape == MissCallUcode) || (shape == OtherJalr);
-    high = (shape == MissJump15) || (shape == MissRet15);
+    wide = (shape == MissCall) || (shape == MissCallUcode) || (shape == OtherJalr)
+        || (shape == MissRetLinkAtStart);
+    high = (shape == MissJump15) || (shape == MissRet15) || (shape == MissRet15AtStart);
     split = (shape == SplitJump) || (shape == SplitJumpBusy);
     jump_slot = high ? 15 : 2;
     for (int slot = high ? 8 : 0; slot < (high ? 16 : 8); slot++) begin
@@ -1789,10 +1802,18 @@ module tb_uop_cache;
             uops[$].rd  = dir_reg(1);
             uops[$].imm = 32'd4;
           end
-          MissRet, MissRetAtStart: begin
+          MissRet, MissRetAtStart, MissRetAtStartTaken: begin
             uops.push_back(dir_uop(w, 2, UnitBranch, DirOpJalr, 1'b1, 1'b1, 1'b1));
             uops[$].rs1 = dir_reg(1);
             uops[$].imm = '0;
+          end
+          MissRetLinkAtStart: begin
+            uops.push_back(dir_uop(w, 2, UnitBranch, DirOpJalr, 1'b0, 1'b1, 1'b0));
+            uops[$].rs1 = dir_reg(1);
+            uops[$].imm = '0;
+            uops.push_back(dir_uop(w, 2, UnitAlu, DirOpLink, 1'b0, 1'b0, 1'b1));
+            uops[$].rd  = dir_reg(6);
+            uops[$].imm = 32'd4;
           end
           OtherJalr: begin
             uops.push_back(dir_uop(w, 2, UnitBranch, DirOpJalr, 1'b0, 1'b1, 1'b1));
@@ -1818,10 +1839,10 @@ module tb_uop_cache;
         uops[$].aux = 16'h0040;
       end else if (high && (slot == 15)) begin
         uops.push_back(
-            dir_uop(w, 15, UnitBranch, (shape == MissRet15) ? DirOpJalr : DirOpJal, 1'b0, 1'b1, 1'b1
-            ));
-        uops[$].imm = (shape == MissRet15) ? '0 : imm;
-        uops[$].rs1 = (shape == MissRet15) ? dir_reg(1) : '0;
+            dir_uop(
+            w, 15, UnitBranch, (shape == MissJump15) ? DirOpJal : DirOpJalr, 1'b0, 1'b1, 1'b1));
+        uops[$].imm = (shape == MissJump15) ? imm : '0;
+        uops[$].rs1 = (shape == MissJump15) ? '0 : dir_reg(1);
       end else begin
         uops.push_back(dir_uop(w, slot, UnitAlu, '0, 1'b1, 1'b1, 1'b1));
       end
@@ -1845,16 +1866,22 @@ module tb_uop_cache;
 
     // Expected outcome, from the instructions placed above
     missed = (shape != TakenJump) && (shape != OtherJalr);
-    first_slot = (shape == MissRetAtStart) ? 2 : (high ? 8 : 0);
+    first_slot = high ? 8 : 0;
+    if ((shape == MissRetAtStart) || (shape == MissRetAtStartTaken)
+        || (shape == MissRetLinkAtStart) || (shape == MissRet15AtStart)) begin
+      first_slot = jump_slot;
+    end
     end_slot = high ? 15 : (split ? 12 : 7);
     if (shape == TakenJump) begin
       end_slot = 2;
-    end else if (shape == MissBeforeNoBranch) begin
+    end else if ((shape == MissBeforeNoBranch) || (shape == MissRetAtStartTaken)) begin
       end_slot = 5;
     end
     target = '0;
     kind   = BrJump;
-    if ((shape == MissRet) || (shape == MissRetAtStart) || (shape == MissRet15)) begin
+    if ((shape == MissRet) || (shape == MissRetAtStart) || (shape == MissRet15)
+        || (shape == MissRetAtStartTaken) || (shape == MissRetLinkAtStart)
+        || (shape == MissRet15AtStart)) begin
       kind = BrRet;
     end else if (shape == MissCall || shape == MissCallUcode) begin
       kind = BrCall;
@@ -1868,12 +1895,18 @@ module tb_uop_cache;
     starts = dir_starts;
     ic_reqs = dir_ic_reqs;
     dir_seen.delete();
+    dir_seen_cycle.delete();
     blk = dir_block(w, first_slot, end_slot);
     blk.taken_rvc = !high;
-    if ((shape == TakenJump) || (shape == MissBeforeNoBranch)) begin
+    blk.target = win_base(w + 11) + VaW'(6);
+    if ((shape == TakenJump) || (shape == MissBeforeNoBranch) || (shape == MissRetAtStartTaken)) begin
       blk.taken      = 1'b1;
       blk.taken_kind = BrJump;
       blk.target     = (shape == TakenJump) ? target : win_base(w + 9);
+    end
+    lead_ret = missed && (kind == BrRet) && (first_slot == jump_slot) && !blk.taken;
+    if (lead_ret) begin
+      target = blk.target;
     end
     ic_req_ready = (shape != SplitJumpBusy);
     dir_fetch(blk);
@@ -1891,7 +1924,7 @@ module tb_uop_cache;
     end
     if (missed && (dir_redirects == redirects + 1)) begin
       seen = dir_last_redirect;
-      if (seen.kind != PdMissedJump || seen.ftq_idx != blk.ftq_idx
+      if (seen.kind != (lead_ret ? PdFirstReturn : PdMissedJump) || seen.ftq_idx != blk.ftq_idx
           || seen.slot != SlotW'(jump_slot) || seen.rvc != !(wide || high)
           || seen.br_kind != kind || !seen.taken || seen.target != target) begin
         fail(redirect_text(name, seen));
@@ -1901,13 +1934,14 @@ module tb_uop_cache;
       fail($sformatf("%s: the rest of the split block was requested", name));
     end
 
-    // Delivered micro-ops: those up to a missed jump or call and before a missed
-    // return, or up to the taken end. The jump leaves with its new prediction.
+    // Delivered micro-ops: those up to a missed jump, call or leading return and
+    // before any other missed return, or up to the taken end. The jump leaves with
+    // its new prediction, and the FTQ must have its redirect by then.
     n = 0;
     for (int k = 0; k < uops.size(); k++) begin
       logic jump_uop;
       if ((int'(uops[k].slot) < first_slot) || (int'(uops[k].slot) > end_slot)
-          || (missed && (kind == BrRet) && (int'(uops[k].slot) >= jump_slot))
+          || (missed && (kind == BrRet) && !lead_ret && (int'(uops[k].slot) >= jump_slot))
           || (missed && (int'(uops[k].slot) > jump_slot))) begin
         continue;
       end
@@ -1915,8 +1949,16 @@ module tb_uop_cache;
         fail($sformatf("%s: micro-op %0d at slot %0d not delivered", name, k, uops[k].slot));
         break;
       end
-      jump_uop = ((shape == TakenJump) || (missed && (kind != BrRet)))
+      jump_uop = ((shape == TakenJump) || (missed && ((kind != BrRet) || lead_ret)))
           && (uops[k].unit == UnitBranch) && (uops[k].slot == SlotW'(jump_slot));
+      if (jump_uop && missed && (dir_redirects == redirects + 1)
+          && (dir_seen_cycle[n] < dir_last_redirect_cycle)) begin
+        fail($sformatf(
+             "%s: the jump was delivered %0d cycles before its redirect",
+             name,
+             dir_last_redirect_cycle - dir_seen_cycle[n]
+             ));
+      end
       if (dir_seen[n].slot != uops[k].slot || dir_seen[n].unit != uops[k].unit
           || dir_seen[n].imm != uops[k].imm || dir_seen[n].ftq_idx != blk.ftq_idx
           || dir_seen[n].pred_taken != jump_uop
@@ -2146,12 +2188,15 @@ module tb_uop_cache;
     dir_missed_jump("missed jal ra before a placeholder", MissCallUcode, 55, 3, 32'h0000_0100);
     dir_missed_jump("missed c.jr ra", MissRet, 56, 0, '0);
     dir_missed_jump("missed c.jr ra at the block start", MissRetAtStart, 57, 1, '0);
+    dir_missed_jump("missed c.jr ra at the start of a taken block", MissRetAtStartTaken, 69, 2, '0);
+    dir_missed_jump("missed jalr x6, 0(ra) at the block start", MissRetLinkAtStart, 70, 3, '0);
     dir_missed_jump("c.j at the taken end", TakenJump, 58, 2, 32'h0000_0080);
     dir_missed_jump("jalr through x6 and jalr ra, 0(ra)", OtherJalr, 59, 3, '0);
     dir_missed_jump("two missed c.j", MissTwo, 60, 0, 32'h0000_0200);
     dir_missed_jump("missed c.j before a taken ALU end", MissBeforeNoBranch, 61, 1, 32'h0000_0020);
     dir_missed_jump("missed jal at halfword 15", MissJump15, 63, 2, 32'hffff_f000);
     dir_missed_jump("missed return at halfword 15", MissRet15, 65, 3, '0);
+    dir_missed_jump("missed return at halfword 15 at the block start", MissRet15AtStart, 71, 0, '0);
     dir_missed_jump("missed c.j in a split head", SplitJump, 66, 0, 32'h0000_0040);
     dir_missed_jump("missed c.j in a split head, cache busy", SplitJumpBusy, 68, 1, 32'h0000_0040);
     if (dir_stray_binv != 0) begin
