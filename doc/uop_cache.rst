@@ -379,8 +379,10 @@ slot and length, and its kind is ``BrCall`` for a ``jal`` that links x1 or x5,
 ``BrJump`` for another ``jal`` and ``BrRet`` for a return. The target is the
 jump's PC plus the sign-extended ``imm`` for a ``jal``. A return is reported
 with target 0, and the FTQ takes the target from the return stack checkpoint
-of the entry. A missed jump takes priority over the end check of the same
-block, and a block raises at most one redirect.
+of the entry. A return in the first selected slot of a block predicted not
+taken is reported as ``PdFirstReturn`` instead (below). A missed jump takes
+priority over the end check of the same block, and a block raises at most one
+redirect.
 
 The slots after the cut are neither delivered nor started:
 
@@ -388,10 +390,19 @@ The slots after the cut are neither delivered nor started:
   buffer the block cut there, predicted taken at the jump's slot with the
   jump's kind and target, so the jump leaves with ``pred_taken`` and
   ``pred_target`` set, as in pre-decode's kept head.
-* A return is not delivered, because its target is not known here. The slots
-  before it are delivered, and a block that starts at the return delivers
-  nothing. The flush refetches the entry from the return, which is then
-  predicted taken with the return stack's target.
+* A return in the first selected slot of a block predicted not taken is
+  delivered like a jump, with its LINK micro-op if it has one. For such a block
+  the predictor sends the return stack top at the block start in ``target``.
+  S2 cuts the block after the return, predicted taken there with kind
+  ``BrRet`` and the block's ``target``, so the return leaves with
+  ``pred_taken`` and that target. The redirect is ``PdFirstReturn`` with
+  ``br_kind`` ``BrRet``, ``taken`` set and the same target, and the FTQ
+  handles it as a missed jump. A 32-bit return at halfword 15 is stored whole,
+  so it follows the same rule.
+* Any other return is not delivered, because its target is not known here.
+  The slots before it are delivered, and a block predicted taken that starts
+  at the return delivers nothing. The flush refetches the entry from the
+  return, which is then predicted taken with the return stack's target.
 * A placeholder behind the cut sends no start.
 
 We first held a jump back like a return, so that a refetch after a dropped
@@ -435,7 +446,10 @@ available slots that S2 hands the compaction buffer, and the placeholders
 that may start. Its valid joins the existing redirect valid into S1's leave
 and ``ic_req_valid_o``, as the end check did before. The target adder feeds
 ``uc_redirect_q`` and the block fields of the compaction output and carry,
-never the handshake. The target is read from the jump's lane in S2's first
+never the handshake. Whether a return is delivered depends on its place only
+through the first place of a not-taken block, which is decoded from flops
+(``s2_first_q`` and the block's ``taken``). The cut select therefore gains one
+gate and no term from the RAM outputs. The target is read from the jump's lane in S2's first
 cycle, before anything of the packet has been handed on. No synthesis run covers these
 paths yet.
 
@@ -1243,19 +1257,33 @@ that drive the ports and check the fill and lookup events.
      - ``br_kind`` ``BrCall``, ``rvc`` clear, both micro-ops of the call
        delivered, nothing after them, and no sequencer start.
    * - Missed return
-     - As above with ``c.jr ra`` at slot 2, and once more with the return at
-       the block start.
-     - ``br_kind`` ``BrRet`` and target 0. Slots 0 and 1 delivered, or nothing
-       for the block that starts at the return.
+     - As above with ``c.jr ra`` at slot 2.
+     - ``br_kind`` ``BrRet`` and target 0. Slots 0 and 1 delivered.
+   * - Missed return at the block start
+     - A not-taken block from slot 2 to 7 with the ``c.jr ra`` of slot 2 and a
+       return address in its target, and once more with a ``jalr x6, 0(ra)``
+       there (JALR and LINK with ``rd`` x6).
+     - One ``PdFirstReturn`` redirect at slot 2 with ``br_kind`` ``BrRet``,
+       ``taken`` set and the block's target. The return delivered with
+       ``pred_taken`` and that target, with its LINK micro-op, and nothing
+       after it.
+   * - Missed return at the start of a taken block
+     - A block from the ``c.jr ra`` of slot 2 predicted taken at the ALU
+       instruction of slot 5.
+     - One ``PdMissedJump`` redirect at slot 2 with ``br_kind`` ``BrRet`` and
+       target 0, and nothing delivered.
    * - Missed jumps with other ends
      - A ``c.j`` at slot 2 and another at slot 4. A ``c.j`` at slot 2 in a
        block predicted taken at the ALU instruction of slot 5.
      - One ``PdMissedJump`` redirect at slot 2, and slots 0 to 2 delivered.
    * - Missed straddler
      - A hit of slots 8 to 15 of an upper window whose slot 15 holds a
-       ``jal`` or a ``jalr x0, 0(ra)`` of 32 bits.
+       ``jal`` or a ``jalr x0, 0(ra)`` of 32 bits, and a not-taken block of
+       slot 15 alone with the return.
      - One ``PdMissedJump`` redirect at slot 15 with ``rvc`` clear. Slots 8 to
-       15 delivered for the ``jal``, slots 8 to 14 for the return.
+       15 delivered for the ``jal``, slots 8 to 14 for the return. For the
+       block of slot 15 one ``PdFirstReturn`` redirect with the block's target,
+       and the return delivered with ``pred_taken`` and that target.
    * - Missed jump in a split head
      - A block to slot 12 over a group of slots 0 to 7 with a ``c.j`` at slot
        2, with the instruction cache ready and not ready.
@@ -1273,7 +1301,8 @@ that drive the ports and check the fill and lookup events.
      - The fill is written, and a block that starts at the pair hits.
 
 Throughout the directed tests, ``events_o.back_inval`` must never be set in a
-cycle without ``binv_i``.
+cycle without ``binv_i``. In the missed-jump tests a delivered jump or return
+must never leave ``uc_group_o`` before the cycle of its redirect.
 
 In the epoch-age runs the last step falls in the hand-over cycle or in W0,
 which is the only cycle a fill waits in the write entry, because fills win the
