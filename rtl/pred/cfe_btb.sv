@@ -34,6 +34,7 @@ module cfe_btb
     input  logic                                      itt_hit_i,
     input  logic          [    VaW-1:0]               itt_target_i,
     output cfe_pred_blk_t                             p2_blk_o,
+    output logic          [    VaW-1:0]               p2_ftq_target_o,
     // Metadata and training
     input  logic                                      p2_fire_i,
     input  logic          [FtqIdxW-1:0]               p2_idx_i,
@@ -408,6 +409,19 @@ module cfe_btb
   assign p2_blk_o       = p2_walk[p2_taken].blk;
   assign p2_push_cnt_o  = p2_walk[p2_taken].push_cnt;
   assign p2_push_bits_o = p2_walk[p2_taken].push_bits;
+
+  // Target for the FTQ
+  // A not-taken block carries the return stack top at its start instead of its
+  // branch target. The choice is made for every walk, so the late directions
+  // still select last, and the override and the micro-BTB keep the walk's target.
+  logic [2**PushMax-1:0][VaW-1:0] p2_ftq_target;
+
+  for (genvar t = 0; t < 2 ** PushMax; t++) begin : g_ftq_target
+    assign p2_ftq_target[t] = p2_walk[t].blk.taken ? p2_walk[t].blk.target :
+                                                     {ras_top_i[VaW-1:1], 1'b0};
+  end
+
+  assign p2_ftq_target_o = p2_ftq_target[p2_taken];
 
   // METADATA
   btb_meta_t train_meta;

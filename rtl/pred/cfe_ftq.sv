@@ -369,9 +369,7 @@ module cfe_ftq
       entry_q[IdxW'(p2_idx_i)].cond_slot     <= p2_blk_i.cond_slot;
       entry_q[IdxW'(p2_idx_i)].exit_override <= p2_exit_override;
       entry_q[IdxW'(p2_idx_i)].exit_slot     <= p2_old.end_slot;
-      if (p2_blk_i.taken) begin
-        target_q[IdxW'(p2_idx_i)] <= p2_blk_i.target[VaW-1:1];
-      end
+      target_q[IdxW'(p2_idx_i)]              <= p2_blk_i.target[VaW-1:1];
     end
     if (rewrite.valid) begin
       entry_q[IdxW'(rewrite.idx)].end_slot       <= rw_new.end_slot;

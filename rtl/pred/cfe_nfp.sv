@@ -100,12 +100,22 @@ module cfe_nfp
   assign p0_go    = !p0_idle_q && adv_i && !kill_i && !override_i;
 
   // P1
-  logic          p1_valid_q;
-  cfe_pred_blk_t p1_blk_q;
-  logic          p1_go;
+  logic                    p1_valid_q;
+  cfe_pred_blk_t           p1_blk_q;
+  logic          [VaW-1:0] p1_ras_top_q;  // P0 top of the block
+  logic                    p1_go;
+
+  // A not-taken block sends the FTQ the return stack top at its start, which a
+  // return first in the block goes to. It is formed after the P1 flops to keep the
+  // mux off the micro-BTB lookup.
+  always_comb begin
+    p1_blk_o = p1_blk_q;
+    if (!p1_blk_q.taken) begin
+      p1_blk_o.target = p1_ras_top_q;
+    end
+  end
 
   assign p1_valid_o = p1_valid_q;
-  assign p1_blk_o   = p1_blk_q;
   assign p1_go      = !p1_idle_q && adv_i && !kill_i && !override_i;
 
   assign p0_go_o    = p0_valid_q && adv_i && !kill_i && !override_i;
@@ -118,10 +128,15 @@ module cfe_nfp
   // verilator lint_on UNUSEDSIGNAL
   logic          [FtqIdxW-1:0] p2_idx_q;
   cfe_pred_blk_t               p2_final;
+  logic          [    VaW-1:0] p2_ftq_target;  // return stack top if not taken
+
+  always_comb begin
+    p2_blk_o        = p2_final;
+    p2_blk_o.target = p2_ftq_target;
+  end
 
   assign p2_valid_o = p2_valid_q;
   assign p2_idx_o   = p2_idx_q;
-  assign p2_blk_o   = p2_final;
   assign p2_fire_o  = p2_valid_q && adv_i && !kill_i;
 
   // P0 RETURN STACK TOP
@@ -199,7 +214,8 @@ module cfe_nfp
       p0_pc_q <= ubtb_next_pc;
     end
     if (p0_go) begin
-      p1_blk_q <= p0_blk;
+      p1_blk_q     <= p0_blk;
+      p1_ras_top_q <= p0_ras_top;
     end
     if (p1_go) begin
       p2_ubtb_q <= p1_blk_q;
@@ -238,6 +254,7 @@ module cfe_nfp
       .itt_hit_i      (itt_hit_i),
       .itt_target_i   (itt_target_i),
       .p2_blk_o       (p2_final),
+      .p2_ftq_target_o(p2_ftq_target),
       .p2_fire_i      (p2_fire_o),
       .p2_idx_i       (p2_idx_q),
       .train_rd_i     (train_rd_i),
