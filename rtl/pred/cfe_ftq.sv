@@ -282,7 +282,7 @@ module cfe_ftq
 
   // A flush already under way drops decode as well, so it ends any keeping
   assign keep_act = pd_act && rewrite.keep && !flush_q.valid;
-  assign keep_ret = keep_act && !rewrite.straddler && (rewrite.kind == BrRet);
+  assign keep_ret = keep_act && !rewrite.straddler && rewrite.cut_ret;
   assign keep_ret_pc = {pd_old.pc[VaW-1:5], rewrite.slot, 1'b0};
 
   // Pipeline writes
@@ -849,7 +849,7 @@ module cfe_ftq
       flush_q     <= flush_d;
       keep_q      <= keep_act;
       keep_idx_q  <= FtqIdxW'(rewrite.idx);
-      keep_slot_q <= (rewrite.kind == BrRet) ? rewrite.slot - 1'b1 : rewrite.slot;
+      keep_slot_q <= rewrite.cut_ret ? rewrite.slot - 1'b1 : rewrite.slot;
       if (rewrite.straddler) begin
         keep_idx_q  <= (rewrite.idx == '0) ? FtqIdxW'(N - 1) : FtqIdxW'(rewrite.idx - 1'b1);
         keep_slot_q <= SlotW'(WinSlots - 1);

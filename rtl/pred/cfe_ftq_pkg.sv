@@ -33,6 +33,7 @@ package cfe_ftq_pkg;
     logic               no_branch;
     logic               keep;        // decode already holds the block up to the slot
     logic               straddler;   // decode holds only the straddler of the entry before
+    logic               cut_ret;     // missed return cut from the head, fetched again
   } cfe_ftq_rewrite_t;
 
   // Distance of an entry from the oldest one in a queue of n entries

@@ -130,6 +130,18 @@ module cfe_ftq_redirect
     pd_cand       = pd_older(pd_held, pd_new);
   end
 
+  // A missed return cut from its block comes without a target. One that starts a
+  // not-taken block is handed on with the block's target and acts as a missed jump.
+  logic pd_cut;
+  logic uc_cut;
+  logic held_cut;
+  logic cand_cut;
+
+  assign pd_cut   = pd_redirect_i.br_kind == BrRet && pd_redirect_i.kind != PdFirstReturn;
+  assign uc_cut   = uc_redirect_i.br_kind == BrRet && uc_redirect_i.kind != PdFirstReturn;
+  assign held_cut = pd_held.br_kind == BrRet && pd_held.kind != PdFirstReturn;
+  assign cand_cut = pd_cand.br_kind == BrRet && pd_cand.kind != PdFirstReturn;
+
   // A pre-decode redirect spares decode only when it is picked at once, or a cycle
   // late for a return's checkpoint read. A redirect that waits longer could see
   // younger blocks streamed past it, and those need the full flush. A patch restart
@@ -151,19 +163,17 @@ module cfe_ftq_redirect
       pd_held_keep_q      <= 1'b0;
       pd_held_straddler_q <= 1'b0;
     end else begin
-      pd_held_keep_q <= !pd_held.valid && pd_new_keep && (pd_redirect_i.br_kind == BrRet)
-                        && !patch_act && !pd_rw_q.valid;
-      pd_held_straddler_q <= !pd_held.valid && pd_new_keep && (pd_redirect_i.br_kind == BrRet)
+      pd_held_keep_q <= !pd_held.valid && pd_new_keep && pd_cut && !patch_act && !pd_rw_q.valid;
+      pd_held_straddler_q <= !pd_held.valid && pd_new_keep && pd_cut
                              && pd_straddler_i && !patch_act && !pd_rw_q.valid;
     end
   end
 
   // Return stack checkpoint read
-  // Pre-decode reports a missed return with no target. The target is the top
-  // of the return stack at the block start, read from the entry's checkpoint
-  // in the cycle before the redirect is picked. The read is issued from the
-  // held candidate or the raw inputs, ahead of the age compare, and counts only
-  // if the entry had passed P2 by then.
+  // The target of a cut return is the top of the return stack at the block
+  // start, read from the entry's checkpoint in the cycle before the redirect is
+  // picked. The read is issued from the held candidate or the raw inputs, ahead
+  // of the age compare, and counts only if the entry had passed P2 by then.
   logic               held_ret;
   logic               pd_ret;
   logic               ret_rd;
@@ -172,9 +182,9 @@ module cfe_ftq_redirect
   logic               ret_rd_q;
   logic [FtqIdxW-1:0] ret_idx_q;
 
-  assign held_ret = pd_held.valid && pd_held.br_kind == BrRet;
-  assign pd_ret = pd_redirect_i.valid && pd_redirect_i.br_kind == BrRet;
-  assign ret_rd = held_ret || pd_ret || (uc_redirect_i.valid && uc_redirect_i.br_kind == BrRet);
+  assign held_ret = pd_held.valid && held_cut;
+  assign pd_ret = pd_redirect_i.valid && pd_cut;
+  assign ret_rd = held_ret || pd_ret || (uc_redirect_i.valid && uc_cut);
   assign ret_rd_idx = held_ret ? pd_held.ftq_idx :
                       pd_ret ? pd_redirect_i.ftq_idx : uc_redirect_i.ftq_idx;
   assign ret_ready = ret_rd_q && ret_idx_q == pd_cand.ftq_idx;
@@ -203,7 +213,7 @@ module cfe_ftq_redirect
   assign pd_rw_hold = pd_rw_q.valid && patch_act && in_queue(pd_rw_q.idx);
 
   assign pd_pick = pd_cand.valid && !be_act && !patch_act && !pd_rw_q.valid &&
-                   p2_done_i[IdxW'(pd_cand.ftq_idx)] && (pd_cand.br_kind != BrRet || ret_ready);
+                   p2_done_i[IdxW'(pd_cand.ftq_idx)] && (!cand_cut || ret_ready);
 
   always_comb begin
     pd_rw_d           = '0;
@@ -213,10 +223,11 @@ module cfe_ftq_redirect
     pd_rw_d.rvc       = pd_cand.rvc;
     pd_rw_d.kind      = pd_cand.br_kind;
     pd_rw_d.taken     = pd_cand.taken;
-    pd_rw_d.target    = (pd_cand.br_kind == BrRet) ? ckpt_top_i : pd_cand.target;
+    pd_rw_d.target    = cand_cut ? ckpt_top_i : pd_cand.target;
     pd_rw_d.no_branch = (pd_cand.kind == PdNoBranch);
     pd_rw_d.keep      = pd_cand_keep;
     pd_rw_d.straddler = pd_cand_keep && pd_cand_straddler;
+    pd_rw_d.cut_ret   = cand_cut;
     if (pd_rw_hold) begin
       pd_rw_d           = pd_rw_q;
       pd_rw_d.keep      = 1'b0;
@@ -418,7 +429,7 @@ module cfe_ftq_redirect
   // A pre-decode return is picked on the checkpoint read of its own entry
   a_ret_target_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pd_pick && pd_cand.br_kind == BrRet |-> ret_rd_q && ret_idx_q == pd_cand.ftq_idx);
+      pd_pick && cand_cut |-> ret_rd_q && ret_idx_q == pd_cand.ftq_idx);
   // A picked redirect acts in the next cycle unless something older wins
   a_pick_acts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
