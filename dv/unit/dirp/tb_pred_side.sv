@@ -528,6 +528,7 @@ module tb_pred_side
     logic [VaW-1:0] pred_target;
     int             end_byte;
     int             ready;
+    logic           first_ret;  // missed return handed on with the block's target
   } finst_t;
 
   finst_t pend[$];
@@ -554,6 +555,7 @@ module tb_pred_side
     finst_t              fi;
     int                  idx;
     bit                  stop;
+    bit                  first;
     wb_sched_t           ws;
     pc  = blk.pc;
     win = {blk.pc[VaW-1:5], 5'd0};
@@ -562,6 +564,7 @@ module tb_pred_side
     end
     carry_pc = '0;
     stop = 1'b0;
+    first = 1'b1;
     ws = '{wb: '0, due: now + PdLatency};
     while (!stop && pc < win + 32 && int'(pc[4:1]) <= int'(blk.end_slot)) begin
       slot           = int'(pc[4:1]);
@@ -575,6 +578,7 @@ module tb_pred_side
       fi.pred_target = blk.target;
       fi.end_byte    = slot * 2 + fi.len;
       fi.ready       = now + FetchLatency;
+      fi.first_ret   = 1'b0;
       pend.push_back(fi);
       if (idx >= 0 && (prog[idx].kind == KJump || prog[idx].kind == KCall) &&
           !(fi.pred_taken && blk.target == prog[prog[idx].target].addr)) begin
@@ -589,8 +593,25 @@ module tb_pred_side
         pd_sched.target  = prog[prog[idx].target].addr;
         pd_when          = now + PdLatency;
         stop             = 1'b1;
+      end else if (idx >= 0 && prog[idx].kind == KRet && first && !blk.taken) begin
+        // A missed return that starts a not-taken block is handed on, predicted taken
+        // to the block's target, and the FTQ goes on from that target
+        pend[$].pred_taken = 1'b1;
+        pend[$].first_ret  = 1'b1;
+        pd_sched           = '0;
+        pd_sched.valid     = 1'b1;
+        pd_sched.kind      = PdFirstReturn;
+        pd_sched.ftq_idx   = blk.ftq_idx;
+        pd_sched.slot      = SlotW'(slot);
+        pd_sched.rvc       = (fi.len == 2);
+        pd_sched.br_kind   = BrRet;
+        pd_sched.taken     = 1'b1;
+        pd_sched.target    = blk.target;
+        pd_when            = now + PdLatency;
+        stop               = 1'b1;
       end else if (idx >= 0 && prog[idx].kind == KRet && !fi.pred_taken) begin
-        // Pre-decode has no return stack and reports a missed return without a target
+        // Pre-decode has no return stack and reports any other missed return
+        // without a target
         pd_sched         = '0;
         pd_sched.valid   = 1'b1;
         pd_sched.kind    = PdMissedJump;
@@ -643,6 +664,7 @@ module tb_pred_side
         ws.wb.cond_rvc[slot]  = (fi.len == 2);
       end
       pc = pc + VaW'(fi.len);
+      first = 1'b0;
     end
     if (SlotWb && !stop && !pd_sched.valid) begin
       ws.wb.valid   = 1'b1;
@@ -652,11 +674,13 @@ module tb_pred_side
     if (!stop && !blk.taken && pc > win + 32) begin
       carry_pc = pc;
     end
-    // The FTQ acts on a missed return one cycle later than on other pre-decode
+    // The FTQ acts on a cut return one cycle later than on other pre-decode
     // redirects, so pre-decode's drop of the window and of younger blocks until
-    // the flush is modelled for returns
+    // the flush is modelled for returns. A return handed on stays in the queue.
     if (stop && pd_sched.br_kind == BrRet) begin
-      void'(pend.pop_back());
+      if (pd_sched.kind != PdFirstReturn) begin
+        void'(pend.pop_back());
+      end
       pd_drop = 1'b1;
     end
   endtask
@@ -706,6 +730,8 @@ module tb_pred_side
   int     held_resumes;
   int     freed_resumes;
   int     reset_resumes;
+  int     first_ret_done;  // returns handed on by pre-decode that retired
+  int     first_ret_wrong;  // ... with a wrong target
 
   function automatic logic [VaW-1:0] next_of(int i, output logic taken);
     taken = 1'b0;
@@ -786,6 +812,12 @@ module tb_pred_side
       end
       exec_count[expect_idx]++;
       retired++;
+      if (fi.first_ret) begin
+        first_ret_done++;
+        if (next_pc != fi.pred_target) begin
+          first_ret_wrong++;
+        end
+      end
       if (taken != fi.pred_taken || (taken && next_pc != fi.pred_target)) begin
         redirect         = '0;
         redirect.valid   = 1'b1;
@@ -944,6 +976,9 @@ module tb_pred_side
   int ubtb_ret_checks;
   int ubtb_ret_first[3];  // first, second and third block after a repair
   int ubtb_ret_behind_two;  // behind two returns in P1 and P2
+  logic [VaW-1:0] p1_hint[Cfg.ftq_entries];  // target of a not-taken block written at P1
+  logic p1_hint_valid[Cfg.ftq_entries];
+  int hint_checks[2];  // not-taken blocks checked at P1 and at P2
 
   task automatic ras_reset();
     ras_stack.delete();
@@ -958,6 +993,9 @@ module tb_pred_side
     ras_prev_kind     = '{BrNone, BrNone};
     for (int i = 0; i < int'(Cfg.ras_entries); i++) begin
       ras_plain[i] = '0;
+    end
+    for (int i = 0; i < int'(Cfg.ftq_entries); i++) begin
+      p1_hint_valid[i] = 1'b0;
     end
   endtask
 
@@ -1039,6 +1077,30 @@ module tb_pred_side
       ckpt.seq   = ras_seq;
       ckpt.pc    = p2_blk.pc;
       ras_seq++;
+
+      // A not-taken block carries the top at its start, from P1 and from P2
+      if (p1_hint_valid[int'(p2_idx)]) begin
+        hint_checks[0]++;
+        if (!ras_accepts(p1_hint[int'(p2_idx)])) begin
+          errors++;
+          if (errors < 10) begin
+            $display(
+                "ERROR pred side cycle %0d: not-taken block %h in entry %0d carried %h at P1, stack top %h",
+                now, p2_blk.pc, p2_idx, p1_hint[int'(p2_idx)], ras_model_top());
+          end
+        end
+      end
+      if (!p2_blk.taken) begin
+        hint_checks[1]++;
+        if (!ras_accepts(p2_blk.target)) begin
+          errors++;
+          if (errors < 10) begin
+            $display(
+                "ERROR pred side cycle %0d: not-taken block %h in entry %0d carried %h at P2, stack top %h",
+                now, p2_blk.pc, p2_idx, p2_blk.target, ras_model_top());
+          end
+        end
+      end
       if (p2_blk.taken && p2_blk.taken_kind == BrRet) begin
         ret_targets++;
         if (!ras_accepts(p2_blk.target)) begin
@@ -1088,6 +1150,49 @@ module tb_pred_side
     end
   endtask
 
+  // Block written at P1, checked when it leaves P2
+  task automatic observe_p1();
+    if (p1_valid && pred_adv && !pred_kill && !pred_override) begin
+      p1_hint[int'(pred_wptr)]       = p1_blk.target;
+      p1_hint_valid[int'(pred_wptr)] = !p1_blk.taken;
+    end
+  endtask
+
+  // RETURN HANDED ON
+  // A return that pre-decode handed on with the block's target must restart
+  // prediction at that target, with a pop in the repair. The redirects sent are
+  // kept by entry until one acts on the entry or a back-end redirect drops them.
+  cfe_pd_redirect_t first_sent     [int];
+  int               first_ret_sent;
+  int               first_ret_acts;
+
+  task automatic check_first_return();
+    cfe_pd_redirect_t sent;
+    int               idx;
+    if (!events.pd_redirect || !pred_repair.valid) begin
+      return;
+    end
+    idx = int'(pred_repair.ftq_idx);
+    if (!first_sent.exists(idx)) begin
+      return;
+    end
+    sent = first_sent[idx];
+    first_sent.delete(idx);
+    if (sent.slot != pred_repair.slot) begin
+      return;
+    end
+    first_ret_acts++;
+    if (!pred_restart_valid || pred_restart_pc !== sent.target || !pred_repair.ras_pop ||
+        pred_repair.ras_push) begin
+      errors++;
+      if (errors < 10) begin
+        $display(
+            "ERROR pred side cycle %0d: return handed on in entry %0d restarts %b at %h with pop %b, reported target %h",
+            now, idx, pred_restart_valid, pred_restart_pc, pred_repair.ras_pop, sent.target);
+      end
+    end
+  endtask
+
   // A resume on a freed block or right after reset restarts at its target and
   // rewrites nothing; a resume on a held block rewrites it
   task automatic check_resume(logic held);
@@ -1125,6 +1230,7 @@ module tb_pred_side
     trap_commit = 1'b0;
     repair_seen = 1'b0;
     ras_reset();
+    first_sent.delete();
     for (int i = 0; i < NInst; i++) begin
       exec_count[i] = 0;
     end
@@ -1263,6 +1369,11 @@ module tb_pred_side
     held_resumes        = 0;
     freed_resumes       = 0;
     reset_resumes       = 0;
+    first_ret_done      = 0;
+    first_ret_wrong     = 0;
+    first_ret_sent      = 0;
+    first_ret_acts      = 0;
+    hint_checks         = '{0, 0};
     trap_free           = 1'b0;
     trap_commit         = 1'b0;
     reset_resume        = 1'b0;
@@ -1342,6 +1453,7 @@ module tb_pred_side
         wb_sched.delete();
         pd_sched = '0;
         pd_drop  = 1'b0;
+        first_sent.delete();
       end else if (!flush.valid && !Kernel && stim_range(0, 99) == 0) begin
         patch_restart = 1'b1;
       end
@@ -1355,6 +1467,12 @@ module tb_pred_side
         pd_redirect = pd_sched;
         pd_sched    = '0;
         pd_count++;
+        if (pd_redirect.kind == PdFirstReturn) begin
+          first_sent[int'(pd_redirect.ftq_idx)] = pd_redirect;
+          first_ret_sent++;
+        end else begin
+          first_sent.delete(int'(pd_redirect.ftq_idx));
+        end
       end
 
       // Queue write
@@ -1458,7 +1576,9 @@ module tb_pred_side
           check_pair();
         end
       end
+      check_first_return();
       observe_ras();
+      observe_p1();
       observe_history();
     end
 
@@ -1480,6 +1600,11 @@ module tb_pred_side
         ubtb_ret_checks, ubtb_ret_first[0], ubtb_ret_first[1], ubtb_ret_first[2],
         ubtb_ret_behind_two);
     $display("pred side: return overrides after cycle %0d: %0d", WarmCycles, ret_overrides);
+    $display("pred side: not-taken block targets checked at P1 %0d, at P2 %0d", hint_checks[0],
+             hint_checks[1]);
+    $display(
+        "pred side: returns handed on sent %0d, acted %0d, retired %0d, retired with a wrong target %0d",
+        first_ret_sent, first_ret_acts, first_ret_done, first_ret_wrong);
     if (SlotWb) begin
       $display("pred side: block ends at a compressed branch checked %0d, length redirects %0d",
                len_checks, len_redirects);
@@ -1507,6 +1632,10 @@ module tb_pred_side
                       ret_checks == 0 || idle_checks == 0 || restart_checks == 0)) begin
       errors++;
       $display("ERROR pred side: a redirect case was never exercised");
+    end
+    if (!Kernel && (first_ret_acts == 0 || hint_checks[0] == 0 || hint_checks[1] == 0)) begin
+      errors++;
+      $display("ERROR pred side: no return was handed on or no not-taken block target was checked");
     end
     $display("pred side: exceptions %0d history checks %0d deepest calls %0d errors %0d",
              exceptions, hist_checks, exec_count[ChainStart+ChainLen*(NChain-1)], errors);
