@@ -1436,3 +1436,63 @@ interrupts and patch commits around an early-shown routine.
      - The show is the routine's first sequencer write, and the rule is gated
        with the sequencer source.
      - queue assertions, ``latency_stall_uc``
+
+Review of the handed-on first return
+------------------------------------
+
+A missed return that is the first instruction of a block predicted not taken
+was cut like any missed return, so nothing of the block was handed on and the
+whole block was fetched again. The change hands such a return on with the
+block's target, which now carries the return stack top at the block start. Its
+notes were reviewed before the RTL, from the requirements, the interface notes
+and the changed notes alone. The reviewer worked a wrong hint, a back-end
+redirect in the same and the next cycles, a patch restart with the return in
+decode, a second handed-on return after a refetch, an override of a younger
+block, a full FTQ and a full queue, chained first returns, a hint equal to the
+return's own address, stack overflow, the block-closing rule at the port, a
+return matched into microcode, a redirect in a fill cycle and BTB training, and
+found no fault in these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A back-end mispredict lands on a return whose block start the BTB does
+       not hold. The block is predicted to fall through and the return, its
+       first instruction, is cut, so the first micro-op comes 12 cycles after
+       the redirect on a micro-op cache hit and 17 on an instruction cache hit,
+       against 9 and 13 in target 2.
+     - medium
+     - Every not-taken block carries the return stack top at its start in its
+       target. Pre-decode and the micro-op cache hand the return on as
+       ``PdFirstReturn`` with that target, and the FTQ acts on it as on a
+       missed jump, with no checkpoint read and a pop in the repair. A wrong
+       target costs a back-end mispredict only.
+     - ``make unit-dirp`` (restart at the reported target with a pop for every
+       ``PdFirstReturn``, and the run fails without one),
+       ``latency_return_uc``, ``latency_return_ic`` (planned)
+   * - A straddling first return (a 32-bit return at halfword 15) and a first
+       return in a block predicted taken (a BTB or micro-BTB entry aliasing
+       onto the block start) stay on the cut path and still take about 12 and
+       17 cycles.
+     - low
+     - A straddling return is handed on where pre-decode already joins the two
+       halves, and the FTQ keeps its straddler rules for it unchanged. Not
+       built for a block predicted taken, whose target is then the taken
+       branch's, so the return stays cut and costs cycles only.
+     - ``latency_return_ic`` (planned) for the straddling return, none for
+       the aliased block (cycles only)
+   * - The value of the target was not defined exactly. When the micro-BTB
+       predicts block E as a return that pops in P1 and P2 overrides E to not
+       taken, a top read after the pop gives T0 instead of E's start top T1.
+     - medium
+     - P1 and P2 both send the top at the block start, the value that the
+       block's checkpoint holds before its own and any younger block's update:
+       P1 the top that the micro-BTB lookup used in P0, registered with the
+       block, and P2 the stack top while the block is in P2.
+     - ``make unit-dirp`` (the target of every not-taken block at P1 and at P2
+       against the return stack model's top at the block start)

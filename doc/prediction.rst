@@ -696,6 +696,20 @@ corrected entry, a back-end mispredict, a slot with no branch and an exit
 override. When the fetch
 pointer equals the write pointer, the block in P1 is offered directly.
 
+The target of a block predicted not taken is the return stack top at the block
+start, the value that the block's checkpoint holds, so that a missed return
+first in the block can be handed on with it. P1 sends the top that the
+micro-BTB lookup used in P0, registered with the block, and the mux sits after
+the P1 flops. P2 sends the stack top while the block is in P2 (the stack moves
+when a block leaves P2). The choice is made for every walk of the BTB before the
+directions select one, so it adds nothing behind the late directions, and the
+override compare and the micro-BTB update keep the walk's own target (a
+not-taken conditional end keeps its branch target for the micro-BTB). The FTQ
+writes the P2 target of every block. An entry that a redirect rewrites as not
+taken holds the rewrite's target, and a stack that overflowed gives an old
+value, so the field is only a hint. A wrong hint costs a back-end mispredict,
+because the return's micro-op carries exactly the target the FTQ restarts at.
+
 An offered block stays offered until fetch takes it or a flush comes. Its
 contents stay the same, except that an override of that block before fetch has
 taken it replaces the offer with the final block and raises no flush. The fetch
@@ -744,9 +758,9 @@ redirect, and this keeps ``redirect_i`` off the FTQ's pipeline advance.
      - entry, write pointer, repair and restart as for a mispredict, with
        ``FlushPredecode``, in the cycle after it is picked (below), but the
        delivery point stays as recorded and the flush sets the fetch pointer
-       from it (see Rewind); picked once its entry has passed P2, and for a return
-       one cycle later; kept through a patch restart or an override of its own
-       or a younger block, and dropped only by a back-end redirect, when its
+       from it (see Rewind); picked once its entry has passed P2, and for a cut
+       return one cycle later; kept through a patch restart or an override of
+       its own or a younger block, and dropped only by a back-end redirect, when its
        entry leaves the queue, or when it arrives behind a picked redirect of an
        entry that is not younger (below); ignored in a flush cycle, while idle,
        or for an entry outside the queue; of two in one cycle the older entry
@@ -818,9 +832,27 @@ counts as they are, because prediction state is only a hint, and frees the
 return stack's buffer entries. A mispredict must name a held entry, which an
 assertion checks.
 
-Pre-decode and the micro-op cache report a missed return with target 0,
-because neither has a return stack. The FTQ takes the target from the return
-stack checkpoint of the entry instead. A block holds at most one call or
+Neither pre-decode nor the micro-op cache has a return stack, so a missed
+return reaches the FTQ in one of two ways:
+
+- A return that is the first instruction of its block handed on in this fetch,
+  in a block predicted not taken, comes as ``PdFirstReturn`` with the block's
+  ``target``, the return stack top at the block start (see Fetch target queue).
+  The unit hands the return on, predicted taken to that target. The FTQ handles
+  it as a missed jump: no checkpoint read, the target is the redirect's own, a
+  kept head ends at the return, and the fetch pointer moves to the entry after
+  the rewritten one.
+- Every other missed return (one with an instruction of its block before it, or
+  in a block predicted taken) is cut from its block and comes as
+  ``PdMissedJump`` with kind ``BrRet`` and target 0.
+
+Both rewrite the entry with kind ``BrRet``, so the repair pops the return stack
+and the entry trains the BTB with the return at its slot. The pick marks a cut
+return in the stored rewrite (``cut_ret``), and only that bit selects the
+refetch of the return and the last kept slot before it.
+
+For a cut return the FTQ takes the target from the return stack checkpoint of
+the entry. A block holds at most one call or
 return and a return ends it, so the top value of the checkpoint (the top at the
 block start) is the return address. The checkpoint sits in a registered RAM in
 ``cfe_rasind``, so the FTQ reads it through ``ckpt_rd_o`` and picks the
@@ -829,8 +861,7 @@ issued from the held candidate or straight from the input, ahead of the age
 compare, and counts only if the entry had passed P2 when it was issued. The
 read shares the port of the repair read. A repair in that cycle leaves the
 candidate waiting, and the read is issued again in the next cycle. The target is stored with the
-picked redirect, used for the restart and written into the rewritten entry,
-and the repair pops the return stack as for a predicted return.
+picked redirect, used for the restart and written into the rewritten entry.
 
 Rewind
 ~~~~~~
@@ -867,9 +898,10 @@ pre-decode redirect and raises ``FlushPredecode`` with ``flush_keep_o``, which
 names the entry and the last kept slot. That flush does not reach decode, the
 sequencer or the queue, and the delivery point goes on from ``deliver_i`` in its
 cycle. The fetch pointer moves to the entry after the rewritten one, whose
-prediction starts at the new target. For a missed return the head ends at the
-slot before the return, and the fetch pointer stays on the rewritten entry with
-its PC at the return, so the return is fetched again and takes its target from
+prediction starts at the new target. A ``PdFirstReturn`` keeps its head by the
+same rules, with the return as its last instruction. For a cut return the head
+ends at the slot before the return, and the fetch pointer stays on the
+rewritten entry with its PC at the return, so the return is fetched again and takes its target from
 the return stack. The return then reaches the back end under the same
 entry index, after the head and ahead of every younger block. The FTQ sends the
 return as a first block. In the pick cycle it loads ``first_pc_q`` with the
@@ -893,7 +925,7 @@ handed over. The flush names that earlier entry (entry 47 when the rewritten
 one is entry 0) and slot 15, and the fetch pointer stays on the rewritten entry. Its PC is moved two bytes on when the
 entry starts at its window, as in the rewind after a straddler, because
 pre-decode forgets the carried halfword in the flush. ``pd_straddler_i`` is
-held with the keep through the extra cycle of a missed return.
+held with the keep through the extra cycle of a cut return.
 
 Commit and training
 ~~~~~~~~~~~~~~~~~~~
@@ -1177,8 +1209,9 @@ checked against models written from this document:
   leaf functions and a chain of 40 nested calls, deeper than the return stack.
   The restart window and the training hold are formed as in the top. Models
   of the fetch side (latency, ``p2_done`` rule, flush), pre-decode (missed
-  jumps, missed returns reported with target 0, taken slots with no
-  branch, ends inside an instruction), the queue (random write width, delivery
+  jumps, a missed return first in a not-taken block handed on as
+  ``PdFirstReturn`` with the block's target, other missed returns reported with
+  target 0, taken slots with no branch, ends inside an instruction), the queue (random write width, delivery
   point) and the back end (random rate, mispredicts, exceptions with resume,
   commits) run around it, with random patch restarts and one reset halfway
   through. Half of the exceptions commit the trapping block and wait 60 to 90
@@ -1194,8 +1227,10 @@ checked against models written from this document:
   same events and the commits. It keeps the predicted path's stack as its
   entries by depth, each tagged with the block that pushed it, a full copy of
   them per block, and a plain 32-entry stack written at commit. Every return at P2, every
-  micro-BTB return target formed at P0 and every restart of a missed return must
-  match the model's top. An entry of a committed block may instead read the
+  micro-BTB return target formed at P0, every restart of a missed return and
+  the target of every not-taken block sent at P1 and at P2 must match the
+  model's top. A ``PdFirstReturn`` must restart prediction at its reported
+  target, with a pop in the repair. An entry of a committed block may instead read the
   plain stack's value at its depth, and an entry of a block dropped without a
   repair is not checked. The run fails if any of these cases never occurs. Each
   instance draws its stimulus from its own random stream seeded from the
@@ -1318,6 +1353,10 @@ one-off run with a 512-entry micro-BTB the full-size figure fell from 320 to
      - 158 to 165
      - 106 to 124
      - no returns
+   * - returns handed on as ``PdFirstReturn`` that acted
+     - 11 to 15
+     - 2
+     - no returns
    * - overrides
      - 4,048 to 4,433
      - 3,741 to 3,862
@@ -1342,7 +1381,12 @@ one-off run with a 512-entry micro-BTB the full-size figure fell from 320 to
 The standalone part runs about 21,000 blocks and 2,200 repairs per seed.
 Hand-made faults in the carried halfword skip, the rewind inside an entry, the
 history replay and the second fold shift were each caught, and so was a
-restart at the target 0 of a pre-decode return. The small
+restart at the target 0 of a pre-decode return. So were a not-taken block
+sent with its old target at P1 or at P2, and a ``PdFirstReturn`` restarted at
+the checkpoint top. A return handed on retires with a wrong target 0 to 2 times
+per run. In the seed 1 run all three such cases were the return of the fifth level of
+the 40-deep call chain, whose stack entry the deeper calls had overwritten, as
+on a plain 32-entry stack. The small
 configuration found a wrong occupancy count for a power-of-two queue, which is
 fixed.
 
