@@ -143,7 +143,7 @@ module cfe_ftq_redirect
   assign cand_cut = pd_cand.br_kind == BrRet && pd_cand.kind != PdFirstReturn;
 
   // A pre-decode redirect spares decode only when it is picked at once, or a cycle
-  // late for a return's checkpoint read. A redirect that waits longer could see
+  // late for a cut return's checkpoint read. A redirect that waits longer could see
   // younger blocks streamed past it, and those need the full flush. A patch restart
   // or an override flush while it waits has dropped decode already, so it ends the
   // keeping as well.
@@ -426,7 +426,7 @@ module cfe_ftq_redirect
   a_mispredict_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       be_act && redirect_i.kind == RedirMispredict |-> be_held);
-  // A pre-decode return is picked on the checkpoint read of its own entry
+  // A cut return is picked on the checkpoint read of its own entry
   a_ret_target_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pd_pick && cand_cut |-> ret_rd_q && ret_idx_q == pd_cand.ftq_idx);
