@@ -822,7 +822,7 @@ ignores in a flush cycle is raised again by the refetch.
 
 A back-end redirect counts as held when its entry lies between the commit and
 write pointers, has passed P2, lies at most one entry past the entry of the last
-delivered instruction, and some instruction has been delivered since reset. The
+delivered instruction, and some delivery has counted since reset (see Rewind). The
 entry past it is allowed because the named instruction may be a routine whose
 last micro-op is not yet written. A freed block's index can meanwhile name a
 new entry that nothing was delivered from, and such a redirect is not held. Any
@@ -867,8 +867,10 @@ Rewind
 ~~~~~~
 
 The FTQ records the delivery point from ``deliver_i`` (entry and end byte of the
-youngest instruction written into the queue), except in a flush cycle that does
-not keep a claimed routine. It keeps a
+youngest instruction written into the queue). A delivery counts unless it comes
+in a flush cycle that keeps neither a head nor the claimed routine. The same
+rule decides whether anything has been delivered since reset or since a
+back-end redirect. The delivery point keeps a
 wrap bit as the pointers do, because after a back-end redirect on the youngest
 entry of a full FTQ the point sits on the write pointer, whose index is that of
 the oldest entry. In every

@@ -228,6 +228,7 @@ module cfe_ftq
   ptr_t                       goal_passed;  // goal from a report of an entry delivery has passed
   logic             [  N-1:0] named_mask;
   logic                       claim_after;
+  logic                       deliver_ok;  // delivery the delivery point counts
 
   cfe_ftq_redirect #(
       .Cfg(Cfg)
@@ -241,6 +242,7 @@ module cfe_ftq
       .uc_redirect_i  (uc_redirect_i),
       .patch_restart_i(patch_restart_i),
       .deliver_i      (deliver_i),
+      .deliver_ok_i   (deliver_ok),
       .claim_offer_i  (claim_offer_i),
       .be_old_i       (be_old),
       .be_end_kept_i  (be_end_kept[IdxW'(redirect_i.ftq_idx)]),
@@ -423,10 +425,10 @@ module cfe_ftq
   logic [CntW-1:0] dp_age;
   logic            claim_q;
   logic            claim_flush;  // flush that keeps the claimed routine
-  logic            deliver_ok;
 
   // The queue writes only the claimed routine in a flush, and only in one that
   // keeps it, so that delivery counts. Any other delivery in a flush is stale.
+  // The redirect unit and the first block count deliveries by this rule too.
   assign claim_flush = claim_q && flush_q.valid && !keep_q &&
       (flush_q.src inside {FlushPredecode, FlushOverride});
   assign deliver_ok = deliver_i.valid && (!(flush_q.valid && !keep_q) || claim_flush);
@@ -589,7 +591,7 @@ module cfe_ftq
   logic             [VaW-1:0] first_pc_take;
   logic             [VaW-1:0] first_pc_stay;
 
-  assign refetch_base = waiting_q && dp_fresh_q && !deliver_i.valid && !claim_q;
+  assign refetch_base = waiting_q && dp_fresh_q && !deliver_ok && !claim_q;
   assign refetch = flush_d.valid && (flush_d.src == FlushOverride) && refetch_base;
 
   // The restart address takes both outcomes of the fetch handshake, because
@@ -668,7 +670,7 @@ module cfe_ftq
 
       if (be_act) begin
         waiting_q <= restart_valid_o;
-      end else if (deliver_i.valid && !(flush_q.valid && !keep_q)) begin
+      end else if (deliver_ok) begin
         waiting_q <= 1'b0;
       end
 
@@ -1097,6 +1099,9 @@ module cfe_ftq
       ##1 !be_act && adv_o |-> fetch_valid_o && fetch_blk_o.pc == $past(
       restart_pc_o, 2
   ));
+  // The redirect unit counts a delivery by the same rule as the delivery point
+  a_delivered_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dp_fresh_q |-> u_redirect.delivered_q);
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ module cfe_ftq_redirect
     input  cfe_pd_redirect_t                       uc_redirect_i,
     input  logic                                   patch_restart_i,
     input  cfe_deliver_t                           deliver_i,
+    input  logic                                   deliver_ok_i,     // delivery counted by the FTQ
     input  cfe_deliver_t                           claim_offer_i,
     // Queue state
     input  cfe_ftq_entry_t                         be_old_i,         // entry named by redirect_i
@@ -90,7 +91,9 @@ module cfe_ftq_redirect
   // Before the first delivery after reset, or once its block has been freed,
   // a redirect only restarts fetch at its target. A freed block's index can
   // already name a younger entry that nothing was delivered from, so only the
-  // entries up to the one after the delivery point count.
+  // entries up to the one after the delivery point count. A delivery counts here
+  // by the delivery point's rule, so one in a flush that keeps a head or the
+  // claimed routine counts as well.
   logic be_held;
   logic delivered_q;
 
@@ -101,7 +104,7 @@ module cfe_ftq_redirect
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       delivered_q <= 1'b0;
-    end else if (deliver_i.valid && !flush_i) begin
+    end else if (deliver_ok_i) begin
       delivered_q <= 1'b1;
     end
   end
