@@ -1474,7 +1474,7 @@ found no fault in these.
        target costs a back-end mispredict only.
      - ``make unit-dirp`` (restart at the reported target with a pop for every
        ``PdFirstReturn``, and the run fails without one),
-       ``latency_return_uc``, ``latency_return_ic`` (planned)
+       ``latency_return_uc``, ``latency_return_ic``
    * - A straddling first return (a 32-bit return at halfword 15) and a first
        return in a block predicted taken (a BTB or micro-BTB entry aliasing
        onto the block start) stay on the cut path and still take about 12 and
@@ -1484,8 +1484,9 @@ found no fault in these.
        halves, and the FTQ keeps its straddler rules for it unchanged. Not
        built for a block predicted taken, whose target is then the taken
        branch's, so the return stays cut and costs cycles only.
-     - ``latency_return_ic`` (planned) for the straddling return, none for
-       the aliased block (cycles only)
+     - ``make unit-decode`` and ``make unit-uop_cache`` (a straddling return
+       that starts its block is handed on), none for the aliased block (cycles
+       only)
    * - The value of the target was not defined exactly. When the micro-BTB
        predicts block E as a return that pops in P1 and P2 overrides E to not
        taken, a top read after the pop gives T0 instead of E's start top T1.

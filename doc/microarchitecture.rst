@@ -118,10 +118,13 @@ raises its redirect only after it has handed decode the block's instructions up
 to the redirecting slot, in as many decode groups as they need, the slot
 carrying the new prediction. The flush that follows then reaches only the
 micro-op cache front end, the instruction cache and pre-decode, so none of
-those instructions is fetched again. A missed return is cut before the return,
-whose block is fetched again from it, because its target comes from the return
-stack. The full flush remains for a missed return that is its block's first
-instruction, for a redirect slot with no instruction of the block, and for a
+those instructions is fetched again. A missed return with instructions of its
+block before it is cut before the return, whose block is fetched again from it,
+because its target comes from the return stack checkpoint. A missed return that
+starts a block predicted not taken is handed on as the whole head, with the
+block's target, which the predictor fills with the return stack top at the
+block start. The full flush remains for a missed return that starts a block
+predicted taken, for a redirect slot with no instruction of the block, and for a
 32-bit instruction at halfword 15 that was predicted as 16-bit.
 
 The micro-op cache raises its redirect when the compaction buffer takes the

@@ -915,11 +915,9 @@ then a full one.
 
 A back-end redirect can still land on a kept return before it is delivered, for
 example a resume after the last instruction of the head. The BTB does not hold
-the return yet, so the block predicted at its address ends at the window end,
-and the micro-op cache or pre-decode finds the missed return as its first
-instruction and sends the return again. On the micro-op cache hit path the first
-micro-op then comes 12 cycles after the redirect. This holds for a head kept in
-the first decode group as well.
+the return yet, so the block predicted at its address falls through to the
+window end, and the micro-op cache or pre-decode hands the return on as the
+first return of that block, with the block's target.
 
 With ``pd_straddler_i`` also set, the kept head is the straddler at slot 15 of
 the entry before the rewritten one, and nothing of the rewritten entry was
