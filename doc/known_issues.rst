@@ -190,18 +190,6 @@ Other points:
 Failing tests
 -------------
 
-- ``latency_straddler``: 2 of its 2,122 plain micro-op cache samples take 12
-  cycles against at most 9 (``make test``), so target 2 is missed there.
-  Pre-decode now keeps the head of a missed return past the first decode group
-  and the FTQ sends the return again on its own. A resume redirect in that gap
-  lands on the return, the predictor holds no block starting there, and the
-  micro-op cache redirects on the return as the block's first instruction. The
-  FTQ now sends a kept return as a first block, with its tags read in the flush
-  cycle, which shortens the gap but does not close it, because the resume can
-  come in the cycle the return could first stream. The same gap exists for a
-  return kept in the first group. Delivering the return with the return
-  stack's target would remove it and is not built. The test passed before the
-  change.
 - ``first_block_fills``: 11 of its 2,584 redirects meet a micro-op cache fill
   cycle, against the 20 the test asks for. Fills now wait while the lookup
   holds the tag port for the first block after a redirect, so they meet fewer
@@ -280,9 +268,17 @@ Weaknesses found
 - The claim offer in the cycle that takes a placeholder runs from the queue's
   take decision into the FTQ's claim flop. The full-size synthesis meets it,
   with the FTQ's worst end point at +232.4 ps (``make synth``).
-- A delivery that a claimed routine makes in a flush cycle does not end the
-  FTQ's wait after a redirect, so later blocks may still wait for their own P2
-  for a few cycles. This costs cycles only.
+- A missed return that starts a block predicted taken (a BTB or micro-BTB
+  entry that aliases onto the block start) is still cut, because the block's
+  target is then the taken branch's, so nothing is handed on and the block is
+  fetched again. So is a first return in the window that completes a straddler
+  of the block before. Both cost cycles only, about 12 on the micro-op cache
+  path and 17 on the instruction cache path after a redirect. The decode and
+  micro-op cache unit benches reach both, and no target 2 test measures them.
+- A not-taken entry that a redirect rewrites holds the rewrite's target, the
+  fall-through address, in place of the return stack top. A missed return
+  first in a refetch of such an entry is then handed on with that address and
+  costs a back-end mispredict.
 - A straddler kept with its completing window's redirect goes to decode as
   not installed, so its block is not cached. Without that, a cached block
   holding the straddler streamed beside a block whose missed jump only

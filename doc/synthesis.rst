@@ -230,8 +230,8 @@ Results
 
 A complete ``make synth`` at full size of the current RTL meets the clock with
 no failing end point and no combinational path from an input to an output:
-699,644 cells, 75,717 flops and 155 macros, worst slack +265.5 ps, the FTQ's
-own worst. The tables below are from the run before the timing changes of the
+698,647 cells, 75,767 flops and 155 macros, worst slack +224.0 ps in the
+micro-op cache, with the FTQ and the paths across units at +273.0 ps. The tables below are from the run before the timing changes of the
 layout round (673,964 cells, worst flop end point +96.3 ps at the micro-op
 cache's data RAM address, on a path from ``redirect_i`` through the instruction
 cache). These figures move by tens to hundreds of picoseconds between mappings

@@ -128,8 +128,8 @@ routine, and a test that asks for 8 L2 reads in flight and sees 7.
 | 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.33 (`loop_alu`), 7.31 (`loop_hash`), 6.36 (`loop_matrix`) | met |
 | 1. Share from the micro-op cache | at least 85% | 99.8%, 99.6%, 99.5% | met |
 | 1. Data-way reads per delivered instruction | below 0.2 | 0.001 to 0.002 | met |
-| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 513 samples a class): plain 7, straddler 5, microcoded and patched 9; `latency_override_uc` (P2 ends the first block elsewhere than the micro-BTB): plain 7, microcoded and patched 9; `latency_refetch_uc` 9, `latency_window_end_uc` 7, `latency_fifth_jump_uc` 7; `latency_stall_uc` and `latency_stall_plain_uc` (redirects under heavy predictor training, 3,515 microcoded and 17,748 plain samples): plain 7, microcoded 9; `latency_straddler`: plain 12 on 2 of 2,217 samples | missed on those 2 samples |
-| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 337 samples a class): plain and straddler 10, microcoded and patched 12; `latency_override_ic`: microcoded and patched 12; `latency_refetch_ic` 12, `latency_skipped_line_ic` 11, `latency_window_end_ic` 11, `latency_window_end_plain_ic` straddler 9; `latency_late_jump_*` and `latency_late_return_*` (a missed jump or return past the first decode group of the first block): plain 10, microcoded 11; `latency_stall_ic` and `latency_stall_plain_ic`: plain 11, microcoded 12 | met |
+| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 513 samples a class): plain 7, straddler 5, microcoded and patched 9; `latency_override_uc` (P2 ends the first block elsewhere than the micro-BTB): plain 7, microcoded and patched 9; `latency_refetch_uc` 9, `latency_window_end_uc` 7, `latency_fifth_jump_uc` 7; `latency_stall_uc` and `latency_stall_plain_uc` (redirects under heavy predictor training, 3,515 microcoded and 17,748 plain samples): plain 7, microcoded 9; `latency_straddler` plain 5; `latency_return_uc` (mispredicts onto a return whose block start the BTB does not hold, 467 samples) 5 | met |
+| 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 337 samples a class): plain and straddler 10, microcoded and patched 12; `latency_override_ic`: microcoded and patched 12; `latency_refetch_ic` 12, `latency_skipped_line_ic` 11, `latency_window_end_ic` 11, `latency_window_end_plain_ic` straddler 9; `latency_late_jump_*` and `latency_late_return_*` (a missed jump or return past the first decode group of the first block): plain 10, microcoded 11; `latency_stall_ic` and `latency_stall_plain_ic`: plain 11, microcoded 12; `latency_return_ic` (172 samples) 9 | met |
 | 3. Patched entry cost over unpatched | at most 2 cycles | in place -0.1 and 0.0, jump patch with detour fields 0.9 and 1.0 (`patch_cost`); 3 for a patch that adds a word without detour fields (`make unit-useq`) | met with detour fields |
 | 4. Patch commit to first patched micro-op | at most 64 cycles | 23 (`patch_latency`); a commit waits for the next back-end redirect while a shown routine with no end word runs (up to 112 cycles, `endless_commit_before`) | met but for that case |
 
@@ -141,10 +141,10 @@ passes P0 to P2, no predictor table lets a training write take its port. A
 pre-decode redirect keeps its head over as many decode groups as it spans, and
 the routine of the instruction at a back-end redirect target is shown to rename
 at its first write. A routine that the queue waits for is claimed once no older
-redirect can act, and a younger redirect's flush keeps it. Target 2 still misses
-on 2 samples of `latency_straddler` (12 cycles), where a resume redirect lands
-on a missed return that pre-decode kept behind its head and that fetch is
-sending again, as the known issues describe. Overrides and mispredicts per
+redirect can act, and a younger redirect's flush keeps it. A missed return that
+starts a block predicted not taken is handed on with the return stack top that
+the block carries, so a redirect onto a return that the BTB does not hold is not
+fetched twice. Overrides and mispredicts per
 1,000 instructions on the loop programs are 0.0 to 0.2 and 0.2 to 0.3.
 Microcode count loops deliver a segment load routine in 2.9 cycles and a
 whole-register move in 1.8 after the previous instruction, against 2.5 and 1.5 at
@@ -167,7 +167,7 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Check | Make target | Result |
 | --- | --- | --- |
 | Lint and elaboration | `make lint elab` | pass |
-| Full-size timing at 3,125 ps, slow corner | `make synth` | met, no failing end point, worst slack +265.5 ps, 699,644 cells, 75,717 flops, 155 macros |
+| Full-size timing at 3,125 ps, slow corner | `make synth` | met, no failing end point, worst slack +224.0 ps, 698,647 cells, 75,767 flops, 155 macros |
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
 | Mutants | `make mutants` | 40 rows: 36 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
