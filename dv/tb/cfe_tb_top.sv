@@ -2512,6 +2512,146 @@ module cfe_tb_top;
     end
   end
 
+  // BLOCK INDICES
+  // With +check_blocks, no micro-op that rename takes may belong to a complete block that
+  // the FTQ still holds: one that a micro-op of a younger block or a redirect naming it
+  // has completed. Held blocks are followed in the order of their first micro-op taken
+  // and are freed by the reports on commit_i. A redirect that names a held block drops
+  // the younger ones, and the next block is allocated behind it, so the named index stays
+  // closed until a micro-op of another index is taken, even when the named block is
+  // reported first. A redirect that names no held block changes nothing. The trap-entry
+  // routine carries the trapping block's index, so nothing is followed from an exception
+  // redirect to the next redirect.
+  bit                 check_blocks = 0;
+  bit                 expect_boot_flush = 0;
+  logic [FtqIdxW-1:0] held_blocks[$];  // oldest first
+  bit                 named_closed = 0;
+  logic [FtqIdxW-1:0] named_idx;
+  longint unsigned    named_cycle;
+  bit                 trap_entry = 0;
+  longint unsigned    named_redirects = 0;  // redirects that named a held block
+  longint unsigned    named_checked = 0;  // micro-ops taken with the named index closed
+  longint unsigned    block_errors = 0;
+
+  // First queue write after reset, and whether it fell in the flush cycle of a pre-decode
+  // redirect, which is the cycle after the redirect acts
+  bit                 boot_written = 0;
+  bit                 boot_seq = 0;
+  bit                 boot_flush = 0;
+  longint unsigned    boot_cycle;
+  bit                 pd_before = 0;  // a pre-decode redirect acted in the cycle before
+  bit                 boot_pd_seen = 0;
+  longint unsigned    boot_pd_cycle;  // first pre-decode redirect after reset
+
+  // The back-end model counts the edge before or after this module reads it, so the
+  // count is taken at the falling edge
+  longint unsigned    block_cycle = 0;
+  always @(negedge clk) block_cycle = u_backend.cycle + 1;
+
+  initial begin
+    check_blocks = $test$plusargs("check_blocks");
+    expect_boot_flush = $test$plusargs("expect_boot_flush");
+  end
+
+  function automatic int held_position(logic [FtqIdxW-1:0] idx);
+    foreach (held_blocks[i]) if (held_blocks[i] == idx) return i;
+    return -1;
+  endfunction
+
+  // The first error ends the run, because the back end's view of the blocks is wrong
+  // from then on
+  function automatic void block_error(string why);
+    block_errors++;
+    fail($sformatf("cycle %0d: block index: %s", block_cycle, why));
+  endfunction
+
+  function automatic void block_take(cfe_uop_t u);
+    int position = held_position(u.ftq_idx);
+    if (named_closed && u.ftq_idx == named_idx) begin
+      named_checked++;
+      block_error($sformatf(
+                  "%s taken after the redirect of cycle %0d that named block %0d, under that block's index",
+                  uop_str(u), named_cycle, named_idx));
+    end else if (position >= 0 && position != held_blocks.size() - 1) begin
+      block_error($sformatf("%s taken in block %0d after a micro-op of younger block %0d",
+                            uop_str(u), u.ftq_idx, held_blocks[$]));
+    end else if (named_closed) begin
+      named_checked++;
+      named_closed = 0;
+    end
+    if (position < 0) held_blocks.push_back(u.ftq_idx);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_blocks.delete();
+      named_closed = 0;
+      trap_entry = 0;
+      boot_written = 0;
+      boot_pd_seen = 0;
+      pd_before = 0;
+    end else begin
+      if (expect_boot_flush && !boot_pd_seen && events.pred.pd_redirect) begin
+        boot_pd_seen = 1;
+        boot_pd_cycle = block_cycle;
+      end
+      if (expect_boot_flush && !boot_written &&
+          (events.uq.from_uc != 0 || events.uq.from_decode != 0 || events.uq.from_seq != 0)) begin
+        boot_written = 1;
+        boot_seq = events.uq.from_seq != 0;
+        boot_flush = pd_before;
+        boot_cycle = block_cycle;
+        $display(
+            "[tb] first queue write after reset at cycle %0d: sequencer %0d, in a pre-decode flush %0d (first pre-decode redirect at cycle %0d)",
+            boot_cycle, boot_seq, boot_flush, boot_pd_seen ? boot_pd_cycle : 0);
+      end
+      pd_before = events.pred.pd_redirect;
+
+      // Lanes in a redirect's own cycle are not taken. A report in the redirect's own
+      // cycle comes after the redirect.
+      if (check_blocks) begin
+        int position;
+        if (redirect.valid) begin
+          position = held_position(redirect.ftq_idx);
+          trap_entry = redirect.kind == RedirException;
+          if (trap_entry) named_closed = 0;
+          if (position >= 0) begin
+            held_blocks = held_blocks[0:position];
+            if (!trap_entry) begin
+              named_closed = 1;
+              named_idx = redirect.ftq_idx;
+              named_cycle = block_cycle;
+              named_redirects++;
+            end
+          end
+        end else if (uop_ready && !trap_entry) begin
+          for (int unsigned lane = 0; lane < DeliverW; lane++) begin
+            if (!uop.valid[lane]) break;
+            block_take(uop.uop[lane]);
+          end
+        end
+        if (commit.valid) begin
+          position = held_position(commit.ftq_idx);
+          if (position >= 0) held_blocks = held_blocks[position+1:$];
+        end
+      end
+    end
+  end
+
+  function automatic void report_blocks();
+    if (expect_boot_flush) begin
+      if (!boot_written || !boot_seq || !boot_flush)
+        fail(
+            "the first queue write after reset is not a sequencer write in a pre-decode flush cycle");
+    end
+    if (!check_blocks) return;
+    $display(
+        "[tb] block indices: %0d redirects named a held block, %0d micro-ops checked after them, %0d errors",
+        named_redirects, named_checked, block_errors);
+    if (block_errors == 0 && (named_redirects == 0 || named_checked == 0))
+      fail("block index: no micro-op taken after a redirect that named a held block");
+  endfunction
+
   // Missed jumps are counted in every test and fail only with +max_missed_jumps
   function automatic void report_stream_order();
     int unsigned bound;
@@ -3680,6 +3820,7 @@ module cfe_tb_top;
                      event_errors));
     report_port_shape();
     report_stream_order();
+    report_blocks();
     begin
       int unsigned bound;
       $display("[tb] fault micro-ops: %0d taken, each checked for lanes after it", faults_checked);
