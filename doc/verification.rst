@@ -318,6 +318,11 @@ Directed programs
    * - ``fault_follow``
      - a 32-byte window of an ``addi``, the illegal word ``0xffffffff`` and six
        ``addi``, called 400 times, with an M handler that steps over the word
+   * - ``resume_first_block``
+     - a window at the boot address of ``csrrw x0, satp, t0``, ``jalr ra`` to the
+       fall-through at halfword 5 and, as the 8th instruction, a ``jal`` back to the
+       boot address at halfword 11, three passes. It has no start-up code, so the
+       ``satp`` write is the first instruction after reset (full trace)
    * - ``enc_match_jump``
      - hot loop holding ``j`` (``0x00c0006f``) and an always-taken ``bgez a0``
        (``0x00055663``), each skipping two adds that write registers no branch reads
@@ -884,6 +889,13 @@ trace and the microcode ROM image into the reference model, ties ``boot_addr_i``
      - the run fails with fewer than N P2 overrides in +3 to +8 after a back-end
        redirect that found the FTQ full in -4 to +8 or 40 delivered blocks not yet
        reported
+   * - ``+check_blocks``
+     - check the FTQ index of every micro-op that rename takes against the commit
+       rule of the interface (see `Back-end model`_), and fail when no redirect named
+       a held block
+   * - ``+expect_boot_flush``
+     - the run fails unless the first queue write after reset is a sequencer write
+       in the cycle after a pre-decode redirect acts (its flush cycle)
 
 Back-end model
 --------------
@@ -995,6 +1007,17 @@ mispredict.
 Nothing may follow a fault micro-op that rename took, in its own group or in a later
 cycle, before the next redirect. Every test checks this after a fetch fault. After an
 illegal instruction it is checked only with ``+check_fault_quiet``.
+
+With ``+check_blocks`` the testbench also follows the blocks at the ports. A block is
+held from its first micro-op that rename takes until a report on ``commit_i`` names it
+or a younger block. No micro-op may carry the index of a held block that is complete,
+that is, one behind which a younger block has started, or one that a redirect other
+than an exception has named. The FTQ allocates behind the named block, so the named
+index stays closed until a micro-op of another index arrives, also when the named
+block is reported first. A redirect that names no held block changes nothing, and
+nothing is followed from an exception redirect to the next redirect, because the
+trap-entry routine carries the trapping block's index. The first micro-op against the
+rule fails the run.
 
 Reference model
 ---------------
@@ -1753,6 +1776,15 @@ indices wrap, and pass, because no seed tried reached that alias at full size.
      - ``fault_follow``
      - as ``smoke`` and ``stall_bursts``, with ``+check_fault_quiet`` and at least 100
        fault micro-ops
+   * - ``resume_first_block``
+     - ``resume_first_block``
+     - as ``random``, with ``+check_blocks`` and ``+expect_boot_flush``. The first
+       delivery after reset is the ``satp`` routine, written in the flush cycle of the
+       pre-decode redirect at the ``jal``, which keeps the head, and the resume after
+       the routine names that block. Fetch must go on under another index. The
+       reduced configuration runs it through the gate-level build that swaps no unit
+       (``make build/gate/top/rtl/resume_first_block.result
+       GATE_TEST=resume_first_block``), outside ``make test``
    * - ``carried_end_bursts``, ``carried_end_bursts_random``
      - ``carried_end``
      - ``drop_sweep`` with commits held for up to 300 cycles, and for up to 150 under

@@ -191,3 +191,11 @@ $(PROG_DIR)/restart_training_uc.elf: $(PROG_SRC)/restart_training.S $(PROG_DEPS)
 	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
 
 programs: $(foreach p,head_kept_hot_uc restart_training_uc,$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
+
+# resume_first_block has no start-up code, because its first instruction must be at the
+# boot address, and its satp write needs the register dumps
+FULL_TRACE += resume_first_block
+
+$(PROG_DIR)/resume_first_block.elf: $(PROG_SRC)/resume_first_block.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) $< -o $@

@@ -918,6 +918,14 @@ TEST_ARGS_first_block_late_window_end_uc += +drop_random +commit_bursts=60 +swap
 TEST_ARGS_first_block_late_refetch += +commit_bursts=400 +min_full_overrides=20
 $(foreach t,$(HEAD_TESTS),$(eval TEST_ARGS_$(t) += +max_missed_jumps=0 +max_insts=25000))
 
+# RESUME OF THE FIRST BLOCK AFTER RESET
+# A satp write as the first instruction, whose routine the sequencer writes in the flush
+# cycle of a pre-decode redirect that keeps the head, then the resume after the routine.
+# No micro-op after the resume may carry the index of the block it names. The reduced
+# configuration runs the same test through the gate-level build that swaps no unit.
+$(eval $(call top_test,resume_first_block,random,$(call REVIEW_PROG,resume_first_block),4219))
+TEST_ARGS_resume_first_block += +check_blocks +expect_boot_flush
+
 # SEED SWEEPS
 # make seeds-NAME runs a listed test on SEED_COUNT seeds from SEED_BASE, two at a time,
 # with logs in $(TB_DIR)/seeds, and fails if any seed fails
