@@ -198,3 +198,11 @@ $(PROG_DIR)/latency_return_hot.elf: $(PROG_SRC)/latency_return.S $(PROG_DEPS)
 	$(PROG_CC) $(PROG_CFLAGS) -DNO_FENCE $(PROG_LIB)/crt0.S $< -o $@
 
 programs: $(PROG_DIR)/latency_return_hot.hex $(PROG_DIR)/latency_return_hot.trace
+
+# resume_first_block has no start-up code, because its first instruction must be at the
+# boot address, and its satp write needs the register dumps
+FULL_TRACE += resume_first_block
+
+$(PROG_DIR)/resume_first_block.elf: $(PROG_SRC)/resume_first_block.S $(PROG_DEPS)
+	@mkdir -p $(@D)
+	$(PROG_CC) $(PROG_CFLAGS) $< -o $@
