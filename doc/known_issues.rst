@@ -36,18 +36,20 @@ Missed targets
        against 5), and a wrong return address 2. The limit holds only for
        patches that describe their added words in the CAM entry.
    * - Layout at the slow and fast corners
-     - ``cfe_patch`` passes with the clock tree figure before its last
-       measured one, and ``cfe_predecode`` passed in the round before
-       (``make pnr``). No other design has a complete layout that passes.
+     - ``cfe_predecode``, ``cfe_useq`` and ``cfe_patch`` pass, the patch unit
+       with the clock tree figure before its last measured one (``make pnr``).
+       No other design has a complete layout that passes.
      - See Layout below.
 
 Layout
 ~~~~~~
 
-``make pnr`` fails. Every design but the pre-decoder and the micro-op cache's
-store and unit pieces was laid out this round, but most runs were stopped
-before their last step, for memory or for time. The store and unit pieces miss
-their budgets before layout. Figures are the worst slack at the last stage each run reached, from its
+``make pnr`` fails. The pre-decoder, the sequencer, the FTQ, the next-fetch
+predictor and the micro-op cache's unit piece were laid out again on the
+current RTL. The other rows are from the RTL before the changes to the
+first return, the sequencer's routine tags and the FTQ's delivery count, which
+leave those units unchanged. Most runs were stopped before their last step, for
+memory or for time. The store piece misses its budgets before layout. Figures are the worst slack at the last stage each run reached, from its
 flow reports. A figure after global routing still has estimated wires.
 
 .. list-table::
@@ -58,9 +60,14 @@ flow reports. A figure after global routing still has estimated wires.
      - Best figure on the current RTL
      - Reason and what is left
    * - ``cfe_predecode``
-     - passes (24,257 cells, WC setup +16.6 ps, BC hold +10.3 ps)
-     - Laid out in the round before this one. Its RTL, budgets and settings
-       have not changed since, and it was not laid out again.
+     - passes (24,931 cells, every net routed, no DRC, WC setup +17.3 ps, hold
+       +60.5 ps, BC setup +381.2 ps, hold +12.7 ps)
+     - Laid out on the current RTL.
+   * - ``cfe_useq``
+     - passes (24,449 cells, every net routed, no DRC, WC setup +13.6 ps, hold
+       +71.1 ps, BC setup +168.5 ps, hold +8.3 ps)
+     - Laid out on the current RTL, with the unit's clock insertion figure
+       (189/119 ps). Its own tree measured 191/121 ps.
    * - ``cfe_patch``
      - passes (20,253 cells, every net routed, no DRC, WC setup +26.1 ps,
        hold +89.0 ps, BC setup +132.3 ps, hold +3.9 ps)
@@ -69,18 +76,13 @@ flow reports. A figure after global routing still has estimated wires.
        which the SDC now holds. A run with that figure met WC setup after
        global routing (+21.3 ps, no hold violation), and its router was
        killed by the kernel for memory beside other jobs.
-   * - ``cfe_useq``
-     - WC setup +2.5 ps and no hold violation after global routing, with the
-       unit's clock insertion figure (189/119 ps)
-     - Without the figure it missed by 61.1 ps on ``uc_start_i`` to ``ctx_q``.
-       The run with it was still in detailed routing when this list was
-       written, so it has no sign-off figures.
    * - ``cfe_ftq``
-     - WC setup -4.2 ps after global routing, on ``boot_addr_i`` to
-       ``restart_pc_o``
-     - ``restart_pc_o`` defaults to ``boot_addr_i``, which arrives at 2,579 ps
-       and passes the whole restart priority multiplexer. Applying it last is
-       not built. The run was stopped in detailed routing.
+     - every net routed, no DRC, WC setup -30.6 ps on one end point
+       (``boot_addr_i`` to ``restart_pc_o``), WC hold +35.5 ps, BC setup
+       +109.3 ps, hold +8.6 ps (26,679 cells)
+     - ``restart_pc_o`` defaults to ``boot_addr_i``, which arrives late and
+       passes the whole restart priority multiplexer. Applying it last is
+       not built.
    * - ``cfe_rasind``
      - WC setup -4.1 ps (TNS -4.6 ps) after global routing, on ``p2_blk_i`` to
        a checkpoint write flop. ``stall_o`` now comes from registers and no
@@ -110,11 +112,11 @@ flow reports. A figure after global routing still has estimated wires.
        with no wires). That RTL was not laid out. Detailed routing was stopped
        at 30 % at 14.6 GB.
    * - ``cfe_nfp``
-     - WC setup -143.4 ps after global routing, on ``ras_top_i[0]`` to
-       ``p2_blk_o[10]``, and WC hold -122 ps on ``restart_valid_i`` to
-       ``p0_idle_q``
-     - Bit 0 of a return or indirect target is now zero in the walk, as the
-       return stack sends it, which removes the setup path; not laid out. The
+     - WC setup -76.3 ps after CTS on the current RTL (38,391 cells), on
+       ``sweep_i`` to ``p0_req_o``. The run was stopped in global routing
+       for time. The run before had WC hold -122 ps on ``restart_valid_i`` to
+       ``p0_idle_q``.
+     - ``sweep_i`` to ``p0_req_o`` is one gate between two port budgets. The
        hold miss is the SDC's: the minimum input delay is the fast-corner
        insertion (401 ps), and at the slow corner the unit's own tree is 524
        ps and more. A minimum input delay per corner is not built. The router
@@ -154,7 +156,9 @@ flow reports. A figure after global routing still has estimated wires.
        full-size design, so ``data_rdata_o`` has a closed window. Moving the
        data RAMs into the unit piece is not built.
    * - ``cfe_uop_cache_ctrl``
-     - -116.3 ps in ``make piece-sta``, not laid out
+     - WC setup -144.8 ps after CTS on the current RTL (33,882 cells), on
+       ``first_blk_i`` to ``ic_req_valid_o``, stopped in CTS for time
+       (-116.3 ps in ``make piece-sta``)
      - ``first_blk_i`` to ``ic_req_blk_o`` is a pass-through that the unit
        budgets leave 30 to 50 ps after the clock uncertainty. Sending the
        first block to the I-cache without the micro-op cache is not built.
@@ -190,6 +194,14 @@ Other points:
 Failing tests
 -------------
 
+- ``redirects_head_kept_length``: one return reaches the back end predicted to
+  a wrong target, where a plain 32-entry stack on the correct path has none, and
+  the test allows no excess (``+max_ret_excess=0``). The test passed before
+  missed returns that start a not-taken block were handed on with the block's
+  target hint. One such return carried a hint other than the return stack top at
+  its block start, for example after a rewrite that left its entry not taken
+  (see Weaknesses found). The case was not traced. It costs a back-end
+  mispredict and delivers no wrong micro-op.
 - ``first_block_fills``: 11 of its 2,584 redirects meet a micro-op cache fill
   cycle, against the 20 the test asks for. Fills now wait while the lookup
   holds the tag port for the first block after a redirect, so they meet fewer
@@ -214,7 +226,7 @@ Failing tests
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.
 
-No other test in the list fails (461 of 465 pass in ``make coverage``).
+No other test of the list failed where it was run. The whole list was not run on the current RTL.
 
 Features not complete
 ---------------------

@@ -115,13 +115,17 @@ same FTQ index (a cut return, a patch swap). The FTQ checks this with
 
 ## Measured results
 
-The target figures come from the whole test list (`make test`), run on the
-current RTL, on the programs in `dv/tests/cases`, with the figures of the
-requirements beside them. The list holds 465 tests. 461 passed, and the four
-failures are listed in `doc/known_issues.rst`: two target 2 samples of
-`latency_straddler`, a test whose count of redirects in a micro-op cache fill
-cycle falls short, a test of a patch commit while rename holds a partly written
-routine, and a test that asks for 8 L2 reads in flight and sees 7.
+The target figures come from the tests named beside them, run on the current
+RTL, on the programs in `dv/tests/cases`, with the figures of the requirements
+beside them. The whole list was last run in the local `.ci/run` below, on the
+RTL before the mends of the first return, the sequencer's routine tags and the
+FTQ's delivery count. On the current RTL the target 2 tests, the `ras_*`,
+`missed_*`, `early_commit_*`, all `redirects_*` and the new tests were run.
+The known failures are listed in `doc/known_issues.rst`: one return predicted to
+a wrong target in `redirects_head_kept_length`, a test whose count of redirects
+in a micro-op cache fill cycle falls short, a test of a patch commit while
+rename holds a partly written routine, and a test that asks for 8 L2 reads in
+flight and sees 7.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
@@ -172,17 +176,19 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
 | Mutants | `make mutants` | 40 rows: 36 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
 | Line and branch coverage, cover points | `make coverage` | 97.9% of lines, 99.3% of branches (at least 90%), 51 of 51 cover points hit |
-| Layout, slow and fast corners | `make pnr` | fails: the patch unit passes (with the clock tree figure before its last measured one) and the pre-decoder passed in the round before; the sequencer met setup and hold after global routing, and the FTQ, return stack and direction predictor missed setup by 2.8 to 4.2 ps there; the I-cache, next-fetch predictor, queue and the compaction slice miss by 22.9 to 143.4 ps at their last stage, the decoder has no complete run, the fill-data piece ran to CTS only, and the store and unit pieces of the micro-op cache miss their budgets before layout; most runs were stopped by memory or time before sign-off; see the known issues |
+| Layout, slow and fast corners | `make pnr` | fails: the pre-decoder and the sequencer pass on the current RTL, and the patch unit passes with the clock tree figure before its last measured one; the FTQ routes with no DRC and misses WC setup by 30.6 ps on one end point (`boot_addr_i` to `restart_pc_o`); the return stack and direction predictor missed setup by 2.8 to 4.1 ps after global routing; the I-cache, next-fetch predictor, queue, compaction slice and the micro-op cache's unit piece miss by 22.9 to 144.8 ps at their last stage, the decoder has no complete run, the fill-data piece ran to CTS only, and the store piece misses its budgets before layout; most runs were stopped by memory or time before sign-off; see the known issues |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL; passed on the RTL before the FTQ, pre-decode, miss register, ITLB and queue changes of this tree |
 | Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL; passed in all eleven unit runs on the RTL before those changes |
 
-The local `.ci/run` passed on a clean clone of this tree's RTL and tests in 92
-minutes, beside several layouts: mutants 36 killed, 2 proved, 2 waived, the five
-proofs pass, and the coverage build ran the whole list with 461 passes and the 4
-listed failures, 97.9% of lines, 99.3% of branches and 51 of 51 cover points.
-The commits after it change documents only.
-Because `make pnr` does not pass and target 2 is missed on two samples, the
-block is not released yet.
+The local `.ci/run` passed on a clean clone of the RTL before those three mends
+in 92 minutes, beside several layouts: mutants 36 killed, 2 proved, 2 waived,
+the five proofs pass, and the coverage build ran the whole list with 461 passes
+and the 4 failures then listed, 97.9% of lines, 99.3% of branches and 51 of 51
+cover points. A local `.ci/run` of the current tree was started and stopped in
+its mutant stage for time, so it has no result. On the current RTL `make lint
+elab`, the FTQ proof, `make unit-dirp`, `make unit-decode`, `make unit-uop_cache`
+and `make unit-useq` pass. Because `make pnr` does not pass, the block is not
+released yet.
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
 timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
