@@ -194,14 +194,6 @@ Other points:
 Failing tests
 -------------
 
-- ``redirects_head_kept_length``: one return reaches the back end predicted to
-  a wrong target, where a plain 32-entry stack on the correct path has none, and
-  the test allows no excess (``+max_ret_excess=0``). The test passed before
-  missed returns that start a not-taken block were handed on with the block's
-  target hint. One such return carried a hint other than the return stack top at
-  its block start, for example after a rewrite that left its entry not taken
-  (see Weaknesses found). The case was not traced. It costs a back-end
-  mispredict and delivers no wrong micro-op.
 - ``first_block_fills``: 11 of its 2,584 redirects meet a micro-op cache fill
   cycle, against the 20 the test asks for. Fills now wait while the lookup
   holds the tag port for the first block after a redirect, so they meet fewer
@@ -287,10 +279,10 @@ Weaknesses found
   of the block before. Both cost cycles only, about 12 on the micro-op cache
   path and 17 on the instruction cache path after a redirect. The decode and
   micro-op cache unit benches reach both, and no target 2 test measures them.
-- A not-taken entry that a redirect rewrites holds the rewrite's target, the
-  fall-through address, in place of the return stack top. A missed return
-  first in a refetch of such an entry is then handed on with that address and
-  costs a back-end mispredict.
+- A redirect that leaves an entry not taken keeps the target of its P2 write.
+  When P2 predicted a taken jump other than a return there, that target is the
+  jump's and not the return stack top, so a missed return first in a refetch
+  of the entry is handed on with it and costs a back-end mispredict.
 - A straddler kept with its completing window's redirect goes to decode as
   not installed, so its block is not cached. Without that, a cached block
   holding the straddler streamed beside a block whose missed jump only

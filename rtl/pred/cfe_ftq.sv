@@ -384,7 +384,12 @@ module cfe_ftq
       entry_q[IdxW'(rewrite.idx)].mispredict     <= rw_new.mispredict;
       entry_q[IdxW'(rewrite.idx)].no_branch      <= rw_new.no_branch;
       entry_q[IdxW'(rewrite.idx)].no_branch_slot <= rw_new.no_branch_slot;
-      target_q[IdxW'(rewrite.idx)]               <= rewrite.target[VaW-1:1];
+    end
+    // A rewrite that leaves the entry not taken keeps the target of its P2 write,
+    // the return stack top unless P2 predicted a taken jump other than a return.
+    // A missed return handed on from the refetched head takes it as its target.
+    if (rewrite.valid && rw_new.taken) begin
+      target_q[IdxW'(rewrite.idx)] <= rewrite.target[VaW-1:1];
     end
     if (slot_wb_i.valid && slot_wb_i.ftq_idx < FtqIdxW'(N)) begin
       pd_cond_q[IdxW'(slot_wb_i.ftq_idx)]  <= pd_cond_q[IdxW'(slot_wb_i.ftq_idx)] |
