@@ -472,7 +472,10 @@ reads the block's tags again in each of those cycles from a held set, so the las
 read is that of the P2 cycle. A block in S1 then can only be the first block, and
 its own read again serves as well. With ``refetch_i`` in an override flush cycle,
 S1 takes the block that the FTQ offers again and compares it against those tags
-in that cycle. A hit loads S2 in the flush cycle, and a miss raises
+in that cycle. Its fields come from ``first_blk_i`` except the address, which is
+the one S1 took with the first block (the window from ``s1_blk_q``, the start
+from a copy that a split does not move), because the instruction cache needs the
+tag bits of ``ic_req_blk_o`` before ``first_blk_i`` arrives. A hit loads S2 in the flush cycle, and a miss raises
 ``ic_req_valid_o`` with ``ic_req_refetch_o``. If the tags were not read in the P2
 cycle, S1 holds the block and reads them first. Fills keep off the tag port while
 the lookup holds it for the first block (``fill_hold``), from the flush cycle

@@ -115,6 +115,7 @@ module cfe_uc_lookup
   logic refetch_now;  // the refetched first block arrives in the flush cycle
   logic refetch_tags_q;  // tags of the first block read in its P2 cycle
   logic [SetW-1:0] first_set_q;
+  logic [4:0] took_start_q;  // start in its window of the block S1 took last
   logic carry_q;  // last streamed instruction ended 2 bytes into the next window
   logic prev_taken_q;
   logic [VaW-1:5] prev_window_q;
@@ -150,13 +151,20 @@ module cfe_uc_lookup
   // read from its start in the flush cycle, which stay on the RAM outputs while S1
   // waits. Only its address is in S1 then, and the rest comes from P1 through the
   // FTQ, which sends it from P1 because S1 is always ready for it.
+  //
+  // The refetched block is the first block again, and S1 takes nothing else until
+  // that block's P2 ends, so its window is still the one in s1_blk_q and only its
+  // start has to be kept apart from the start a split writes. Its address is not
+  // taken from first_blk_i because the instruction cache needs the window bits of
+  // ic_req_blk_o well before first_blk_i arrives.
   always_comb begin
     s1_blk = s1_blk_q;
-    if (refetch_i) begin
-      s1_blk = first_blk_i;
-    end else if (s1_wait_q) begin
+    if (refetch_i || s1_wait_q) begin
       s1_blk    = first_blk_i;
       s1_blk.pc = s1_blk_q.pc;
+    end
+    if (refetch_i) begin
+      s1_blk.pc[4:0] = took_start_q;
     end
   end
 
@@ -484,6 +492,7 @@ module cfe_uc_lookup
       s1_wait_q       <= 1'b0;
       s1_lead_q       <= 1'b0;
       first_set_q     <= '0;
+      took_start_q    <= '0;
       s1_blk_q        <= '0;
       s1_translated_q <= 1'b0;
       s1_priv_q       <= PrivM;
@@ -544,6 +553,7 @@ module cfe_uc_lookup
           s1_valid_q   <= !s1_leave;
           s1_lead_q    <= 1'b1;
           s1_blk_q     <= s1_blk;
+          took_start_q <= s1_blk.pc[4:0];
           s1_ic_only_q <= 1'b0;
           halt_q       <= 1'b0;
           if (s1_to_s2 && (s1_act == ActSplit)) begin
@@ -562,6 +572,7 @@ module cfe_uc_lookup
         // flops and not from the CSR inputs.
         if (f0_accept) begin
           s1_blk_q        <= fetch_blk_i;
+          took_start_q    <= fetch_blk_i.pc[4:0];
           s1_translated_q <= (csr_i.satp_mode != SatpBare) && (csr_i.priv != PrivM);
           s1_priv_q       <= csr_i.priv;
           s1_asid_q       <= csr_i.asid;
@@ -738,6 +749,10 @@ module cfe_uc_lookup
   a_refetch_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       refetch_now && refetch_tags_q |-> s1_set == first_set_q);
+
+  a_refetch_pc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refetch_i |-> first_blk_i.pc == {s1_blk_q.pc[VaW-1:5], took_start_q});
 
   a_ic_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || kill_i || halt_q)
