@@ -57,6 +57,20 @@ module cfe_nfp
     // verilator lint_on UNUSEDSIGNAL
 );
 
+  // SWEEP COPY
+  // The FTQ's sweep flag arrives late, so the P0 request is formed from a copy
+  // of it held here. The copy steps with the FTQ's count and clears with it.
+  // The BTB keeps sweep_i, because its paths from the port have ample slack.
+  logic sweep_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= 1'b1;
+    end else begin
+      sweep_q <= sweep_i && (sweep_addr_i != SweepW'(Cfg.sweep_cycles - 1));
+    end
+  end
+
   // P0
   logic                    p0_valid_q;
   logic                    p0_idle_q;
@@ -95,7 +109,7 @@ module cfe_nfp
   assign p0_blk   = ubtb_pred;
 
   assign p0_pc_o  = p0_pc_q;
-  assign p0_req_o = p0_valid_q && !sweep_i;
+  assign p0_req_o = p0_valid_q && !sweep_q;
   assign p0_en_o  = p0_req_o && adv_i;
   assign p0_go    = !p0_idle_q && adv_i && !kill_i && !override_i;
 
@@ -316,6 +330,8 @@ module cfe_nfp
       p0_idle_q == !p0_valid_q && p1_idle_q == !p1_valid_q);
   a_no_read_in_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stall_o |-> !adv_i);
+  a_sweep_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_q == sweep_i);
 `endif
 
 endmodule
