@@ -315,22 +315,33 @@ module cfe_ftq
   assign ov_flush = fetch_take ? ov_flush_take : ov_flush_stay;
 
   // RESTART
+  // The boot address strap arrives late, so the redirect address is formed and
+  // masked without it, and the strap joins it in the last gate before the port.
+  // Both kept signals stop synthesis from folding the strap back into the
+  // priority multiplexer.
+  (* keep *) logic           restart_act;  // back-end redirect or pre-decode rewrite
+  (* keep *) logic [VaW-1:0] redirect_masked;
+  logic            [VaW-1:0] redirect_pc;
+
   always_comb begin
     restart_valid_o = 1'b0;
-    restart_pc_o    = boot_addr_i;
+    redirect_pc     = rewrite.taken ? rewrite.target : fall_pc;
     if (be_act) begin
       restart_valid_o = (redirect_i.kind != RedirException);
-      restart_pc_o    = redirect_i.target;
+      redirect_pc     = redirect_i.target;
       if (redirect_i.kind == RedirMispredict && !redirect_i.taken) begin
-        restart_pc_o = fall_pc;
+        redirect_pc = fall_pc;
       end
     end else if (pd_act) begin
       restart_valid_o = 1'b1;
-      restart_pc_o    = rewrite.taken ? rewrite.target : fall_pc;
     end else if (boot_q) begin
       restart_valid_o = 1'b1;
     end
   end
+
+  assign restart_act     = be_act || pd_act;
+  assign redirect_masked = redirect_pc & {VaW{restart_act}};
+  assign restart_pc_o    = redirect_masked | (boot_addr_i & {VaW{!restart_act}});
 
   // Override that found the micro-BTB's taken conditional branch not taken
   // verilator lint_off UNUSEDSIGNAL
