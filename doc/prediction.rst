@@ -705,10 +705,12 @@ when a block leaves P2). The choice is made for every walk of the BTB before the
 directions select one, so it adds nothing behind the late directions, and the
 override compare and the micro-BTB update keep the walk's own target (a
 not-taken conditional end keeps its branch target for the micro-BTB). The FTQ
-writes the P2 target of every block. An entry that a redirect rewrites as not
-taken holds the rewrite's target, and a stack that overflowed gives an old
-value, so the field is only a hint. A wrong hint costs a back-end mispredict,
-because the return's micro-op carries exactly the target the FTQ restarts at.
+writes the P2 target of every block. A redirect that leaves an entry not
+taken does not write the target, so the entry keeps its P2 value. That value
+is the jump target when P2 predicted a taken jump other than a return, and a
+stack that overflowed gives an old value, so the field is only a hint. A wrong
+hint costs a back-end mispredict, because the return's micro-op carries exactly
+the target the FTQ restarts at.
 
 An offered block stays offered until fetch takes it or a flush comes. Its
 contents stay the same, except that an override of that block before fetch has
