@@ -121,11 +121,7 @@ beside them. The whole list was last run in the local `.ci/run` below, on the
 RTL before the mends of the first return, the sequencer's routine tags and the
 FTQ's delivery count. On the current RTL the target 2 tests, the `ras_*`,
 `missed_*`, `early_commit_*`, all `redirects_*` and the new tests were run.
-The known failures are listed in `doc/known_issues.rst`: one return predicted to
-a wrong target in `redirects_head_kept_length`, a test whose count of redirects
-in a micro-op cache fill cycle falls short, a test of a patch commit while
-rename holds a partly written routine, and a test that asks for 8 L2 reads in
-flight and sees 7.
+The tests known to fail are listed with their reasons in `doc/known_issues.rst`.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
