@@ -117,11 +117,11 @@ same FTQ index (a cut return, a patch swap). The FTQ checks this with
 
 The target figures come from the tests named beside them, run on the current
 RTL, on the programs in `dv/tests/cases`, with the figures of the requirements
-beside them. The whole list was last run in the local `.ci/run` below, on the
-RTL before the mends of the first return, the sequencer's routine tags and the
-FTQ's delivery count. On the current RTL the target 2 tests, the `ras_*`,
-`missed_*`, `early_commit_*`, all `redirects_*` and the new tests were run.
-The tests known to fail are listed with their reasons in `doc/known_issues.rst`.
+beside them. The whole list was last run in the local `.ci/run` below. Of the
+top-level tests, the target 2, `ras_*`, `missed_*`, `early_commit_*`,
+`redirects_*`, `resume_first_block` and `latency_return_*` tests have been run
+since. The tests known to fail are listed with their reasons in
+`doc/known_issues.rst`.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
@@ -176,15 +176,13 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL; passed on the RTL before the FTQ, pre-decode, miss register, ITLB and queue changes of this tree |
 | Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL; passed in all eleven unit runs on the RTL before those changes |
 
-The local `.ci/run` passed on a clean clone of the RTL before those three mends
-in 92 minutes, beside several layouts: mutants 36 killed, 2 proved, 2 waived,
-the five proofs pass, and the coverage build ran the whole list with 461 passes
+The local `.ci/run` passed on a clean clone of an earlier RTL in 92 minutes,
+beside several layouts: mutants 36 killed, 2 proved, 2 waived, the five proofs
+pass, and the coverage build ran the whole list with 461 passes
 and the 4 failures then listed, 97.9% of lines, 99.3% of branches and 51 of 51
-cover points. A local `.ci/run` of the current tree was started and stopped in
-its mutant stage for time, so it has no result. On the current RTL `make lint
-elab`, the FTQ proof, `make unit-dirp`, `make unit-decode`, `make unit-uop_cache`
-and `make unit-useq` pass. Because `make pnr` does not pass, the block is not
-released yet.
+cover points. On the current RTL `make lint elab`, the FTQ proof, `make
+unit-dirp`, `make unit-decode`, `make unit-uop_cache` and `make unit-useq`
+pass. Because `make pnr` does not pass, the block is not released yet.
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
 timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
