@@ -46,11 +46,11 @@ Layout
 
 ``make pnr`` fails. The pre-decoder, the sequencer, the FTQ, the next-fetch
 predictor and the micro-op cache's unit piece were laid out again on the
-current RTL. The other rows are from the RTL before the changes to the
-first return, the sequencer's routine tags and the FTQ's delivery count, which
-leave those units unchanged. Most runs were stopped before their last step, for
-memory or for time. The store piece misses its budgets before layout. Figures are the worst slack at the last stage each run reached, from its
-flow reports. A figure after global routing still has estimated wires.
+current RTL, and the other rows are from earlier rounds. Most runs were stopped
+before their last step, for memory or for time. The store piece misses its
+budgets before layout. Figures are the worst slack at the last stage each run
+reached, from its flow reports. A figure after global routing still has
+estimated wires.
 
 .. list-table::
    :header-rows: 1
