@@ -273,7 +273,7 @@ Weaknesses found
   take decision into the FTQ's claim flop. The full-size synthesis meets it,
   with the FTQ's worst end point at +232.4 ps (``make synth``).
 - A missed return that starts a block predicted taken (a BTB or micro-BTB
-  entry that aliases onto the block start) is still cut, because the block's
+  entry that aliases onto the block start) is cut, because the block's
   target is then the taken branch's, so nothing is handed on and the block is
   fetched again. So is a first return in the window that completes a straddler
   of the block before. Both cost cycles only, about 12 on the micro-op cache
