@@ -550,9 +550,3 @@ Known limits
   instruction of a pair hits. A fill that begins with a fused pair other than
   ``auipc`` + ``addi`` or ``auipc`` + ``jalr`` is not cached, because the first
   instruction's length is not known there.
-* A missed return that starts a block predicted taken (a BTB or micro-BTB
-  entry aliasing onto the block start) is still cut, because ``target`` then
-  holds the predicted target rather than the return stack top. So is one that
-  starts its block in a window that completes a straddler of the block before,
-  because the straddler is then the whole head. Both cost a refetch of the
-  block from the return.
