@@ -154,9 +154,7 @@ window holds no start of the block at all is the slot ``end_slot`` with
 ``rvc = 1``. The return stack supplies the target of a return, so a
 ``PdMissedJump`` return has ``target = 0``. For a block not predicted taken
 the predictor sends the return stack top at the block's start in ``target``,
-and a ``PdFirstReturn`` passes it on. The FTQ restarts exactly at the
-redirect's target, so a wrong value costs a back-end mispredict on the return
-and nothing else.
+and a ``PdFirstReturn`` passes it on.
 
 An instruction that an encoding-match entry turns into a placeholder counts as
 no control transfer in these checks, because its routine carries no prediction
