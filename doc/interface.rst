@@ -455,10 +455,11 @@ Neither a pause in delivery nor the end of a group or of an instruction closes
 a block, because the rest of a block can arrive later under the same
 ``ftq_idx``:
 
-- A return that the branch predictor missed is cut from its block by
-  pre-decode or the micro-op cache. The instructions ahead of it are
-  delivered, and the block is fetched again from the return a few cycles
-  later.
+- Pre-decode and the micro-op cache hand on a return that the branch
+  predictor missed only when it is the first instruction of a block predicted
+  not taken, and cut every other one from its block. The instructions ahead of
+  a cut return are delivered, and the block is fetched again from the return a
+  few cycles later.
 - A patch swap that falls inside a block restarts fetch at the instruction
   boundary, and the rest of the block follows the swap.
 
