@@ -572,8 +572,8 @@ are stored only where a read of the arrays would be too late.
      - Reason
    * - top value
      - 47
-     - top for the P0 block in the repair cycle, and the target of a missed
-       return that the FTQ reads
+     - top for the P0 block in the repair cycle, and the target of a cut
+       return, which the FTQ reads
    * - second value
      - 47
      - top for the P0 block in the repair cycle when the replay pops
