@@ -2242,14 +2242,14 @@ general checks. The targets that a test only prints as met or missed (see
        ``latency_refetch_uc``, ``latency_refetch_ic``, ``latency_override_uc``,
        ``latency_override_ic``, ``latency_window_end_*``, ``latency_fifth_jump_uc``,
        ``latency_skipped_line_ic``, ``latency_late_jump_*``, ``latency_late_return_*``,
-       ``latency_stall_*``
+       ``latency_stall_*``, ``latency_return_*``
      - worst case per path against 9 and 13 cycles, at least 200 samples of every
        target kind on each path in ``latency_targets_*``, microcoded targets
        refetched behind 50/50 branches, first blocks that P2 ends elsewhere than
        the micro-BTB, at least 300 samples of targets at byte 30 of a window,
        microcoded targets followed by a missed jump, missed jumps and returns
-       past the first decode group of the first block, and redirects under heavy
-       predictor training
+       past the first decode group of the first block, redirects under heavy
+       predictor training, and redirects onto returns that the BTB does not hold
      - tested
    * - Target 3, patched entry cost
      - ``patch_cost``, ``patch_detour_w1``, their ``target_met_NAME`` tests
