@@ -1652,6 +1652,13 @@ nothing of the younger one. With every stage kept while ``keep_i`` is high,
 ignoring the routine tags (a copy of the design, outside the repository), it
 reports micro-ops of the younger routine with no start.
 
+A second scene holds a kept routine in Q2 behind a rename stall while routines
+begin behind it, with a keep flush after every two begins, and expects only the
+routine begun after the last flush to follow the kept one. With the earlier
+sequencer, whose tag counted begins in 2 bits, the fourth begin took the kept
+routine's tag and the scene fails at cycle 10,966 on a micro-op of a dropped
+routine (``make unit-useq``, seeds 1 to 6).
+
 Dropped redirects and early commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
