@@ -297,7 +297,9 @@ tag of the oldest stage that holds work. At most three routines hold stages when
 one begins, so a tag is always free, and a routine that waits keeps a tag of its
 own however many routines begin and are dropped behind it.
 A routine begun behind the shown one is dropped by any flush, including one in
-the cycle after the shown routine's last group is taken.
+the cycle after the shown routine's last group is taken. No routine other than
+a trap entry begins in a flush cycle, so every stage that a keeping flush loads
+belongs to the kept routine.
 
 Patch CAM
 ---------
