@@ -1497,3 +1497,50 @@ found no fault in these.
        block, and P2 the stack top while the block is in P2.
      - ``make unit-dirp`` (the target of every not-taken block at P1 and at P2
        against the return stack model's top at the block start)
+
+Review of the counted delivery, the routine tags and the handed-on first return
+-------------------------------------------------------------------------------
+
+Three schemes were reviewed from their notes after their RTL was built, by a
+reviewer who read only the requirements and the notes: the FTQ counts a delivery
+in a flush that keeps a head or a claimed routine by one rule in the delivery
+point and the redirect unit, a routine begin takes a tag that no sequencer stage
+with work holds, and a missed return that starts a block predicted not taken is
+handed on with the return stack top that the block carries. The review found no
+fault in a resume on the first block delivered after reset (in an ordinary, a
+keeping and a claimed flush cycle), redirects before any delivery, an exception
+reported before or after its resume, back-to-back redirects, a full FTQ, a kept
+routine held by rename for hundreds of cycles behind repeated override flushes,
+a pending patch commit, two keeping flushes in a row, an overflowed return
+stack, a call in the block before, a P2 override of the block, a straddler
+ahead of the return, a resume onto the return, a patch restart between pick and
+act, or the reset sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 32-bit ``jal x0, .+2`` at halfword 15 of window W is predicted taken,
+       so the next entry starts at W+32, inside the jump's own upper half. The
+       jump is written, the next window misses the instruction cache, and a P2
+       override of a younger block flushes before anything of the next entry
+       is written. The rewind sees an end byte past 32 and a next entry at the
+       sequential window, and restarts at W+34, so the instruction at W+32 is
+       never delivered. The kept straddler rule of a pre-decode redirect in the
+       completing window skips the same halfword.
+     - low
+     - Step two bytes on only when the entry that holds the straddler is not
+       taken. Not built, because it needs code that jumps into its own upper
+       half. Listed as a known issue.
+     - none
+   * - The notes did not say what happens to a routine begin in the cycle of a
+       keeping flush. A begin that loaded the context there would survive the
+       flush as a younger routine, and its micro-ops would be delivered twice.
+     - low (notes)
+     - None needed in the RTL, which begins no routine but a trap entry in a
+       flush cycle. The notes now say so.
+     - ``make unit-useq`` (the kept routine scenes)
