@@ -1863,7 +1863,10 @@ indices wrap, and pass, because no seed tried reached that alias at full size.
        calls are the first of their function, whose return the BTB does not hold
        yet. Only samples that redirect to a return count (``+target_return``), and
        each test needs 100 on its path. An ``sfence.vma`` before every call keeps
-       the functions out of the micro-op cache, and the ``_hot`` build leaves it out
+       the functions out of the micro-op cache, and the ``_hot`` build leaves it out.
+       Both fail with a design that cuts the first return and fetches it again
+       (12 and 19 cycles), and both pass at the reduced size in the gate build
+       named ``rtl``
 
 First blocks and claimed routines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
