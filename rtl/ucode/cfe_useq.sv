@@ -36,7 +36,7 @@ module cfe_useq
   localparam int unsigned TrapShift = 4;  // trap routines are 16 words apart
   localparam int unsigned TrapIndexW = 6;  // target privilege, interrupt, code
   localparam int unsigned CtxWords = 4;
-  localparam int unsigned TagW = 2;
+  localparam int unsigned TagW = 2;  // a tag per routine holding a stage, and one free
   localparam int unsigned TagN = 2 ** TagW;
   localparam logic [LaneNumW-1:0] FullGroup = LaneNumW'(UcBanks);
 
@@ -375,8 +375,8 @@ module cfe_useq
   // ROUTINE TAGS
   // A begin takes a tag that no stage with work holds, so a routine keeps a tag of
   // its own for as long as it waits, however many routines begin and are dropped
-  // behind it. A count of begins would come back to the tag of a waiting routine.
-  // At most three routines hold stages when one begins, so a tag is always free.
+  // behind it. At most three routines hold stages when one begins, so a tag is
+  // always free.
   logic [TagN-1:0] tag_held;
   tag_t            free_tag;
 
