@@ -238,6 +238,13 @@ Features not complete
 Weaknesses found
 ----------------
 
+- A taken 32-bit jump at halfword 15 whose target is the start of the next
+  window, inside its own upper half (``jal x0, .+2``), loses the instruction
+  there when a flush rewinds fetch before anything of the next entry is
+  written, or when the completing window raises a redirect that keeps the
+  straddler. Both rules step the next entry on by the carried halfword without
+  checking that the straddler's entry was not taken. This was found by reading
+  the notes, and no test reaches it.
 - A first block that falls through at the window end after a redirect reads
   the next window even when halfword 15 holds no straddler, which costs one
   instruction cache data read per such redirect.
