@@ -230,9 +230,11 @@ Results
 
 A complete ``make synth`` at full size of the current RTL meets the clock with
 no failing end point and no combinational path from an input to an output:
-698,647 cells, 75,767 flops and 155 macros, worst slack +224.0 ps in the
-micro-op cache, with the FTQ and the paths across units at +273.0 ps. The tables below are from the run before the timing changes of the
-layout round (673,964 cells, worst flop end point +96.3 ps at the micro-op
+701,479 cells, 75,773 flops and 155 macros, worst slack +237.2 ps at the FTQ's
+``first_p2_o`` flop, on a path across units from a micro-op cache data RAM
+output. The micro-op cache's own worst end point is at +289.9 ps, the
+next-fetch predictor's at +386.6 ps and the sequencer's at +755.6 ps. The tables
+below are from the run before the timing changes of the layout round (673,964 cells, worst flop end point +96.3 ps at the micro-op
 cache's data RAM address, on a path from ``redirect_i`` through the instruction
 cache). These figures move by tens to hundreds of picoseconds between mappings
 of the same RTL.

@@ -167,7 +167,7 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Check | Make target | Result |
 | --- | --- | --- |
 | Lint and elaboration | `make lint elab` | pass |
-| Full-size timing at 3,125 ps, slow corner | `make synth` | met, no failing end point, worst slack +224.0 ps, 698,647 cells, 75,767 flops, 155 macros |
+| Full-size timing at 3,125 ps, slow corner | `make synth` | met, no failing end point, worst slack +237.2 ps, 701,479 cells, 75,773 flops, 155 macros |
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
 | Mutants | `make mutants` | 40 rows: 36 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
