@@ -1799,7 +1799,10 @@ indices wrap, and pass, because no seed tried reached that alias at full size.
        the routine names that block. Fetch must go on under another index. The
        reduced configuration runs it through the gate-level build that swaps no unit
        (``make build/gate/top/rtl/resume_first_block.result
-       GATE_TEST=resume_first_block``), outside ``make test``
+       GATE_TEST=resume_first_block``), outside ``make test``. With an FTQ whose
+       redirect unit counts only deliveries outside a flush cycle, the test fails
+       at both sizes on the block index check, and on 40 of 40 other seeds
+       (``make seeds-resume_first_block SEED_COUNT=40``)
    * - ``carried_end_bursts``, ``carried_end_bursts_random``
      - ``carried_end``
      - ``drop_sweep`` with commits held for up to 300 cycles, and for up to 150 under
