@@ -224,10 +224,9 @@ Features not complete
 ---------------------
 
 - Layout, above.
-- The gate-level checks (``make gate-xstart``, ``make gate-test``) passed on
-  synthesis netlists of the RTL before the FTQ, pre-decode, miss register,
-  ITLB and queue changes of this tree, and were not run again. No unit ran a
-  laid-out netlist, because no unit has a passing layout of the current RTL.
+- The gate-level checks (``make gate-xstart``, ``make gate-test``) pass on
+  synthesis netlists of the current RTL. No unit ran a laid-out netlist of the
+  current RTL.
 - ``make formal`` proves the micro-op queue, the FTQ, the instruction cache
   miss registers, the micro-op cache arrays and fill buffer, and the patch
   commit. The lookup side of the micro-op cache has no proof, and the front

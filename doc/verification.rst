@@ -3606,7 +3606,7 @@ Results
 ~~~~~~~
 
 The results below were taken on netlists of the current RTL, from one synthesis
-of the wrapper (541,046 cells, worst slack +21.8 ps). Every unit ran its own
+of the wrapper (554,222 cells, worst slack +154.2 ps). Every unit ran its own
 netlist of that synthesis.
 
 .. list-table::
@@ -3628,27 +3628,23 @@ netlist of that synthesis.
    * - ``make gate-test``
      - ``smoke``, ``loop_alu``, seed 1, 20,000 instructions, once per unit
      - pass in all eleven runs, with 20,001 instructions (table below)
-     - 3,413 in every run
+     - 3,430 in every run
 
 The RTL of ``cfe_ifu_small`` (the build named ``rtl``) passes the same test in
-3,413 cycles with 20,003 micro-ops, 20,001 instructions, 8 mispredicts and 11
-redirects. The RTL of ``cfe_ifu_top`` at full size passes ``smoke`` in 3,226 cycles
-(``build/tb/results/smoke.result``), so only the reduced-size count is the reference
-for the netlists. A unit run that passes with the same count of cycles, micro-ops,
-mispredicts and redirects as the reference has the cycle timing of its RTL. In every
-unit run of the final RTL, all the summary lines of the testbench (overrides,
-pre-decode redirects, queue depth, port shape and the counts above) matched those of
-the ``rtl`` run.
+3,430 cycles with 20,003 micro-ops, 20,001 instructions, 8 mispredicts and 11
+redirects, so only the reduced-size count is the reference for the netlists. A
+unit run that passes with the same count of cycles, micro-ops, mispredicts and
+redirects as the reference has the cycle timing of its RTL, and every unit run
+below does.
 
 A laid-out netlist of an earlier FTQ passed the same test, in a build with
-``GATE_PNR_DIRS`` pointing at the layout results. No unit of the current RTL has a
-complete layout, so every run below takes the synthesis netlist.
+``GATE_PNR_DIRS`` pointing at the layout results. Every run below takes the
+synthesis netlist.
 
-The times below are the wall-clock times of one run on a shared machine with a load
-of 10 to 30 on eight cores, beside a CI run and two layouts, and they are only a
-guide for planning a run. Synthesis of the wrapper with ``SYNTH_JOBS=2`` took 18
-minutes. The unit builds ran two at a time (``GATE_JOBS=2``), mostly on three
-cores, and each test run took 5 to 11 seconds after its build.
+The build times below are wall-clock times on a shared machine beside a CI run
+and three layouts, one build at a time (``GATE_JOBS=1``), and are only a guide
+for planning a run. Synthesis of the wrapper with ``SYNTH_JOBS=2`` took 7
+minutes, and each test run took 3 to 5 seconds after its build.
 
 .. list-table:: ``make gate-test``, one run per unit synthesis netlist
    :header-rows: 1
@@ -3659,60 +3655,60 @@ cores, and each test run took 5 to 11 seconds after its build.
      - Cycles
      - Build (minutes)
    * - Patch unit (``cfe_patch``)
-     - 13,418
+     - 13,427
      - pass
-     - 3,413
-     - 3
-   * - Sequencer (``cfe_useq``)
-     - 16,023
-     - pass
-     - 3,413
-     - 3
-   * - Decoder and its clock gate (``cfe_decode``)
-     - 41,900 and 3
-     - pass
-     - 3,413
-     - 17
-   * - Pre-decode (``cfe_predecode``)
-     - 12,908
-     - pass
-     - 3,413
+     - 3,430
      - 2
+   * - Sequencer (``cfe_useq``)
+     - 17,892
+     - pass
+     - 3,430
+     - 1
+   * - Decoder and its clock gate (``cfe_decode``)
+     - 42,102 and 3
+     - pass
+     - 3,430
+     - 2
+   * - Pre-decode (``cfe_predecode``)
+     - 22,743
+     - pass
+     - 3,430
+     - 1
    * - Instruction cache (``cfe_icache``)
-     - 119,745
+     - 119,453
      - pass
-     - 3,413
-     - 23
+     - 3,430
+     - 6
    * - Micro-op queue (``cfe_uop_queue``)
-     - 65,244
+     - 65,957
      - pass
-     - 3,413
-     - 20
+     - 3,430
+     - 3
    * - Micro-op cache (``cfe_uop_cache``)
-     - 112,912
+     - 105,295
      - pass
-     - 3,413
-     - 12
+     - 3,430
+     - 3
    * - Return stack and indirect predictor (``cfe_rasind``)
-     - 28,154
+     - 28,160
      - pass
-     - 3,413
-     - 10
+     - 3,430
+     - 2
    * - Direction predictor (``cfe_dirp``)
-     - 79,731
+     - 81,296
      - pass
-     - 3,413
-     - 13
+     - 3,430
+     - 3
    * - Next fetch predictor (``cfe_nfp``)
-     - 34,216
+     - 36,386
      - pass
-     - 3,413
-     - 11
+     - 3,430
+     - 1
    * - FTQ (``cfe_ftq``)
-     - 16,708
+     - 21,414
      - pass
-     - 3,413
-     - 5
+     - 3,430
+     - 1
 
 Library build failure
 ~~~~~~~~~~~~~~~~~~~~~

@@ -173,8 +173,8 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Mutants | `make mutants` | 40 rows: 36 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
 | Line and branch coverage, cover points | `make coverage` | 97.9% of lines, 99.3% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | fails: the pre-decoder and the sequencer pass on the current RTL, and the patch unit passes with the clock tree figure before its last measured one; the FTQ routes with no DRC and misses WC setup by 30.6 ps on one end point (`boot_addr_i` to `restart_pc_o`); the return stack and direction predictor missed setup by 2.8 to 4.1 ps after global routing; the I-cache, next-fetch predictor, queue, compaction slice and the micro-op cache's unit piece miss by 22.9 to 144.8 ps at their last stage, the decoder has no complete run, the fill-data piece ran to CTS only, and the store piece misses its budgets before layout; most runs were stopped by memory or time before sign-off; see the known issues |
-| Reset from unknown state, reduced-size netlist | `make gate-xstart` | not run on the current RTL; passed on the RTL before the FTQ, pre-decode, miss register, ITLB and queue changes of this tree |
-| Smoke test on each unit netlist in the RTL top | `make gate-test` | not run on the current RTL; passed in all eleven unit runs on the RTL before those changes |
+| Reset from unknown state, reduced-size netlist | `make gate-xstart` | pass, no unknown control output in 200 cycles after reset (554,222 cells) |
+| Smoke test on each unit netlist in the RTL top | `make gate-test` | pass on all eleven unit netlists from synthesis, each in 3,430 cycles, the same as the RTL |
 
 The local `.ci/run` passed on a clean clone of an earlier RTL in 92 minutes,
 beside several layouts: mutants 36 killed, 2 proved, 2 waived, the five proofs
