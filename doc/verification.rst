@@ -3642,7 +3642,7 @@ A laid-out netlist of an earlier FTQ passed the same test, in a build with
 synthesis netlist.
 
 The build times below are wall-clock times on a shared machine beside a CI run
-and three layouts, one build at a time (``GATE_JOBS=1``), and are only a guide
+and layouts, one build at a time (``GATE_JOBS=1``), and are only a guide
 for planning a run. Synthesis of the wrapper with ``SYNTH_JOBS=2`` took 7
 minutes, and each test run took 3 to 5 seconds after its build.
 
