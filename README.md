@@ -116,22 +116,19 @@ same FTQ index (a cut return, a patch swap). The FTQ checks this with
 ## Measured results
 
 The target figures come from the tests named beside them, run on the current
-RTL, on the programs in `dv/tests/cases`, with the figures of the requirements
-beside them. The whole list was last run in the local `.ci/run` below. Of the
-top-level tests, the target 2, `ras_*`, `missed_*`, `early_commit_*`,
-`redirects_*`, `resume_first_block` and `latency_return_*` tests have been run
-since. The tests known to fail are listed with their reasons in
-`doc/known_issues.rst`.
+RTL in the coverage build of the local `.ci/run` below, on the programs in
+`dv/tests/cases`, with the figures of the requirements beside them. The three
+tests known to fail are listed with their reasons in `doc/known_issues.rst`.
 
 | Target | Requirement | Measured | |
 | --- | --- | --- | --- |
 | 1. Micro-ops per cycle over 20,000 cycles, rename always ready | at least 5.5 | 7.33 (`loop_alu`), 7.31 (`loop_hash`), 6.36 (`loop_matrix`) | met |
 | 1. Share from the micro-op cache | at least 85% | 99.8%, 99.6%, 99.5% | met |
 | 1. Data-way reads per delivered instruction | below 0.2 | 0.001 to 0.002 | met |
-| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 513 samples a class): plain 7, straddler 5, microcoded and patched 9; `latency_override_uc` (P2 ends the first block elsewhere than the micro-BTB): plain 7, microcoded and patched 9; `latency_refetch_uc` 9, `latency_window_end_uc` 7, `latency_fifth_jump_uc` 7; `latency_stall_uc` and `latency_stall_plain_uc` (redirects under heavy predictor training, 3,515 microcoded and 17,748 plain samples): plain 7, microcoded 9; `latency_straddler` plain 5; `latency_return_uc` (mispredicts onto a return whose block start the BTB does not hold, 467 samples) 5 | met |
+| 2. Redirect to first micro-op, micro-op cache hit | at most 9 cycles | `latency_targets_uc` (at least 520 samples a class): plain 7, straddler 5, microcoded and patched 9; `latency_override_uc` (P2 ends the first block elsewhere than the micro-BTB): plain 7, microcoded and patched 9; `latency_refetch_uc` 9, `latency_window_end_uc` 7, `latency_fifth_jump_uc` 7; `latency_stall_uc` and `latency_stall_plain_uc` (redirects under heavy predictor training, 3,515 microcoded and 17,748 plain samples): plain 7, microcoded 9; `latency_straddler` plain 5; `latency_return_uc` (mispredicts onto a return whose block start the BTB does not hold, 467 samples) 5 | met |
 | 2. Redirect to first micro-op, instruction cache hit | at most 13 cycles | `latency_targets_ic` (at least 337 samples a class): plain and straddler 10, microcoded and patched 12; `latency_override_ic`: microcoded and patched 12; `latency_refetch_ic` 12, `latency_skipped_line_ic` 11, `latency_window_end_ic` 11, `latency_window_end_plain_ic` straddler 9; `latency_late_jump_*` and `latency_late_return_*` (a missed jump or return past the first decode group of the first block): plain 10, microcoded 11; `latency_stall_ic` and `latency_stall_plain_ic`: plain 11, microcoded 12; `latency_return_ic` (172 samples) 9 | met |
 | 3. Patched entry cost over unpatched | at most 2 cycles | in place -0.1 and 0.0, jump patch with detour fields 0.9 and 1.0 (`patch_cost`); 3 for a patch that adds a word without detour fields (`make unit-useq`) | met with detour fields |
-| 4. Patch commit to first patched micro-op | at most 64 cycles | 23 (`patch_latency`); a commit waits for the next back-end redirect while a shown routine with no end word runs (up to 112 cycles, `endless_commit_before`) | met but for that case |
+| 4. Patch commit to first patched micro-op | at most 64 cycles | 23 (`patch_latency`); a commit waits for the next back-end redirect while a shown routine with no end word runs (up to 105 cycles in the `endless_commit_*` tests) | met but for that case |
 
 A P2 override of the first block after a redirect sends it again in the
 override flush cycle, with its tags read in its P2 cycle, however late the block
@@ -171,18 +168,16 @@ notes trace every item of the requirements to the top-level tests that check it.
 | Combinational paths from an input to an output | `make synth` | none |
 | Formal proofs | `make formal` | 5 pass: micro-op cache arrays and fill buffer and patch commit unbounded, micro-op queue, FTQ and miss registers bounded at 7, 20 and 24 cycles |
 | Mutants | `make mutants` | 40 rows: 36 killed, 2 proved equivalent by miters (rows 21, 34), 2 waived, no survivor |
-| Line and branch coverage, cover points | `make coverage` | 97.9% of lines, 99.3% of branches (at least 90%), 51 of 51 cover points hit |
+| Top-level and unit tests | `make coverage` | 469 pass, 3 known failures |
+| Line and branch coverage, cover points | `make coverage` | 98.0% of lines, 99.4% of branches (at least 90%), 51 of 51 cover points hit |
 | Layout, slow and fast corners | `make pnr` | fails: the pre-decoder and the sequencer pass on the current RTL, and the patch unit passes with the clock tree figure before its last measured one; the FTQ routes with no DRC and misses WC setup by 30.6 ps on one end point (`boot_addr_i` to `restart_pc_o`); the return stack and direction predictor missed setup by 2.8 to 4.1 ps after global routing; the I-cache, next-fetch predictor, queue, compaction slice and the micro-op cache's unit piece miss by 22.9 to 144.8 ps at their last stage, the decoder has no complete run, the fill-data piece ran to CTS only, and the store piece misses its budgets before layout; most runs were stopped by memory or time before sign-off; see the known issues |
 | Reset from unknown state, reduced-size netlist | `make gate-xstart` | pass, no unknown control output in 200 cycles after reset (554,222 cells) |
 | Smoke test on each unit netlist in the RTL top | `make gate-test` | pass on all eleven unit netlists from synthesis, each in 3,430 cycles, the same as the RTL |
 
-The local `.ci/run` passed on a clean clone of an earlier RTL in 92 minutes,
-beside several layouts: mutants 36 killed, 2 proved, 2 waived, the five proofs
-pass, and the coverage build ran the whole list with 461 passes
-and the 4 failures then listed, 97.9% of lines, 99.3% of branches and 51 of 51
-cover points. On the current RTL `make lint elab`, the FTQ proof, `make
-unit-dirp`, `make unit-decode`, `make unit-uop_cache` and `make unit-useq`
-pass. Because `make pnr` does not pass, the block is not released yet.
+The local `.ci/run` passed on a clean clone of the current RTL, with an empty
+HOME, in 55 minutes beside two layouts. Later commits change documents and one
+comment in the sequencer. Because `make pnr` does not pass, the block is not
+released yet.
 
 `doc/known_issues.rst` lists every miss with its reason, `doc/synthesis.rst` the
 timing figures per unit and `doc/verification.rst` the tests, proofs and coverage.
