@@ -194,7 +194,7 @@ Other points:
 Failing tests
 -------------
 
-- ``first_block_fills``: 11 of its 2,584 redirects meet a micro-op cache fill
+- ``first_block_fills``: 12 of its 2,578 redirects meet a micro-op cache fill
   cycle, against the 20 the test asks for. Fills now wait while the lookup
   holds the tag port for the first block after a redirect, so they meet fewer
   redirects on this program. The case itself is still reached there and in the
@@ -218,7 +218,8 @@ Failing tests
   only 4 of 16 fence.i redirects meeting a pending commit on an earlier tree.
   This looks like a limit of that seed's stimulus.
 
-No other test of the list failed where it was run. The whole list was not run on the current RTL.
+No other test of the list failed in the coverage build of the local ``.ci/run``
+on the current RTL.
 
 Features not complete
 ---------------------
@@ -310,8 +311,8 @@ Weaknesses found
   holds a pending patch commit until the next back-end redirect, which swaps
   in its own cycle (``endless_commit_*``). The notes give no limit on that
   wait, so target 4 cannot hold while the back end runs such a routine. Up to
-  112 cycles from the COMMIT write to the swap were measured
-  (``endless_commit_before``).
+  105 cycles from the COMMIT write to the swap were measured in the
+  ``endless_commit_*`` tests (``make coverage``).
 - The micro-op cache's S2 now raises a missed-jump redirect for a direct jump,
   call or return in a streamed block that the BTB does not hold. It was taken out
   once, because ``queue_fill_chain`` then held 56 micro-ops against 60 behind one
