@@ -45,8 +45,9 @@ Layout
 ~~~~~~
 
 ``make pnr`` fails. The pre-decoder, the sequencer, the FTQ, the next-fetch
-predictor and the micro-op cache's unit piece were laid out again on the
-current RTL, and the other rows are from earlier rounds. Most runs were stopped
+predictor and the micro-op cache's unit piece were laid out on the current RTL,
+and the other units, which it leaves unchanged, keep their rows from earlier
+runs. No ECO or metal change was made, so no ECO script exists. Most runs were stopped
 before their last step, for memory or for time. The store piece misses its
 budgets before layout. Figures are the worst slack at the last stage each run
 reached, from its flow reports. A figure after global routing still has
@@ -77,12 +78,12 @@ estimated wires.
        global routing (+21.3 ps, no hold violation), and its router was
        killed by the kernel for memory beside other jobs.
    * - ``cfe_ftq``
-     - every net routed, no DRC, WC setup -30.6 ps on one end point
-       (``boot_addr_i`` to ``restart_pc_o``), WC hold +35.5 ps, BC setup
-       +109.3 ps, hold +8.6 ps (26,679 cells)
-     - ``restart_pc_o`` defaults to ``boot_addr_i``, which arrives late and
-       passes the whole restart priority multiplexer. Applying it last is
-       not built.
+     - passes (26,470 cells, every net routed, no DRC, WC setup +13.6 ps, hold
+       +62.6 ps, BC setup +148.3 ps, hold +12.5 ps)
+     - Laid out on the current RTL. Its own tree measured 191/122 ps against
+       the 194/121 ps in the SDC. The laid-out netlist passes ``smoke`` in the
+       reduced-size top in the same 3,430 cycles as the RTL (``make gate-test
+       GATE_UNITS=cfe_ftq GATE_PNR_DIRS=...``).
    * - ``cfe_rasind``
      - WC setup -4.1 ps (TNS -4.6 ps) after global routing, on ``p2_blk_i`` to
        a checkpoint write flop. ``stall_o`` now comes from registers and no
@@ -112,15 +113,21 @@ estimated wires.
        with no wires). That RTL was not laid out. Detailed routing was stopped
        at 30 % at 14.6 GB.
    * - ``cfe_nfp``
-     - WC setup -76.3 ps after CTS on the current RTL (38,391 cells), on
-       ``sweep_i`` to ``p0_req_o``. The run was stopped in global routing
-       for time. The run before had WC hold -122 ps on ``restart_valid_i`` to
-       ``p0_idle_q``.
-     - ``sweep_i`` to ``p0_req_o`` is one gate between two port budgets. The
-       hold miss is the SDC's: the minimum input delay is the fast-corner
-       insertion (401 ps), and at the slow corner the unit's own tree is 524
-       ps and more. A minimum input delay per corner is not built. The router
-       was killed at 16.9 GB.
+     - WC setup -49.2 ps (TNS -10,574 ps, 308 end points) after global routing
+       on the current RTL, on ``train_rd_idx_i`` to the BTB's metadata read
+       register, with no hold violation. The detailed router was stopped at
+       21.6 GB in its first pass, to leave the machine's memory to the other
+       layouts.
+     - The P0 request now comes from the unit's own copy of the sweep flag,
+       which removed the earlier ``sweep_i`` to ``p0_req_o`` miss. The training
+       read index arrives 143 ps before the edge (its budget plus the unit's
+       insertion delay), and four gates of the metadata read multiplexer and a
+       buffer that hold repair placed on the same path take longer.
+       Registering the index before the read is not built. A run before
+       had WC hold -122 ps on ``restart_valid_i`` to ``p0_idle_q``, because the
+       minimum input delay is the fast-corner insertion (401 ps) while the
+       unit's own tree is 524 ps and more at the slow corner. A minimum input
+       delay per corner is not built.
    * - ``cfe_decode``
      - no complete run. A run on a decode 2 merge restructuring that was not
        kept reached global routing at WC setup -92.7 ps on ``dec_ready_i`` to
